@@ -370,6 +370,7 @@ package ak_pkg;
 
   // Scheduler to controller
   typedef struct packed {
+    logic                                  run_first;
     logic                                  pick1_valid;
     logic [CTX_W-1:0]                      pick1_ctx;
     logic                                  pick2_valid;
@@ -387,6 +388,23 @@ package ak_pkg;
     logic [NUM_CTX-1:0][NUM_UNIT-1:0]      busy;
     logic [TIME_W-1:0]                     now;
   } sched2ctl_t;
+
+  // Word bus: a request is taken when valid and ready are high together, and
+  // each taken request gets exactly one response (rvalid) later, in order.
+  typedef struct packed {
+    logic               valid;
+    logic               write;
+    logic [ADDR_W-1:0]  addr;
+    logic [3:0]         strobe;
+    logic [XLEN-1:0]    wdata;
+  } bus_req_t;
+
+  typedef struct packed {
+    logic               ready;
+    logic               rvalid;
+    logic [XLEN-1:0]    rdata;
+    logic               err;
+  } bus_rsp_t;
 
   // Scalar bank access (controller and APB)
   typedef struct packed {

@@ -750,3 +750,15 @@ address or resource.
    * - Two aborts at once
      - Served one group at a time in request order. A second request for a
        group already being aborted is ignored.
+
+10 Retire trace
+===============
+
+For testbenches, the top level carries a signal ``retire_trace`` of type
+``retire_t`` (package ``ak_pkg``), read by hierarchical reference. It holds one
+record per retired instruction in the cycle after it retires: context, PC,
+instruction bits (a compressed instruction in bits 15:0 with bits 31:16 zero),
+the register written and its value, and for a store the address, byte strobes
+and data aligned to the word. A retried instruction appears once, when it
+finally retires. A squashed instruction never appears. The trace has no effect
+on the design and is removed by synthesis.

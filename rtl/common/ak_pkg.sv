@@ -386,6 +386,8 @@ package ak_pkg;
     logic [NUM_CTX-1:0][TIME_W-1:0]        deadline;
     logic [NUM_CTX-1:0][NUM_EVENT-1:0]     pending;
     logic [NUM_CTX-1:0][NUM_UNIT-1:0]      busy;
+    logic [NUM_CTX-1:0]                    halt_req;
+    logic [NUM_CTX-1:0]                    step;
     logic [TIME_W-1:0]                     now;
   } sched2ctl_t;
 
@@ -405,6 +407,38 @@ package ak_pkg;
     logic [XLEN-1:0]    rdata;
     logic               err;
   } bus_rsp_t;
+
+  // Breakpoints from the run control registers
+  localparam int unsigned NUM_BP = 4;
+
+  typedef struct packed {
+    logic [NUM_BP-1:0]              enable;
+    logic [NUM_BP-1:0]              ctx_match;
+    logic [NUM_BP-1:0][CTX_W-1:0]   ctx;
+    logic [NUM_BP-1:0][XLEN-1:0]    pc;
+  } bp_cfg_t;
+
+  // Fault record of one context
+  typedef struct packed {
+    fault_cause_e     cause;
+    logic [XLEN-1:0]  pc;
+    logic [XLEN-1:0]  value;
+  } fault_rec_t;
+
+  // Retire trace, one record per retired instruction, read by testbenches
+  typedef struct packed {
+    logic               valid;
+    logic [CTX_W-1:0]   ctx;
+    logic [XLEN-1:0]    pc;
+    logic [XLEN-1:0]    insn;
+    logic               rd_we;
+    logic [4:0]         rd;
+    logic [XLEN-1:0]    rd_value;
+    logic               mem_we;
+    logic [ADDR_W-1:0]  mem_addr;
+    logic [3:0]         mem_strobe;
+    logic [XLEN-1:0]    mem_wdata;
+  } retire_t;
 
   // Scalar bank access (controller and APB)
   typedef struct packed {

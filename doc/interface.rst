@@ -252,8 +252,9 @@ A context is in one of five states.
 
 Writing START to ``CTX_CTRL`` of an IDLE or HALTED context loads its PC from
 ``CTX_PC``, zeroes x1 to x31, loads x2 from ``CTX_SP``, clears its loops,
-descriptors, parameters, result slots, pending events and fault record, and
-makes it READY.
+descriptors, parameters, result slots and pending events, and makes it READY.
+The fault record keeps the context's last fault until the next one, through
+START and abort restarts alike, and is cleared only by reset.
 
 5.2 Picking the next context
 ----------------------------
@@ -367,7 +368,8 @@ write to these, is an illegal instruction. ``csrrs`` and ``csrrc`` with
      - Same as cycle
    * - 0xC02, 0xC82
      - instret, instreth
-     - Instructions retired by this context since START
+     - Instructions retired by this context since its last START or abort
+       restart, not counting the reading instruction
    * - 0xF14
      - mhartid
      - Context number
@@ -762,3 +764,7 @@ the register written and its value, and for a store the address, byte strobes
 and data aligned to the word. A retried instruction appears once, when it
 finally retires. A squashed instruction never appears. The trace has no effect
 on the design and is removed by synthesis.
+
+A second signal ``cpl_trace`` of type ``cpl_trace_t`` holds one record for
+every completion written to a result slot, in the cycle in which it is
+written. Completions discarded because their epoch is stale never appear.

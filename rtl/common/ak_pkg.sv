@@ -366,6 +366,8 @@ package ak_pkg;
     unit_e                 issue_unit;
     logic                  bp_hit;
     logic [CTX_W-1:0]      bp_ctx;
+    logic                  run_valid;
+    logic [CTX_W-1:0]      run_ctx;
   } ctl2sched_t;
 
   // Scheduler to controller
@@ -408,6 +410,29 @@ package ak_pkg;
     logic               err;
   } bus_rsp_t;
 
+  // Kill acknowledge vector: one bit per unit in unit order, then ak_mem
+  localparam int unsigned NUM_KILL_ACK = NUM_UNIT + 1;
+  localparam int unsigned KILL_ACK_MEM = NUM_UNIT;
+
+  // Interrupt status bits
+  localparam int unsigned NUM_IRQ      = 6;
+  localparam int unsigned IRQ_ABORT    = 0;
+  localparam int unsigned IRQ_MISS     = 1;
+  localparam int unsigned IRQ_FAULT    = 2;
+  localparam int unsigned IRQ_DEBUG    = 3;
+  localparam int unsigned IRQ_OVERFLOW = 4;
+  localparam int unsigned IRQ_SWIRQ    = 5;
+
+  // Register space offsets from REG_BASE, one range per owner
+  localparam logic [11:0] REG_GLOBAL_OFF = 12'h000;
+  localparam logic [11:0] REG_CTX_OFF    = 12'h100;
+  localparam logic [11:0] REG_BP_OFF     = 12'h300;
+  localparam logic [11:0] REG_GROUP_OFF  = 12'h400;
+  localparam logic [11:0] REG_TIMER_OFF  = 12'h800;
+  localparam logic [11:0] REG_CAP_OFF    = 12'h900;
+  localparam logic [11:0] REG_BANK_OFF   = 12'hA00;
+  localparam logic [11:0] REG_DMA_OFF    = 12'hB00;
+
   // Breakpoints from the run control registers
   localparam int unsigned NUM_BP = 4;
 
@@ -440,6 +465,12 @@ package ak_pkg;
     logic [XLEN-1:0]    mem_wdata;
   } retire_t;
 
+  // Completion trace, one record per result-slot write, read by testbenches
+  typedef struct packed {
+    logic valid;
+    cpl_t rec;
+  } cpl_trace_t;
+
   // Scalar bank access (controller and APB)
   typedef struct packed {
     logic                valid;
@@ -467,6 +498,24 @@ package ak_pkg;
     logic [WORD_AW-1:0] word;
     logic [CWORD_W-1:0] data;
   } cap_wr_t;
+
+  // Capture ring ownership request from the front end, one per channel.
+  // BIND: each bank of the mask that is FREE becomes owner and home = channel.
+  // HAND: every bank owned by the channel goes to the group.
+  // UNBIND: each bank whose home is the channel gets home FREE, and owner
+  // FREE where the channel still owns it.
+  typedef enum logic [1:0] {
+    COP_BIND   = 2'd0,
+    COP_HAND   = 2'd1,
+    COP_UNBIND = 2'd2
+  } cap_op_e;
+
+  typedef struct packed {
+    logic                valid;
+    cap_op_e             op;
+    logic [NUM_BANK-1:0] banks;
+    logic [GROUP_W-1:0]  group;
+  } cap_own_t;
 
   // Per-bank status that issue logic reads
   typedef struct packed {

@@ -1,0 +1,1011 @@
+// =============================================================================
+// ak_ctl.sv : RV32IMC controller with eight hardware contexts
+// =============================================================================
+
+module ak_ctl
+  import ak_pkg::*;
+  import ak_ctl_pkg::*;
+#(
+    parameter logic [NUM_UNIT-1:0] UNITS_BUILT = 6'b000001
+) (
+    // Clock and reset
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Scheduler
+    output ctl2sched_t               o_to_sched,
+    input  sched2ctl_t               i_from_sched,
+    output abort_req_t               o_abort_req,
+    output fault_rec_t [NUM_CTX-1:0] o_fault_rec,
+    input  kill_t                    i_kill,
+
+    // Completions
+    input logic i_cpl_valid,
+    input cpl_t i_cpl,
+
+    // Job issue
+    output logic [NUM_UNIT-1:0] o_job_valid,
+    output job_t                o_job,
+    input  logic [NUM_UNIT-1:0] i_job_ready,
+    input  logic [NUM_UNIT-1:0] i_unit_idle,
+
+    // Bank ownership and status
+    output own_op_t                   o_own_op,
+    input  bank_stat_t [NUM_BANK-1:0] i_bank_stat,
+
+    // Scalar bank access
+    output scalar_req_t o_scalar_req,
+    input  scalar_rsp_t i_scalar_rsp,
+
+    // Register window
+    output bus_req_t o_reg_req,
+    input  bus_rsp_t i_reg_rsp,
+
+    // Debug access to ITCM and DTCM
+    input  bus_req_t i_dbg_req,
+    output bus_rsp_t o_dbg_rsp,
+
+    // Run control and trace
+    input  bp_cfg_t i_bp_cfg,
+    output retire_t o_retire
+);
+
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+
+  // Per-context state
+  logic       [ NUM_CTX-1:0][     XLEN-1:0]                     pc_save_r;
+  logic       [ NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_start_r;
+  logic       [ NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_end_r;
+  logic       [ NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_count_r;
+  sdesc_t     [ NUM_CTX-1:0][ NUM_DESC-1:0]                     desc_r;
+  logic       [ NUM_CTX-1:0][NUM_PARAM-1:0][XLEN-1:0]           param_r;
+  logic       [ NUM_CTX-1:0][ NUM_SLOT-1:0][     2:0][XLEN-1:0] slot_r;
+  fault_rec_t [ NUM_CTX-1:0]                                    fault_r;
+  logic       [ NUM_CTX-1:0][         63:0]                     instret_r;
+  logic       [ NUM_CTX-1:0]                                    bp_skip_r;
+
+  // Running context and fetch redirect
+  logic                                                         run_valid_r;
+  logic       [   CTX_W-1:0]                                    run_ctx_r;
+  logic                                                         redir_valid_r;
+  logic       [    XLEN-1:0]                                    redir_pc_r;
+  logic                                                         step_done_r;
+
+  // ID stage
+  logic                                                         id_valid_r;
+  logic       [   CTX_W-1:0]                                    id_ctx_r;
+  logic       [    XLEN-1:0]                                    id_pc_r;
+  logic       [NUM_LOOP-1:0]                                    id_at_end_r;
+  logic                                                         id_fetch_fault_r;
+
+  // Later stages
+  ex_t                                                          ex_r;
+  mem_t                                                         mem_r;
+  wb_t                                                          wb_r;
+  retire_t                                                      retire_r;
+
+  // Bus access of the MEM stage
+  logic                                                         bus_done;
+  logic                                                         bus_dead_r;
+  logic                                                         bus_deny_r;
+  logic                                                         bus_handover_r;
+  logic                                                         bus_err_r;
+
+  // Scheduler inputs
+  logic       [ NUM_CTX-1:0]                                    park;
+  logic       [ NUM_CTX-1:0]                                    restart;
+  logic       [ NUM_CTX-1:0]                                    gone;
+
+  assign park    = i_from_sched.park;
+  assign restart = i_from_sched.restart;
+  assign gone    = park | restart;
+
+  // ===========================================================================
+  // Memories
+  // ===========================================================================
+
+  logic              fetch_en;
+  logic [  XLEN-1:0] fetch_pc;
+  logic [      63:0] fetch_data;
+  logic              itcm_steal;
+  logic              dtcm_en;
+  logic              dtcm_we;
+  logic [TCM_AW-1:0] dtcm_row;
+  logic [  XLEN-1:0] dtcm_wdata;
+  logic [  XLEN-1:0] dtcm_rdata;
+  logic              dtcm_force;
+  logic              mem_rmw;
+
+  assign mem_rmw = mem_r.valid && mem_r.kind == M_RMW;
+
+  ak_ctl_tcm u_tcm (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_fetch_en     (fetch_en),
+      .i_fetch_pc     (fetch_pc[13:2]),
+      .o_fetch_data   (fetch_data),
+      .o_itcm_steal   (itcm_steal),
+      .i_dtcm_en      (dtcm_en),
+      .i_dtcm_we      (dtcm_we),
+      .i_dtcm_row     (dtcm_row),
+      .i_dtcm_wdata   (dtcm_wdata),
+      .o_dtcm_rdata   (dtcm_rdata),
+      .i_dtcm_rmw_next(mem_rmw),
+      .o_dtcm_force   (dtcm_force),
+      .i_dbg_req      (i_dbg_req),
+      .o_dbg_rsp      (o_dbg_rsp)
+  );
+
+  // ===========================================================================
+  // Hold and squash
+  // ===========================================================================
+
+  // IF, ID and EX hold together. Every term is taken from registers so that
+  // the fetch address does not wait for the EX adders.
+  logic mem_wait;
+  logic mem_evt;
+  logic mem_evt_retry;
+  logic mem_dead;
+  logic dtcm_clash;
+  logic front_hold;
+
+  assign mem_wait = mem_r.valid && mem_r.kind == M_BUS && !bus_done;
+  assign mem_dead = bus_dead_r || gone[mem_r.ctx];
+  assign mem_evt    = i_rst_n && mem_r.valid && mem_r.kind == M_BUS && bus_done &&
+                      !mem_dead && (bus_deny_r || bus_handover_r || bus_err_r);
+  assign mem_evt_retry = !mem_r.bus_reg && bus_handover_r && !bus_deny_r;
+  assign dtcm_clash = mem_rmw && ex_r.valid &&
+                      (ex_r.dec.kind == K_LOAD || ex_r.dec.kind == K_STORE);
+  assign front_hold = mem_wait || mem_evt || dtcm_clash || dtcm_force;
+
+  // ===========================================================================
+  // ID stage
+  // ===========================================================================
+
+  logic [    31:0] id_raw;
+  dec_t            id_dec;
+  logic            id_compressed;
+  logic [XLEN-1:0] id_insn;
+  logic [XLEN-1:0] id_seq_pc;
+  logic [XLEN-1:0] id_next_pc;
+  logic            id_take1;
+  logic            id_take0;
+  logic [XLEN-1:0] id_rs1_val;
+  logic [XLEN-1:0] id_rs2_val;
+  logic            id_fault;
+
+  // An instruction that starts in the first word never reaches bits 63:48
+  logic            unused_fetch_top;
+
+  assign unused_fetch_top = ^fetch_data[63:48];
+  assign id_raw           = id_pc_r[1] ? fetch_data[47:16] : fetch_data[31:0];
+
+  ak_ctl_decode #(
+      .UNITS_BUILT(UNITS_BUILT)
+  ) u_decode (
+      .i_insn      (id_raw),
+      .o_dec       (id_dec),
+      .o_compressed(id_compressed)
+  );
+
+  assign id_insn = id_compressed ? {16'h0, id_raw[15:0]} : id_raw;
+  assign id_seq_pc = id_pc_r + (id_compressed ? 32'd2 : 32'd4);
+
+  // A 32-bit instruction in the last halfword of ITCM would wrap
+  assign id_fault = id_fetch_fault_r || (!id_compressed && id_pc_r[13:1] == 13'h1FFF);
+
+  // Loop back edge, level 1 first
+  assign id_take1 = id_at_end_r[1] && loop_count_r[id_ctx_r][1] > 32'd1;
+  assign id_take0 = !id_take1 && id_at_end_r[0] && loop_count_r[id_ctx_r][0] > 32'd1;
+  assign id_next_pc = id_take1 ? loop_start_r[id_ctx_r][1] :
+                      id_take0 ? loop_start_r[id_ctx_r][0] : id_seq_pc;
+
+  // Register file
+  logic wb_we;
+
+  assign wb_we = wb_r.valid && wb_r.rd_we;
+
+  ak_ctl_regfile u_regfile (
+      .i_clk       (i_clk),
+      .i_rd_ctx    (id_ctx_r),
+      .i_rs1       (id_dec.rs1),
+      .i_rs2       (id_dec.rs2),
+      .o_rs1_val   (id_rs1_val),
+      .o_rs2_val   (id_rs2_val),
+      .i_we        (wb_we),
+      .i_wr_ctx    (wb_r.ctx),
+      .i_rd        (wb_r.rd),
+      .i_wdata     (wb_r.value),
+      .i_restart   (restart),
+      .i_restart_sp(i_from_sched.restart_sp)
+  );
+
+  // Divider status
+  logic             div_busy;
+  logic             div_done;
+  logic [CTX_W-1:0] div_ctx;
+  logic [      4:0] div_rd;
+  logic [ XLEN-1:0] div_pc;
+  logic [ XLEN-1:0] div_insn;
+  logic [ XLEN-1:0] div_result;
+  logic             div_start;
+  logic             div_blocked;
+  logic             div_take;
+
+  // Data hazards. Loads and multiplies forward from WB only.
+  logic             id_reads    [32];
+
+  always_comb begin
+    for (int r = 0; r < 32; r++) begin
+      id_reads[r] = r != 0 && ((id_dec.use_rs1 && id_dec.rs1 == 5'(r)) ||
+                               (id_dec.use_rs2 && id_dec.rs2 == 5'(r)));
+    end
+  end
+
+  logic id_late_hazard;
+  logic id_div_hazard;
+  logic id_late_risk;
+  logic id_stall;
+
+  // A divide in EX has not yet reached the divider's scoreboard
+  assign id_late_hazard = ex_r.valid && !ex_r.pseudo && ex_r.ctx == id_ctx_r && ex_r.dec.rd_we &&
+                          (((ex_r.dec.kind == K_LOAD || ex_r.dec.kind == K_MUL ||
+                             ex_r.dec.kind == K_DIV) && id_reads[ex_r.dec.rd]) ||
+                           (ex_r.dec.kind == K_DIV && id_dec.rd_we && id_dec.rd == ex_r.dec.rd));
+
+  assign id_div_hazard = (div_busy && div_ctx == id_ctx_r &&
+                          (id_reads[div_rd] ||
+                           (id_dec.rd_we && id_dec.rd == div_rd) ||
+                           id_dec.kind == K_DIV)) ||
+                         (id_dec.kind == K_DIV && ex_r.valid && !ex_r.pseudo &&
+                          ex_r.ctx == id_ctx_r && ex_r.dec.kind == K_DIV);
+
+  // An older load or store of this context may still retry or fault in MEM
+  assign id_late_risk = (ex_r.valid && !ex_r.pseudo && ex_r.ctx == id_ctx_r &&
+                         (ex_r.dec.kind == K_LOAD || ex_r.dec.kind == K_STORE)) ||
+                        (mem_r.valid && mem_r.ctx == id_ctx_r && mem_r.kind == M_BUS);
+
+  // Run control in ID
+  logic bp_match;
+  logic id_halt_req;
+  logic id_is_yield;
+
+  always_comb begin
+    bp_match = 1'b0;
+    for (int k = 0; k < NUM_BP; k++) begin
+      if (i_bp_cfg.enable[k] && i_bp_cfg.pc[k] == id_pc_r &&
+          (!i_bp_cfg.ctx_match[k] || i_bp_cfg.ctx[k] == id_ctx_r)) begin
+        bp_match = 1'b1;
+      end
+    end
+  end
+
+  assign id_halt_req = i_from_sched.halt_req[id_ctx_r] ||
+                       (i_from_sched.step[id_ctx_r] && step_done_r) ||
+                       (bp_match && !bp_skip_r[id_ctx_r]);
+  assign id_is_yield = id_dec.kind == K_YIELD && !id_fault;
+
+  assign id_stall = id_late_hazard || id_div_hazard ||
+                    ((id_halt_req || id_is_yield) && id_late_risk);
+
+  // Job and ownership checks
+  logic                                     id_fast;
+  logic         [ NUM_DESC-1:0][BANK_W-1:0] ex_banks;
+  logic         [ NUM_DESC-1:0]             ex_bank_valid;
+  logic         [   BANK_W-1:0]             own_bank;
+  logic                                     job_twice;
+  logic         [   BANK_W-1:0]             job_twice_bank;
+  logic                                     job_owner_bad;
+  logic         [   BANK_W-1:0]             job_owner_bank;
+  logic                                     job_busy;
+  logic                                     own_bad;
+  logic                                     own_busy;
+  logic                                     job_send;
+  logic                                     own_send;
+
+  // ===========================================================================
+  // EX stage
+  // ===========================================================================
+
+  logic         [     XLEN-1:0]             ex_rs1;
+  logic         [     XLEN-1:0]             ex_rs2;
+  logic         [     XLEN-1:0]             ex_link;
+  logic         [   ADDR_W-1:0]             ex_addr;
+  logic         [     XLEN-1:0]             ex_target;
+  logic                                     ex_taken;
+  logic                                     ex_is_mem;
+  region_e                                  ex_region;
+  logic         [          3:0]             ex_strobe;
+  logic         [     XLEN-1:0]             ex_store_data;
+  logic                                     ex_fault;
+  fault_cause_e                             ex_cause;
+  logic         [     XLEN-1:0]             ex_value;
+  logic                                     ex_retry;
+  logic                                     ex_wait_leave;
+  logic                                     ex_vwait_leave;
+  logic                                     ex_abort_own;
+  logic         [NUM_EVENT-1:0]             ex_pending;
+  logic         [     XLEN-1:0]             ex_result;
+  logic         [          3:0][      33:0] mul_partial;
+
+  ak_ctl_ex u_ex (
+      .i_ex            (ex_r),
+      .i_mem           (mem_r),
+      .i_wb            (wb_r),
+      .i_pending       (i_from_sched.pending),
+      .i_busy          (i_from_sched.busy),
+      .i_group         (i_from_sched.group),
+      .i_epoch         (i_from_sched.epoch),
+      .i_now           (i_from_sched.now),
+      .i_instret       (instret_r),
+      .i_slot          (slot_r),
+      .i_div_busy      (div_blocked),
+      .i_job_twice     (job_twice),
+      .i_job_twice_bank(job_twice_bank),
+      .i_job_owner_bad (job_owner_bad),
+      .i_job_owner_bank(job_owner_bank),
+      .i_job_busy      (job_busy),
+      .i_own_bad       (own_bad),
+      .i_own_busy      (own_busy),
+      .i_own_bank      (own_bank),
+      .o_rs1           (ex_rs1),
+      .o_rs2           (ex_rs2),
+      .o_link          (ex_link),
+      .o_addr          (ex_addr),
+      .o_target        (ex_target),
+      .o_taken         (ex_taken),
+      .o_is_mem        (ex_is_mem),
+      .o_region        (ex_region),
+      .o_strobe        (ex_strobe),
+      .o_store_data    (ex_store_data),
+      .o_fault         (ex_fault),
+      .o_cause         (ex_cause),
+      .o_value         (ex_value),
+      .o_retry         (ex_retry),
+      .o_wait_leave    (ex_wait_leave),
+      .o_vwait_leave   (ex_vwait_leave),
+      .o_abort_own     (ex_abort_own),
+      .o_pending       (ex_pending),
+      .o_result        (ex_result),
+      .o_mul_partial   (mul_partial)
+  );
+
+  // ===========================================================================
+  // EX stage: job and ownership checks, fast start
+  // ===========================================================================
+
+  ak_ctl_issue u_issue (
+      .i_id_dec        (id_dec),
+      .i_id_ctx        (id_ctx_r),
+      .i_ex            (ex_r),
+      .i_ex_rs1        (ex_rs1),
+      .i_ex_rs2        (ex_rs2),
+      .i_mem           (mem_r),
+      .i_job_send      (job_send),
+      .i_own_send      (own_send),
+      .i_desc          (desc_r),
+      .i_param         (param_r),
+      .i_group         (i_from_sched.group),
+      .i_epoch         (i_from_sched.epoch),
+      .i_armed         (i_from_sched.armed),
+      .i_deadline      (i_from_sched.deadline),
+      .i_bank_stat     (i_bank_stat),
+      .i_job_ready     (i_job_ready),
+      .i_unit_idle     (i_unit_idle),
+      .o_id_fast       (id_fast),
+      .o_ex_banks      (ex_banks),
+      .o_ex_bank_valid (ex_bank_valid),
+      .o_own_bank      (own_bank),
+      .o_job_twice     (job_twice),
+      .o_job_twice_bank(job_twice_bank),
+      .o_job_owner_bad (job_owner_bad),
+      .o_job_owner_bank(job_owner_bank),
+      .o_job_busy      (job_busy),
+      .o_own_bad       (own_bad),
+      .o_own_busy      (own_busy),
+      .o_job_valid     (o_job_valid),
+      .o_job           (o_job),
+      .o_own_op        (o_own_op)
+  );
+
+  // ===========================================================================
+  // EX stage: outcome
+  // ===========================================================================
+
+  logic ex_go;
+  logic ex_leave;
+  logic ex_complete;
+  logic ex_redirect;
+
+  // Outputs stay idle in the reset cycle whatever the registers hold
+  assign ex_go = i_rst_n && ex_r.valid && !front_hold && !gone[ex_r.ctx] &&
+                 !(i_kill.valid && i_from_sched.group[ex_r.ctx] == i_kill.group);
+
+  assign ex_leave = ex_go && (ex_fault || ex_retry || ex_wait_leave || ex_vwait_leave);
+  assign ex_complete = ex_go && !ex_leave;
+  assign ex_redirect = ex_complete && !ex_r.pseudo &&
+                       ((ex_r.dec.kind == K_BRANCH && ex_taken) || ex_r.dec.kind == K_JAL ||
+                        ex_r.dec.kind == K_JALR || ex_r.dec.kind == K_LOOP);
+
+  // ===========================================================================
+  // Divider and multiplier
+  // ===========================================================================
+
+  assign div_start = ex_complete && !ex_r.pseudo && ex_r.dec.kind == K_DIV;
+
+  ak_ctl_div u_div (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (div_start),
+      .i_op      (div_op_e'(ex_r.dec.funct3[1:0])),
+      .i_dividend(ex_rs1),
+      .i_divisor (ex_rs2),
+      .i_ctx     (ex_r.ctx),
+      .i_rd      (ex_r.dec.rd),
+      .i_pc      (ex_r.pc),
+      .i_insn    (ex_r.insn),
+      .i_cancel  (gone),
+      .o_busy    (div_busy),
+      .o_done    (div_done),
+      .o_ctx     (div_ctx),
+      .o_rd      (div_rd),
+      .o_pc      (div_pc),
+      .o_insn    (div_insn),
+      .o_result  (div_result),
+      .i_take    (div_take)
+  );
+
+  // The quotient takes the EX slot of the instruction in ID for one cycle and
+  // then flows to WB like an ALU result, so forwarding and the trace see it.
+  assign div_take = div_done && !front_hold && !gone[div_ctx];
+
+  // A context whose divide found the divider busy reserves it, and divides of
+  // other contexts retry until it has started. Without this a context that
+  // divides at every turn could keep another one out for ever. The
+  // reservation lapses after RESERVE_CYCLES in case its owner stays away.
+  localparam int unsigned RESERVE_CYCLES = 64;
+
+  logic             div_reserve_r;
+  logic [CTX_W-1:0] div_reserve_ctx_r;
+  logic [      6:0] div_reserve_age_r;
+  logic             div_refused;
+
+  assign div_blocked = div_busy || (div_reserve_r && div_reserve_ctx_r != ex_r.ctx);
+  assign div_refused = ex_go && !ex_r.pseudo && ex_r.dec.kind == K_DIV && div_busy &&
+                       div_ctx != ex_r.ctx;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      div_reserve_r     <= 1'b0;
+      div_reserve_ctx_r <= '0;
+      div_reserve_age_r <= '0;
+    end else if (div_reserve_r) begin
+      div_reserve_age_r <= div_reserve_age_r + 7'd1;
+      if ((div_start && ex_r.ctx == div_reserve_ctx_r) || gone[div_reserve_ctx_r] ||
+          div_reserve_age_r == 7'(RESERVE_CYCLES - 1)) begin
+        div_reserve_r <= 1'b0;
+      end
+    end else if (div_refused) begin
+      div_reserve_r     <= 1'b1;
+      div_reserve_ctx_r <= ex_r.ctx;
+      div_reserve_age_r <= '0;
+    end
+  end
+
+
+  // ===========================================================================
+  // MEM stage
+  // ===========================================================================
+
+  logic            ex_dtcm;
+  logic            bus_enter;
+  logic            mem_advance;
+  logic [XLEN-1:0] mem_value;
+  logic [XLEN-1:0] mem_strobe_mask;
+
+  assign ex_dtcm   = ex_complete && ex_is_mem && ex_region == RG_DTCM;
+  assign bus_enter = ex_complete && !ex_r.pseudo && ex_is_mem && ex_region != RG_DTCM;
+
+  ak_ctl_mem u_mem (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_mem         (mem_r),
+      .i_group       (i_from_sched.group),
+      .i_gone        (gone),
+      .i_bus_enter   (bus_enter),
+      .i_ex_dtcm     (ex_dtcm),
+      .i_ex_dtcm_we  (ex_r.dec.kind == K_STORE && ex_r.dec.funct3[1:0] == 2'b10),
+      .i_ex_dtcm_row (ex_addr[12:2]),
+      .i_ex_dtcm_data(ex_rs2),
+      .o_dtcm_en     (dtcm_en),
+      .o_dtcm_we     (dtcm_we),
+      .o_dtcm_row    (dtcm_row),
+      .o_dtcm_wdata  (dtcm_wdata),
+      .i_dtcm_rdata  (dtcm_rdata),
+      .o_scalar_req  (o_scalar_req),
+      .i_scalar_rsp  (i_scalar_rsp),
+      .o_reg_req     (o_reg_req),
+      .i_reg_rsp     (i_reg_rsp),
+      .o_bus_done    (bus_done),
+      .o_bus_dead    (bus_dead_r),
+      .o_bus_deny    (bus_deny_r),
+      .o_bus_handover(bus_handover_r),
+      .o_bus_err     (bus_err_r),
+      .o_value       (mem_value),
+      .o_strobe_mask (mem_strobe_mask)
+  );
+
+  assign mem_advance = mem_r.valid && !mem_wait && !mem_evt;
+
+  // ===========================================================================
+  // Leaving and switching
+  // ===========================================================================
+
+  logic                         leave_now;
+  leave_e                       leave_kind;
+  logic         [     XLEN-1:0] leave_pc;
+  logic         [NUM_EVENT-1:0] leave_mask;
+  logic         [ NUM_UNIT-1:0] leave_units;
+  logic                         leave_bp;
+  logic                         id_act;
+  logic                         id_halt_now;
+  logic                         id_yield_now;
+  logic                         id_switch;
+  logic                         id_advance;
+  logic                         drop_running;
+  logic                         need_pick;
+  logic                         pick_ok1;
+  logic                         pick_ok2;
+  logic                         start_now;
+  logic         [    CTX_W-1:0] start_ctx;
+  logic                         fault_now;
+  logic         [    CTX_W-1:0] fault_ctx;
+  fault_cause_e                 fault_cause;
+  logic         [     XLEN-1:0] fault_pc;
+  logic         [     XLEN-1:0] fault_value;
+
+  assign drop_running = run_valid_r && gone[run_ctx_r];
+
+  // ID acts only when nothing older squashes it this cycle
+  assign id_act = i_rst_n && id_valid_r && !front_hold && !drop_running &&
+                  !ex_leave && !ex_redirect && !(ex_complete && ex_abort_own);
+
+  assign id_halt_now = id_act && id_halt_req && !id_late_risk;
+  assign id_yield_now = id_act && !id_halt_req && id_is_yield && !id_stall && !div_take;
+  assign id_switch = id_yield_now && !i_from_sched.run_first;
+  assign id_advance = id_act && !id_halt_req && !id_stall && !div_take;
+
+  always_comb begin
+    leave_now   = 1'b0;
+    leave_kind  = LV_YIELD;
+    leave_pc    = id_next_pc;
+    leave_mask  = '0;
+    leave_units = '0;
+    leave_bp    = 1'b0;
+
+    if (drop_running) begin
+      leave_now = 1'b0;
+    end else if (mem_evt) begin
+      leave_now  = 1'b1;
+      leave_kind = mem_evt_retry ? LV_RETRY : LV_FAULT;
+      leave_pc   = mem_r.pc;
+      leave_mask = mem_evt_retry ? NUM_EVENT'(1) << EV_RETRY : '0;
+    end else if (ex_leave) begin
+      leave_now = 1'b1;
+      leave_pc  = ex_r.pc;
+      if (ex_fault) begin
+        leave_kind = (ex_cause == FC_EBREAK) ? LV_HALT : LV_FAULT;
+      end else if (ex_retry) begin
+        leave_kind = LV_RETRY;
+        leave_mask = NUM_EVENT'(1) << EV_RETRY;
+      end else if (ex_wait_leave) begin
+        leave_kind = LV_WAIT;
+        leave_mask = ex_rs1[NUM_EVENT-1:0];
+      end else begin
+        leave_kind  = LV_VWAIT;
+        leave_units = ex_rs1[NUM_UNIT-1:0];
+      end
+    end else if (ex_complete && ex_abort_own) begin
+      leave_now  = 1'b1;
+      leave_kind = LV_FAULT;
+      leave_pc   = ex_link;
+    end else if (id_halt_now) begin
+      leave_now  = 1'b1;
+      leave_kind = LV_HALT;
+      leave_pc   = id_pc_r;
+      leave_bp   = bp_match && !bp_skip_r[id_ctx_r];
+    end else if (id_switch) begin
+      leave_now  = 1'b1;
+      leave_kind = LV_YIELD;
+      leave_pc   = id_next_pc;
+    end
+  end
+
+  // Next context: the registered picks masked with READY now and the leaver
+  assign need_pick = i_rst_n && (!run_valid_r || leave_now || drop_running);
+  assign pick_ok1  = i_from_sched.pick1_valid && i_from_sched.ready[i_from_sched.pick1_ctx] &&
+                     !gone[i_from_sched.pick1_ctx] &&
+                     !(run_valid_r && i_from_sched.pick1_ctx == run_ctx_r);
+  assign pick_ok2  = i_from_sched.pick2_valid && i_from_sched.ready[i_from_sched.pick2_ctx] &&
+                     !gone[i_from_sched.pick2_ctx] &&
+                     !(run_valid_r && i_from_sched.pick2_ctx == run_ctx_r);
+  assign start_now = need_pick && (pick_ok1 || pick_ok2);
+  assign start_ctx = pick_ok1 ? i_from_sched.pick1_ctx : i_from_sched.pick2_ctx;
+
+  // Faults of this cycle
+  always_comb begin
+    fault_now   = 1'b0;
+    fault_ctx   = ex_r.ctx;
+    fault_cause = ex_cause;
+    fault_pc    = ex_r.pc;
+    fault_value = ex_value;
+    if (mem_evt && !mem_evt_retry) begin
+      fault_now   = 1'b1;
+      fault_ctx   = mem_r.ctx;
+      fault_cause = mem_r.bus_reg ? FC_ACCESS : FC_SCALAR;
+      fault_pc    = mem_r.pc;
+      fault_value = XLEN'(mem_r.addr);
+    end else if (ex_go && ex_fault) begin
+      fault_now = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Fetch
+  // ===========================================================================
+
+  logic squash_fetch;
+
+  // The fetch address ignores squashes from EX and MEM, which discard the
+  // fetched word anyway, to keep the EX checks off the RAM address path.
+  logic fetch_next;
+
+  assign fetch_next   = id_valid_r && !front_hold && !id_halt_req && !id_stall && !div_take;
+  assign squash_fetch = leave_now || drop_running || ex_redirect;
+  assign fetch_en     = run_valid_r && (redir_valid_r || id_valid_r);
+  assign fetch_pc     = redir_valid_r ? redir_pc_r : (fetch_next ? id_next_pc : id_pc_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_valid_r   <= 1'b0;
+      run_ctx_r     <= '0;
+      redir_valid_r <= 1'b0;
+      redir_pc_r    <= '0;
+      id_valid_r    <= 1'b0;
+      step_done_r   <= 1'b0;
+    end else begin
+      id_valid_r <= fetch_en && !itcm_steal && !squash_fetch;
+      if (need_pick) begin
+        run_valid_r <= start_now;
+        run_ctx_r <= start_now ? start_ctx : run_ctx_r;
+        redir_valid_r <= start_now;
+        redir_pc_r    <= restart[start_ctx] ? i_from_sched.restart_pc[start_ctx]
+                                            : pc_save_r[start_ctx];
+      end else if (ex_redirect) begin
+        redir_valid_r <= 1'b1;
+        redir_pc_r    <= ex_target;
+      end else if (fetch_en && itcm_steal) begin
+        redir_valid_r <= 1'b1;
+        redir_pc_r    <= fetch_pc;
+      end else begin
+        redir_valid_r <= 1'b0;
+      end
+      if (need_pick) begin
+        step_done_r <= 1'b0;
+      end else if (id_advance) begin
+        step_done_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_en) begin
+      id_ctx_r         <= run_ctx_r;
+      id_pc_r          <= fetch_pc;
+      id_fetch_fault_r <= fetch_pc[XLEN-1:14] != '0;
+      for (int l = 0; l < NUM_LOOP; l++) begin
+        id_at_end_r[l] <= fetch_pc == loop_end_r[run_ctx_r][l];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pipeline registers
+  // ===========================================================================
+
+  ex_t  ex_nxt;
+  mem_t mem_nxt;
+  wb_t  wb_nxt;
+
+  always_comb begin
+    ex_nxt = ex_r;
+    if (!front_hold) ex_nxt.valid = 1'b0;
+
+    // A held instruction keeps its forwarded operands, because the producer
+    // may retire while it waits.
+    if (!ex_r.pseudo) begin
+      ex_nxt.rs1_val = ex_rs1;
+      ex_nxt.rs2_val = ex_rs2;
+    end
+    if (ex_r.valid && gone[ex_r.ctx]) ex_nxt.valid = 1'b0;
+    if (mem_evt && ex_r.ctx == mem_r.ctx && !ex_r.pseudo) ex_nxt.valid = 1'b0;
+
+    if (div_take) begin
+      ex_nxt           = '0;
+      ex_nxt.valid     = 1'b1;
+      ex_nxt.pseudo    = 1'b1;
+      ex_nxt.ctx       = div_ctx;
+      ex_nxt.pc        = div_pc;
+      ex_nxt.insn      = div_insn;
+      ex_nxt.rs1_val   = div_result;
+      ex_nxt.dec.kind  = K_ALU;
+      ex_nxt.dec.rd    = div_rd;
+      ex_nxt.dec.rd_we = div_rd != 5'd0;
+    end else if (id_advance) begin
+      ex_nxt.valid       = 1'b1;
+      ex_nxt.pseudo      = 1'b0;
+      ex_nxt.ctx         = id_ctx_r;
+      ex_nxt.pc          = id_pc_r;
+      ex_nxt.insn        = id_insn;
+      ex_nxt.compressed  = id_compressed;
+      ex_nxt.fetch_fault = id_fault;
+      ex_nxt.dec         = id_dec;
+      ex_nxt.rs1_val     = id_rs1_val;
+      ex_nxt.rs2_val     = id_rs2_val;
+      ex_nxt.fast        = id_fast;
+      ex_nxt.loop_dec    = id_take1 || id_take0;
+      ex_nxt.loop_level  = id_take1;
+    end
+  end
+
+  always_comb begin
+    mem_nxt = mem_r;
+    if (mem_advance || (mem_r.valid && mem_evt)) mem_nxt.valid = 1'b0;
+
+    if (ex_complete && !(ex_r.dec.kind == K_DIV && !ex_r.pseudo)) begin
+      mem_nxt.valid = 1'b1;
+      mem_nxt.ctx = ex_r.ctx;
+      mem_nxt.pc = ex_r.pc;
+      mem_nxt.insn = ex_r.insn;
+      mem_nxt.rd_we = ex_r.dec.rd_we;
+      mem_nxt.rd = ex_r.dec.rd;
+      mem_nxt.result = ex_result;
+      mem_nxt.funct3 = ex_r.dec.funct3;
+      mem_nxt.addr = ex_addr;
+      mem_nxt.write = ex_r.dec.kind == K_STORE;
+      mem_nxt.strobe = ex_r.dec.kind == K_STORE ? ex_strobe : 4'h0;
+      mem_nxt.wdata = ex_store_data;
+      mem_nxt.bus_reg = ex_region == RG_REG;
+      mem_nxt.partial = mul_partial;
+      mem_nxt.loop_dec = ex_r.loop_dec;
+      mem_nxt.loop_level = ex_r.loop_level;
+      mem_nxt.is_issue = ex_r.dec.kind == K_ISSUE;
+      mem_nxt.unit = ex_r.dec.funct3;
+      mem_nxt.bank_valid = ex_r.dec.kind == K_ISSUE ? ex_bank_valid :
+                           ex_r.dec.kind == K_OWN ? 4'b0001 : 4'b0000;
+      mem_nxt.banks = ex_r.dec.kind == K_ISSUE ? ex_banks : {NUM_DESC{own_bank}};
+
+      if (ex_r.pseudo) begin
+        mem_nxt.kind = M_ALU;
+      end else if (ex_r.dec.kind == K_MUL) begin
+        mem_nxt.kind = M_MUL;
+      end else if (ex_is_mem && ex_region != RG_DTCM) begin
+        mem_nxt.kind = M_BUS;
+      end else if (ex_r.dec.kind == K_LOAD) begin
+        mem_nxt.kind = M_LOAD;
+      end else if (ex_r.dec.kind == K_STORE) begin
+        mem_nxt.kind = (ex_r.dec.funct3[1:0] == 2'b10) ? M_STORE : M_RMW;
+      end else begin
+        mem_nxt.kind = M_ALU;
+      end
+    end
+  end
+
+  always_comb begin
+    wb_nxt        = wb_r;
+    wb_nxt.valid  = mem_advance && !(mem_r.kind == M_BUS && mem_dead) && !restart[mem_r.ctx];
+    wb_nxt.ctx    = mem_r.ctx;
+    wb_nxt.pc     = mem_r.pc;
+    wb_nxt.insn   = mem_r.insn;
+    wb_nxt.rd_we  = mem_r.rd_we;
+    wb_nxt.rd     = mem_r.rd;
+    wb_nxt.value  = mem_value;
+    wb_nxt.mem_we = mem_r.write;
+    wb_nxt.addr   = mem_r.addr;
+    wb_nxt.strobe = mem_r.strobe;
+    wb_nxt.wdata  = mem_r.wdata & mem_strobe_mask;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ex_r.valid  <= 1'b0;
+      mem_r.valid <= 1'b0;
+      wb_r.valid  <= 1'b0;
+    end else begin
+      ex_r  <= ex_nxt;
+      mem_r <= mem_nxt;
+      wb_r  <= wb_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Per-context state
+  // ===========================================================================
+
+  logic ex_setup;
+  logic undo_ex;
+  logic undo_mem;
+
+  assign ex_setup = ex_complete && !ex_r.pseudo;
+  assign undo_ex  = ex_r.valid && !ex_r.pseudo && ex_r.loop_dec &&
+                    (ex_leave || (mem_evt && mem_r.ctx == ex_r.ctx));
+  assign undo_mem = mem_evt && mem_r.loop_dec;
+
+  ak_ctl_ctx u_ctx (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_restart         (restart),
+      .i_restart_pc      (i_from_sched.restart_pc),
+      .i_leave           (leave_now),
+      .i_leave_ctx       (run_ctx_r),
+      .i_leave_pc        (leave_pc),
+      .i_loop_set        (ex_setup && ex_r.dec.kind == K_LOOP),
+      .i_loop_ctx        (ex_r.ctx),
+      .i_loop_level      (ex_r.dec.funct3[0]),
+      .i_loop_start      (ex_link),
+      .i_loop_end        (ex_r.pc + ex_r.dec.imm),
+      .i_loop_count      (ex_rs1),
+      .i_back            (id_advance && (id_take1 || id_take0)),
+      .i_back_ctx        (id_ctx_r),
+      .i_back_level      (id_take1),
+      .i_undo_ex         (undo_ex),
+      .i_undo_ex_ctx     (ex_r.ctx),
+      .i_undo_ex_level   (ex_r.loop_level),
+      .i_undo_mem        (undo_mem),
+      .i_undo_mem_ctx    (mem_r.ctx),
+      .i_undo_mem_level  (mem_r.loop_level),
+      .i_desc_we         (ex_setup && ex_r.dec.kind == K_SETDESC),
+      .i_param_we        (ex_setup && ex_r.dec.kind == K_SETPARAM),
+      .i_setup_ctx       (ex_r.ctx),
+      .i_setup_index     (ex_r.dec.funct7[1:0]),
+      .i_setup_word0     (ex_rs1),
+      .i_setup_word1     (ex_rs2[27:0]),
+      .i_cpl_valid       (i_cpl_valid),
+      .i_cpl             (i_cpl),
+      .i_slot_clear      (ex_setup && ex_r.dec.kind == K_VRES && ex_r.dec.funct7[4]),
+      .i_slot_clear_ctx  (ex_r.ctx),
+      .i_slot_clear_index(ex_r.dec.funct7[1:0]),
+      .i_fault           (fault_now),
+      .i_fault_ctx       (fault_ctx),
+      .i_fault_rec       ('{cause: fault_cause, pc: fault_pc, value: fault_value}),
+      .i_count_up        (ex_setup),
+      .i_count_up_ctx    (ex_r.ctx),
+      .i_count_down      (mem_evt),
+      .i_count_down_ctx  (mem_r.ctx),
+      .i_skip_set        (id_halt_now),
+      .i_skip_clear      (id_advance),
+      .i_skip_ctx        (id_ctx_r),
+      .o_pc_save         (pc_save_r),
+      .o_loop_start      (loop_start_r),
+      .o_loop_end        (loop_end_r),
+      .o_loop_count      (loop_count_r),
+      .o_desc            (desc_r),
+      .o_param           (param_r),
+      .o_slot            (slot_r),
+      .o_fault_rec       (fault_r),
+      .o_instret         (instret_r),
+      .o_bp_skip         (bp_skip_r)
+  );
+
+  assign o_fault_rec = fault_r;
+
+  // ===========================================================================
+  // Jobs and ownership operations
+  // ===========================================================================
+
+  logic ex_killed_group;
+
+  assign ex_killed_group = i_kill.valid && i_from_sched.group[ex_r.ctx] == i_kill.group;
+  assign job_send = ex_complete && !ex_r.pseudo && ex_r.dec.kind == K_ISSUE && !ex_killed_group;
+  assign own_send = ex_complete && !ex_r.pseudo && ex_r.dec.kind == K_OWN && !ex_killed_group;
+
+  // ===========================================================================
+  // Scheduler and abort outputs
+  // ===========================================================================
+
+  logic ex_task;
+
+  assign ex_task = ex_complete && !ex_r.pseudo;
+
+  always_comb begin
+    o_to_sched                = '0;
+    o_to_sched.leave_valid    = leave_now;
+    o_to_sched.leave_kind     = leave_kind;
+    o_to_sched.leave_ctx      = run_ctx_r;
+    o_to_sched.leave_mask     = leave_mask;
+    o_to_sched.leave_units    = leave_units;
+    o_to_sched.ev_clear_valid = ex_task && ex_r.dec.kind == K_WAIT;
+    o_to_sched.ev_clear_ctx   = ex_r.ctx;
+    o_to_sched.ev_clear_mask  = ex_pending;
+    o_to_sched.post_valid     = ex_task && ex_r.dec.kind == K_POST;
+    o_to_sched.post_ctx       = ex_rs1[CTX_W-1:0];
+    o_to_sched.done_valid     = ex_task && ex_r.dec.kind == K_DONE;
+    o_to_sched.done_group     = i_from_sched.group[ex_r.ctx];
+    o_to_sched.rearm_valid    = ex_task && ex_r.dec.kind == K_REARM;
+    o_to_sched.rearm_group    = i_from_sched.group[ex_r.ctx];
+    o_to_sched.rearm_rel      = ex_rs1;
+    o_to_sched.issue_valid    = job_send;
+    o_to_sched.issue_ctx      = ex_r.ctx;
+    o_to_sched.issue_unit     = unit_e'(ex_r.dec.funct3);
+    o_to_sched.bp_hit         = leave_now && leave_bp;
+    o_to_sched.bp_ctx         = id_ctx_r;
+    o_to_sched.run_valid      = start_now;
+    o_to_sched.run_ctx        = start_ctx;
+
+    o_abort_req               = '0;
+    if (fault_now && fault_cause != FC_EBREAK) begin
+      o_abort_req.valid = 1'b1;
+      o_abort_req.group = i_from_sched.group[fault_ctx];
+      o_abort_req.epoch = i_from_sched.epoch[fault_ctx];
+      o_abort_req.cause = AC_FAULT;
+    end else if (ex_task && ex_r.dec.kind == K_ABORT) begin
+      o_abort_req.valid = 1'b1;
+      o_abort_req.group = ex_rs1[GROUP_W-1:0];
+      o_abort_req.epoch = i_from_sched.epoch[ex_r.ctx];
+      o_abort_req.cause = AC_SW;
+    end
+  end
+
+  // ===========================================================================
+  // Retire trace
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_r <= '0;
+    end else begin
+      retire_r.valid      <= wb_r.valid;
+      retire_r.ctx        <= wb_r.ctx;
+      retire_r.pc         <= wb_r.pc;
+      retire_r.insn       <= wb_r.insn;
+      retire_r.rd_we      <= wb_r.rd_we;
+      retire_r.rd         <= wb_r.rd;
+      retire_r.rd_value   <= wb_r.value;
+      retire_r.mem_we     <= wb_r.mem_we;
+      retire_r.mem_addr   <= wb_r.addr;
+      retire_r.mem_strobe <= wb_r.strobe;
+      retire_r.mem_wdata  <= wb_r.wdata;
+    end
+  end
+
+  assign o_retire = retire_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_job_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_job_valid));
+  a_job_built :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_job_valid & ~UNITS_BUILT) == '0);
+  a_id_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    id_valid_r |-> run_valid_r && id_ctx_r == run_ctx_r);
+  a_mem_evt_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mem_evt |-> run_valid_r && mem_r.ctx == run_ctx_r);
+  a_leave_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leave_now |-> run_valid_r);
+  a_start_not_leaver :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_now && leave_now |-> start_ctx != run_ctx_r);
+  a_one_abort_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(fault_now && ex_task && ex_r.dec.kind == K_ABORT));
+  a_redirect_empty_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) redir_valid_r |-> !id_valid_r);
+
+endmodule

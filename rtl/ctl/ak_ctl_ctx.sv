@@ -1,0 +1,212 @@
+// =============================================================================
+// ak_ctl_ctx.sv : per-context controller state
+// =============================================================================
+
+module ak_ctl_ctx
+  import ak_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Restart
+    input logic [NUM_CTX-1:0]           i_restart,
+    input logic [NUM_CTX-1:0][XLEN-1:0] i_restart_pc,
+
+    // Resume address of a leaving context
+    input logic             i_leave,
+    input logic [CTX_W-1:0] i_leave_ctx,
+    input logic [ XLEN-1:0] i_leave_pc,
+
+    // Loop setup from EX
+    input logic             i_loop_set,
+    input logic [CTX_W-1:0] i_loop_ctx,
+    input logic             i_loop_level,
+    input logic [ XLEN-1:0] i_loop_start,
+    input logic [ XLEN-1:0] i_loop_end,
+    input logic [ XLEN-1:0] i_loop_count,
+
+    // Back edge taken in ID, and back edges of squashed instructions
+    input logic             i_back,
+    input logic [CTX_W-1:0] i_back_ctx,
+    input logic             i_back_level,
+    input logic             i_undo_ex,
+    input logic [CTX_W-1:0] i_undo_ex_ctx,
+    input logic             i_undo_ex_level,
+    input logic             i_undo_mem,
+    input logic [CTX_W-1:0] i_undo_mem_ctx,
+    input logic             i_undo_mem_level,
+
+    // Descriptor and parameter writes
+    input logic             i_desc_we,
+    input logic             i_param_we,
+    input logic [CTX_W-1:0] i_setup_ctx,
+    input logic [      1:0] i_setup_index,
+    input logic [ XLEN-1:0] i_setup_word0,
+    input logic [     27:0] i_setup_word1,
+
+    // Result slots
+    input logic              i_cpl_valid,
+    input cpl_t              i_cpl,
+    input logic              i_slot_clear,
+    input logic [ CTX_W-1:0] i_slot_clear_ctx,
+    input logic [SLOT_W-1:0] i_slot_clear_index,
+
+    // Fault record
+    input logic                   i_fault,
+    input logic       [CTX_W-1:0] i_fault_ctx,
+    input fault_rec_t             i_fault_rec,
+
+    // Retired count
+    input logic             i_count_up,
+    input logic [CTX_W-1:0] i_count_up_ctx,
+    input logic             i_count_down,
+    input logic [CTX_W-1:0] i_count_down_ctx,
+
+    // Breakpoint skip
+    input logic             i_skip_set,
+    input logic             i_skip_clear,
+    input logic [CTX_W-1:0] i_skip_ctx,
+
+    // State
+    output logic       [NUM_CTX-1:0][     XLEN-1:0]                     o_pc_save,
+    output logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           o_loop_start,
+    output logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           o_loop_end,
+    output logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           o_loop_count,
+    output sdesc_t     [NUM_CTX-1:0][ NUM_DESC-1:0]                     o_desc,
+    output logic       [NUM_CTX-1:0][NUM_PARAM-1:0][XLEN-1:0]           o_param,
+    output logic       [NUM_CTX-1:0][ NUM_SLOT-1:0][     2:0][XLEN-1:0] o_slot,
+    output fault_rec_t [NUM_CTX-1:0]                                    o_fault_rec,
+    output logic       [NUM_CTX-1:0][         63:0]                     o_instret,
+    output logic       [NUM_CTX-1:0]                                    o_bp_skip
+);
+
+  logic       [NUM_CTX-1:0][     XLEN-1:0]                     pc_save_r;
+  logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_start_r;
+  logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_end_r;
+  logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_count_r;
+  sdesc_t     [NUM_CTX-1:0][ NUM_DESC-1:0]                     desc_r;
+  logic       [NUM_CTX-1:0][NUM_PARAM-1:0][XLEN-1:0]           param_r;
+  logic       [NUM_CTX-1:0][ NUM_SLOT-1:0][     2:0][XLEN-1:0] slot_r;
+  fault_rec_t [NUM_CTX-1:0]                                    fault_r;
+  logic       [NUM_CTX-1:0][         63:0]                     instret_r;
+  logic       [NUM_CTX-1:0]                                    bp_skip_r;
+
+  function automatic logic hits(logic valid, logic [CTX_W-1:0] ctx, logic [CTX_W-1:0] c);
+    return valid && ctx == c;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pc_save_r    <= '0;
+      loop_start_r <= '0;
+      loop_end_r   <= '0;
+      loop_count_r <= '0;
+      desc_r       <= '0;
+      param_r      <= '0;
+      slot_r       <= '0;
+      fault_r      <= '0;
+      instret_r    <= '0;
+      bp_skip_r    <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        // Resume address
+        if (i_restart[c]) begin
+          pc_save_r[c] <= i_restart_pc[c];
+        end else if (hits(i_leave, i_leave_ctx, CTX_W'(c))) begin
+          pc_save_r[c] <= i_leave_pc;
+        end
+
+        // Loops
+        for (int l = 0; l < NUM_LOOP; l++) begin
+          if (i_restart[c]) begin
+            loop_start_r[c][l] <= '0;
+            loop_end_r[c][l]   <= '0;
+            loop_count_r[c][l] <= '0;
+          end else if (hits(i_loop_set, i_loop_ctx, CTX_W'(c)) && i_loop_level == 1'(l)) begin
+            loop_start_r[c][l] <= i_loop_start;
+            loop_end_r[c][l]   <= i_loop_end;
+            loop_count_r[c][l] <= i_loop_count;
+          end else begin
+            loop_count_r[c][l] <= loop_count_r[c][l] -
+                XLEN'(hits(i_back, i_back_ctx, CTX_W'(c)) && i_back_level == 1'(l)) +
+                XLEN'(hits(i_undo_ex, i_undo_ex_ctx, CTX_W'(c)) && i_undo_ex_level == 1'(l)) +
+                XLEN'(hits(i_undo_mem, i_undo_mem_ctx, CTX_W'(c)) && i_undo_mem_level == 1'(l));
+          end
+        end
+
+        // Descriptors and parameters
+        for (int d = 0; d < NUM_DESC; d++) begin
+          if (i_restart[c]) begin
+            desc_r[c][d]  <= '0;
+            param_r[c][d] <= '0;
+          end else if (i_setup_ctx == CTX_W'(c) && i_setup_index == 2'(d)) begin
+            if (i_desc_we) desc_r[c][d] <= sdesc_t'({i_setup_word1, i_setup_word0});
+            if (i_param_we) param_r[c][d] <= i_setup_word0;
+          end
+        end
+
+        // Result slots, a completion wins over a clear
+        for (int s = 0; s < NUM_SLOT; s++) begin
+          if (i_restart[c]) begin
+            slot_r[c][s] <= '0;
+          end else if (hits(i_cpl_valid, i_cpl.ctx, CTX_W'(c)) && i_cpl.slot == SLOT_W'(s)) begin
+            slot_r[c][s][0] <= {1'b1, 25'h0, i_cpl.status, 1'b0, i_cpl.unit};
+            slot_r[c][s][1] <= i_cpl.result[0];
+            slot_r[c][s][2] <= i_cpl.result[1];
+          end else if (hits(
+                  i_slot_clear, i_slot_clear_ctx, CTX_W'(c)
+              ) && i_slot_clear_index == SLOT_W'(s)) begin
+            slot_r[c][s][0][31] <= 1'b0;
+          end
+        end
+
+        // Fault record, kept across restart
+        if (hits(i_fault, i_fault_ctx, CTX_W'(c))) fault_r[c] <= i_fault_rec;
+
+        // Retired count
+        if (i_restart[c]) begin
+          instret_r[c] <= '0;
+        end else if (hits(i_count_up, i_count_up_ctx, CTX_W'(c))) begin
+          instret_r[c] <= instret_r[c] + 64'd1;
+        end else if (hits(i_count_down, i_count_down_ctx, CTX_W'(c))) begin
+          instret_r[c] <= instret_r[c] - 64'd1;
+        end
+
+        // Breakpoint skip
+        if (i_restart[c]) begin
+          bp_skip_r[c] <= 1'b0;
+        end else if (hits(i_skip_set, i_skip_ctx, CTX_W'(c))) begin
+          bp_skip_r[c] <= 1'b1;
+        end else if (hits(i_skip_clear, i_skip_ctx, CTX_W'(c))) begin
+          bp_skip_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The scheduler drops completions of old epochs before they get here
+  logic unused_cpl_tag;
+
+  assign unused_cpl_tag = ^{i_cpl.group, i_cpl.epoch};
+
+  assign o_pc_save      = pc_save_r;
+  assign o_loop_start   = loop_start_r;
+  assign o_loop_end     = loop_end_r;
+  assign o_loop_count   = loop_count_r;
+  assign o_desc         = desc_r;
+  assign o_param        = param_r;
+  assign o_slot         = slot_r;
+  assign o_fault_rec    = fault_r;
+  assign o_instret      = instret_r;
+  assign o_bp_skip      = bp_skip_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_one_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_count_up && i_count_down));
+  a_setup_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_desc_we && i_param_we));
+
+endmodule

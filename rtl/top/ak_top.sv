@@ -73,4 +73,323 @@ module ak_top
   output logic                            o_irq
 );
 
+  // Units built in this release, for the controller's illegal-job check
+  localparam logic [NUM_UNIT-1:0] UNITS_BUILT = 6'b000001;
+
+  // ===========================================================================
+  // Interconnect
+  // ===========================================================================
+
+  // Controller and scheduler
+  ctl2sched_t                                 ctl_to_sched;
+  sched2ctl_t                                 sched_to_ctl;
+  abort_req_t                                 ctl_abort;
+  fault_rec_t  [     NUM_CTX-1:0]             fault_rec;
+  kill_t                                      kill;
+  logic        [NUM_KILL_ACK-1:0]             kill_ack;
+  logic                                       cpl_valid;
+  cpl_t                                       cpl;
+
+  // Jobs
+  logic        [    NUM_UNIT-1:0]             job_valid;
+  job_t                                       job;
+  logic        [    NUM_UNIT-1:0]             job_ready;
+  logic        [    NUM_UNIT-1:0]             unit_idle;
+  logic        [    NUM_UNIT-1:0]             unit_cpl_valid;
+  cpl_t        [    NUM_UNIT-1:0]             unit_cpl;
+  logic        [    NUM_UNIT-1:0]             unit_cpl_ready;
+
+  // Banks
+  own_op_t                                    own_op;
+  bank_stat_t  [    NUM_BANK-1:0]             bank_stat;
+  ev_post_t    [    NUM_BANK-1:0]             mem_ev;
+  strm_req_t   [    NUM_PORT-1:0]             strm_req;
+  strm_rsp_t   [    NUM_PORT-1:0]             strm_rsp;
+  strm_ctl_t   [    NUM_PORT-1:0]             strm_ctl;
+  scalar_req_t                                ctl_scalar_req;
+  scalar_rsp_t                                ctl_scalar_rsp;
+  scalar_req_t                                dbg_scalar_req;
+  scalar_rsp_t                                dbg_scalar_rsp;
+
+  // Register buses
+  bus_req_t                                   ctl_reg_req;
+  bus_rsp_t                                   ctl_reg_rsp;
+  bus_req_t                                   tcm_req;
+  bus_rsp_t                                   tcm_rsp;
+  bus_req_t                                   sched_reg_req;
+  bus_rsp_t                                   sched_reg_rsp;
+  bus_req_t                                   dfe_reg_req;
+  bus_rsp_t                                   dfe_reg_rsp;
+  bus_req_t                                   mem_reg_req;
+  bus_rsp_t                                   mem_reg_rsp;
+
+  // Status between the scheduler, front end and configuration
+  logic        [      TIME_W-1:0]             time_now;
+  logic        [     NUM_IRQ-1:0]             sched_irq;
+  logic                                       sched_quiet;
+  logic        [     NUM_CTX-1:0]             post_mask;
+  bp_cfg_t                                    bp_cfg;
+  ev_post_t    [  2*NUM_CHAN-1:0]             dfe_ev;
+  logic                                       rearm_valid;
+  logic        [     GROUP_W-1:0]             rearm_group;
+  logic                                       dfe_overflow;
+
+  // Capture
+  cap_wr_t     [   NUM_SPORT-1:0]             cap_wr;
+  logic        [   NUM_SPORT-1:0][CHAN_W-1:0] cap_chan;
+  cap_own_t    [    NUM_CHAN-1:0]             cap_own;
+
+  // Read by testbenches through a hierarchical reference
+  retire_t                                    retire_trace;
+
+  // ===========================================================================
+  // Controller
+  // ===========================================================================
+
+  ak_ctl #(
+      .UNITS_BUILT(UNITS_BUILT)
+  ) u_ctl (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_to_sched  (ctl_to_sched),
+      .i_from_sched(sched_to_ctl),
+      .o_abort_req (ctl_abort),
+      .o_fault_rec (fault_rec),
+      .i_kill      (kill),
+      .i_cpl_valid (cpl_valid),
+      .i_cpl       (cpl),
+      .o_job_valid (job_valid),
+      .o_job       (job),
+      .i_job_ready (job_ready),
+      .i_unit_idle (unit_idle),
+      .o_own_op    (own_op),
+      .i_bank_stat (bank_stat),
+      .o_scalar_req(ctl_scalar_req),
+      .i_scalar_rsp(ctl_scalar_rsp),
+      .o_reg_req   (ctl_reg_req),
+      .i_reg_rsp   (ctl_reg_rsp),
+      .i_dbg_req   (tcm_req),
+      .o_dbg_rsp   (tcm_rsp),
+      .i_bp_cfg    (bp_cfg),
+      .o_retire    (retire_trace)
+  );
+
+  // ===========================================================================
+  // Scheduler
+  // ===========================================================================
+
+  ak_sched u_sched (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ctl        (ctl_to_sched),
+      .o_sched      (sched_to_ctl),
+      .i_abort_ctl  (ctl_abort),
+      .i_fault      (fault_rec),
+      .i_abort_dma  ('0),
+      .i_dfe_ev     (dfe_ev),
+      .i_mem_ev     (mem_ev),
+      .i_cpl_valid  (unit_cpl_valid),
+      .i_cpl        (unit_cpl),
+      .o_cpl_ready  (unit_cpl_ready),
+      .o_cpl_valid  (cpl_valid),
+      .o_cpl        (cpl),
+      .o_kill       (kill),
+      .i_kill_ack   (kill_ack),
+      .o_rearm_valid(rearm_valid),
+      .o_rearm_group(rearm_group),
+      .i_reg_req    (sched_reg_req),
+      .o_reg_rsp    (sched_reg_rsp),
+      .i_post_mask  (post_mask),
+      .o_irq_set    (sched_irq),
+      .o_time       (time_now),
+      .o_quiet      (sched_quiet)
+  );
+
+  // ===========================================================================
+  // Configuration and APB
+  // ===========================================================================
+
+  logic dma_stop;
+
+  ak_cfg u_cfg (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_apb_psel    (i_apb_psel),
+      .i_apb_penable (i_apb_penable),
+      .i_apb_pwrite  (i_apb_pwrite),
+      .i_apb_paddr   (i_apb_paddr),
+      .i_apb_pwdata  (i_apb_pwdata),
+      .i_apb_pstrb   (i_apb_pstrb),
+      .i_apb_pprot   (i_apb_pprot),
+      .o_apb_pready  (o_apb_pready),
+      .o_apb_prdata  (o_apb_prdata),
+      .o_apb_pslverr (o_apb_pslverr),
+      .i_ctl_reg_req (ctl_reg_req),
+      .o_ctl_reg_rsp (ctl_reg_rsp),
+      .o_tcm_req     (tcm_req),
+      .i_tcm_rsp     (tcm_rsp),
+      .o_bank_req    (dbg_scalar_req),
+      .i_bank_rsp    (dbg_scalar_rsp),
+      .o_sched_req   (sched_reg_req),
+      .i_sched_rsp   (sched_reg_rsp),
+      .o_dfe_req     (dfe_reg_req),
+      .i_dfe_rsp     (dfe_reg_rsp),
+      .o_mem_req     (mem_reg_req),
+      .i_mem_rsp     (mem_reg_rsp),
+      .i_time        (time_now),
+      .i_sched_irq   (sched_irq),
+      .i_sched_quiet (sched_quiet),
+      .i_dfe_overflow(dfe_overflow),
+      .i_dma_idle    (1'b1),
+      .o_dma_stop    (dma_stop),
+      .o_post_mask   (post_mask),
+      .o_bp          (bp_cfg),
+      .o_irq         (o_irq)
+  );
+
+  // ===========================================================================
+  // Data memory and crossbar
+  // ===========================================================================
+
+  logic [NUM_CHAN-1:0] chan_home;
+
+  ak_mem u_mem (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_strm_req      (strm_req),
+      .o_strm_rsp      (strm_rsp),
+      .i_strm_ctl      (strm_ctl),
+      .i_dma_wr_bank   ('0),
+      .i_job_valid     (job_valid),
+      .i_job_ready     (job_ready),
+      .i_job           (job),
+      .i_own_op        (own_op),
+      .o_bank_stat     (bank_stat),
+      .o_ev_post       (mem_ev),
+      .i_kill          (kill),
+      .o_kill_ack      (kill_ack[KILL_ACK_MEM]),
+      .i_cap_wr        (cap_wr),
+      .i_cap_chan      (cap_chan),
+      .i_cap_own       (cap_own),
+      .o_chan_home     (chan_home),
+      .i_ctl_scalar_req(ctl_scalar_req),
+      .o_ctl_scalar_rsp(ctl_scalar_rsp),
+      .i_dbg_scalar_req(dbg_scalar_req),
+      .o_dbg_scalar_rsp(dbg_scalar_rsp),
+      .i_reg_req       (mem_reg_req),
+      .o_reg_rsp       (mem_reg_rsp)
+  );
+
+  // ===========================================================================
+  // MAC cluster 0
+  // ===========================================================================
+
+  ak_cmac #(
+      .UNIT(UNIT_CMAC0)
+  ) u_cmac0 (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_valid(job_valid[UNIT_CMAC0]),
+      .i_job      (job),
+      .o_job_ready(job_ready[UNIT_CMAC0]),
+      .o_idle     (unit_idle[UNIT_CMAC0]),
+      .i_bank_stat(bank_stat),
+      .o_strm_req (strm_req[PORT_CMAC0_D:PORT_CMAC0_A]),
+      .i_strm_rsp (strm_rsp[PORT_CMAC0_D:PORT_CMAC0_A]),
+      .o_strm_ctl (strm_ctl[PORT_CMAC0_D:PORT_CMAC0_A]),
+      .o_cpl_valid(unit_cpl_valid[UNIT_CMAC0]),
+      .o_cpl      (unit_cpl[UNIT_CMAC0]),
+      .i_cpl_ready(unit_cpl_ready[UNIT_CMAC0]),
+      .i_kill     (kill),
+      .o_kill_ack (kill_ack[UNIT_CMAC0])
+  );
+
+  // ===========================================================================
+  // Units not built: CMAC1, CALU, VIT, BIT, DMA
+  // ===========================================================================
+
+  // Their stream ports are idle, they take no job, complete nothing and
+  // acknowledge every kill at once.
+  for (genvar u = 0; u < NUM_UNIT; u++) begin : g_unit_absent
+    if (u != int'(UNIT_CMAC0)) begin : g_tie
+      assign job_ready[u]      = 1'b0;
+      assign unit_idle[u]      = 1'b0;
+      assign unit_cpl_valid[u] = 1'b0;
+      assign unit_cpl[u]       = '0;
+      assign kill_ack[u]       = kill.valid;
+    end
+  end
+
+  for (genvar p = int'(PORT_CMAC0_D) + 1; p < NUM_PORT; p++) begin : g_port_absent
+    assign strm_req[p] = '0;
+    assign strm_ctl[p] = '0;
+  end
+
+  // Outputs of the absent units' connections and of the DMA controls have no
+  // load until those units are built. The sink keeps lint quiet about them,
+  // and the retire trace is kept for testbenches only.
+  logic unused_absent;
+
+  always_comb begin
+    unused_absent = ^{unit_cpl_ready[NUM_UNIT-1:1], dma_stop, chan_home, retire_trace};
+    for (int p = int'(PORT_CMAC0_D) + 1; p < NUM_PORT; p++) begin
+      unused_absent ^= ^strm_rsp[p];
+    end
+  end
+
+  // ===========================================================================
+  // Front end
+  // ===========================================================================
+
+  ak_dfe u_dfe (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sample_valid(i_sample_valid),
+      .i_sample_i    (i_sample_i),
+      .i_sample_q    (i_sample_q),
+      .o_gain_word   (o_gain_word),
+      .o_gain_strobe (o_gain_strobe),
+      .o_cap_wr      (cap_wr),
+      .o_cap_chan    (cap_chan),
+      .o_cap_own     (cap_own),
+      .i_bank_stat   (bank_stat),
+      .o_ev_post     (dfe_ev),
+      .i_kill        (kill),
+      .i_rearm_valid (rearm_valid),
+      .i_rearm_group (rearm_group),
+      .i_reg_req     (dfe_reg_req),
+      .o_reg_rsp     (dfe_reg_rsp),
+      .o_overflow    (dfe_overflow)
+  );
+
+  // ===========================================================================
+  // AXI4 manager, idle until the DMA unit is built
+  // ===========================================================================
+
+  assign o_axi_awvalid = 1'b0;
+  assign o_axi_awid    = '0;
+  assign o_axi_awaddr  = '0;
+  assign o_axi_awlen   = '0;
+  assign o_axi_awsize  = '0;
+  assign o_axi_awburst = '0;
+  assign o_axi_wvalid  = 1'b0;
+  assign o_axi_wdata   = '0;
+  assign o_axi_wstrb   = '0;
+  assign o_axi_wlast   = 1'b0;
+  assign o_axi_bready  = 1'b1;
+  assign o_axi_arvalid = 1'b0;
+  assign o_axi_arid    = '0;
+  assign o_axi_araddr  = '0;
+  assign o_axi_arlen   = '0;
+  assign o_axi_arsize  = '0;
+  assign o_axi_arburst = '0;
+  assign o_axi_rready  = 1'b1;
+
+  // AXI inputs are not read until the DMA unit is built
+  logic unused_axi;
+
+  assign unused_axi = ^{i_axi_awready, i_axi_wready, i_axi_bvalid, i_axi_bid, i_axi_bresp,
+                        i_axi_arready, i_axi_rvalid, i_axi_rid, i_axi_rdata, i_axi_rresp,
+                        i_axi_rlast};
+
 endmodule

@@ -768,3 +768,32 @@ on the design and is removed by synthesis.
 A second signal ``cpl_trace`` of type ``cpl_trace_t`` holds one record for
 every completion written to a result slot, in the cycle in which it is
 written. Completions discarded because their epoch is stale never appear.
+
+11 Rules for units not yet built
+================================
+
+The Viterbi decoder and the DMA unit are not yet built. Their unit documents
+will follow these rules, which the other units already rely on.
+
+11.1 Viterbi blocks that span jobs
+----------------------------------
+
+ak_vit keeps no decoder state between jobs, because jobs of the two streams
+alternate on it. A code block longer than one job is decoded as a chain of
+jobs marked first, continue and last. A job that is not last ends by writing
+its 64 path metrics and the survivors of its unfinished traceback window to a
+state area in a bank owned by its group, and a job that is not first starts
+by reading them back. The cycles of the save and restore count against the
+job. The decoded output of a chained block is then the same whatever runs on
+the decoder between its jobs.
+
+11.2 Write responses of aborted DMA transfers
+---------------------------------------------
+
+An abort frees the DMA's outstanding-transfer entries of the group at once,
+but the subordinate still owes a write response for every write burst
+already sent. The DMA keeps, per AXI ID, a count of write responses owed to
+aborted bursts and discards that many responses on the ID before it matches
+a response to a new entry. A new write on that ID waits while the count is at
+its maximum. A late response, error or not, therefore never completes or
+aborts a transfer of the restarted group.

@@ -1,0 +1,2 @@
+-f rtl/cmac/cmac.f
+dv/unit/cmac/tb_cmac.sv

@@ -1,0 +1,670 @@
+// =============================================================================
+// ak_cmac_dp.sv : complex MAC cluster datapath and output queue
+// =============================================================================
+
+module ak_cmac_dp
+  import ak_pkg::*;
+  import ak_cmac_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Pass control
+    input pass_cfg_t i_cfg,
+    input logic      i_flush,
+    input logic      i_job_start,
+    input logic      i_pass_start,
+
+    // Read beat
+    input logic         i_take,
+    input beat_t        i_take_beat,
+    input cbeat_t       i_rd_a,
+    input cbeat_t       i_rd_b,
+    input logic   [7:0] i_beat_index,
+
+    // Output queue
+    output logic      o_oq_valid,
+    output oq_entry_t o_oq_head,
+    input  logic      i_oq_pop,
+    output logic      o_oq_empty,
+
+    // Status
+    output logic                  o_busy,
+    output logic                  o_mat_busy,
+    output logic   [SAMPLE_W-2:0] o_scan_or,
+    output logic   [SAMPLE_W-2:0] o_out_or,
+    output logic   [SATCNT_W-1:0] o_sat_count,
+    output logic                  o_sat_any,
+    output cword_t                o_dot
+);
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic logic [SAMPLE_W-2:0] magnitude(input logic [SAMPLE_W-1:0] value);
+    return value[SAMPLE_W-2:0] ^ {(SAMPLE_W - 1) {value[SAMPLE_W-1]}};
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] sat40_add(input logic signed [ACC_W-1:0] acc,
+                                                        input logic signed [BFLY_W-1:0] value,
+                                                        output logic overflow);
+    logic signed [ACC_W:0] sum;
+    sum = {acc[ACC_W-1], acc} + (ACC_W + 1)'(value);
+    overflow = sum[ACC_W] != sum[ACC_W-1];
+    if (!overflow) begin
+      return sum[ACC_W-1:0];
+    end else if (sum[ACC_W]) begin
+      return {1'b1, {(ACC_W - 1) {1'b0}}};
+    end else begin
+      return {1'b0, {(ACC_W - 1) {1'b1}}};
+    end
+  endfunction
+
+  // ===========================================================================
+  // Pass kind flags
+  // ===========================================================================
+
+  logic kind_fft;
+  logic kind_sum;
+  logic kind_mat;
+  logic kind_pair;
+
+  assign kind_fft  = i_cfg.kind == PK_FFT;
+  assign kind_sum  = (i_cfg.kind == PK_DOT) || (i_cfg.kind == PK_CORR);
+  assign kind_mat  = i_cfg.kind == PK_MAT;
+  assign kind_pair = kind_sum || (i_cfg.kind == PK_VMUL);
+
+  // ===========================================================================
+  // Side captures: headroom scan and matrix rows
+  // ===========================================================================
+
+  logic   [SAMPLE_W-2:0] scan_or_r;
+  logic   [SAMPLE_W-2:0] scan_beat;
+  cbeat_t [NUM_LANE-1:0] matrix_r;
+
+  always_comb begin
+    scan_beat = '0;
+    for (int m = 0; m < NUM_LANE; m++) begin
+      if (i_take_beat.mask[m]) begin
+        scan_beat = scan_beat | magnitude(i_rd_a[m].re) | magnitude(i_rd_a[m].im);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_job_start) begin
+      scan_or_r <= '0;
+    end else if (i_take && i_cfg.kind == PK_SCAN) begin
+      scan_or_r <= scan_or_r | scan_beat;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_take && i_cfg.kind == PK_MLOAD) begin
+      matrix_r[i_beat_index[1:0]] <= i_rd_b;
+    end
+  end
+
+  assign o_scan_or = scan_or_r;
+
+  // ===========================================================================
+  // P1 capture, column expansion and twiddle index
+  // ===========================================================================
+
+  beat_t              p1_r;
+  cbeat_t             p1_a_r;
+  cbeat_t             p1_b_r;
+  logic   [      1:0] p1_col_r;
+  logic   [      1:0] mat_left_r;
+  logic   [TWI_W-1:0] tw_e1_r;
+  logic   [TWI_W-1:0] tw_e2_r;
+  logic   [TWI_W-1:0] tw_e3_r;
+
+  logic   [      7:0] tw_j;
+  logic   [TWI_W-1:0] tw_e1;
+  logic   [TWI_W-1:0] tw_e2;
+
+  always_comb begin
+    tw_j  = i_beat_index & 8'((9'd1 << (2 * i_cfg.stage)) - 9'd1);
+    tw_e1 = {2'b00, tw_j} << (8 - 2 * i_cfg.stage);
+    tw_e2 = {tw_e1[TWI_W-2:0], 1'b0};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      p1_r.valid <= 1'b0;
+      mat_left_r <= '0;
+    end else if (i_take && i_take_beat.valid) begin
+      p1_r       <= i_take_beat;
+      p1_a_r     <= i_rd_a;
+      p1_b_r     <= i_rd_b;
+      p1_col_r   <= '0;
+      mat_left_r <= kind_mat ? i_cfg.cols : 2'd0;
+      tw_e1_r    <= tw_e1;
+      tw_e2_r    <= tw_e2;
+      tw_e3_r    <= tw_e1 + tw_e2;
+    end else if (mat_left_r != 2'd0) begin
+      p1_col_r   <= p1_col_r + 2'd1;
+      mat_left_r <= mat_left_r - 2'd1;
+    end else begin
+      p1_r.valid <= 1'b0;
+    end
+  end
+
+  assign o_mat_busy = mat_left_r != 2'd0;
+
+  beat_t p1_beat;
+
+  always_comb begin
+    p1_beat = p1_r;
+    if (kind_mat) begin
+      p1_beat.clear = p1_col_r == 2'd0;
+      p1_beat.emit  = p1_col_r == i_cfg.cols;
+      p1_beat.push  = p1_col_r == i_cfg.cols;
+    end
+  end
+
+  // ===========================================================================
+  // P2 operand select and twiddle lookup
+  // ===========================================================================
+
+  logic [NUM_LANE-1:1][SAMPLE_W-1:0] tw_cos;
+  logic [NUM_LANE-1:1][SAMPLE_W-1:0] tw_sin;
+  logic [NUM_LANE-1:1][TWI_W-1:0]    tw_index;
+
+  assign tw_index[1] = tw_e1_r;
+  assign tw_index[2] = tw_e2_r;
+  assign tw_index[3] = tw_e3_r;
+
+  for (genvar m = 1; m < NUM_LANE; m++) begin : g_twiddle
+    ak_cmac_twiddle u_twiddle (
+        .i_index(tw_index[m][7:0]),
+        .o_cos  (tw_cos[m]),
+        .o_sin  (tw_sin[m])
+    );
+  end
+
+  beat_t  p2_r;
+  cbeat_t p2_a_r;
+  cbeat_t p2_b_r;
+
+  cbeat_t op_a;
+  cbeat_t op_b;
+
+  always_comb begin
+    for (int m = 0; m < NUM_LANE; m++) begin
+      op_a[m] = p1_a_r[m];
+      op_b[m] = p1_b_r[m];
+      if (kind_fft) begin
+        if (m == 0) begin
+          op_b[m] = '{re: TW_ONE, im: '0};
+        end else begin
+          // The index stays below 768, so the fourth quadrant is never used
+          case (tw_index[m][9:8])
+            2'd0:    op_b[m] = '{re: tw_cos[m], im: -tw_sin[m]};
+            2'd1:    op_b[m] = '{re: -tw_sin[m], im: -tw_cos[m]};
+            default: op_b[m] = '{re: -tw_cos[m], im: tw_sin[m]};
+          endcase
+          if (i_cfg.inverse) begin
+            op_b[m].im = -op_b[m].im;
+          end
+        end
+      end else if (kind_mat) begin
+        op_a[m] = matrix_r[m][p1_col_r];
+        op_b[m] = p1_a_r[p1_col_r];
+      end else if (!p1_r.mask[m]) begin
+        // The memory unit leaves masked lanes undefined
+        op_a[m] = '0;
+        op_b[m] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      p2_r.valid <= 1'b0;
+    end else begin
+      p2_r <= p1_beat;
+      if (p1_beat.valid) begin
+        p2_a_r <= op_a;
+        p2_b_r <= op_b;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // P3 multiply
+  // ===========================================================================
+
+  beat_t                    p3_r;
+  logic signed [PROD_W-1:0] prod_rr_r[NUM_LANE];
+  logic signed [PROD_W-1:0] prod_ii_r[NUM_LANE];
+  logic signed [PROD_W-1:0] prod_ri_r[NUM_LANE];
+  logic signed [PROD_W-1:0] prod_ir_r[NUM_LANE];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      p3_r.valid <= 1'b0;
+    end else begin
+      p3_r <= p2_r;
+      if (p2_r.valid) begin
+        for (int m = 0; m < NUM_LANE; m++) begin
+          prod_rr_r[m] <= p2_a_r[m].re * p2_b_r[m].re;
+          prod_ii_r[m] <= p2_a_r[m].im * p2_b_r[m].im;
+          prod_ri_r[m] <= p2_a_r[m].re * p2_b_r[m].im;
+          prod_ir_r[m] <= p2_a_r[m].im * p2_b_r[m].re;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // P4 complex combine
+  // ===========================================================================
+
+  beat_t                    p4_r;
+  logic signed [CPLX_W-1:0] z_re_r[NUM_LANE];
+  logic signed [CPLX_W-1:0] z_im_r[NUM_LANE];
+
+  logic                     conj;
+  assign conj = kind_pair && i_cfg.conj;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      p4_r.valid <= 1'b0;
+    end else begin
+      p4_r <= p3_r;
+      if (p3_r.valid) begin
+        for (int m = 0; m < NUM_LANE; m++) begin
+          if (conj) begin
+            z_re_r[m] <= CPLX_W'(prod_rr_r[m]) + CPLX_W'(prod_ii_r[m]);
+            z_im_r[m] <= CPLX_W'(prod_ir_r[m]) - CPLX_W'(prod_ri_r[m]);
+          end else begin
+            z_re_r[m] <= CPLX_W'(prod_rr_r[m]) - CPLX_W'(prod_ii_r[m]);
+            z_im_r[m] <= CPLX_W'(prod_ri_r[m]) + CPLX_W'(prod_ir_r[m]);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // P5 and P6 butterfly and lane sums
+  // ===========================================================================
+
+  logic bfly;
+  assign bfly = kind_fft || kind_sum;
+
+  beat_t                    p5_r;
+  logic signed [BFLY_W-2:0] u_re_r[NUM_LANE];
+  logic signed [BFLY_W-2:0] u_im_r[NUM_LANE];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      p5_r.valid <= 1'b0;
+    end else begin
+      p5_r <= p4_r;
+      if (p4_r.valid) begin
+        if (bfly) begin
+          u_re_r[0] <= (BFLY_W - 1)'(z_re_r[0]) + (BFLY_W - 1)'(z_re_r[2]);
+          u_im_r[0] <= (BFLY_W - 1)'(z_im_r[0]) + (BFLY_W - 1)'(z_im_r[2]);
+          u_re_r[1] <= (BFLY_W - 1)'(z_re_r[0]) - (BFLY_W - 1)'(z_re_r[2]);
+          u_im_r[1] <= (BFLY_W - 1)'(z_im_r[0]) - (BFLY_W - 1)'(z_im_r[2]);
+          u_re_r[2] <= (BFLY_W - 1)'(z_re_r[1]) + (BFLY_W - 1)'(z_re_r[3]);
+          u_im_r[2] <= (BFLY_W - 1)'(z_im_r[1]) + (BFLY_W - 1)'(z_im_r[3]);
+          u_re_r[3] <= (BFLY_W - 1)'(z_re_r[1]) - (BFLY_W - 1)'(z_re_r[3]);
+          u_im_r[3] <= (BFLY_W - 1)'(z_im_r[1]) - (BFLY_W - 1)'(z_im_r[3]);
+        end else begin
+          for (int m = 0; m < NUM_LANE; m++) begin
+            u_re_r[m] <= (BFLY_W - 1)'(z_re_r[m]);
+            u_im_r[m] <= (BFLY_W - 1)'(z_im_r[m]);
+          end
+        end
+      end
+    end
+  end
+
+  // Lane order after the second level: y0, y1, y2, y3. The inverse exchanges
+  // the two odd outputs.
+  beat_t                    p6_r;
+  logic signed [BFLY_W-1:0] v_re_r   [NUM_LANE];
+  logic signed [BFLY_W-1:0] v_im_r   [NUM_LANE];
+
+  logic signed [BFLY_W-1:0] odd_a_re;
+  logic signed [BFLY_W-1:0] odd_a_im;
+  logic signed [BFLY_W-1:0] odd_b_re;
+  logic signed [BFLY_W-1:0] odd_b_im;
+
+  always_comb begin
+    odd_a_re = BFLY_W'(u_re_r[1]) + BFLY_W'(u_im_r[3]);
+    odd_a_im = BFLY_W'(u_im_r[1]) - BFLY_W'(u_re_r[3]);
+    odd_b_re = BFLY_W'(u_re_r[1]) - BFLY_W'(u_im_r[3]);
+    odd_b_im = BFLY_W'(u_im_r[1]) + BFLY_W'(u_re_r[3]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      p6_r.valid <= 1'b0;
+    end else begin
+      p6_r <= p5_r;
+      if (p5_r.valid) begin
+        if (bfly) begin
+          v_re_r[0] <= BFLY_W'(u_re_r[0]) + BFLY_W'(u_re_r[2]);
+          v_im_r[0] <= BFLY_W'(u_im_r[0]) + BFLY_W'(u_im_r[2]);
+          v_re_r[2] <= BFLY_W'(u_re_r[0]) - BFLY_W'(u_re_r[2]);
+          v_im_r[2] <= BFLY_W'(u_im_r[0]) - BFLY_W'(u_im_r[2]);
+          v_re_r[1] <= i_cfg.inverse ? odd_b_re : odd_a_re;
+          v_im_r[1] <= i_cfg.inverse ? odd_b_im : odd_a_im;
+          v_re_r[3] <= i_cfg.inverse ? odd_a_re : odd_b_re;
+          v_im_r[3] <= i_cfg.inverse ? odd_a_im : odd_b_im;
+        end else begin
+          for (int m = 0; m < NUM_LANE; m++) begin
+            v_re_r[m] <= BFLY_W'(u_re_r[m]);
+            v_im_r[m] <= BFLY_W'(u_im_r[m]);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // P7 accumulate
+  // ===========================================================================
+
+  beat_t                      p7_r;
+  logic signed [   ACC_W-1:0] acc_re_r      [NUM_LANE];
+  logic signed [   ACC_W-1:0] acc_im_r      [NUM_LANE];
+  logic        [NUM_LANE-1:0] acc_over_re_r;
+  logic        [NUM_LANE-1:0] acc_over_im_r;
+
+  logic        [NUM_LANE-1:0] acc_lane;
+  logic        [NUM_LANE-1:0] row_en;
+  logic signed [   ACC_W-1:0] acc_re_nxt    [NUM_LANE];
+  logic signed [   ACC_W-1:0] acc_im_nxt    [NUM_LANE];
+  logic        [NUM_LANE-1:0] over_re;
+  logic        [NUM_LANE-1:0] over_im;
+
+  always_comb begin
+    for (int m = 0; m < NUM_LANE; m++) begin
+      row_en[m] = 2'(m) <= i_cfg.rows;
+    end
+    acc_lane = kind_mat ? row_en : (kind_sum ? 4'b0001 : 4'b0000);
+
+    for (int m = 0; m < NUM_LANE; m++) begin
+      acc_re_nxt[m] = sat40_add(p6_r.clear ? '0 : acc_re_r[m], v_re_r[m], over_re[m]);
+      acc_im_nxt[m] = sat40_add(p6_r.clear ? '0 : acc_im_r[m], v_im_r[m], over_im[m]);
+      if (!acc_lane[m]) begin
+        acc_re_nxt[m] = ACC_W'(v_re_r[m]);
+        acc_im_nxt[m] = ACC_W'(v_im_r[m]);
+        over_re[m]    = 1'b0;
+        over_im[m]    = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      p7_r.valid    <= 1'b0;
+      acc_over_re_r <= '0;
+      acc_over_im_r <= '0;
+    end else begin
+      p7_r          <= p6_r;
+      acc_over_re_r <= '0;
+      acc_over_im_r <= '0;
+      if (p6_r.valid) begin
+        acc_re_r      <= acc_re_nxt;
+        acc_im_r      <= acc_im_nxt;
+        acc_over_re_r <= over_re;
+        acc_over_im_r <= over_im;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // P8 and P9 convergent rounding and saturation
+  // ===========================================================================
+
+  logic [NUM_LANE-1:0] lane_en;
+
+  always_comb begin
+    case (i_cfg.kind)
+      PK_FFT:  lane_en = 4'b1111;
+      PK_VMUL: lane_en = p7_r.mask;
+      PK_MAT:  lane_en = row_en;
+      default: lane_en = 4'b0001;
+    endcase
+  end
+
+  beat_t                      p8_r;
+  logic        [NUM_LANE-1:0] p8_en_r;
+  logic signed [   ACC_W-1:0] q_re_r  [NUM_LANE];
+  logic signed [   ACC_W-1:0] q_im_r  [NUM_LANE];
+  logic        [NUM_LANE-1:0] up_re_r;
+  logic        [NUM_LANE-1:0] up_im_r;
+
+  function automatic logic [ACC_W:0] round_first(input logic signed [ACC_W-1:0] value,
+                                                 input logic [SHIFT_W-1:0] shift);
+    logic signed [ACC_W-1:0] quotient;
+    logic        [ACC_W-1:0] half;
+    logic                    up;
+    quotient = value >>> shift;
+    half     = ACC_W'(1) << (shift - 1'b1);
+    if (shift == '0) begin
+      up = 1'b0;
+    end else begin
+      up = (|(value & half)) && ((|(value & (half - ACC_W'(1)))) || quotient[0]);
+    end
+    return {up, quotient};
+  endfunction
+
+  logic [SHIFT_W-1:0] round_shift;
+  assign round_shift = i_cfg.shift;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      p8_r.valid <= 1'b0;
+      p8_en_r    <= '0;
+    end else begin
+      p8_r       <= p7_r;
+      p8_r.valid <= p7_r.valid && p7_r.emit;
+      p8_en_r    <= lane_en;
+      if (p7_r.valid && p7_r.emit) begin
+        for (int m = 0; m < NUM_LANE; m++) begin
+          {up_re_r[m], q_re_r[m]} <= round_first(acc_re_r[m], round_shift);
+          {up_im_r[m], q_im_r[m]} <= round_first(acc_im_r[m], round_shift);
+        end
+      end
+    end
+  end
+
+  function automatic logic [SAMPLE_W:0] round_second(input logic signed [ACC_W-1:0] quotient,
+                                                     input logic up);
+    logic high_ones;
+    logic high_zeros;
+    logic below_min;
+    logic sat_pos;
+    logic sat_neg;
+    high_ones = &quotient[ACC_W-1:SAMPLE_W-1];
+    high_zeros = ~|quotient[ACC_W-1:SAMPLE_W-1];
+    sat_pos    = (!quotient[ACC_W-1] && !high_zeros)
+               || (high_zeros && (&quotient[SAMPLE_W-2:0]) && up);
+
+    // -32769 rounded up is -32768, which is in range
+    below_min = (&quotient[ACC_W-1:SAMPLE_W]) && !quotient[SAMPLE_W-1] && (&quotient[SAMPLE_W-2:0]);
+    sat_neg = quotient[ACC_W-1] && !high_ones && !(below_min && up);
+    if (sat_pos) begin
+      return {1'b1, 16'h7FFF};
+    end else if (sat_neg) begin
+      return {1'b1, 16'h8000};
+    end else begin
+      return {1'b0, quotient[SAMPLE_W-1:0] + SAMPLE_W'(up)};
+    end
+  endfunction
+
+  // The clear and emit flags are not needed after rounding
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_t                 p9_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cbeat_t                out_r;
+  logic   [NUM_LANE-1:0] out_sat_re_r;
+  logic   [NUM_LANE-1:0] out_sat_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      p9_r.valid   <= 1'b0;
+      out_sat_re_r <= '0;
+      out_sat_im_r <= '0;
+    end else begin
+      p9_r         <= p8_r;
+      out_sat_re_r <= '0;
+      out_sat_im_r <= '0;
+      if (p8_r.valid) begin
+        for (int m = 0; m < NUM_LANE; m++) begin
+          if (p8_en_r[m]) begin
+            {out_sat_re_r[m], out_r[m].re} <= round_second(q_re_r[m], up_re_r[m]);
+            {out_sat_im_r[m], out_r[m].im} <= round_second(q_im_r[m], up_im_r[m]);
+          end else begin
+            out_r[m] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Output packing, headroom and saturation count
+  // ===========================================================================
+
+  cbeat_t                   pack_r;
+  logic                     oq_push;
+  oq_entry_t                oq_in;
+  logic      [SAMPLE_W-2:0] out_or_r;
+  cword_t                   dot_r;
+
+  always_comb begin
+    oq_push    = p9_r.valid && p9_r.push;
+    oq_in.data = out_r;
+    oq_in.mask = 4'b1111;
+    if (i_cfg.kind == PK_VMUL) begin
+      oq_in.mask = p9_r.mask;
+    end else if (i_cfg.kind == PK_CORR) begin
+      oq_in.data = pack_r;
+      oq_in.data[p9_r.lane] = out_r[0];
+      oq_in.mask = 4'((5'd2 << p9_r.lane) - 5'd1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_job_start) begin
+      pack_r <= '0;
+    end else if (p9_r.valid && i_cfg.kind == PK_CORR) begin
+      pack_r[p9_r.lane] <= out_r[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_pass_start) begin
+      out_or_r <= '0;
+    end else if (p9_r.valid && p9_r.push && i_cfg.kind == PK_FFT) begin
+      out_or_r <= out_or_r | magnitude(out_r[0].re) | magnitude(out_r[0].im) |
+          magnitude(out_r[1].re) | magnitude(out_r[1].im) | magnitude(out_r[2].re) |
+          magnitude(out_r[2].im) | magnitude(out_r[3].re) | magnitude(out_r[3].im);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_job_start) begin
+      dot_r <= '0;
+    end else if (p9_r.valid && p9_r.result) begin
+      dot_r <= out_r[0];
+    end
+  end
+
+  assign o_out_or = out_or_r;
+  assign o_dot    = dot_r;
+
+  // Saturation count
+  logic [         4:0] events;
+  logic [SATCNT_W-1:0] sat_count_r;
+  logic                sat_any_r;
+  logic [  SATCNT_W:0] sat_sum;
+
+  always_comb begin
+    events = '0;
+    for (int m = 0; m < NUM_LANE; m++) begin
+      events = events + 5'(out_sat_re_r[m]) + 5'(out_sat_im_r[m])
+             + 5'(acc_over_re_r[m]) + 5'(acc_over_im_r[m]);
+    end
+    sat_sum = {1'b0, sat_count_r} + (SATCNT_W + 1)'(events);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_job_start) begin
+      sat_count_r <= '0;
+      sat_any_r   <= 1'b0;
+    end else if (events != '0) begin
+      sat_count_r <= sat_sum[SATCNT_W] ? '1 : sat_sum[SATCNT_W-1:0];
+      sat_any_r   <= 1'b1;
+    end
+  end
+
+  assign o_sat_count = sat_count_r;
+  assign o_sat_any   = sat_any_r;
+
+  // ===========================================================================
+  // Output queue
+  // ===========================================================================
+
+  localparam int unsigned OQ_AW = $clog2(OQ_DEPTH);
+
+  oq_entry_t [OQ_DEPTH-1:0] oq_mem_r;
+  logic      [   OQ_AW-1:0] oq_wr_r;
+  logic      [   OQ_AW-1:0] oq_rd_r;
+  logic      [     OQ_AW:0] oq_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      oq_wr_r    <= '0;
+      oq_rd_r    <= '0;
+      oq_count_r <= '0;
+    end else begin
+      if (oq_push) begin
+        oq_mem_r[oq_wr_r] <= oq_in;
+        oq_wr_r           <= oq_wr_r + 1'b1;
+      end
+      if (i_oq_pop) begin
+        oq_rd_r <= oq_rd_r + 1'b1;
+      end
+      oq_count_r <= oq_count_r + (OQ_AW + 1)'(oq_push) - (OQ_AW + 1)'(i_oq_pop);
+    end
+  end
+
+  assign o_oq_valid = oq_count_r != '0;
+  assign o_oq_empty = oq_count_r == '0;
+  assign o_oq_head = oq_mem_r[oq_rd_r];
+
+  assign o_busy = p1_r.valid || p2_r.valid || p3_r.valid || p4_r.valid || p5_r.valid
+               || p6_r.valid || p7_r.valid || p8_r.valid || p9_r.valid
+               || (mat_left_r != 2'd0);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_oq_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    oq_push |-> (oq_count_r < (OQ_AW + 1)'(OQ_DEPTH)) || i_oq_pop);
+
+  a_oq_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_oq_pop |-> oq_count_r != '0);
+
+  a_twiddle_index_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p1_r.valid && kind_fft |-> tw_e3_r < TWI_W'(768));
+
+  a_take_not_expanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take && i_take_beat.valid |-> mat_left_r == 2'd0);
+
+endmodule

@@ -1,0 +1,1259 @@
+// =============================================================================
+// tb_dfe.sv : front end unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb;
+
+  import ak_pkg::*;
+  import dfe_tb_pkg::*;
+
+  localparam int RING = 1024;
+  localparam int WATCHDOG = 400000;
+  localparam logic [19:0] CH_BASE[2] = '{20'h2_0900, 20'h2_0940};
+  localparam logic [19:0] A_GAIN = 20'h2_0980;
+
+  // ===========================================================================
+  // Clock, reset, watchdog
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+    end
+  end
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic       [ NUM_SPORT-1:0]             sample_valid;
+  logic       [ NUM_SPORT-1:0][ ADC_W-1:0] sample_i;
+  logic       [ NUM_SPORT-1:0][ ADC_W-1:0] sample_q;
+  logic       [  NUM_GAIN-1:0][GAIN_W-1:0] gain_word;
+  logic                                    gain_strobe;
+  cap_wr_t    [ NUM_SPORT-1:0]             cap_wr;
+  logic       [ NUM_SPORT-1:0][CHAN_W-1:0] cap_chan;
+  cap_own_t   [  NUM_CHAN-1:0]             cap_own;
+  bank_stat_t [  NUM_BANK-1:0]             bank_stat;
+  ev_post_t   [2*NUM_CHAN-1:0]             ev_post;
+  kill_t                                   kill;
+  logic                                    rearm_valid;
+  logic       [   GROUP_W-1:0]             rearm_group;
+  bus_req_t                                req;
+  bus_rsp_t                                rsp;
+  logic                                    overflow;
+
+  ak_dfe dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_sample_valid(sample_valid),
+      .i_sample_i    (sample_i),
+      .i_sample_q    (sample_q),
+      .o_gain_word   (gain_word),
+      .o_gain_strobe (gain_strobe),
+      .o_cap_wr      (cap_wr),
+      .o_cap_chan    (cap_chan),
+      .o_cap_own     (cap_own),
+      .i_bank_stat   (bank_stat),
+      .o_ev_post     (ev_post),
+      .i_kill        (kill),
+      .i_rearm_valid (rearm_valid),
+      .i_rearm_group (rearm_group),
+      .i_reg_req     (req),
+      .o_reg_rsp     (rsp),
+      .o_overflow    (overflow)
+  );
+
+  // ===========================================================================
+  // Models
+  // ===========================================================================
+
+  dfe_chan_model model          [2];
+  bit            bus_trig       [2];
+  int unsigned   fire_due       [2]                 [$];
+  int unsigned   det_start      [2];
+  int unsigned   edge_count = 0;
+  int            gain           [4] = '{0, 0, 0, 0};
+  dfe_det_model  det            [2];
+  exp_wr_t       expq           [5]                 [$];
+  int            errors = 0;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%0d: %s", cycle, text);
+  endfunction
+
+  function automatic bit any_valid();
+    bit v;
+    v = 0;
+    for (int p = 0; p < NUM_SPORT; p++) v |= (cap_wr[p].valid !== 1'b0);
+    for (int c = 0; c < NUM_CHAN; c++) v |= (cap_own[c].valid !== 1'b0);
+    for (int s = 0; s < 2 * NUM_CHAN; s++) v |= (ev_post[s].valid !== 1'b0);
+    return v;
+  endfunction
+
+  // ===========================================================================
+  // Memory side: owners, ring contents, ownership requests
+  // ===========================================================================
+
+  owner_t        owner           [NUM_BANK];
+  owner_t        home            [NUM_BANK];
+  logic   [31:0] mem             [NUM_BANK] [RING];
+  int            own_latency = 1;
+  typedef struct {
+    int       due;
+    int       chan;
+    cap_own_t op;
+  } own_item_t;
+  own_item_t own_q[$];
+
+  function automatic owner_t mk_owner(own_kind_e kind, int id);
+    owner_t o;
+    o.kind = kind;
+    o.id   = GROUP_W'(id);
+    return o;
+  endfunction
+
+  function automatic void apply_own(int chan, cap_own_t op);
+    for (int b = 0; b < NUM_BANK; b++) begin
+      case (op.op)
+        COP_BIND: begin
+          if (op.banks[b] && owner[b].kind == OWN_FREE) begin
+            owner[b] = mk_owner(OWN_CHAN, chan);
+            home[b]  = mk_owner(OWN_CHAN, chan);
+          end
+        end
+        COP_HAND: begin
+          if (owner[b] == mk_owner(OWN_CHAN, chan)) begin
+            owner[b] = mk_owner(OWN_GROUP, op.group);
+          end
+        end
+        COP_UNBIND: begin
+          if (home[b] == mk_owner(OWN_CHAN, chan)) begin
+            home[b] = mk_owner(OWN_FREE, 0);
+            if (owner[b] == mk_owner(OWN_CHAN, chan)) owner[b] = mk_owner(OWN_FREE, 0);
+          end
+        end
+        default: fail("unknown capture ownership operation");
+      endcase
+    end
+    if (op.op == COP_HAND) model[chan].handed();
+  endfunction
+
+  // Banks owned by the packet group go back to the channel
+  function automatic void return_ring(int chan);
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (home[b] == mk_owner(OWN_CHAN, chan) && owner[b].kind == OWN_GROUP) begin
+        owner[b] = mk_owner(OWN_CHAN, chan);
+      end
+    end
+  endfunction
+
+  int detects[2];
+  int wmarks[2];
+  int overflows;
+  int writes_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BANK; b++) begin
+        owner[b] = mk_owner(OWN_FREE, 0);
+        home[b]  = mk_owner(OWN_FREE, 0);
+      end
+      own_q.delete();
+      if (any_valid() || overflow !== 1'b0 || gain_strobe !== 1'b0 || gain_word !== '0 ||
+          rsp.ready !== 1'b0 || rsp.rvalid !== 1'b0) begin
+        fail("output not idle in reset");
+      end
+    end else begin
+      // Capture writes against the expected stream
+      for (int p = 0; p < NUM_SPORT; p++) begin
+        if (cap_wr[p].valid) begin
+          exp_wr_t e;
+          writes_seen++;
+          if (home[cap_wr[p].bank] != mk_owner(OWN_CHAN, cap_chan[p])) begin
+            fail($sformatf(
+                 "port %0d writes bank %0d whose home is not channel %0d",
+                 p,
+                 cap_wr[p].bank,
+                 cap_chan[p]
+                 ));
+          end
+          if (expq[p].size() == 0) begin
+            fail($sformatf("port %0d: unexpected write word %0d", p, cap_wr[p].word));
+          end else begin
+            e = expq[p].pop_front();
+            if (e.bank != cap_wr[p].bank || e.word != cap_wr[p].word || e.data != cap_wr[p].data) begin
+              fail($sformatf(
+                   "port %0d: write bank %0d word %0d data %h, expected %0d %0d %h",
+                   p,
+                   cap_wr[p].bank,
+                   cap_wr[p].word,
+                   cap_wr[p].data,
+                   e.bank,
+                   e.word,
+                   e.data
+                   ));
+            end
+          end
+          mem[cap_wr[p].bank][cap_wr[p].word] = cap_wr[p].data;
+        end
+      end
+
+      // Events
+      for (int s = 0; s < 2 * NUM_CHAN; s++) begin
+        if (ev_post[s].valid) begin
+          int c;
+          c = s % NUM_CHAN;
+          if (ev_post[s].ev != event_e'(s)) fail("event in the wrong slot");
+          if (ev_post[s].group != GROUP_W'(model[c].group)) fail("event to the wrong group");
+          if (s < NUM_CHAN) detects[c]++;
+          else wmarks[c]++;
+        end
+      end
+      if (overflow) overflows++;
+
+      // Ownership requests with a latency
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (cap_own[c].valid) begin
+          own_item_t it;
+          it.due  = cycle + own_latency;
+          it.chan = c;
+          it.op   = cap_own[c];
+          own_q.push_back(it);
+        end
+      end
+      while (own_q.size() > 0 && own_q[0].due <= cycle) begin
+        own_item_t it;
+        it = own_q.pop_front();
+        apply_own(it.chan, it.op);
+      end
+    end
+
+    for (int b = 0; b < NUM_BANK; b++) begin
+      bank_stat[b]       <= '0;
+      bank_stat[b].owner <= owner[b];
+      bank_stat[b].home  <= home[b];
+    end
+  end
+
+  // ===========================================================================
+  // Driver: one call per cycle, in edge order for the model
+  // ===========================================================================
+
+  typedef struct {
+    bit          write;
+    logic [19:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strobe;
+    int          id;
+  } bus_op_t;
+
+  bus_op_t            bus_q              [$];
+  bus_op_t            inflight           [$];
+  logic        [31:0] rd_result          [int];
+  bit                 err_result         [int];
+  int                 next_id = 0;
+  int                 density            [2];
+  int                 other_density = 50;
+  bit                 rel_pending        [2];
+  int unsigned        rel_value          [2];
+  int                 exp_overflow;
+  bit                 skew_on;
+
+  function automatic int chan_of(logic [19:0] addr);
+    return addr[6];
+  endfunction
+
+  // Effect of a bus request taken at this edge, before this edge's sample
+  function automatic void model_bus(bus_op_t op);
+    int c;
+    logic [5:0] off;
+    if (!op.write || op.addr[11:8] != 4'h9) return;
+    if (op.strobe != 4'hF) return;
+    if (op.addr[7:0] == 8'h80) begin
+      for (int k = 0; k < 4; k++) gain[k] = op.data[8*k+:6];
+      return;
+    end
+    if (op.addr[7:5] == 3'b101) begin
+      c = op.addr[4];
+      case (op.addr[3:2])
+        2'd0: begin
+          det[c].agc_enable = op.data[0];
+          det[c].agc_map    = op.data[7:4];
+          det[c].agc_step   = op.data[13:8];
+          det[c].agc_settle = op.data[31:16];
+        end
+        2'd1: det[c].agc_hi = op.data[28:0];
+        2'd2: det[c].agc_lo = op.data[28:0];
+        default: ;
+      endcase
+      return;
+    end
+    if (op.addr[7]) return;
+    c   = chan_of(op.addr);
+    off = op.addr[5:0];
+    case (off)
+      6'h00: begin
+        if (op.data[0] && model[c].mode == dfe_chan_model::M_OFF) begin
+          det[c].clear();
+          det_start[c] = edge_count + 1;
+        end
+        model[c].enable(op.data[0]);
+      end
+      6'h04:
+      if (model[c].mode == dfe_chan_model::M_OFF) begin
+        model[c].ports = op.data[4:0];
+        model[c].group = op.data[12:8];
+      end
+      6'h08:
+      if (model[c].mode == dfe_chan_model::M_OFF) begin
+        for (int p = 0; p < 5; p++) model[c].banks[p] = op.data[4*p+:4];
+      end
+      6'h0C:   model[c].pre = op.data[9:0];
+      6'h10:   model[c].wmark = op.data[10:0];
+      6'h14:   if (op.data[0]) bus_trig[c] = 1;
+      6'h18: begin
+        rel_pending[c] = 1;
+        rel_value[c]   = op.data[15:0];
+      end
+      6'h2C:   if (op.data[9]) model[c].relerr = 0;
+      6'h30:
+      if (model[c].mode == dfe_chan_model::M_OFF) begin
+        det[c].port     = op.data[2:0];
+        det[c].enable   = op.data[4];
+        det[c].delay    = op.data[12:8];
+        det[c].window   = op.data[20:16];
+        det[c].nf_shift = op.data[27:24];
+      end
+      6'h34: begin
+        det[c].th_hi = op.data[7:0];
+        det[c].th_lo = op.data[15:8];
+        det[c].gate  = op.data[23:16];
+        det[c].dwell = op.data[31:24];
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Port waveforms for the detector tests
+  typedef enum {
+    W_RANDOM,
+    W_NOISE,
+    W_PREAMBLE,
+    W_DATA
+  } wave_e;
+
+  wave_e wave[5] = '{W_RANDOM, W_RANDOM, W_RANDOM, W_RANDOM, W_RANDOM};
+  int    wave_amp[5] = '{0, 0, 0, 0, 0};
+  int    wave_phase[5] = '{0, 0, 0, 0, 0};
+  int    pre_i[16];
+  int    pre_q[16];
+
+  function automatic int clip12(int v);
+    if (v > 2047) return 2047;
+    if (v < -2048) return -2048;
+    return v;
+  endfunction
+
+  function automatic int noise(int amp);
+    return $urandom_range(2 * amp) - amp;
+  endfunction
+
+  function automatic void gen_sample(int p, output logic [11:0] si, output logic [11:0] sq);
+    int vi;
+    int vq;
+    case (wave[p])
+      W_NOISE: begin
+        vi = noise(wave_amp[p]);
+        vq = noise(wave_amp[p]);
+      end
+      W_PREAMBLE: begin
+        vi = pre_i[wave_phase[p]%16] * wave_amp[p] / 1024 + noise(wave_amp[p] / 16 + 1);
+        vq = pre_q[wave_phase[p]%16] * wave_amp[p] / 1024 + noise(wave_amp[p] / 16 + 1);
+      end
+      W_DATA: begin
+        vi = noise(wave_amp[p]);
+        vq = noise(wave_amp[p]);
+      end
+      default: begin
+        vi = $urandom;
+        vq = $urandom;
+      end
+    endcase
+    wave_phase[p]++;
+    si = 12'(clip12(vi));
+    sq = 12'(clip12(vq));
+    if (wave[p] == W_RANDOM) begin
+      si = 12'($urandom);
+      sq = 12'($urandom);
+    end
+  endfunction
+
+  task automatic drive_cycle();
+    logic [ 4:0] valid;
+    logic [31:0] data    [5];
+    bit          strobe  [2];
+    bit          dropped;
+
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (rel_pending[c]) begin
+        model[c].release_to(rel_value[c]);
+        rel_pending[c] = 0;
+      end
+    end
+
+    bus_trig  = '{0, 0};
+    req.valid = 1'b0;
+    if (bus_q.size() > 0 && rsp.ready) begin
+      bus_op_t op;
+      op         = bus_q.pop_front();
+      req.valid  = 1'b1;
+      req.write  = op.write;
+      req.addr   = op.addr;
+      req.wdata  = op.data;
+      req.strobe = op.strobe;
+      inflight.push_back(op);
+      model_bus(op);
+    end
+
+    // Software trigger and detector fire at one edge are one trigger
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      bit fire_now;
+      fire_now = 0;
+      while (fire_due[c].size() > 0 && fire_due[c][0] <= edge_count) begin
+        if (fire_due[c][0] < edge_count) fail("detector fire schedule out of order");
+        void'(fire_due[c].pop_front());
+        fire_now = 1;
+      end
+      if (bus_trig[c] || fire_now) model[c].trigger();
+    end
+
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      strobe[c] = ($urandom_range(99) < density[c]);
+    end
+    for (int p = 0; p < NUM_SPORT; p++) begin
+      if (model[0].ports[p] && model[0].mode != dfe_chan_model::M_OFF) valid[p] = strobe[0];
+      else if (model[1].ports[p] && model[1].mode != dfe_chan_model::M_OFF) valid[p] = strobe[1];
+      else valid[p] = ($urandom_range(99) < other_density);
+      if (skew_on && p != model[0].lead() && model[0].ports[p]) valid[p] = $urandom_range(1);
+      gen_sample(p, sample_i[p], sample_q[p]);
+      data[p] = {sample_q[p], 4'b0000, sample_i[p], 4'b0000};
+    end
+    sample_valid = valid;
+
+    dropped = 0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (model[c].sample(valid, data, expq)) dropped = 1;
+    end
+    if (dropped) exp_overflow++;
+
+    // Detector samples; a fire acts ten edges later
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      int p;
+      p = det[c].port;
+      if (model[c].mode != dfe_chan_model::M_OFF && edge_count >= det_start[c] && p < 5 && valid[p]) begin
+        if (det[c].step(
+                int'($signed(
+                    sample_i[p]
+                )),
+                int'($signed(
+                    sample_q[p]
+                )),
+                model[c].mode == dfe_chan_model::M_ARMED,
+                gain
+            )) begin
+          fire_due[c].push_back(edge_count + 10);
+        end
+      end
+    end
+
+  endtask
+
+  // One process drives every cycle, so that the per-cycle code exists once.
+  // Tests wait on `ticked` and act at posedge + 0.5, before the next drive.
+  event ticked;
+  bit   driver_hold = 1'b0;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      #0.5;
+      edge_count++;
+      ->ticked;
+      #0.1;
+      if (!driver_hold) drive_cycle();
+    end
+  end
+
+  task automatic tick();
+    @ticked;
+  endtask
+
+  // Responses, in order
+  always @(posedge clk) begin
+    if (rst_n && rsp.rvalid) begin
+      if (inflight.size() == 0) begin
+        fail("response with no request");
+      end else begin
+        bus_op_t op;
+        op = inflight.pop_front();
+        rd_result[op.id] = rsp.rdata;
+        err_result[op.id] = rsp.err;
+      end
+    end
+  end
+
+  task automatic ticks(int n);
+    repeat (n) tick();
+  endtask
+
+  task automatic bus(bit write, logic [19:0] addr, logic [31:0] data, output logic [31:0] rdata,
+                     output bit err, input logic [3:0] strobe = 4'hF);
+    bus_op_t op;
+    op.write  = write;
+    op.addr   = addr;
+    op.data   = data;
+    op.strobe = strobe;
+    op.id     = next_id++;
+    bus_q.push_back(op);
+    while (!rd_result.exists(op.id)) tick();
+    rdata = rd_result[op.id];
+    err   = err_result[op.id];
+    rd_result.delete(op.id);
+    err_result.delete(op.id);
+  endtask
+
+  task automatic wr(logic [19:0] addr, logic [31:0] data, bit expect_err = 0);
+    logic [31:0] rdata;
+    bit          err;
+    bus(1, addr, data, rdata, err);
+    if (err != expect_err)
+      fail($sformatf("write %h: error %0d, expected %0d", addr, err, expect_err));
+  endtask
+
+  task automatic rd(logic [19:0] addr, output logic [31:0] rdata, input bit expect_err = 0);
+    bit err;
+    bus(0, addr, 0, rdata, err);
+    if (err != expect_err)
+      fail($sformatf("read %h: error %0d, expected %0d", addr, err, expect_err));
+  endtask
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  task automatic quiet(int n);
+    int saved[2];
+    saved   = density;
+    density = '{0, 0};
+    ticks(n);
+    density = saved;
+  endtask
+
+  task automatic setup_chan(int c, logic [4:0] ports, int group, int banks[5], int pre, int wmark);
+    logic [31:0] bank_word;
+    bank_word = '0;
+    for (int p = 0; p < 5; p++) bank_word[4*p+:4] = banks[p];
+    wr(CH_BASE[c] + 20'h04, {19'd0, 5'(group), 3'd0, ports});
+    wr(CH_BASE[c] + 20'h08, bank_word);
+    wr(CH_BASE[c] + 20'h0C, pre);
+    wr(CH_BASE[c] + 20'h10, wmark);
+  endtask
+
+  // Enable with traffic held off until the ring is bound
+  task automatic enable_chan(int c);
+    int saved[2];
+    saved = density;
+    density[c] = 0;
+    wr(CH_BASE[c] + 20'h00, 1);
+    ticks(8);
+    model[c].bound();
+    density = saved;
+  endtask
+
+  task automatic trigger(int c);
+    wr(CH_BASE[c] + 20'h14, 1);
+  endtask
+
+  task automatic release_to(int c, int unsigned index);
+    wr(CH_BASE[c] + 20'h18, index);
+  endtask
+
+  // Ring returned by the group, with traffic held off around it
+  task automatic give_back(int c);
+    int saved[2];
+    saved   = density;
+    density = '{0, 0};
+    // Detector fires of samples already taken land within ten edges
+    ticks(12);
+    return_ring(c);
+    model[c].ring_back();
+    ticks(6);
+    density = saved;
+  endtask
+
+  function automatic int state_code(int c);
+    case (model[c].mode)
+      dfe_chan_model::M_OFF:    return 0;
+      dfe_chan_model::M_ARMING: return 1;
+      dfe_chan_model::M_ARMED:  return 2;
+      default:                  return model[c].with_group ? 4 : 3;
+    endcase
+  endfunction
+
+  // Register read-back against the model, with traffic held off
+  task automatic check_regs(int c, string where);
+    logic [31:0] v;
+    int saved[2];
+    int saved_other;
+    saved         = density;
+    saved_other   = other_density;
+    density       = '{0, 0};
+    other_density = 0;
+    ticks(14);
+    rd(CH_BASE[c] + 20'h38, v);
+    if (v != det[c].nf)
+      fail($sformatf("%s ch%0d DET_NF %0d, expected %0d", where, c, v, det[c].nf));
+    rd(CH_BASE[c] + 20'h3C, v);
+    if (v[1:0] != det[c].state || v[15:8] != det[c].count || v[31:16] != det[c].fires)
+      fail($sformatf(
+           "%s ch%0d DET_STAT %h, expected state %0d count %0d fires %0d",
+           where,
+           c,
+           v,
+           det[c].state,
+           det[c].count,
+           det[c].fires
+           ));
+    for (int k = 0; k < 4; k++) begin
+      if (gain_word[k] != gain[k])
+        fail($sformatf("%s gain word %0d is %0d, expected %0d", where, k, gain_word[k], gain[k]));
+    end
+    rd(CH_BASE[c] + 20'h1C, v);
+    if (v[15:0] != model[c].wr[15:0])
+      fail($sformatf("%s ch%0d WRIDX %0d, expected %0d", where, c, v, model[c].wr));
+    rd(CH_BASE[c] + 20'h24, v);
+    if (v != model[c].fill)
+      fail($sformatf("%s ch%0d FILL %0d, expected %0d", where, c, v, model[c].fill));
+    rd(CH_BASE[c] + 20'h28, v);
+    if (v != model[c].drop)
+      fail($sformatf("%s ch%0d DROP %0d, expected %0d", where, c, v, model[c].drop));
+    rd(CH_BASE[c] + 20'h2C, v);
+    if (v[2:0] != state_code(c))
+      fail($sformatf("%s ch%0d STATE %0d, expected %0d", where, c, v[2:0], state_code(c)));
+    if (v[4] != model[c].held)
+      fail($sformatf("%s ch%0d HELD %0d, expected %0d", where, c, v[4], model[c].held));
+    if (v[9] != model[c].relerr)
+      fail($sformatf("%s ch%0d RELERR %0d, expected %0d", where, c, v[9], model[c].relerr));
+    if (v[8] != (model[c].drop != 0)) fail($sformatf("%s ch%0d OVF %0d", where, c, v[8]));
+    if (model[c].mode == dfe_chan_model::M_FLOW) begin
+      rd(CH_BASE[c] + 20'h18, v);
+      if (v[15:0] != model[c].base[15:0])
+        fail($sformatf("%s ch%0d BASE %0d, expected %0d", where, c, v, model[c].base));
+      rd(CH_BASE[c] + 20'h20, v);
+      if (v[15:0] != model[c].trig[15:0])
+        fail($sformatf("%s ch%0d TRIGIDX %0d, expected %0d", where, c, v, model[c].trig));
+    end
+    check_ring(c, where);
+    density       = saved;
+    other_density = saved_other;
+  endtask
+
+  // Held samples in the ring against the model
+  task automatic check_ring(int c, string where);
+    int unsigned first;
+    int n;
+    n = model[c].fill;
+    first = (model[c].wr - n) & 16'hFFFF;
+    for (int p = 0; p < 5; p++) begin
+      if (!model[c].ports[p]) continue;
+      for (int k = 0; k < n; k++) begin
+        int w;
+        w = (first + k) % RING;
+        if (!model[c].ring_valid[p][w] || mem[model[c].banks[p]][w] !== model[c].ring[p][w]) begin
+          fail($sformatf(
+               "%s ch%0d port %0d word %0d holds %h, expected %h",
+               where,
+               c,
+               p,
+               w,
+               mem[model[c].banks[p]][w],
+               model[c].ring[p][w]
+               ));
+          return;
+        end
+      end
+    end
+  endtask
+
+  task automatic final_checks();
+    quiet(8);
+    for (int p = 0; p < NUM_SPORT; p++) begin
+      if (expq[p].size() != 0)
+        fail($sformatf("port %0d: %0d expected writes never seen", p, expq[p].size()));
+    end
+    if (overflows != exp_overflow)
+      fail($sformatf("overflow pulses %0d, expected %0d", overflows, exp_overflow));
+  endtask
+
+  task automatic do_reset(int n);
+    driver_hold = 1'b1;
+    rst_n       = 1'b0;
+    req.valid   = 1'b0;
+    bus_q.delete();
+    inflight.delete();
+    ticks(n);
+    for (int c = 0; c < 2; c++) begin
+      model[c].reset();
+      det[c] = new();
+      fire_due[c].delete();
+      rel_pending[c] = 0;
+    end
+    gain = '{0, 0, 0, 0};
+    foreach (expq[p]) expq[p].delete();
+    // Drops of the last two samples before reset never reach the output
+    exp_overflow = overflows;
+    rst_n        = 1'b1;
+    driver_hold  = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  int banks_a[5] = '{3, 5, 7, 9, 11};
+  int banks_b[5] = '{0, 0, 0, 0, 14};
+
+  // Pre-trigger history and exact drops with no release
+  task automatic t_history();
+    setup_chan(0, 5'b00011, 4, banks_a, 200, 0);
+    density = '{100, 0};
+    enable_chan(0);
+    ticks(3000);
+    trigger(0);
+    ticks(100);
+    check_regs(0, "after trigger");
+    if (model[0].trig != 16'(model[0].base + 200)) fail("history is not PRE long");
+    ticks(1500);
+    check_regs(0, "after overflow");
+    if (model[0].drop == 0) fail("no drop seen in the overflow test");
+    if (detects[0] != 1) fail($sformatf("%0d DETECT posts, expected 1", detects[0]));
+  endtask
+
+  // Release by index under traffic, including bad releases
+  task automatic t_release();
+    setup_chan(0, 5'b01111, 9, banks_a, 64, 0);
+    density = '{60, 0};
+    enable_chan(0);
+    ticks(500);
+    trigger(0);
+    ticks(200);
+    for (int k = 0; k < 200; k++) begin
+      int unsigned step;
+      ticks($urandom_range(40));
+      step = $urandom_range(50);
+      if ($urandom_range(9) == 0) step = 2000;
+      release_to(0, (model[0].base + step) & 16'hFFFF);
+      if (k % 50 == 0) check_regs(0, "release");
+    end
+    check_regs(0, "release end");
+  endtask
+
+  // Watermark posts as the fill rises through the level
+  task automatic t_watermark();
+    int expected;
+    setup_chan(0, 5'b00001, 2, banks_a, 0, 256);
+    density = '{100, 0};
+    enable_chan(0);
+    ticks(50);
+    trigger(0);
+    ticks(400);
+    if (wmarks[0] != 1) fail($sformatf("%0d WMARK posts, expected 1", wmarks[0]));
+    quiet(4);
+    release_to(0, (model[0].base + model[0].fill - 10) & 16'hFFFF);
+    quiet(8);
+    ticks(300);
+    if (wmarks[0] != 2) fail($sformatf("%0d WMARK posts, expected 2", wmarks[0]));
+    ticks(1000);
+    if (wmarks[0] != 2) fail($sformatf("%0d WMARK posts at full, expected 2", wmarks[0]));
+    wr(CH_BASE[0] + 20'h10, 0);
+    quiet(4);
+    release_to(0, model[0].wr);
+    ticks(300);
+    expected = 2;
+    if (wmarks[0] != expected) fail("WMARK posted while disabled");
+    check_regs(0, "watermark");
+  endtask
+
+  // A trigger held while the group owns the ring is posted when it returns
+  task automatic t_held();
+    int unsigned held_at;
+    setup_chan(0, 5'b00110, 6, banks_a, 100, 0);
+    density = '{70, 0};
+    enable_chan(0);
+    ticks(1200);
+    trigger(0);
+    ticks(300);
+    release_to(0, (model[0].base + 150) & 16'hFFFF);
+    ticks(100);
+    held_at = model[0].wr;
+    trigger(0);
+    if (!model[0].held) fail("model did not hold the trigger");
+    ticks(50);
+    trigger(0);
+    ticks(80);
+    check_regs(0, "held");
+    give_back(0);
+    ticks(30);
+    check_regs(0, "held posted");
+    if (detects[0] != 2) fail($sformatf("%0d DETECT posts, expected 2", detects[0]));
+    if (model[0].trig > held_at + 2 || model[0].trig < held_at - 2) fail("held trigger index off");
+    ticks(1500);
+    give_back(0);
+    ticks(500);
+    check_regs(0, "back to armed");
+    // Held for more than a ring of samples
+    trigger(0);
+    ticks(20);
+    trigger(0);
+    for (int k = 0; k < 30; k++) begin
+      ticks(60);
+      release_to(0, model[0].wr);
+    end
+    give_back(0);
+    check_regs(0, "long hold");
+  endtask
+
+  // False detect, real trigger held, abort, re-arm
+  task automatic t_abort();
+    int d;
+    setup_chan(0, 5'b00001, 12, banks_a, 32, 100);
+    density = '{80, 0};
+    enable_chan(0);
+    ticks(400);
+    trigger(0);
+    ticks(60);
+    trigger(0);
+    ticks(60);
+    density = '{0, 0};
+    ticks(4);
+    kill.valid = 1'b1;
+    kill.group = 5'd12;
+    model[0].kill_change(1);
+    ticks(5);
+    return_ring(0);
+    ticks(10);
+    d = detects[0];
+    if (d != 1) fail($sformatf("%0d DETECT posts before re-arm, expected 1", d));
+    rearm_valid = 1'b1;
+    rearm_group = 5'd12;
+    model[0].rearm();
+    model[0].ring_back();
+    tick();
+    rearm_valid = 1'b0;
+    ticks(3);
+    kill.valid = 1'b0;
+    model[0].kill_change(0);
+    ticks(10);
+    if (detects[0] != 2) fail($sformatf("%0d DETECT posts after re-arm, expected 2", detects[0]));
+    density = '{80, 0};
+    ticks(300);
+    check_regs(0, "after abort");
+    // Abort with no trigger held returns the channel to ARMED
+    density = '{0, 0};
+    ticks(4);
+    kill.valid = 1'b1;
+    model[0].kill_change(1);
+    ticks(3);
+    return_ring(0);
+    ticks(6);
+    rearm_valid = 1'b1;
+    model[0].rearm();
+    model[0].ring_back();
+    tick();
+    rearm_valid = 1'b0;
+    kill.valid  = 1'b0;
+    model[0].kill_change(0);
+    ticks(6);
+    density = '{80, 0};
+    ticks(1500);
+    check_regs(0, "armed after abort");
+    // Trigger while the group is being aborted in ARMED is held until the end
+    density = '{0, 0};
+    kill.valid = 1'b1;
+    model[0].kill_change(1);
+    ticks(2);
+    density = '{80, 0};
+    trigger(0);
+    ticks(40);
+    density = '{0, 0};
+    ticks(3);
+    kill.valid = 1'b0;
+    model[0].kill_change(0);
+    ticks(8);
+    density = '{80, 0};
+    ticks(100);
+    check_regs(0, "held over abort");
+    // Abort while the hand-over is still pending: no DETECT for the dead group
+    give_back(0);
+    ticks(50);
+    own_latency = 20;
+    density     = '{0, 0};
+    d           = detects[0];
+    trigger(0);
+    ticks(3);
+    kill.valid = 1'b1;
+    model[0].kill_change(1);
+    ticks(30);
+    return_ring(0);
+    ticks(4);
+    rearm_valid = 1'b1;
+    model[0].rearm();
+    model[0].ring_back();
+    tick();
+    rearm_valid = 1'b0;
+    kill.valid  = 1'b0;
+    model[0].kill_change(0);
+    ticks(8);
+    own_latency = 1;
+    if (detects[0] != d) fail("DETECT posted for a hand-over cut short by an abort");
+    density = '{80, 0};
+    ticks(200);
+    check_regs(0, "abort in handing");
+  endtask
+
+  // Reset in mid-traffic, then a sample and an access in the first cycle
+  task automatic t_reset();
+    logic [31:0] v;
+    setup_chan(0, 5'b00011, 3, banks_a, 10, 0);
+    density = '{100, 0};
+    enable_chan(0);
+    ticks(700);
+    trigger(0);
+    ticks(1200);
+    check_regs(0, "before reset");
+    if (overflows != exp_overflow) fail("overflow pulses before reset");
+    ticks(100);
+    do_reset(3);
+    // First edge out of reset: a sample on every port and a register write
+    density = '{0, 0};
+    other_density = 100;
+    model[0].ports = '0;
+    wr(CH_BASE[0] + 20'h0C, 5);
+    other_density = 50;
+    if (writes_seen == 0) fail("no writes before reset");
+    rd(CH_BASE[0] + 20'h0C, v);
+    if (v != 5) fail("first write after reset lost");
+    rd(CH_BASE[0] + 20'h2C, v);
+    if (v != 0) fail("status not cleared by reset");
+    rd(CH_BASE[0] + 20'h1C, v);
+    if (v != 0) fail("write index not cleared by reset");
+    setup_chan(0, 5'b00011, 3, banks_a, 10, 0);
+    density = '{100, 0};
+    enable_chan(0);
+    ticks(300);
+    trigger(0);
+    ticks(1500);
+    check_regs(0, "after reset");
+  endtask
+
+  // Two channels at different rates, both dropping
+  task automatic t_two();
+    setup_chan(0, 5'b01111, 7, banks_a, 300, 512);
+    setup_chan(1, 5'b10000, 20, banks_b, 50, 0);
+    density = '{100, 5};
+    enable_chan(0);
+    enable_chan(1);
+    ticks(2000);
+    trigger(0);
+    trigger(1);
+    ticks(2000);
+    check_regs(0, "two ch0");
+    check_regs(1, "two ch1");
+    release_to(0, model[0].wr);
+    ticks(500);
+    check_regs(0, "two ch0 released");
+    give_back(0);
+    give_back(1);
+    ticks(3000);
+    check_regs(0, "two ch0 armed");
+    check_regs(1, "two ch1 armed");
+    // Disable and enable again
+    wr(CH_BASE[1] + 20'h00, 0);
+    ticks(20);
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (home[b] == mk_owner(OWN_CHAN, 1)) fail("UNBIND left a bank bound");
+    end
+    enable_chan(1);
+    ticks(200);
+    check_regs(1, "re-enabled");
+  endtask
+
+  // Register errors, skew and gain
+  task automatic t_regs();
+    logic [31:0] v;
+    bit          err;
+    setup_chan(0, 5'b00011, 1, banks_a, 0, 0);
+    enable_chan(0);
+    wr(CH_BASE[0] + 20'h04, 32'h1F, 1);
+    wr(CH_BASE[0] + 20'h08, 0, 1);
+    wr(CH_BASE[0] + 20'h1C, 0, 1);
+    wr(CH_BASE[0] + 20'h30, 0, 1);
+    rd(20'h2_09AC, v, 1);
+    rd(20'h2_09FC, v, 1);
+    bus(1, CH_BASE[0] + 20'h0C, 7, v, err, 4'h3);
+    if (!err) fail("partial strobe write accepted");
+    release_to(0, 5);
+    ticks(4);
+    rd(CH_BASE[0] + 20'h2C, v);
+    if (!v[9]) fail("release in ARMED did not set RELERR");
+    wr(CH_BASE[0] + 20'h2C, 32'h200);
+    model[0].relerr = 0;
+    density = '{100, 0};
+    skew_on = 1;
+    ticks(100);
+    skew_on = 0;
+    rd(CH_BASE[0] + 20'h2C, v);
+    if (!v[10]) fail("skew not flagged");
+    // Gain words
+    wr(A_GAIN, 32'h0102_0304);
+    ticks(2);
+    if (gain_word != {6'd1, 6'd2, 6'd3, 6'd4}) fail("gain words not driven");
+    rd(A_GAIN, v);
+    if (v != 32'h0102_0304) fail("gain read-back");
+    check_regs(0, "regs");
+  endtask
+
+  int gain_strobes = 0;
+  always @(posedge clk) if (rst_n && gain_strobe) gain_strobes++;
+
+  // Detector settings
+  task automatic setup_det(int c, int port, int delay, int window, int nf_shift, int th_hi,
+                           int th_lo, int gate, int dwell);
+    wr(CH_BASE[c] + 20'h30, {
+       4'd0, 4'(nf_shift), 3'd0, 5'(window), 3'd0, 5'(delay), 3'd0, 1'b1, 1'b0, 3'(port)});
+    wr(CH_BASE[c] + 20'h34, {8'(dwell), 8'(gate), 8'(th_lo), 8'(th_hi)});
+  endtask
+
+  // Noise, then a periodic preamble, then data: one detection per packet
+  task automatic t_detect();
+    setup_chan(0, 5'b00011, 8, banks_a, 100, 0);
+    setup_det(0, 0, 16, 32, 6, 160, 110, 48, 12);
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    wave[1]     = W_NOISE;
+    wave_amp[1] = 40;
+    density     = '{100, 0};
+    enable_chan(0);
+    ticks(1500);
+    check_regs(0, "noise");
+    if (det[0].fires != 0) fail("detector fired on noise");
+    wave[0]     = W_PREAMBLE;
+    wave_amp[0] = 900;
+    ticks(200);
+    wave[0]     = W_DATA;
+    wave_amp[0] = 700;
+    ticks(400);
+    check_regs(0, "packet");
+    if (det[0].fires == 0) fail("detector missed the preamble");
+    if (detects[0] != 1) fail($sformatf("%0d DETECT posts, expected 1", detects[0]));
+    // A second packet while the group owns the ring is held
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    ticks(300);
+    release_to(0, model[0].wr);
+    wave[0]     = W_PREAMBLE;
+    wave_amp[0] = 1200;
+    ticks(200);
+    wave[0] = W_NOISE;
+    ticks(200);
+    check_regs(0, "second packet");
+    give_back(0);
+    ticks(100);
+    check_regs(0, "second packet posted");
+  endtask
+
+  // Random detector shapes and signals against the model
+  task automatic t_det_random();
+    int hi[2];
+    for (int c = 0; c < 2; c++) hi[c] = $urandom_range(40, 230);
+    setup_chan(0, 5'b00101, 5, banks_a, $urandom_range(1023), $urandom_range(1024));
+    setup_det(0, 2, $urandom_range(31), $urandom_range(31), $urandom_range(15), hi[0],
+              $urandom_range(20, hi[0]), $urandom_range(48), $urandom_range(20));
+    setup_chan(1, 5'b11000, 19, banks_b, $urandom_range(1023), 0);
+    setup_det(1, 4, $urandom_range(31), $urandom_range(31), $urandom_range(15), hi[1],
+              $urandom_range(20, hi[1]), $urandom_range(48), $urandom_range(20));
+    wr(CH_BASE[1] + 20'h08, 32'h000E_D000);
+    density     = '{$urandom_range(30, 100), $urandom_range(30, 100)};
+    own_latency = $urandom_range(1, 3);
+    enable_chan(0);
+    enable_chan(1);
+    for (int k = 0; k < 150; k++) begin
+      int c;
+      int p;
+      c = $urandom_range(1);
+      p = (c == 0) ? 2 : 4;
+      case ($urandom_range(
+          7
+      ))
+        0: begin
+          wave[p]     = wave_e'($urandom_range(3));
+          wave_amp[p] = $urandom_range(2047);
+        end
+        1: trigger(c);
+        2, 3:
+        if (model[c].mode == dfe_chan_model::M_FLOW)
+          release_to(c, (model[c].base + $urandom_range(model[c].fill)) & 16'hFFFF);
+        4: if (model[c].mode == dfe_chan_model::M_FLOW && model[c].with_group) give_back(c);
+        5: check_regs(c, "det random");
+        default: ticks($urandom_range(150));
+      endcase
+    end
+    check_regs(0, "det random end");
+    check_regs(1, "det random end");
+  endtask
+
+  // AGC steps with settle, against the model
+  task automatic t_agc();
+    setup_chan(0, 5'b00001, 2, banks_a, 0, 0);
+    wr(CH_BASE[0] + 20'h30, {4'd0, 4'd3, 3'd0, 5'd16, 3'd0, 5'd8, 8'd0});
+    wr(20'h2_09A4, 32'd4_000_000);
+    wr(20'h2_09A8, 32'd400_000);
+    wr(20'h2_09A0, {16'd40, 2'd0, 6'd5, 4'b0101, 4'd1});
+    wr(A_GAIN, 32'h2020_2020);
+    wave[0]     = W_DATA;
+    wave_amp[0] = 1800;
+    density     = '{100, 0};
+    enable_chan(0);
+    ticks(600);
+    check_regs(0, "agc loud");
+    if (gain[0] != 0) fail("AGC did not step down to zero");
+    wave_amp[0] = 30;
+    density     = '{40, 0};
+    ticks(1500);
+    check_regs(0, "agc quiet");
+    wave_amp[0] = 400;
+    ticks(800);
+    check_regs(0, "agc middle");
+    // Manual gain write between AGC decisions. The model decides when a sample
+    // is presented and the unit ten edges later, so the write needs a quiet
+    // port around it.
+    quiet(14);
+    wr(A_GAIN, 32'h0A0B_0C0D);
+    ticks(20);
+    check_regs(0, "agc manual");
+    // Channel 1 steps words 1 and 3 at the same time as channel 0
+    setup_chan(1, 5'b10000, 9, banks_b, 0, 0);
+    wr(CH_BASE[1] + 20'h30, {4'd0, 4'd2, 3'd0, 5'd8, 3'd0, 5'd4, 8'd4});
+    wr(20'h2_09B4, 32'd2_000_000);
+    wr(20'h2_09B8, 32'd200_000);
+    wr(20'h2_09B0, {16'd25, 2'd0, 6'd7, 4'b1010, 4'd1});
+    wave[4]     = W_DATA;
+    wave_amp[4] = 1500;
+    density     = '{60, 70};
+    enable_chan(1);
+    ticks(800);
+    wave_amp[4] = 20;
+    wave_amp[0] = 1900;
+    ticks(1200);
+    check_regs(1, "agc two channels");
+    check_regs(0, "agc two channels");
+    if (gain_strobes == 0) fail("no gain strobe seen");
+  endtask
+
+  // Random mix of triggers, releases, returns and densities
+  task automatic t_random();
+    setup_chan(0, 5'b00111, 3, banks_a, $urandom_range(1023), $urandom_range(1100));
+    setup_chan(1, 5'b11000, 17, banks_b, $urandom_range(1023), $urandom_range(1100));
+    wr(CH_BASE[1] + 20'h08, 32'h000E_D000);
+    density = '{$urandom_range(100), $urandom_range(100)};
+    own_latency = $urandom_range(1, 3);
+    enable_chan(0);
+    enable_chan(1);
+    for (int k = 0; k < 300; k++) begin
+      int c;
+      c = $urandom_range(1);
+      case ($urandom_range(
+          9
+      ))
+        0, 1: trigger(c);
+        2, 3, 4:
+        if (model[c].mode == dfe_chan_model::M_FLOW)
+          release_to(c, (model[c].base + $urandom_range(model[c].fill + 3)) & 16'hFFFF);
+        5: if (model[c].mode == dfe_chan_model::M_FLOW && model[c].with_group) give_back(c);
+        6: density[c] = $urandom_range(100);
+        7: check_regs(c, "random");
+        default: ticks($urandom_range(200));
+      endcase
+    end
+    check_regs(0, "random end");
+    check_regs(1, "random end");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "history";
+    model[0] = new(0);
+    model[1] = new(1);
+    det[0]   = new();
+    det[1]   = new();
+    foreach (pre_i[k]) begin
+      pre_i[k] = $urandom_range(2047) - 1024;
+      pre_q[k] = $urandom_range(2047) - 1024;
+    end
+    sample_valid = '0;
+    sample_i     = '0;
+    sample_q     = '0;
+    kill         = '0;
+    rearm_valid  = 1'b0;
+    rearm_group  = '0;
+    req          = '0;
+    density      = '{0, 0};
+    skew_on      = 0;
+    rst_n        = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.5;
+    rst_n = 1'b1;
+
+    case (name)
+      "history":   t_history();
+      "release":   t_release();
+      "watermark": t_watermark();
+      "held":      t_held();
+      "abort":     t_abort();
+      "reset":     t_reset();
+      "two":       t_two();
+      "regs":      t_regs();
+      "random":    t_random();
+      "detect":    t_detect();
+      "detrandom": t_det_random();
+      "agc":       t_agc();
+      default:     fail({"unknown test ", name});
+    endcase
+    final_checks();
+
+    if (errors != 0) begin
+      $fatal(1, "FAIL %s: %0d errors", name, errors);
+    end
+    $display(
+        "PASS %s: %0d capture writes, %0d drops, %0d detector fires, %0d gain strobes, %0d cycles",
+        name, writes_seen, model[0].drop + model[1].drop, det[0].fires + det[1].fires,
+        gain_strobes, cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,448 @@
+// =============================================================================
+// ak_dfe_chan.sv : one capture channel, ring indexes and hand-over
+// =============================================================================
+
+module ak_dfe_chan
+  import ak_pkg::*;
+  import ak_dfe_pkg::*;
+#(
+    parameter int unsigned CHAN = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Settings and register actions
+    input chan_cfg_t             i_cfg,
+    input logic                  i_trig,
+    input logic                  i_rel_valid,
+    input logic      [IDX_W-1:0] i_rel_index,
+    input logic      [      2:0] i_stat_clear,
+
+    // Registered port strobes
+    input logic [NUM_SPORT-1:0] i_port_valid,
+
+    // Bank owners and abort
+    input bank_stat_t [NUM_BANK-1:0] i_bank_stat,
+    input kill_t                     i_kill,
+    input logic                      i_rearm_valid,
+    input logic       [ GROUP_W-1:0] i_rearm_group,
+
+    // Capture decision for the registered sample
+    output logic               o_accept,
+    output logic [WORD_AW-1:0] o_word,
+
+    // Requests and events
+    output cap_own_t o_own,
+    output logic     o_detect,
+    output logic     o_wmark,
+    output logic     o_drop,
+
+    output chan_stat_t o_stat
+);
+
+  localparam logic [FILL_W-1:0] FULL = FILL_W'(RING);
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  chan_state_e state_r, state_nxt;
+  logic [IDX_W-1:0] wr_r, wr_nxt;
+  logic [IDX_W-1:0] base_r, base_nxt;
+  logic [IDX_W-1:0] trig_r, trig_nxt;
+  logic [FILL_W-1:0] fill_r, fill_nxt;
+  logic [FILL_W-1:0] intact_r, intact_nxt;
+  logic [DROP_W-1:0] drop_r, drop_nxt;
+  logic held_r, held_nxt;
+  logic [FILL_W-1:0] age_r, age_nxt;
+  logic [AGE_W-1:0] age_pre_r, age_pre_nxt;
+  logic abort_wait_r, abort_wait_nxt;
+  logic kill_seen_r;
+  logic wm_flag_r, wm_flag_nxt;
+  logic ovf_r, ovf_nxt;
+  logic relerr_r, relerr_nxt;
+  logic skew_r, skew_nxt;
+
+  logic                rel_s2_r;
+  logic [   IDX_W-1:0] rel_amount_r;
+  logic [   IDX_W-1:0] rel_base_r;
+
+  logic [NUM_BANK-1:0] ring_mask;
+  logic [NUM_BANK-1:0] ring_mask_r;
+  logic                ring_home_r;
+  logic                ring_group_r;
+
+  cap_own_t own_r, own_nxt;
+  logic detect_r, detect_nxt;
+  logic wmark_r, wmark_nxt;
+
+  // ===========================================================================
+  // Lead port and ring banks
+  // ===========================================================================
+
+  logic [NUM_SPORT-1:0] lead_onehot;
+  logic                 lead_valid;
+  logic                 skew_now;
+
+  always_comb begin
+    lead_onehot = i_cfg.ports & (~i_cfg.ports + NUM_SPORT'(1));
+    lead_valid  = |(lead_onehot & i_port_valid);
+    skew_now    = |(i_cfg.ports & (i_port_valid ^ {NUM_SPORT{lead_valid}}));
+  end
+
+  always_comb begin
+    ring_mask = '0;
+    for (int p = 0; p < NUM_SPORT; p++) begin
+      if (i_cfg.ports[p]) begin
+        ring_mask[i_cfg.banks[p]] = 1'b1;
+      end
+    end
+  end
+
+  // Owner of every ring bank, sampled a cycle late
+  logic [NUM_BANK-1:0] bank_chan;
+  logic [NUM_BANK-1:0] bank_group;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      bank_chan[b]  = (i_bank_stat[b].owner.kind == OWN_CHAN) &&
+                      (i_bank_stat[b].owner.id == GROUP_W'(CHAN));
+      bank_group[b] = (i_bank_stat[b].owner.kind == OWN_GROUP) &&
+                      (i_bank_stat[b].owner.id == i_cfg.group);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_home_r  <= 1'b0;
+      ring_group_r <= 1'b0;
+      ring_mask_r  <= '0;
+    end else begin
+      ring_home_r  <= &(bank_chan | ~ring_mask);
+      ring_group_r <= &(bank_group | ~ring_mask);
+      ring_mask_r  <= ring_mask;
+    end
+  end
+
+  // ===========================================================================
+  // Abort of the packet group
+  // ===========================================================================
+
+  logic kill_group;
+  logic kill_rise;
+  logic rearm_group;
+
+  assign kill_group  = i_kill.valid && (i_kill.group == i_cfg.group);
+  assign kill_rise   = kill_group && !kill_seen_r;
+  assign rearm_group = i_rearm_valid && (i_rearm_group == i_cfg.group);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_seen_r <= 1'b0;
+    end else begin
+      kill_seen_r <= kill_group;
+    end
+  end
+
+  // ===========================================================================
+  // Release pipeline
+  // ===========================================================================
+
+  // The amount is taken against BASE a cycle before it is applied. A trigger,
+  // a return to ARMED or a disable in between voids it, because those are the
+  // only other updates of BASE.
+  logic base_moved;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_s2_r     <= 1'b0;
+      rel_amount_r <= '0;
+      rel_base_r   <= '0;
+    end else begin
+      rel_s2_r <= i_rel_valid && !base_moved;
+      if (i_rel_valid) begin
+        rel_amount_r <= i_rel_index - base_r;
+        rel_base_r   <= i_rel_index;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Channel update
+  // ===========================================================================
+
+  logic              flow_state;
+  logic              ring_ready;
+  logic              held_apply;
+  logic              direct_apply;
+  logic              apply;
+  logic              to_armed;
+  logic              hold_set;
+  logic              rel_apply;
+  logic              rel_reject;
+  logic              overwrite;
+  logic              writing;
+  logic [FILL_W-1:0] age_used;
+  logic [ AGE_W-1:0] keep_limit;
+  logic [FILL_W-1:0] keep;
+  logic [FILL_W-1:0] fill_pre;
+  logic              full_pre;
+
+  always_comb begin
+    flow_state = (state_r == CH_HANDING) || (state_r == CH_TRIGGERED);
+    writing = (state_r == CH_ARMED) || flow_state;
+    ring_ready = (state_r == CH_TRIGGERED) && ring_home_r && !abort_wait_r;
+
+    // Trigger handling
+    held_apply = held_r && (((state_r == CH_ARMED) && !kill_group) || ring_ready);
+    direct_apply = i_trig && !held_r && (state_r == CH_ARMED) && !kill_group;
+    apply = i_cfg.enable && (held_apply || direct_apply);
+    to_armed = i_cfg.enable && ring_ready && !held_r;
+    // A trigger in the cycle that applies the held one is held in its place
+    hold_set     = i_cfg.enable && i_trig && (!held_r || held_apply) && !direct_apply &&
+                   (flow_state || (state_r == CH_ARMED));
+    base_moved = apply || to_armed || !i_cfg.enable;
+
+    // History kept by a trigger
+    age_used = held_apply ? age_r : '0;
+    keep_limit = held_apply ? age_pre_r : AGE_W'(i_cfg.pre);
+    keep = (keep_limit >= AGE_W'(intact_r)) ? intact_r : keep_limit[FILL_W-1:0];
+
+    // Release against the fill
+    rel_apply = rel_s2_r && flow_state && !base_moved && (rel_amount_r <= IDX_W'(fill_r));
+    rel_reject = (rel_s2_r && !rel_apply) || (i_rel_valid && (base_moved || !flow_state));
+
+    // Fill before this cycle's sample
+    fill_pre = fill_r;
+    if (apply) begin
+      fill_pre = keep;
+    end else if (to_armed) begin
+      fill_pre = intact_r;
+    end else if (rel_apply) begin
+      fill_pre = fill_r - rel_amount_r[FILL_W-1:0];
+    end
+    full_pre  = (fill_pre == FULL);
+    overwrite = ((state_r == CH_ARMED) && !apply) || to_armed;
+
+    o_accept  = i_cfg.enable && writing && lead_valid && (overwrite || !full_pre);
+    o_drop    = i_cfg.enable && writing && lead_valid && !o_accept;
+    o_word    = wr_r[WORD_AW-1:0];
+  end
+
+  always_comb begin
+    state_nxt      = state_r;
+    wr_nxt         = wr_r + IDX_W'(o_accept);
+    base_nxt       = base_r;
+    trig_nxt       = trig_r;
+    fill_nxt       = fill_pre + FILL_W'(o_accept && !full_pre);
+    intact_nxt     = intact_r + FILL_W'(o_accept && (intact_r != FULL));
+    drop_nxt       = drop_r + DROP_W'(o_drop && (drop_r != '1));
+    held_nxt       = held_r;
+    age_nxt        = age_r + FILL_W'(o_accept && (age_r != FULL));
+    age_pre_nxt    = age_pre_r + AGE_W'(o_accept && (age_pre_r != AGE_W'(AGE_MAX)));
+    abort_wait_nxt = abort_wait_r;
+    wm_flag_nxt    = wm_flag_r;
+    ovf_nxt        = (ovf_r && !i_stat_clear[0]) || o_drop;
+    relerr_nxt     = (relerr_r && !i_stat_clear[1]) || rel_reject;
+    skew_nxt       = (skew_r && !i_stat_clear[2]) || ((state_r != CH_DISABLED) && skew_now);
+    own_nxt        = '0;
+    detect_nxt     = 1'b0;
+    wmark_nxt      = 1'b0;
+
+    // Trigger applied, now or held
+    if (apply) begin
+      trig_nxt  = wr_r - IDX_W'(age_used);
+      base_nxt  = wr_r - IDX_W'(keep);
+      held_nxt  = 1'b0;
+      state_nxt = CH_HANDING;
+      own_nxt   = '{valid: 1'b1, op: COP_HAND, banks: ring_mask_r, group: i_cfg.group};
+    end
+    if (hold_set) begin
+      held_nxt    = 1'b1;
+      age_nxt     = FILL_W'(o_accept);
+      age_pre_nxt = AGE_W'(i_cfg.pre) + AGE_W'(o_accept);
+    end
+
+    if (rel_apply) begin
+      base_nxt = rel_base_r;
+    end
+
+    if (to_armed) begin
+      state_nxt = CH_ARMED;
+    end
+
+    // Hand-over seen, or cut short by the end of an abort
+    if (state_r == CH_HANDING) begin
+      if (rearm_group && abort_wait_r) begin
+        state_nxt = CH_TRIGGERED;
+      end else if (ring_group_r && !abort_wait_r) begin
+        state_nxt  = CH_TRIGGERED;
+        detect_nxt = 1'b1;
+      end
+    end
+
+    if (state_r == CH_ARMING && ring_home_r) begin
+      state_nxt = CH_ARMED;
+    end
+
+    // Abort wait
+    if (rearm_group) begin
+      abort_wait_nxt = 1'b0;
+    end else if (kill_rise && (flow_state || apply)) begin
+      abort_wait_nxt = 1'b1;
+    end
+
+    // Watermark on the registered fill
+    if ((i_cfg.wmark != '0) && (fill_r < i_cfg.wmark)) begin
+      wm_flag_nxt = 1'b1;
+    end else if ((state_r == CH_TRIGGERED) && wm_flag_r && !abort_wait_r &&
+                 (i_cfg.wmark != '0) && (i_cfg.wmark <= FULL)) begin
+      wm_flag_nxt = 1'b0;
+      wmark_nxt   = 1'b1;
+    end
+
+    // Enable and disable override everything above
+    if (state_r == CH_DISABLED) begin
+      if (i_cfg.enable) begin
+        state_nxt = CH_ARMING;
+        own_nxt   = '{valid: 1'b1, op: COP_BIND, banks: ring_mask, group: '0};
+      end
+      wr_nxt         = '0;
+      base_nxt       = '0;
+      trig_nxt       = '0;
+      fill_nxt       = '0;
+      intact_nxt     = '0;
+      drop_nxt       = '0;
+      held_nxt       = 1'b0;
+      age_nxt        = '0;
+      age_pre_nxt    = '0;
+      abort_wait_nxt = 1'b0;
+      wm_flag_nxt    = 1'b0;
+      ovf_nxt        = 1'b0;
+      relerr_nxt     = 1'b0;
+      skew_nxt       = 1'b0;
+    end else if (!i_cfg.enable) begin
+      state_nxt = CH_DISABLED;
+      detect_nxt = 1'b0;
+      wmark_nxt = 1'b0;
+      own_nxt = '{valid: 1'b1, op: COP_UNBIND, banks: ring_mask_r, group: '0};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= CH_DISABLED;
+      wr_r         <= '0;
+      base_r       <= '0;
+      trig_r       <= '0;
+      fill_r       <= '0;
+      intact_r     <= '0;
+      drop_r       <= '0;
+      held_r       <= 1'b0;
+      age_r        <= '0;
+      age_pre_r    <= '0;
+      abort_wait_r <= 1'b0;
+      wm_flag_r    <= 1'b0;
+      ovf_r        <= 1'b0;
+      relerr_r     <= 1'b0;
+      skew_r       <= 1'b0;
+      own_r        <= '0;
+      detect_r     <= 1'b0;
+      wmark_r      <= 1'b0;
+    end else begin
+      state_r      <= state_nxt;
+      wr_r         <= wr_nxt;
+      base_r       <= base_nxt;
+      trig_r       <= trig_nxt;
+      fill_r       <= fill_nxt;
+      intact_r     <= intact_nxt;
+      drop_r       <= drop_nxt;
+      held_r       <= held_nxt;
+      age_r        <= age_nxt;
+      age_pre_r    <= age_pre_nxt;
+      abort_wait_r <= abort_wait_nxt;
+      wm_flag_r    <= wm_flag_nxt;
+      ovf_r        <= ovf_nxt;
+      relerr_r     <= relerr_nxt;
+      skew_r       <= skew_nxt;
+      own_r        <= own_nxt;
+      detect_r     <= detect_nxt;
+      wmark_r      <= wmark_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign o_own    = own_r;
+  assign o_detect = detect_r;
+  assign o_wmark  = wmark_r;
+
+  always_comb begin
+    o_stat            = '0;
+    o_stat.state      = state_r;
+    o_stat.held       = held_r;
+    o_stat.abort_wait = abort_wait_r;
+    o_stat.ovf        = ovf_r;
+    o_stat.relerr     = relerr_r;
+    o_stat.skew       = skew_r;
+    o_stat.wr         = wr_r;
+    o_stat.base       = base_r;
+    o_stat.trig       = trig_r;
+    o_stat.fill       = fill_r;
+    o_stat.drop       = drop_r;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Fill bounds and the flow-mode index identity
+  a_fill_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= FULL);
+  a_intact_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) intact_r <= FULL);
+  a_flow_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == CH_HANDING || state_r == CH_TRIGGERED) |->
+      ((wr_r - base_r) == IDX_W'(fill_r)));
+  a_armed_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == CH_ARMED) |-> (fill_r == intact_r));
+  a_fill_le_intact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != CH_DISABLED) |-> (fill_r <= intact_r));
+
+  // Every lead sample in a writing state is written or dropped, never both
+  a_sample_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_cfg.enable && writing && lead_valid) |-> (o_accept ^ o_drop));
+  a_no_write_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !writing |-> !(o_accept || o_drop));
+  a_wr_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != CH_DISABLED && i_cfg.enable) |=>
+      (wr_r == $past(
+      wr_r
+  ) + IDX_W'($past(
+      o_accept
+  ))));
+  a_drop_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != CH_DISABLED && i_cfg.enable && drop_r != '1) |=>
+      (drop_r == $past(
+      drop_r
+  ) + DROP_W'($past(
+      o_drop
+  ))));
+
+  // Flow mode never overwrites a sample that is not released
+  a_no_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_accept && !overwrite) |-> !full_pre);
+  a_age_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> (age_r <= intact_r));
+`endif
+
+endmodule

@@ -1,0 +1,479 @@
+// =============================================================================
+// ak_dfe_det.sv : autocorrelation detector, noise floor and AGC
+// =============================================================================
+
+module ak_dfe_det
+  import ak_pkg::*;
+  import ak_dfe_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Settings and channel state
+    input logic                                i_run,
+    input logic                                i_armed,
+    input det_cfg_t                            i_cfg,
+    input agc_cfg_t                            i_agc,
+    input logic     [NUM_GAIN-1:0][GAIN_W-1:0] i_gain,
+
+    // Registered port samples
+    input logic [NUM_SPORT-1:0]            i_port_valid,
+    input logic [NUM_SPORT-1:0][ADC_W-1:0] i_sample_i,
+    input logic [NUM_SPORT-1:0][ADC_W-1:0] i_sample_q,
+
+    // Trigger and gain step
+    output logic                            o_fire,
+    output logic                            o_agc_set,
+    output logic [NUM_GAIN-1:0][GAIN_W-1:0] o_agc_gain,
+
+    // Status
+    output logic       [  POW_W-1:0] o_nf,
+    output det_state_e               o_state,
+    output logic       [DWELL_W-1:0] o_count,
+    output logic       [FIRES_W-1:0] o_fires
+);
+
+  localparam int unsigned PROD_W = 2 * ADC_W;
+  localparam int unsigned TERM_W = PROD_W + 1;
+  localparam int unsigned DIFF_W = TERM_W + 1;
+  localparam int unsigned SUM_W = TERM_W + $clog2(DET_LEN);
+  localparam int unsigned MAG_W = SUM_W;
+  localparam int unsigned THR_W = 8;
+  localparam int unsigned CMP_W = MAG_W + THR_W;
+
+  typedef logic signed [ADC_W-1:0] sample_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+
+  // ===========================================================================
+  // A: sample and its delayed copy
+  // ===========================================================================
+
+  sample_t                 delay_i_r  [DET_LEN];
+  sample_t                 delay_q_r  [DET_LEN];
+  logic                    a_valid_r;
+  sample_t                 a_i_r;
+  sample_t                 a_q_r;
+  sample_t                 a_di_r;
+  sample_t                 a_dq_r;
+
+  logic                    in_valid;
+  sample_t                 in_i;
+  sample_t                 in_q;
+  logic    [DET_LEN_W-1:0] delay_tap;
+  logic    [DET_LEN_W-1:0] window_tap;
+
+  // Port numbers 5 to 7 select no port
+  always_comb begin
+    in_valid = 1'b0;
+    in_i     = '0;
+    in_q     = '0;
+    for (int p = 0; p < NUM_SPORT; p++) begin
+      if (i_cfg.port == 3'(p)) begin
+        in_valid = i_run && i_port_valid[p];
+        in_i     = i_sample_i[p];
+        in_q     = i_sample_q[p];
+      end
+    end
+    delay_tap  = i_cfg.delay - DET_LEN_W'(1);
+    window_tap = i_cfg.window - DET_LEN_W'(1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      for (int k = 0; k < DET_LEN; k++) begin
+        delay_i_r[k] <= '0;
+        delay_q_r[k] <= '0;
+      end
+      a_valid_r <= 1'b0;
+      a_i_r     <= '0;
+      a_q_r     <= '0;
+      a_di_r    <= '0;
+      a_dq_r    <= '0;
+    end else begin
+      a_valid_r <= in_valid;
+      if (in_valid) begin
+        a_i_r        <= in_i;
+        a_q_r        <= in_q;
+        a_di_r       <= delay_i_r[delay_tap];
+        a_dq_r       <= delay_q_r[delay_tap];
+        delay_i_r[0] <= in_i;
+        delay_q_r[0] <= in_q;
+        for (int k = 1; k < DET_LEN; k++) begin
+          delay_i_r[k] <= delay_i_r[k-1];
+          delay_q_r[k] <= delay_q_r[k-1];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // B: products
+  // ===========================================================================
+
+  logic  b_valid_r;
+  prod_t b_ii_r;
+  prod_t b_qq_r;
+  prod_t b_qi_r;
+  prod_t b_iq_r;
+  prod_t b_pi_r;
+  prod_t b_pq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= a_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_ii_r <= a_i_r * a_di_r;
+    b_qq_r <= a_q_r * a_dq_r;
+    b_qi_r <= a_q_r * a_di_r;
+    b_iq_r <= a_i_r * a_dq_r;
+    b_pi_r <= a_di_r * a_di_r;
+    b_pq_r <= a_dq_r * a_dq_r;
+  end
+
+  // ===========================================================================
+  // C: correlation and power terms
+  // ===========================================================================
+
+  logic  c_valid_r;
+  term_t c_cr_r;
+  term_t c_ci_r;
+  term_t c_p_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      c_valid_r <= 1'b0;
+    end else begin
+      c_valid_r <= b_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c_cr_r <= TERM_W'(b_ii_r) + TERM_W'(b_qq_r);
+    c_ci_r <= TERM_W'(b_qi_r) - TERM_W'(b_iq_r);
+    c_p_r  <= TERM_W'(b_pi_r) + TERM_W'(b_pq_r);
+  end
+
+  // ===========================================================================
+  // D: window, term entering minus term leaving
+  // ===========================================================================
+
+  term_t                    win_cr_r  [DET_LEN];
+  term_t                    win_ci_r  [DET_LEN];
+  term_t                    win_p_r   [DET_LEN];
+  logic                     d_valid_r;
+  logic signed [DIFF_W-1:0] d_cr_r;
+  logic signed [DIFF_W-1:0] d_ci_r;
+  logic signed [DIFF_W-1:0] d_p_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      for (int k = 0; k < DET_LEN; k++) begin
+        win_cr_r[k] <= '0;
+        win_ci_r[k] <= '0;
+        win_p_r[k]  <= '0;
+      end
+      d_valid_r <= 1'b0;
+      d_cr_r    <= '0;
+      d_ci_r    <= '0;
+      d_p_r     <= '0;
+    end else begin
+      d_valid_r <= c_valid_r;
+      if (c_valid_r) begin
+        d_cr_r      <= DIFF_W'(c_cr_r) - DIFF_W'(win_cr_r[window_tap]);
+        d_ci_r      <= DIFF_W'(c_ci_r) - DIFF_W'(win_ci_r[window_tap]);
+        d_p_r       <= DIFF_W'(c_p_r) - DIFF_W'(win_p_r[window_tap]);
+        win_cr_r[0] <= c_cr_r;
+        win_ci_r[0] <= c_ci_r;
+        win_p_r[0]  <= c_p_r;
+        for (int k = 1; k < DET_LEN; k++) begin
+          win_cr_r[k] <= win_cr_r[k-1];
+          win_ci_r[k] <= win_ci_r[k-1];
+          win_p_r[k]  <= win_p_r[k-1];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // E: window sums
+  // ===========================================================================
+
+  logic                    e_valid_r;
+  logic signed [SUM_W-1:0] sum_cr_r;
+  logic signed [SUM_W-1:0] sum_ci_r;
+  logic signed [SUM_W-1:0] sum_p_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      e_valid_r <= 1'b0;
+      sum_cr_r  <= '0;
+      sum_ci_r  <= '0;
+      sum_p_r   <= '0;
+    end else begin
+      e_valid_r <= d_valid_r;
+      if (d_valid_r) begin
+        sum_cr_r <= sum_cr_r + SUM_W'(d_cr_r);
+        sum_ci_r <= sum_ci_r + SUM_W'(d_ci_r);
+        sum_p_r  <= sum_p_r + SUM_W'(d_p_r);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // F: magnitudes and noise floor
+  // ===========================================================================
+
+  logic             f_valid_r;
+  logic [MAG_W-1:0] f_ar_r;
+  logic [MAG_W-1:0] f_ai_r;
+  logic [POW_W-1:0] f_p_r;
+  logic [POW_W-1:0] f_nf_prev_r;
+  logic [POW_W-1:0] nf_r;
+  logic [POW_W-1:0] e_p;
+
+  assign e_p = sum_p_r[POW_W-1:0];
+
+  // The update is a three-input add, kept in one stage so that each sample
+  // sees the estimate left by the one before it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      f_valid_r   <= 1'b0;
+      nf_r        <= '0;
+      f_nf_prev_r <= '0;
+    end else begin
+      f_valid_r <= e_valid_r;
+      if (e_valid_r) begin
+        nf_r        <= nf_r - (nf_r >> i_cfg.nf_shift) + (e_p >> i_cfg.nf_shift);
+        f_nf_prev_r <= nf_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    f_ar_r <= sum_cr_r[SUM_W-1] ? $unsigned(-sum_cr_r) : $unsigned(sum_cr_r);
+    f_ai_r <= sum_ci_r[SUM_W-1] ? $unsigned(-sum_ci_r) : $unsigned(sum_ci_r);
+    f_p_r  <= e_p;
+  end
+
+  // ===========================================================================
+  // G: larger and smaller magnitude, gate product
+  // ===========================================================================
+
+  logic             g_valid_r;
+  logic [MAG_W-1:0] g_max_r;
+  logic [MAG_W-1:0] g_min_r;
+  logic [POW_W-1:0] g_p_r;
+  logic [CMP_W-1:0] g_gate_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      g_valid_r <= 1'b0;
+    end else begin
+      g_valid_r <= f_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    g_max_r  <= (f_ar_r >= f_ai_r) ? f_ar_r : f_ai_r;
+    g_min_r  <= (f_ar_r >= f_ai_r) ? f_ai_r : f_ar_r;
+    g_p_r    <= f_p_r;
+    g_gate_r <= CMP_W'(i_cfg.gate) * CMP_W'(f_nf_prev_r);
+  end
+
+  // ===========================================================================
+  // H: metric, threshold products, gate
+  // ===========================================================================
+
+  logic             h_valid_r;
+  logic [  MAG_W:0] h_metric_r;
+  logic [CMP_W-1:0] h_hi_r;
+  logic [CMP_W-1:0] h_lo_r;
+  logic [POW_W-1:0] h_p_r;
+  logic             h_gate_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      h_valid_r <= 1'b0;
+    end else begin
+      h_valid_r <= g_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    h_metric_r <= (MAG_W + 1)'(g_max_r) + (MAG_W + 1)'(g_min_r >> 1);
+    h_hi_r     <= CMP_W'(i_cfg.th_hi) * CMP_W'(g_p_r);
+    h_lo_r     <= CMP_W'(i_cfg.th_lo) * CMP_W'(g_p_r);
+    h_p_r      <= g_p_r;
+    h_gate_r   <= (CMP_W'(g_p_r) << 4) > g_gate_r;
+  end
+
+  // ===========================================================================
+  // I: threshold compares
+  // ===========================================================================
+
+  logic           i_valid_r;
+  logic           i_hi_r;
+  logic           i_lo_r;
+  logic           i_gate_r;
+  logic           i_above_r;
+  logic           i_below_r;
+  logic [CMP_W:0] metric_scaled;
+
+  assign metric_scaled = (CMP_W + 1)'(h_metric_r) << THR_W;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      i_valid_r <= 1'b0;
+    end else begin
+      i_valid_r <= h_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    i_hi_r    <= (h_p_r != '0) && (metric_scaled >= (CMP_W + 1)'(h_hi_r));
+    i_lo_r    <= (h_p_r != '0) && (metric_scaled >= (CMP_W + 1)'(h_lo_r));
+    i_gate_r  <= h_gate_r;
+    i_above_r <= h_p_r > i_agc.hi;
+    i_below_r <= h_p_r < i_agc.lo;
+  end
+
+  // ===========================================================================
+  // J: decision and AGC step
+  // ===========================================================================
+
+  det_state_e state_r, state_nxt;
+  logic [DWELL_W-1:0] count_r, count_nxt;
+  logic [SETTLE_W-1:0] settle_r, settle_nxt;
+  logic [FIRES_W-1:0] fires_r;
+  logic               fire_r;
+  logic               fire;
+  logic [DWELL_W-1:0] dwell;
+  logic               agc_decide;
+
+  assign dwell = (i_cfg.dwell == '0) ? DWELL_W'(1) : i_cfg.dwell;
+
+  // Gain step on the mapped words, saturating at both ends
+  localparam logic [GAIN_W:0] GAIN_UP_MAX = (GAIN_W + 1)'(GAIN_MAX);
+
+  logic [NUM_GAIN-1:0] word_changed;
+  logic [    GAIN_W:0] gain_up;
+
+  always_comb begin
+    o_agc_gain   = i_gain;
+    word_changed = '0;
+    gain_up      = '0;
+    for (int k = 0; k < NUM_GAIN; k++) begin
+      if (i_agc.map[k]) begin
+        if (i_above_r) begin
+          o_agc_gain[k] = (i_gain[k] > i_agc.step) ? i_gain[k] - i_agc.step : '0;
+        end else if (i_below_r) begin
+          gain_up       = {1'b0, i_gain[k]} + {1'b0, i_agc.step};
+          o_agc_gain[k] = (gain_up > GAIN_UP_MAX) ? GAIN_W'(GAIN_MAX) : gain_up[GAIN_W-1:0];
+        end
+      end
+      word_changed[k] = (o_agc_gain[k] != i_gain[k]);
+    end
+  end
+
+  always_comb begin
+    state_nxt  = state_r;
+    count_nxt  = count_r;
+    settle_nxt = settle_r;
+    fire       = 1'b0;
+    agc_decide = 1'b0;
+
+    if (i_valid_r) begin
+      if (settle_r != '0) begin
+        settle_nxt = settle_r - SETTLE_W'(1);
+        state_nxt  = DET_SEARCH;
+        count_nxt  = '0;
+      end else begin
+        agc_decide = i_agc.enable && i_armed;
+        if (i_cfg.enable) begin
+          case (state_r)
+            DET_SEARCH: begin
+              if (i_hi_r && i_gate_r) begin
+                count_nxt = DWELL_W'(1);
+                state_nxt = DET_DWELL;
+              end
+            end
+            DET_DWELL: begin
+              if (i_lo_r && i_gate_r) begin
+                count_nxt = count_r + DWELL_W'(1);
+              end else begin
+                count_nxt = '0;
+                state_nxt = DET_SEARCH;
+              end
+            end
+            default: begin
+              if (!i_lo_r) begin
+                state_nxt = DET_SEARCH;
+              end
+            end
+          endcase
+          if (state_nxt == DET_DWELL && count_nxt >= dwell) begin
+            fire      = 1'b1;
+            state_nxt = DET_LATCH;
+            count_nxt = '0;
+          end
+        end
+      end
+    end
+
+    o_agc_set = agc_decide && (|word_changed);
+    if (o_agc_set) begin
+      settle_nxt = i_agc.settle;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      state_r  <= DET_SEARCH;
+      count_r  <= '0;
+      settle_r <= '0;
+      fires_r  <= '0;
+      fire_r   <= 1'b0;
+    end else begin
+      state_r  <= state_nxt;
+      count_r  <= count_nxt;
+      settle_r <= settle_nxt;
+      fire_r   <= fire;
+      if (fire && fires_r != '1) begin
+        fires_r <= fires_r + FIRES_W'(1);
+      end
+    end
+  end
+
+  assign o_fire  = fire_r;
+  assign o_nf    = nf_r;
+  assign o_state = state_r;
+  assign o_count = count_r;
+  assign o_fires = fires_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Two fires are at least two samples apart
+  a_fire_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fire |=> !o_fire);
+
+  // No fire and no gain step on a settling sample
+  a_no_fire_settle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid_r && settle_r != '0) |-> !(fire || o_agc_set));
+
+  // The estimate stays within the power range
+  a_nf_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    nf_r <= POW_W'(DET_LEN << (2 * ADC_W - 1)));
+`endif
+
+endmodule

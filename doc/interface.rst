@@ -360,14 +360,17 @@ write to these, is an illegal instruction. ``csrrs`` and ``csrrc`` with
    * - Number
      - Name
      - Value
-   * - 0xC00, 0xC80
-     - cycle, cycleh
-     - Free-running time, the same count as ``TIME``
-   * - 0xC01, 0xC81
-     - time, timeh
+   * - 0xC00
+     - cycle
+     - Free-running time, the same 32-bit count as ``TIME``
+   * - 0xC01
+     - time
      - Same as cycle
-   * - 0xC02, 0xC82
-     - instret, instreth
+   * - 0xC80, 0xC81, 0xC82
+     - cycleh, timeh, instreth
+     - Zero
+   * - 0xC02
+     - instret
      - Instructions retired by this context since its last START or abort
        restart, not counting the reading instruction
    * - 0xF14
@@ -768,6 +771,12 @@ on the design and is removed by synthesis.
 A second signal ``cpl_trace`` of type ``cpl_trace_t`` holds one record for
 every completion written to a result slot, in the cycle in which it is
 written. Completions discarded because their epoch is stale never appear.
+
+A third signal ``abort_trace`` of type ``abort_trace_t`` marks each abort
+sequence. ``first_valid`` is high for one cycle in the sequence's first cycle
+(deadline disarmed, epoch advanced, kill raised) with the group and cause, and
+``restart_valid`` is high for one cycle in the cycle in which the group's
+contexts are restarted.
 
 11 Rules for units not yet built
 ================================

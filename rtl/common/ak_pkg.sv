@@ -471,6 +471,15 @@ package ak_pkg;
     cpl_t rec;
   } cpl_trace_t;
 
+  // Abort trace, first cycle and restart cycle of each sequence, read by testbenches
+  typedef struct packed {
+    logic               first_valid;
+    logic [GROUP_W-1:0] first_group;
+    abort_cause_e       cause;
+    logic               restart_valid;
+    logic [GROUP_W-1:0] restart_group;
+  } abort_trace_t;
+
   // Scalar bank access (controller and APB)
   typedef struct packed {
     logic                valid;

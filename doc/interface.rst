@@ -366,13 +366,14 @@ write to these, is an illegal instruction. ``csrrs`` and ``csrrc`` with
    * - 0xC01
      - time
      - Same as cycle
-   * - 0xC80, 0xC81, 0xC82
-     - cycleh, timeh, instreth
+   * - 0xC80, 0xC81
+     - cycleh, timeh
      - Zero
-   * - 0xC02
-     - instret
-     - Instructions retired by this context since its last START or abort
-       restart, not counting the reading instruction
+   * - 0xC02, 0xC82
+     - instret, instreth
+     - Low and high halves of a 64-bit count of the instructions retired by
+       this context since its last START or abort restart, not counting the
+       reading instruction
    * - 0xF14
      - mhartid
      - Context number

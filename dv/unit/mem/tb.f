@@ -1,0 +1,2 @@
+-f rtl/mem/ak_mem.f
+dv/unit/mem/tb_mem.sv

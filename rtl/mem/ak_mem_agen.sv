@@ -1,0 +1,506 @@
+// =============================================================================
+// ak_mem_agen.sv : per-bank stream address generator
+// =============================================================================
+
+module ak_mem_agen
+  import ak_pkg::*;
+  import ak_mem_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Load and flush
+    input bank_cmd_t i_cmd,
+
+    // Offered access and its acceptance
+    output acc_t o_acc,
+    input  logic i_go,
+
+    // Index words returned from table reads
+    input logic [NUM_LANE-1:0]            i_tab_valid,
+    input logic [NUM_LANE-1:0][IDX_W-1:0] i_tab_data,
+
+    // Status
+    output logic o_busy,
+    output logic o_fault,
+    output logic o_dir
+);
+
+  typedef enum logic [2:0] {
+    ST_IDLE  = 3'd0,
+    ST_INIT  = 3'd1,
+    ST_RUN   = 3'd2,
+    ST_TWAIT = 3'd3,
+    ST_DONE  = 3'd4,
+    ST_FAULT = 3'd5,
+    ST_SETUP = 3'd6
+  } state_e;
+
+  typedef logic signed [ACC_W-1:0] acc_w_t;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  state_e                                  state_r;
+  logic        [         1:0]              init_cnt_r;
+  amode_e                                  mode_r;
+  logic                                    dir_r;
+  logic        [ WORD_AW-1:0]              base_r;
+  logic        [ WORD_AW-1:0]              lo_r;
+  logic        [ WORD_AW-1:0]              hi_r;
+  logic        [  STEP_W-1:0]              step_r;
+  logic        [  ELEM_W-1:0]              count_r;
+  logic        [GROUP_CW-1:0]              k_r;
+  logic                                    crun_r;
+  logic        [ WORD_AW-1:0]              cur_r;
+  logic        [   WORD_AW:0]              run_r;
+  logic        [  ELEM_W-1:0]              ce_r;
+  logic        [GROUP_CW-1:0]              kb_r;
+  logic        [GROUP_CW-1:0]              last_k_r;
+  logic                                    arg_bad_r;
+  logic        [   WORD_AW:0]              len_r;
+  acc_w_t      [NUM_LANE-1:0]              acc_r;
+  logic        [NUM_LANE-1:0][  IDX_W-1:0] idx_r;
+  logic        [NUM_LANE-1:0]              idx_got_r;
+
+  // Current group
+  logic                                    grp_valid_r;
+  logic                                    grp_table_r;
+  logic        [NUM_LANE-1:0]              grp_pend_r;
+  logic        [NUM_LANE-1:0][WORD_AW-1:0] grp_addr_r;
+  logic        [NUM_LANE-1:0][        1:0] grp_sub_r;
+  logic        [NUM_LANE-1:0][        1:0] grp_elane_r;
+  logic        [NUM_LANE-1:0]              grp_off_r;
+  logic                                    grp_adv_r;
+  logic                                    grp_final_r;
+  logic                                    grp_has_b_r;
+  logic        [NUM_LANE-1:0]              grp_need_r;
+
+  // ===========================================================================
+  // Load decode
+  // ===========================================================================
+
+  logic        [  ELEM_W-1:0]              ld_count;
+  logic        [  ELEM_W-3:0]              ld_last_row;
+  logic        [GROUP_CW-1:0]              ld_last_k;
+  logic        [   WORD_AW:0]              ld_len;
+  logic        [ WORD_AW-1:0]              ld_circ_off;
+  logic signed [  STEP_W+2:0]              ld_step4;
+  logic        [  STEP_W+2:0]              ld_step4_abs;
+  logic                                    ld_arg_bad;
+  logic                                    ld_crun;
+
+  always_comb begin
+    ld_count = (i_cmd.desc.count == '0) ? ELEM_W'(BANK_WORDS) : ELEM_W'(i_cmd.desc.count);
+
+    // The rest is worked out in the SETUP cycle from the registered descriptor
+    ld_last_row = (ELEM_W - 2)'((ELEM_W'(base_r) + count_r - ELEM_W'(1)) >> 2);
+    if (mode_r == AM_LINEAR) begin
+      ld_last_k = ld_last_row - GROUP_CW'(base_r[WORD_AW-1:2]);
+    end else begin
+      ld_last_k = GROUP_CW'((count_r - ELEM_W'(1)) >> 2);
+    end
+    ld_len       = {1'b0, hi_r - lo_r} + (WORD_AW + 1)'(1);
+    ld_circ_off  = base_r - lo_r;
+    ld_crun      = (mode_r == AM_CIRC) && (step_r == STEP_W'(1));
+    ld_step4     = (STEP_W + 3)'(signed'(step_r)) <<< 2;
+    ld_step4_abs = ld_step4[STEP_W+2] ? -ld_step4 : ld_step4;
+    case (mode_r)
+      AM_CIRC:
+      ld_arg_bad = ({1'b0, ld_circ_off} >= ld_len) || (ld_step4_abs > (STEP_W + 3)'(ld_len));
+      AM_BITREV: ld_arg_bad = (step_r[3:0] == 4'd0) || (step_r[3:0] > 4'd10);
+      AM_DIGITREV: ld_arg_bad = (step_r[2:0] == 3'd0) || (step_r[2:0] > 3'd5);
+      AM_FFT:
+      ld_arg_bad = (step_r[2:0] == 3'd0) || (step_r[2:0] > 3'd5) || (step_r[5:3] >= step_r[2:0]);
+      AM_LINEAR, AM_STRIDED, AM_INDIRECT: ld_arg_bad = 1'b0;
+      default: ld_arg_bad = 1'b1;
+    endcase
+  end
+
+  // ===========================================================================
+  // Group address computation
+  // ===========================================================================
+
+  logic signed [  STEP_W-1:0]      step_s;
+  acc_w_t                          step4;
+  logic        [         1:0]      lin_r;
+  logic        [NUM_LANE-1:0]      cg_valid;
+  acc_w_t      [NUM_LANE-1:0]      cg_addr;
+  logic        [NUM_LANE-1:0][1:0] cg_elane;
+  logic        [NUM_LANE-1:0]      cg_off;
+  logic        [NUM_LANE-1:0]      cg_bad;
+  logic                            cg_fault;
+  logic                            cg_table;
+
+  assign step_s = signed'(step_r);
+  assign step4 = acc_w_t'(step_s) <<< 2;
+  assign lin_r = base_r[1:0];
+
+  // Next group is a table group when indirect mode has not read its indices yet
+  assign cg_table = (mode_r == AM_INDIRECT) && (state_r != ST_TWAIT);
+
+  // Circular with unit step runs like a linear stream. It takes one aligned
+  // group per cycle, cut at the window end and at the last element, and the
+  // lane tags follow the element count across every wrap.
+  logic [       2:0] cr_n;
+  logic [ELEM_W-1:0] cr_left;
+  logic [ELEM_W-1:0] cr_last;
+  logic              cr_adv;
+  logic              cr_final;
+  logic              cr_wrap;
+
+  always_comb begin
+    cr_left = count_r - ce_r;
+    cr_n    = 3'd4 - 3'(cur_r[1:0]);
+    if ({1'b0, run_r} < 12'(cr_n)) cr_n = 3'(run_r);
+    if (cr_left < ELEM_W'(cr_n)) cr_n = 3'(cr_left);
+    cr_last  = ce_r + ELEM_W'(cr_n) - ELEM_W'(1);
+    cr_adv   = (cr_last[ELEM_W-1:2] != kb_r) || (cr_last[1:0] == 2'd3);
+    cr_final = (cr_last == count_r - ELEM_W'(1));
+    cr_wrap  = ({1'b0, run_r} == 12'(cr_n));
+  end
+
+  always_comb begin
+    for (int j = 0; j < NUM_LANE; j++) begin
+      logic signed [ ELEM_W+1:0] e_lin;
+      logic        [ ELEM_W-1:0] e;
+      logic        [ ELEM_W-1:0] low_mask;
+      logic        [        9:0] rv;
+      logic        [ ELEM_W-1:0] b;
+      logic        [ ELEM_W-1:0] g;
+      logic        [        3:0] w;
+      logic        [        2:0] p;
+      logic        [        2:0] s;
+      logic        [ ELEM_W-1:0] elem;
+      logic        [ ELEM_W-1:0] high;
+      logic        [WORD_AW-1:0] circ;
+      e           = {k_r, 2'(j)};
+      e_lin       = signed'({2'b00, e}) - (ELEM_W + 2)'(lin_r);
+      cg_elane[j] = 2'(j);
+      cg_off[j]   = 1'b0;
+      cg_valid[j] = (e < count_r);
+      cg_addr[j]  = '0;
+      low_mask    = '0;
+      rv          = '0;
+      b           = '0;
+      g           = '0;
+      high        = '0;
+      circ        = '0;
+      w           = step_r[3:0];
+      p           = step_r[5:3];
+      s           = step_r[2:0];
+      case (mode_r)
+        AM_LINEAR: begin
+          cg_valid[j] = (e_lin >= 0) && (e_lin < signed'({2'b00, count_r}));
+          cg_addr[j]  = acc_w_t'({k_r + GROUP_CW'(base_r[WORD_AW-1:2]), 2'(j)});
+          cg_elane[j] = 2'(j) - lin_r;
+          cg_off[j]   = (k_r != '0) && (lin_r != 2'd0) && (2'(j) >= lin_r);
+        end
+        AM_STRIDED: cg_addr[j] = acc_r[j];
+        AM_CIRC: begin
+          circ       = lo_r + acc_r[j][WORD_AW-1:0];
+          cg_addr[j] = acc_w_t'(circ);
+        end
+        AM_INDIRECT: begin
+          if (cg_table) cg_addr[j] = acc_w_t'(step_r[WORD_AW-1:0]) + acc_w_t'(e);
+          else cg_addr[j] = acc_w_t'(base_r) + acc_w_t'(idx_r[j]);
+        end
+        AM_BITREV: begin
+          low_mask   = (12'd1 << w) - 12'd1;
+          high       = e & ~low_mask;
+          rv         = rev10(10'(e & low_mask)) >> (4'd10 - w);
+          cg_addr[j] = acc_w_t'(base_r) + acc_w_t'(high) + acc_w_t'(rv);
+        end
+        AM_DIGITREV: begin
+          low_mask   = (12'd1 << (2 * s)) - 12'd1;
+          high       = e & ~low_mask;
+          rv         = drev5(10'(e & low_mask)) >> (4'd10 - 4'(2 * s));
+          cg_addr[j] = acc_w_t'(base_r) + acc_w_t'(high) + acc_w_t'(rv);
+        end
+        AM_FFT: begin
+          b = e >> 2;
+          g = ((b >> (2 * p)) << (2 * (p + 3'd1))) | (ELEM_W'(j) << (2 * p)) |
+              (b & ((12'd1 << (2 * p)) - 12'd1));
+          if (step_r[6]) begin
+            low_mask = (12'd1 << (2 * s)) - 12'd1;
+            rv       = drev5(10'(g & low_mask)) >> (4'd10 - 4'(2 * s));
+            g        = (g & ~low_mask) | ELEM_W'(rv);
+          end
+          cg_addr[j] = acc_w_t'(base_r) + acc_w_t'(g);
+        end
+        default:    cg_addr[j] = '0;
+      endcase
+
+      elem = ce_r + ELEM_W'(2'(j) - cur_r[1:0]);
+      if (crun_r) begin
+        cg_valid[j] = (2'(j) >= cur_r[1:0]) && (3'(j) < 3'(cur_r[1:0]) + cr_n);
+        cg_addr[j]  = acc_w_t'({cur_r[WORD_AW-1:2], 2'(j)});
+        cg_elane[j] = elem[1:0];
+        cg_off[j]   = (elem[ELEM_W-1:2] != kb_r);
+      end
+
+      // Bounds check, the bank alone for index table reads
+      if (mode_r == AM_CIRC) begin
+        cg_bad[j] = 1'b0;
+      end else if (cg_table) begin
+        cg_bad[j] = (cg_addr[j] > acc_w_t'(BANK_WORDS - 1));
+      end else begin
+        cg_bad[j] = (cg_addr[j] < 0) || (cg_addr[j] > acc_w_t'(BANK_WORDS - 1)) ||
+                    (cg_addr[j] < acc_w_t'(lo_r)) || (cg_addr[j] > acc_w_t'(hi_r));
+      end
+    end
+    cg_fault = arg_bad_r || |(cg_valid & cg_bad);
+  end
+
+  // ===========================================================================
+  // Offered access, the longest lane-order run in distinct sub-banks
+  // ===========================================================================
+
+  logic [NUM_LANE-1:0] take;
+  logic                grp_done;
+  logic                grp_free;
+  logic                more;
+  logic                can_offer;
+
+  always_comb begin
+    logic [3:0] used;
+    logic       stop;
+    used = '0;
+    stop = 1'b0;
+    take = '0;
+    for (int j = 0; j < NUM_LANE; j++) begin
+      if (grp_pend_r[j] && !stop) begin
+        if (used[grp_sub_r[j]]) begin
+          stop = 1'b1;
+        end else begin
+          take[j]            = 1'b1;
+          used[grp_sub_r[j]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign can_offer = grp_valid_r && (state_r == ST_RUN);
+  assign grp_done  = can_offer && i_go && (take == grp_pend_r);
+  assign grp_free  = !grp_valid_r || grp_done;
+  assign more      = crun_r ? (ce_r < count_r) : (k_r <= last_k_r);
+
+  always_comb begin
+    o_acc           = '0;
+    o_acc.valid     = can_offer;
+    o_acc.table_rd  = grp_table_r;
+    o_acc.dir       = dir_r;
+    o_acc.lanes     = take;
+    o_acc.addr      = grp_addr_r;
+    o_acc.sub       = grp_sub_r;
+    o_acc.elane     = grp_elane_r;
+    o_acc.off       = grp_off_r;
+    o_acc.adv       = (take == grp_pend_r) && grp_adv_r;
+    o_acc.final_acc = (take == grp_pend_r) && grp_final_r;
+    o_acc.flush_b   = (take == grp_pend_r) && grp_final_r && grp_has_b_r;
+    o_acc.need_b    = |(take & grp_off_r);
+  end
+
+  // ===========================================================================
+  // Sequencing
+  // ===========================================================================
+
+  logic                load_group;
+  logic                idx_complete;
+  logic [NUM_LANE-1:0] idx_got_nxt;
+
+  // The data group waits one cycle after the last index word, so its address
+  // add starts from a register and not from the RAM output
+  assign idx_got_nxt  = idx_got_r | i_tab_valid;
+  assign idx_complete = &(idx_got_r | ~grp_need_r);
+
+  always_comb begin
+    load_group = 1'b0;
+    case (state_r)
+      ST_RUN:
+      load_group = grp_free && more && !(mode_r == AM_INDIRECT && grp_valid_r && grp_table_r);
+      ST_TWAIT: load_group = idx_complete;
+      default: load_group = 1'b0;
+    endcase
+  end
+
+  // Circular step with its wrap, as three parallel adds and a select. The
+  // sums with the window length added and taken away are set up in the first
+  // INIT cycle, so no add follows another.
+  acc_w_t st1_p_r;
+  acc_w_t st1_m_r;
+  acc_w_t st4_p_r;
+  acc_w_t st4_m_r;
+
+  function automatic acc_w_t circ_next(input acc_w_t x, input acc_w_t d, input acc_w_t d_p,
+                                       input acc_w_t d_m);
+    acc_w_t sum;
+    acc_w_t sum_p;
+    acc_w_t sum_m;
+    sum   = x + d;
+    sum_p = x + d_p;
+    sum_m = x + d_m;
+    if (sum < 0) return sum_p;
+    if (sum_m >= 0) return sum_m;
+    return sum;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= ST_IDLE;
+      grp_valid_r <= 1'b0;
+      grp_pend_r  <= '0;
+      idx_got_r   <= '0;
+      init_cnt_r  <= '0;
+    end else if (i_cmd.flush) begin
+      state_r     <= ST_IDLE;
+      grp_valid_r <= 1'b0;
+      grp_pend_r  <= '0;
+      idx_got_r   <= '0;
+    end else if (i_cmd.load) begin
+      state_r <= ST_SETUP;
+      init_cnt_r <= 2'd0;
+      grp_valid_r <= 1'b0;
+      grp_pend_r <= '0;
+      idx_got_r <= '0;
+    end else begin
+      if (state_r == ST_SETUP) begin
+        state_r <= ((mode_r == AM_STRIDED || mode_r == AM_CIRC) && !ld_crun) ? ST_INIT : ST_RUN;
+      end
+
+      // Step sums first, then one accumulator lane per cycle
+      if (state_r == ST_INIT) begin
+        init_cnt_r <= init_cnt_r + 2'd1;
+        if (init_cnt_r == 2'd3) state_r <= ST_RUN;
+      end
+
+      // Lanes issued
+      if (can_offer && i_go) begin
+        grp_pend_r <= grp_pend_r & ~take;
+        if (grp_done) grp_valid_r <= 1'b0;
+      end
+
+      // After an indirect table group, wait for its index words. Words of an
+      // earlier part of a split table group can return before that.
+      idx_got_r <= idx_got_nxt;
+      if (state_r == ST_RUN && grp_done && grp_table_r) state_r <= ST_TWAIT;
+
+      if (load_group) begin
+        if (cg_fault) begin
+          state_r     <= ST_FAULT;
+          grp_valid_r <= 1'b0;
+          grp_pend_r  <= '0;
+        end else begin
+          grp_valid_r <= 1'b1;
+          grp_pend_r  <= cg_valid;
+          if (cg_table) idx_got_r <= '0;
+          if (state_r == ST_TWAIT) state_r <= ST_RUN;
+        end
+      end else if (state_r == ST_RUN && grp_free && !more && !grp_table_r) begin
+        state_r <= ST_DONE;
+      end
+    end
+  end
+
+  // Group and accumulator registers hold data only and need no reset
+  always_ff @(posedge i_clk) begin
+    if (i_cmd.load) begin
+      mode_r  <= i_cmd.desc.mode;
+      dir_r   <= i_cmd.desc.dir;
+      base_r  <= i_cmd.desc.base;
+      lo_r    <= i_cmd.desc.lo;
+      hi_r    <= i_cmd.desc.hi;
+      step_r  <= i_cmd.desc.step;
+      count_r <= ld_count;
+    end else if (state_r == ST_SETUP) begin
+      last_k_r  <= ld_last_k;
+      arg_bad_r <= ld_arg_bad;
+      len_r     <= ld_len;
+      k_r       <= '0;
+      crun_r    <= ld_crun;
+      cur_r     <= base_r;
+      run_r     <= {1'b0, hi_r - base_r} + (WORD_AW + 1)'(1);
+      ce_r      <= '0;
+      kb_r      <= '0;
+      for (int j = 0; j < NUM_LANE; j++) begin
+        acc_r[j] <= (mode_r == AM_CIRC) ? acc_w_t'(ld_circ_off) : acc_w_t'(base_r);
+      end
+    end else begin
+      if (state_r == ST_INIT && init_cnt_r == 2'd0) begin
+        st1_p_r <= acc_w_t'(step_s) + acc_w_t'(len_r);
+        st1_m_r <= acc_w_t'(step_s) - acc_w_t'(len_r);
+        st4_p_r <= step4 + acc_w_t'(len_r);
+        st4_m_r <= step4 - acc_w_t'(len_r);
+      end else if (state_r == ST_INIT) begin
+        if (mode_r == AM_CIRC) begin
+          acc_r[init_cnt_r] <=
+              circ_next(acc_r[init_cnt_r-2'd1], acc_w_t'(step_s), st1_p_r, st1_m_r);
+        end else begin
+          acc_r[init_cnt_r] <= acc_r[init_cnt_r-2'd1] + acc_w_t'(step_s);
+        end
+      end
+
+      if (load_group) begin
+        grp_table_r <= cg_table;
+        grp_addr_r  <= '0;
+        for (int j = 0; j < NUM_LANE; j++) begin
+          grp_addr_r[j]  <= WORD_AW'(cg_addr[j]);
+          grp_sub_r[j]   <= sub_of(WORD_AW'(cg_addr[j]));
+          grp_elane_r[j] <= cg_elane[j];
+        end
+        grp_off_r <= cg_off;
+        grp_need_r <= cg_table ? cg_valid : '0;
+        grp_adv_r <= crun_r ? cr_adv :
+            !cg_table && ((mode_r != AM_LINEAR) || (k_r != '0) || (lin_r == 2'd0));
+        grp_final_r <= crun_r ? cr_final : !cg_table && (k_r == last_k_r);
+
+        if (crun_r) begin
+          cur_r <= cr_wrap ? lo_r : cur_r + WORD_AW'(cr_n);
+          run_r <= cr_wrap ? len_r : run_r - (WORD_AW + 1)'(cr_n);
+          ce_r  <= ce_r + ELEM_W'(cr_n);
+          kb_r  <= kb_r + GROUP_CW'(cr_adv);
+        end
+        grp_has_b_r <= |(cg_valid & cg_off);
+
+        // Step to the next group, except after a table group
+        if (!cg_table) begin
+          k_r <= k_r + GROUP_CW'(1);
+          for (int j = 0; j < NUM_LANE; j++) begin
+            if (mode_r == AM_CIRC) acc_r[j] <= circ_next(acc_r[j], step4, st4_p_r, st4_m_r);
+            else acc_r[j] <= acc_r[j] + step4;
+          end
+        end
+      end
+
+      // Index words of the table group
+      for (int j = 0; j < NUM_LANE; j++) begin
+        if (i_tab_valid[j]) idx_r[j] <= i_tab_data[j];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+
+  assign o_busy  = (state_r == ST_SETUP) || (state_r == ST_INIT) || (state_r == ST_RUN) ||
+                   (state_r == ST_TWAIT);
+  assign o_fault = (state_r == ST_FAULT);
+  assign o_dir = dir_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_take_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_acc.valid |-> (o_acc.lanes & ~grp_pend_r) == '0);
+  a_take_some :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc.valid |-> o_acc.lanes != '0);
+  a_load_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_cmd.load && i_cmd.flush));
+`endif
+
+endmodule

@@ -1,0 +1,584 @@
+// =============================================================================
+// ak_mem_own.sv : bank ownership, tickets and stream connections
+// =============================================================================
+
+module ak_mem_own
+  import ak_pkg::*;
+  import ak_mem_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Issue
+    input logic    [NUM_UNIT-1:0] i_job_valid,
+    input logic    [NUM_UNIT-1:0] i_job_ready,
+    input job_t                   i_job,
+    input own_op_t                i_own_op,
+
+    // Connection control, registered at the unit boundary
+    input strm_ctl_t [NUM_PORT-1:0] i_ctl,
+
+    // Abort
+    input  kill_t i_kill,
+    output logic  o_kill_ack,
+
+    // Capture rings and bank control register
+    input  cap_own_t [NUM_CHAN-1:0] i_cap_own,
+    input  logic                    i_reg_wr,
+    input  logic     [  BANK_W-1:0] i_reg_bank,
+    input  logic                    i_reg_bind,
+    input  logic     [  CHAN_W-1:0] i_reg_chan,
+    output logic                    o_reg_ok,
+
+    // Status
+    output bank_stat_t [NUM_BANK-1:0] o_bank_stat,
+    output ev_post_t   [NUM_BANK-1:0] o_ev_post,
+    output logic       [NUM_CHAN-1:0] o_chan_home,
+
+    // Bank commands and connections
+    output bank_cmd_t [NUM_BANK-1:0]             o_cmd,
+    output logic      [NUM_BANK-1:0]             o_bank_conn,
+    output logic      [NUM_BANK-1:0][PORT_W-1:0] o_bank_port,
+    output logic      [NUM_PORT-1:0]             o_port_conn,
+    output logic      [NUM_PORT-1:0][BANK_W-1:0] o_port_bank
+);
+
+  localparam owner_t OWNER_FREE = '{kind: OWN_FREE, id: '0};
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  owner_t   [NUM_BANK-1:0]                  owner_r;
+  owner_t   [NUM_BANK-1:0]                  final_r;
+  owner_t   [NUM_BANK-1:0]                  home_r;
+  logic     [NUM_BANK-1:0][   TICKET_W-1:0] next_r;
+  logic     [NUM_BANK-1:0][   TICKET_W-1:0] serve_r;
+  ticket_t  [NUM_BANK-1:0][MAX_TICKETS-1:0] tk_r;
+  logic     [NUM_BANK-1:0]                  ret_r;
+  logic     [NUM_BANK-1:0][   TICKET_W-1:0] ret_tk_r;
+  logic     [NUM_BANK-1:0]                  conn_r;
+  logic     [NUM_BANK-1:0][     PORT_W-1:0] cport_r;
+  logic     [NUM_BANK-1:0][    GROUP_W-1:0] cgroup_r;
+  ev_post_t [NUM_BANK-1:0]                  ev_r;
+  logic                                     kill_seen_r;
+  logic                                     ack_r;
+  logic     [NUM_PORT-1:0]                  port_conn_r;
+  logic     [NUM_PORT-1:0][     BANK_W-1:0] port_bank_r;
+  logic     [NUM_CHAN-1:0]                  chan_home_r;
+
+  owner_t   [NUM_BANK-1:0]                  owner_n;
+  owner_t   [NUM_BANK-1:0]                  final_n;
+  owner_t   [NUM_BANK-1:0]                  home_n;
+  logic     [NUM_BANK-1:0][   TICKET_W-1:0] next_n;
+  logic     [NUM_BANK-1:0][   TICKET_W-1:0] serve_n;
+  ticket_t  [NUM_BANK-1:0][MAX_TICKETS-1:0] tk_n;
+  logic     [NUM_BANK-1:0]                  ret_n;
+  logic     [NUM_BANK-1:0][   TICKET_W-1:0] ret_tk_n;
+  logic     [NUM_BANK-1:0]                  conn_n;
+  logic     [NUM_BANK-1:0][     PORT_W-1:0] cport_n;
+  logic     [NUM_BANK-1:0][    GROUP_W-1:0] cgroup_n;
+  ev_post_t [NUM_BANK-1:0]                  ev_n;
+  logic     [NUM_BANK-1:0]                  reg_ok;
+  logic                                     ctl_miss;
+
+  // ===========================================================================
+  // Decode shared by all banks
+  // ===========================================================================
+
+  logic     [NUM_BANK-1:0][   TICKET_W-1:0] used;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) used[b] = next_r[b] - serve_r[b];
+  end
+
+  logic                          kill_first;
+  logic [ GROUP_W-1:0]           kill_group;
+  logic                          job_take;
+  logic                          op_take;
+  logic [NUM_DESC-1:0][PORT_W:0] job_port;
+
+  assign kill_first = i_kill.valid && !kill_seen_r;
+  assign kill_group = i_kill.group;
+  assign job_take = |(i_job_valid & i_job_ready) && !(i_kill.valid && (i_job.group == kill_group));
+  assign op_take = i_own_op.valid && !(i_kill.valid && (i_own_op.group == kill_group));
+
+  always_comb begin
+    for (int i = 0; i < NUM_DESC; i++) begin
+      job_port[i] = port_of(i_job.unit, i, i_job.desc[i].dir);
+    end
+  end
+
+  // ===========================================================================
+  // Per-bank next state
+  // ===========================================================================
+
+  always_comb begin
+    owner_n  = owner_r;
+    final_n  = final_r;
+    home_n   = home_r;
+    next_n   = next_r;
+    serve_n  = serve_r;
+    tk_n     = tk_r;
+    ret_n    = ret_r;
+    ret_tk_n = ret_tk_r;
+    conn_n   = conn_r;
+    cport_n  = cport_r;
+    cgroup_n = cgroup_r;
+    ev_n     = '0;
+    o_cmd    = '0;
+    reg_ok   = '0;
+    ctl_miss = 1'b0;
+
+    for (int b = 0; b < NUM_BANK; b++) begin
+      logic          outstanding;
+      logic    [1:0] cur_slot;
+      ticket_t       cur;
+      logic          loaded;
+      logic          dropped;
+      owner_t        new_owner;
+      ticket_t       entry;
+
+      outstanding = (next_r[b] != serve_r[b]);
+      cur_slot    = serve_r[b][1:0];
+      cur         = tk_r[b][cur_slot];
+      loaded      = 1'b0;
+      dropped     = 1'b0;
+      new_owner   = OWNER_FREE;
+      entry       = '0;
+
+      // Port load and drop
+      for (int p = 0; p < NUM_PORT; p++) begin
+        if (i_ctl[p].load && (i_ctl[p].desc.bank == BANK_W'(b))) begin
+          if (conn_r[b] && (cport_r[b] == PORT_W'(p))) begin
+            o_cmd[b].load = 1'b1;
+            o_cmd[b].desc = i_ctl[p].desc;
+          end else if (outstanding && (cur.kind == TK_JOB) && cur.has_port && (cur.port == PORT_W'(p)) &&
+                       !cur.started) begin
+            loaded                    = 1'b1;
+            tk_n[b][cur_slot].started = 1'b1;
+            if (!cur.void_tk && !(i_kill.valid && (cur.group == kill_group))) begin
+              conn_n[b]     = 1'b1;
+              cport_n[b]    = PORT_W'(p);
+              cgroup_n[b]   = cur.group;
+              o_cmd[b].load = 1'b1;
+              o_cmd[b].desc = i_ctl[p].desc;
+            end
+          end else begin
+            ctl_miss = 1'b1;
+          end
+        end
+        if (i_ctl[p].drop && (i_ctl[p].desc.bank == BANK_W'(b))) begin
+          if (outstanding && (cur.kind == TK_JOB) && cur.started && (cur.port == PORT_W'(p))) begin
+            dropped = 1'b1;
+          end else begin
+            ctl_miss = 1'b1;
+          end
+          if (conn_r[b] && (cport_r[b] == PORT_W'(p))) begin
+            conn_n[b]      = 1'b0;
+            o_cmd[b].flush = 1'b1;
+            o_cmd[b].load  = 1'b0;
+          end
+        end
+      end
+
+      // Serve the current ticket
+      if (ret_r[b] && (serve_r[b] == ret_tk_r[b])) begin
+        owner_n[b] = home_r[b];
+        ret_n[b]   = 1'b0;
+      end else if (outstanding) begin
+        case (cur.kind)
+          TK_JOB: begin
+            if (dropped || (!cur.started && !loaded && (cur.void_tk || !cur.has_port))) begin
+              serve_n[b] = serve_r[b] + TICKET_W'(1);
+            end
+          end
+          default: begin
+            if (cur.to_home || (cur.kind == TK_RELEASE)) new_owner = home_r[b];
+            else if (cur.kind == TK_CLAIM) new_owner = group_owner(cur.group);
+            else new_owner = group_owner(cur.target);
+            owner_n[b] = new_owner;
+            serve_n[b] = serve_r[b] + TICKET_W'(1);
+            if (new_owner.kind == OWN_GROUP) begin
+              ev_n[b].valid = 1'b1;
+              ev_n[b].group = new_owner.id;
+              ev_n[b].ev    = EV_BANK;
+            end
+          end
+        endcase
+      end
+
+      // Job issue, with the fast start
+      for (int i = 0; i < NUM_DESC; i++) begin
+        if (job_take && i_job.desc_valid[i] && (i_job.desc[i].bank == BANK_W'(b))) begin
+          entry                   = '0;
+          entry.kind              = TK_JOB;
+          entry.group             = i_job.group;
+          entry.has_port          = job_port[i][PORT_W];
+          entry.port              = job_port[i][PORT_W-1:0];
+          entry.started           = i_job.fast && job_port[i][PORT_W];
+          tk_n[b][next_r[b][1:0]] = entry;
+          next_n[b]               = next_r[b] + TICKET_W'(1);
+          if (entry.started) begin
+            conn_n[b]      = 1'b1;
+            cport_n[b]     = entry.port;
+            cgroup_n[b]    = i_job.group;
+            o_cmd[b].load  = 1'b1;
+            o_cmd[b].flush = 1'b0;
+            o_cmd[b].desc  = i_job.desc[i];
+          end
+        end
+      end
+
+      // Ownership operation issue
+      if (op_take && (i_own_op.bank == BANK_W'(b))) begin
+        entry        = '0;
+        entry.group  = i_own_op.group;
+        entry.target = i_own_op.target;
+        case (i_own_op.op)
+          BOP_CLAIM: begin
+            entry.kind = TK_CLAIM;
+            final_n[b] = group_owner(i_own_op.group);
+          end
+          BOP_GIVE: begin
+            entry.kind = TK_GIVE;
+            final_n[b] = group_owner(i_own_op.target);
+          end
+          default: begin
+            entry.kind = TK_RELEASE;
+            final_n[b] = home_r[b];
+          end
+        endcase
+        tk_n[b][next_r[b][1:0]] = entry;
+        next_n[b]               = next_r[b] + TICKET_W'(1);
+      end
+
+      // First cycle of a kill
+      if (kill_first) begin
+        for (int t = 0; t < MAX_TICKETS; t++) begin
+          if (TICKET_W'(t) < used[b]) begin
+            logic [1:0] slot;
+            slot = 2'(serve_r[b] + TICKET_W'(t));
+            if ((tk_r[b][slot].kind == TK_JOB) && (tk_r[b][slot].group == kill_group)) begin
+              tk_n[b][slot].void_tk = 1'b1;
+            end
+            if (((tk_r[b][slot].kind == TK_CLAIM) && (tk_r[b][slot].group == kill_group)) ||
+                ((tk_r[b][slot].kind == TK_GIVE) && (tk_r[b][slot].target == kill_group))) begin
+              tk_n[b][slot].to_home = 1'b1;
+            end
+          end
+        end
+        if (owner_eq(final_r[b], group_owner(kill_group))) begin
+          // An older return point already covers this bank, because the
+          // owner after it can only have come from tickets now made void
+          if (!ret_n[b]) ret_tk_n[b] = next_r[b];
+          final_n[b] = home_r[b];
+          ret_n[b]   = 1'b1;
+        end
+        if (conn_r[b] && (cgroup_r[b] == kill_group)) begin
+          conn_n[b]      = 1'b0;
+          o_cmd[b].load  = 1'b0;
+          o_cmd[b].flush = 1'b1;
+        end
+      end
+
+      // Capture rings, which take no ticket
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        owner_t chan;
+        chan.kind = OWN_CHAN;
+        chan.id   = GROUP_W'(c);
+        if (i_cap_own[c].valid) begin
+          case (i_cap_own[c].op)
+            COP_BIND: begin
+              if (i_cap_own[c].banks[b] && (owner_r[b].kind == OWN_FREE) && (final_r[b].kind == OWN_FREE) &&
+                  (home_r[b].kind == OWN_FREE) && !outstanding) begin
+                owner_n[b] = chan;
+                final_n[b] = chan;
+                home_n[b]  = chan;
+              end
+            end
+            COP_HAND: begin
+              if (owner_eq(owner_r[b], chan) && !outstanding) begin
+                owner_n[b]    = group_owner(i_cap_own[c].group);
+                final_n[b]    = group_owner(i_cap_own[c].group);
+                ev_n[b].valid = 1'b1;
+                ev_n[b].group = i_cap_own[c].group;
+                ev_n[b].ev    = EV_BANK;
+              end
+            end
+            COP_UNBIND: begin
+              if (owner_eq(home_r[b], chan)) begin
+                home_n[b] = OWNER_FREE;
+                if (owner_eq(final_r[b], chan)) final_n[b] = OWNER_FREE;
+                if (owner_eq(owner_r[b], chan)) owner_n[b] = OWNER_FREE;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+
+      // Bank control register
+      if (i_reg_wr && (i_reg_bank == BANK_W'(b))) begin
+        owner_t chan;
+        chan.kind = OWN_CHAN;
+        chan.id   = GROUP_W'(i_reg_chan);
+        if (i_reg_bind) begin
+          if ((owner_r[b].kind == OWN_FREE) && (final_r[b].kind == OWN_FREE) &&
+              (home_r[b].kind == OWN_FREE) && !outstanding) begin
+            owner_n[b] = chan;
+            final_n[b] = chan;
+            home_n[b]  = chan;
+            reg_ok[b]  = 1'b1;
+          end
+        end else if ((home_r[b].kind == OWN_CHAN) && owner_eq(
+                owner_r[b], home_r[b]
+            ) && !outstanding) begin
+          owner_n[b] = OWNER_FREE;
+          final_n[b] = OWNER_FREE;
+          home_n[b]  = OWNER_FREE;
+          reg_ok[b]  = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_reg_ok = |reg_ok;
+
+  // Fields that other units act on
+  logic unused_issue;
+  assign unused_issue = ^{i_job.op, i_job.ctx, i_job.epoch, i_job.slot, i_job.armed, i_job.deadline,
+                          i_job.param, i_own_op.ctx, i_own_op.epoch};
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  logic [NUM_PORT-1:0]             port_conn_n;
+  logic [NUM_PORT-1:0][BANK_W-1:0] port_bank_n;
+
+  always_comb begin
+    port_conn_n = '0;
+    port_bank_n = '0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (conn_n[b]) begin
+        port_conn_n[cport_n[b]] = 1'b1;
+        port_bank_n[cport_n[b]] = BANK_W'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owner_r     <= '0;
+      final_r     <= '0;
+      home_r      <= '0;
+      next_r      <= '0;
+      serve_r     <= '0;
+      tk_r        <= '0;
+      ret_r       <= '0;
+      ret_tk_r    <= '0;
+      conn_r      <= '0;
+      cport_r     <= '0;
+      cgroup_r    <= '0;
+      ev_r        <= '0;
+      kill_seen_r <= 1'b0;
+      port_conn_r <= '0;
+      port_bank_r <= '0;
+    end else begin
+      owner_r     <= owner_n;
+      final_r     <= final_n;
+      home_r      <= home_n;
+      next_r      <= next_n;
+      serve_r     <= serve_n;
+      tk_r        <= tk_n;
+      ret_r       <= ret_n;
+      ret_tk_r    <= ret_tk_n;
+      conn_r      <= conn_n;
+      cport_r     <= cport_n;
+      cgroup_r    <= cgroup_n;
+      ev_r        <= ev_n;
+      kill_seen_r <= i_kill.valid;
+      port_conn_r <= port_conn_n;
+      port_bank_r <= port_bank_n;
+    end
+  end
+
+  // ===========================================================================
+  // Kill acknowledge and channel status
+  // ===========================================================================
+
+  logic                ack_cond;
+  logic [NUM_CHAN-1:0] chan_home_n;
+
+  always_comb begin
+    ack_cond = i_kill.valid && kill_seen_r;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (owner_eq(owner_r[b], group_owner(kill_group))) ack_cond = 1'b0;
+      if (conn_r[b] && (cgroup_r[b] == kill_group)) ack_cond = 1'b0;
+      for (int t = 0; t < MAX_TICKETS; t++) begin
+        if ((TICKET_W'(t) < used[b]) &&
+            (tk_r[b][2'(serve_r[b] + TICKET_W'(t))].kind == TK_JOB) &&
+            tk_r[b][2'(serve_r[b] + TICKET_W'(t))].started &&
+            (tk_r[b][2'(serve_r[b] + TICKET_W'(t))].group == kill_group)) begin
+          ack_cond = 1'b0;
+        end
+      end
+    end
+
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      owner_t chan;
+      chan.kind      = OWN_CHAN;
+      chan.id        = GROUP_W'(c);
+      chan_home_n[c] = 1'b1;
+      for (int b = 0; b < NUM_BANK; b++) begin
+        if (owner_eq(
+                home_r[b], chan
+            ) && !(owner_eq(
+                owner_r[b], chan
+            ) && owner_eq(
+                final_r[b], chan
+            ) && (next_r[b] == serve_r[b]))) begin
+          chan_home_n[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_r       <= 1'b0;
+      chan_home_r <= '0;
+    end else begin
+      ack_r       <= ack_cond;
+      chan_home_r <= chan_home_n;
+    end
+  end
+
+  assign o_kill_ack  = ack_r && i_kill.valid;
+  assign o_chan_home = chan_home_r;
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      o_bank_stat[b].owner        = owner_r[b];
+      o_bank_stat[b].owner_final  = final_r[b];
+      o_bank_stat[b].home         = home_r[b];
+      o_bank_stat[b].ticket_next  = next_r[b];
+      o_bank_stat[b].ticket_serve = serve_r[b];
+      o_bank_stat[b].ticket_full  = (used[b] == TICKET_W'(MAX_TICKETS));
+      o_bank_stat[b].quiet        = (next_r[b] == serve_r[b]);
+    end
+  end
+
+  assign o_ev_post   = ev_r;
+  assign o_bank_conn = conn_r;
+  assign o_bank_port = cport_r;
+  assign o_port_conn = port_conn_r;
+  assign o_port_bank = port_bank_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar b = 0; b < NUM_BANK; b++) begin : g_assert
+    // Tickets are served one at a time and in order
+    a_serve_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_r[b] != $past(
+        serve_r[b]
+    ) |-> serve_r[b] == $past(
+        serve_r[b]
+    ) + TICKET_W'(1));
+    a_serve_outstanding :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) used[b] <= TICKET_W'(MAX_TICKETS));
+    // An issue never finds the bank full
+    a_issue_not_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (next_n[b] != next_r[b]) |-> !o_bank_stat[b].ticket_full);
+    // The bank is connected only for a started job of its owner
+    a_conn_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      conn_r[b] && !(i_kill.valid && cgroup_r[b] == kill_group) |->
+        owner_eq(
+        owner_r[b], group_owner(cgroup_r[b])
+    ));
+    a_conn_ticket :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      conn_r[b] |-> (next_r[b] != serve_r[b]) && tk_r[b][serve_r[b][1:0]].started &&
+                    (tk_r[b][serve_r[b][1:0]].port == cport_r[b]));
+    // A quiet bank has its final owner
+    a_quiet_final :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (next_r[b] == serve_r[b]) && !ret_r[b] |-> owner_eq(
+        owner_r[b], final_r[b]
+    ));
+  end
+
+  // Checks that need a loop over ports or descriptors
+  logic [NUM_PORT-1:0] port_used;
+  logic                port_multi;
+  logic                job_owner_err;
+  logic                fast_busy;
+  logic                bank_twice;
+  logic                ticket_err;
+
+  always_comb begin
+    port_used     = '0;
+    port_multi    = 1'b0;
+    job_owner_err = 1'b0;
+    fast_busy     = 1'b0;
+    bank_twice    = 1'b0;
+    ticket_err    = 1'b0;
+    for (int i = 0; i < NUM_DESC; i++) begin
+      if (i_job.desc_valid[i] && (i_job.ticket[i] != next_r[i_job.desc[i].bank])) ticket_err = 1'b1;
+      if (i_job.desc_valid[i] && (next_r[i_job.desc[i].bank] != serve_r[i_job.desc[i].bank]))
+        fast_busy = 1'b1;
+      for (int k = i + 1; k < NUM_DESC; k++) begin
+        if (i_job.desc_valid[i] && i_job.desc_valid[k] && (i_job.desc[i].bank == i_job.desc[k].bank)) begin
+          bank_twice = 1'b1;
+        end
+      end
+    end
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (conn_n[b]) begin
+        if (port_used[cport_n[b]] && (cport_n[b] != PORT_DMA_TO)) port_multi = 1'b1;
+        port_used[cport_n[b]] = 1'b1;
+      end
+      for (int i = 0; i < NUM_DESC; i++) begin
+        if (job_take && i_job.desc_valid[i] && (i_job.desc[i].bank == BANK_W'(b)) && !owner_eq(
+                final_r[b], group_owner(i_job.group)
+            )) begin
+          job_owner_err = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A bank is connected to at most one port, and a port to one bank except
+  // the DMA to-bank port
+  a_one_bank_per_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !port_multi);
+  // Jobs name only banks whose final owner is the issuing group
+  a_job_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !job_owner_err);
+  // Every load and drop names the bank's current ticket or connection
+  a_ctl_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ctl_miss);
+  a_job_op_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(job_take && op_take));
+  // The controller starts a job at once only on quiet banks
+  a_fast_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_take && i_job.fast |-> !fast_busy);
+  // The job carries the tickets it takes
+  a_job_ticket :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_take |-> !ticket_err);
+  // A job names each bank once
+  a_bank_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_take |-> !bank_twice);
+`endif
+
+endmodule

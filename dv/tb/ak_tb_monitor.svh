@@ -1,0 +1,119 @@
+// =============================================================================
+// ak_tb_monitor.svh : trace and gain word monitors
+// =============================================================================
+
+// In one cycle the scoreboard gets the completion, the first cycle of an
+// abort, the retire record and the restart of an abort, in that order.
+class ak_retire_monitor;
+
+  virtual ak_trace_if vif;
+  ak_tb_scoreboard    sb;
+  int                 log_fd;
+  int unsigned        retired[NUM_CTX];
+  int unsigned        completions;
+  longint             since_reset;
+
+  function new(virtual ak_trace_if vif, ak_tb_scoreboard sb);
+    this.vif = vif;
+    this.sb  = sb;
+  endfunction
+
+  function void open_log(string path);
+    log_fd = $fopen(path, "w");
+  endfunction
+
+  function int unsigned total();
+    int unsigned sum = 0;
+    foreach (retired[c]) sum += retired[c];
+    return sum;
+  endfunction
+
+  task run();
+    retire_t      rec;
+    cpl_trace_t   cpl;
+    abort_trace_t abt;
+    forever begin
+      @(vif.cb);
+      if (!vif.cb.rst_n) begin
+        since_reset = 0;
+        continue;
+      end
+      sb.tick();
+      since_reset++;
+
+      cpl = vif.cb.cpl;
+      if ($isunknown(cpl.valid) || (cpl.valid === 1'b1 && $isunknown(cpl))) begin
+        ak_tb_log::error("completion: completion trace has unknown bits");
+      end
+      if (cpl.valid === 1'b1) begin
+        completions++;
+        if (log_fd != 0) begin
+          $fdisplay(log_fd, "%0d cpl unit=%0d ctx=%0d slot=%0d status=%0d result=%08h %08h",
+                    since_reset, cpl.rec.unit, cpl.rec.ctx, cpl.rec.slot, cpl.rec.status,
+                    cpl.rec.result[0], cpl.rec.result[1]);
+        end
+        sb.completion(cpl.rec);
+      end
+
+      abt = vif.cb.abt;
+      if ($isunknown({abt.first_valid, abt.restart_valid})) begin
+        ak_tb_log::error("abort: abort trace valid bits are unknown");
+      end
+      if (abt.first_valid === 1'b1) begin
+        if (log_fd != 0) begin
+          $fdisplay(log_fd, "%0d abort group=%0d cause=%0d", since_reset, abt.first_group,
+                    abt.cause);
+        end
+        sb.abort_first(int'(abt.first_group), int'(abt.cause));
+      end
+
+      rec = vif.cb.rec;
+      if ($isunknown(rec.valid)) begin
+        ak_tb_log::error("retire: valid bit of the retire trace is unknown");
+      end else if (rec.valid === 1'b1) begin
+        if ($isunknown(rec)) begin
+          ak_tb_log::error($sformatf(
+              "retire: ctx %0d pc 0x%05h has unknown bits (a read of unwritten memory or an unknown in the design)",
+              rec.ctx, rec.pc));
+        end
+        retired[rec.ctx]++;
+        if (log_fd != 0) begin
+          $fdisplay(log_fd, "%0d ctx=%0d pc=%05h insn=%08h rd=%0d%s%08h mem=%0d %05h %b %08h",
+                    since_reset, rec.ctx, rec.pc, rec.insn, rec.rd, rec.rd_we ? "=" : "~",
+                    rec.rd_value, rec.mem_we, rec.mem_addr, rec.mem_strobe, rec.mem_wdata);
+        end
+        sb.retire(rec);
+      end
+
+      if (abt.restart_valid === 1'b1) begin
+        if (log_fd != 0) $fdisplay(log_fd, "%0d restart group=%0d", since_reset, abt.restart_group);
+        sb.abort_restart(int'(abt.restart_group));
+      end
+    end
+  endtask
+
+endclass
+
+class ak_gain_monitor;
+
+  virtual ak_sample_if              vif;
+  int unsigned                      strobes;
+  bit [NUM_GAIN-1:0][GAIN_W-1:0]    last_word;
+
+  function new(virtual ak_sample_if vif);
+    this.vif = vif;
+  endfunction
+
+  task run();
+    forever begin
+      @(vif.cb);
+      if (!vif.cb.rst_n) continue;
+      if (vif.cb.gain_strobe) begin
+        strobes++;
+        last_word = vif.cb.gain_word;
+        ak_tb_log::info($sformatf("gain: words %p", vif.cb.gain_word));
+      end
+    end
+  endtask
+
+endclass

@@ -1,0 +1,38 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for the Angklung-BBP layout
+# =============================================================================
+
+export DESIGN_NAME     = ak_top
+export DESIGN_NICKNAME = angklung
+export PLATFORM        = asap7
+
+# The netlist comes from synthesis, not from the flow's own synthesis step
+export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
+export SDC_FILE        = $(DESIGN_HOME)/syn/ak_top.sdc
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export GDS_ALLOW_EMPTY = fakeram.*
+export MACRO_PLACE_HALO = 2 2
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY    = 0.60

@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_models.sh : check the protocol models and their failing variants
+# =============================================================================
+set -euo pipefail
+
+cd "$(dirname "$0")/../.."
+out=build/model
+limit=300
+mkdir -p "$out"
+
+command -v rumur >/dev/null || { echo "model: rumur not found" >&2; exit 2; }
+command -v gcc >/dev/null || { echo "model: gcc not found" >&2; exit 2; }
+
+failed=0
+
+# -----------------------------------------------------------------------------
+# One run: model, switch setting or none, expected result
+# -----------------------------------------------------------------------------
+
+run() {
+  local model=$1 setting=$2 expect=$3
+  local name=$model
+  local source=dv/protocol/$model.m
+
+  # A setting NAME=VALUE builds a variant with that constant changed
+  if [[ $setting != none ]]; then
+    local switch=${setting%%=*} value=${setting#*=}
+    name=$model.$switch
+    grep -Eq "^  $switch : (true|false);" "$source" ||
+      { echo "FAIL $name: switch $switch not found"; failed=1; return; }
+    sed -E "s/^  $switch : (true|false);/  $switch : $value;/" "$source" >"$out/$name.m"
+    source=$out/$name.m
+  fi
+
+  if ! rumur --deadlock-detection stuttering --pack-state off \
+         --output "$out/$name.c" "$source" >"$out/$name.rumur.log" 2>&1 ||
+     ! gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread \
+         >"$out/$name.gcc.log" 2>&1; then
+    echo "FAIL $name: does not build, see $out"
+    failed=1
+    return
+  fi
+
+  local status=0
+  timeout "$limit" "$out/$name" >"$out/$name.log" 2>&1 || status=$?
+  local states
+  states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired in [0-9]+s' "$out/$name.log" || true)
+
+  if ((status == 124)); then
+    echo "FAIL $name: ran past $limit s"
+    failed=1
+  elif [[ $expect == pass ]]; then
+    if ((status == 0)) && grep -q 'No error found' "$out/$name.log"; then
+      if grep -q 'cover .* hit 0 times' "$out/$name.log"; then
+        echo "FAIL $name: a cover point was never hit"
+        failed=1
+      else
+        echo "PASS $name: no error, $states"
+      fi
+    else
+      echo "FAIL $name: $(grep -A2 'error trace for the error' "$out/$name.log" | tail -n 1 | sed 's/^[[:space:]]*//')"
+      failed=1
+    fi
+  else
+    if ((status == 1)) && grep -q 'error trace for the error' "$out/$name.log"; then
+      echo "PASS $name: fails as expected, $(grep -A2 'error trace for the error' "$out/$name.log" | tail -n 1 | sed 's/^[[:space:]]*//')"
+    else
+      echo "FAIL $name: expected a counterexample, status $status"
+      failed=1
+    fi
+  fi
+}
+
+run ownership      none                  pass
+run ownership      FIX_ABORT_ORDER=false fail
+run ownership      CONVERT_STALE=true    fail
+run issue_pipeline none                  pass
+run issue_pipeline FIX_FAST_START=false  fail
+
+exit $failed

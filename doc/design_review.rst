@@ -1,0 +1,226 @@
+.. ============================================================================
+.. design_review.rst : design review findings, fixes and covering tests
+.. ============================================================================
+
+===========================
+Angklung-BBP Design Review
+===========================
+
+1 Method
+========
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and worked only from the requirements and the architecture. Each
+finding below is a concrete case that fails, worked step by step, with its
+severity, the fix taken or the reason for none, and the test or model run that
+covers it. Section 3 holds the findings of a second review of later changes.
+A covering test is named only once it exists in the test lists, and a row
+whose test has not landed says so.
+
+2 Architecture review
+=====================
+
+The following table lists the findings on the architecture.
+
+.. list-table:: Architecture findings
+   :header-rows: 1
+   :widths: 8 40 8 24 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A yield is in ID at cycle t and the next context's first instruction
+       issues a job at t+3. Through the queue, a registered ticket compare
+       and the unit's start choice, the crossbar connection is live only at
+       t+5 or t+6, against the limit of 4 cycles.
+     - high
+     - Fast start. Registered unit-idle and bank-ready flags are read in ID,
+       and the issue in EX loads the address generators and crossbar selects
+       directly.
+     - ``top_yield_latency``
+   * - DR-02
+     - The next context resumes at a PC that is 2 mod 4 with a 32-bit job
+       issue. The instruction straddles two ITCM words and needs two reads,
+       so the issue slips to t+4 and the connection to t+5.
+     - high
+     - ITCM is built as even and odd word macros with a 64-bit fetch, so any
+       halfword-aligned instruction comes from one read.
+     - ``top_yield_latency`` (both alignments)
+   * - DR-03
+     - The registered pick is one or two cycles old. A context that has just
+       executed ``wait``, has just been aborted, or is the yielding context is
+       still named and resumes without its event.
+     - medium
+     - First and second choice registered and masked at use with the current
+       READY vector and the yielding context. All pairs are compared at once
+       to fit one stage.
+     - ``top_dr03_wait_yield_loops``, ``top_dr03_abort_before_yield``,
+       ``top_dr03_yield_alone_after_abort``
+   * - DR-04
+     - A context issues two FFTs on one cluster and waits with ``vwait``. The
+       second completion overwrites the first's exponent and status in a
+       single set of result registers, and two units completing together
+       collide.
+     - high
+     - Each job names a result slot of its context. Completions reach the
+       slots through an arbiter, one per cycle.
+     - ``top_fft_back_to_back_amber``. Two units completing for one context
+       in one cycle is not run at the top level, because only one execution
+       unit is built.
+   * - DR-05
+     - An FFT alternates between two banks, but with directional ports and a
+       connection fixed for the job, stage 2 cannot read the bank that stage
+       1 wrote.
+     - high
+     - Stream ports carry read and write lanes. The bank's address generator
+       sets the direction, and the FFT reverses both banks between stages
+       while its pipeline drains.
+     - ``top_fft_16_amber``, ``top_fft_64_amber``, ``top_fft_256_amber``,
+       ``top_fft_1024_amber``, ``cmac_fft_sizes_seed_amber``
+   * - DR-06
+     - Group g gives a bank to h and posts h. h reads the bank with scalar
+       loads while g's last job still writes it, so the loads either fault
+       and abort h, or read stale data.
+     - medium
+     - A scalar access needs the current owner, and with a hand-over pending
+       the context waits and retries. The receiving group gets a bank event
+       when the hand-over is served.
+     - ``top_dr06_handover_load``
+   * - DR-07
+     - Group n runs a long job on bank B and queues its release. g claims B
+       and queues a job on it, then g is aborted. Dropping g's job either
+       advances B's serving count under n's running job or leaves it stuck,
+       and the served claim leaves B owned by the aborted g.
+     - high
+     - Tickets of dropped jobs are marked void and skipped in order. The
+       abort returns every bank whose final pending owner is g after the
+       operations already ticketed.
+     - ``top_dr07_release_claim_abort``, ``top_dr07_random_init_birch``,
+       ``make model`` (ownership)
+   * - DR-08
+     - Kill reaches the units one cycle after the abort request while g is
+       issuing in EX. A job of g enters a queue after the drop, survives the
+       abort, writes banks already returned, and its completion underflows
+       the reset outstanding count.
+     - high
+     - Kill is held as a level for the whole sequence and g's contexts are
+       parked in its first cycle. Jobs and completions carry the group epoch,
+       and completions of an old epoch are discarded.
+     - ``top_dr08_abort_issue_amber``, ``top_dr08_abort_issue_birch``,
+       ``top_dr08_abort_issue_cedar``
+   * - DR-09
+     - A false detect gives g the ring and the real trigger is held. g is
+       aborted, the ring returns, the held trigger arms g's deadline and the
+       last abort step disarms it. Late error responses of g's orphaned
+       bursts then abort g again and take the ring from the real packet.
+     - high
+     - The deadline is disarmed in the first cycle and the capture channel
+       re-armed in the last. Abort requests carry the group epoch, and stale
+       or duplicate requests are ignored.
+     - ``top_dr09_false_detect_held`` (software trigger as the false detect).
+       The DMA error part has no test, because the DMA unit is not built.
+   * - DR-10
+     - ``i_rst_n`` asserts with a write burst half sent and reads
+       outstanding. The subordinate takes later beats as the old burst's tail
+       and returns stale read data into new transfers.
+     - high
+     - ``i_rst_n`` also resets the AXI interface, so the subordinate is reset
+       with the block. A DMA stop control and idle status let software
+       quiesce before a reset of the block alone.
+     - ``tb_reset_mid_traffic_amber``, ``tb_reset_mid_traffic_basalt`` and
+       ``tb_axi_idle`` cover reset with the AXI ports idle. Reset with bursts
+       in flight and the quiesce sequence have no test, because the DMA unit
+       is not built.
+   * - DR-11
+     - Group g has eight 16-beat reads in flight when it is aborted. The
+       entries stay busy for over 128 cycles, which breaks the 64-cycle
+       release, and the other stream cannot issue reads meanwhile.
+     - medium
+     - Orphaned entries are freed at once and owed beats are discarded by a
+       per-ID count. ARID is the context, and each beat goes to its own
+       descriptor's bank.
+     - No test, because the DMA unit is not built.
+   * - DR-12
+     - Context A divides and yields. Context B's first instruction is a
+       divide, which waits about 30 cycles in EX and stalls every context,
+       and A's quotient has no write-back slot.
+     - medium
+     - A divide that finds the divider busy makes its context wait and
+       retry. The quotient returns through a reserved write-back slot to its
+       own context's register bank.
+     - ``ctl_div_yield_div``, ``ctl_div_starve``
+
+The review also recomputed the budgets that held: a 256-point FFT with its
+headroom pass and stage drains in about 390 cycles, the Viterbi
+add-compare-select loop with 12-bit modulo metrics in about 2.3 ns, CORDIC at
+two iterations per stage in 2.3 to 2.5 ns, one capture write per ring bank
+every 9 cycles at 40 Msps, and one abort sequence in about 25 cycles. The
+sub-bank map is one-to-one and keeps butterfly operands apart. The FFT's
+estimated SQNR of 61 to 67 dB leaves little margin at its worst scaling
+point, so the SQNR test covers every scaling point across the 48 dB range
+(``cmac_fft_sqnr``).
+
+3 Review of later changes
+=========================
+
+The following table lists the findings on the changes made after the first
+review, numbered on from section 2.
+
+.. list-table:: Findings on later changes
+   :header-rows: 1
+   :widths: 8 40 8 24 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-13
+     - Jobs of the two streams alternate on the Viterbi decoder. A code block
+       longer than one job loses its path metrics and survivors when the
+       other stream's job runs in between.
+     - high
+     - Not built. The specification rule marks Viterbi jobs first, continue
+       and last, and saves the path metrics and the unfinished survivors to a
+       bank owned by the task, restoring them at the next job.
+     - No test, because the Viterbi unit is not built.
+   * - DR-14
+     - g owns bank 5 and runs J1 on it, then gives bank 5 to h behind J1. h
+       issues J2 on bank 5, and g is aborted. Returning g's banks at once
+       takes bank 5 from h, and the give then meets a bank that g no longer
+       owns.
+     - high
+     - Gives and releases that g ticketed before the abort take effect in
+       ticket order, and only banks whose final pending owner is g return
+       home.
+     - ``top_give_under_job_abort``, ``make model`` (ownership, and its
+       failing variant)
+   * - DR-15
+     - Two jobs on one unit and bank issue back to back. The second reads the
+       registered fast-start flags in ID while the first takes its ticket in
+       EX, so both start at once on the same unit and bank.
+     - high
+     - Fast start is blocked when an issue or ownership operation that the
+       flags do not yet show names the same unit or bank.
+     - ``top_adjacent_jobs_one_bank``, ``make model`` (issue pipeline, and
+       its failing variant)
+   * - DR-16
+     - A DMA write transfer is aborted after its bursts were sent. A write
+       response owed to it arrives after the restarted task has issued a
+       write on the same ID and completes the new write early.
+     - high
+     - Not built. The specification rule keeps a per-ID count of write
+       responses owed to aborted bursts, discards that many before matching
+       new entries, and stalls new writes on the ID while the count is full.
+     - No test, because the DMA unit is not built.
+   * - DR-17
+     - The earliest-deadline task yields to let background work run. The
+       yield always gives the controller away, so the urgent task waits for
+       the background task's slot and can miss its deadline.
+     - medium
+     - At a plain yield the yielding context competes as if READY and
+       continues when it ranks first.
+     - ``top_edf_yield_background``

@@ -1,0 +1,474 @@
+// =============================================================================
+// ak_model.h : Angklung-BBP transaction-level reference model
+// =============================================================================
+
+#ifndef AK_MODEL_H
+#define AK_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <string>
+#include <vector>
+
+namespace ak {
+
+// =============================================================================
+// Sizes and address map
+// =============================================================================
+
+constexpr int kContexts  = 8;
+constexpr int kGroups    = 32;
+constexpr int kBanks     = 16;
+constexpr int kBankWords = 1024;
+constexpr int kUnits     = 6;
+constexpr int kSlots     = 4;
+constexpr int kDescs     = 4;
+constexpr int kParams    = 4;
+constexpr int kChannels  = 2;
+// Cycles after a completion in which a vres may still show the old record
+constexpr uint32_t kSlotWindow = 8;
+
+// Cycles a context must have been READY, and its rank unchanged, before a
+// yield that keeps another context is reported. The scheduler's registered
+// choices and the RETRY event (every 16 cycles) lag the model by that much.
+constexpr uint32_t kPickSlack = 40;
+
+// Cycles after its last record before a running context's fault or ebreak is
+// taken as done when its registers are read
+constexpr uint32_t kFaultSettle = 16;
+
+constexpr uint32_t kItcmBase  = 0x00000;
+constexpr uint32_t kItcmBytes = 0x04000;
+constexpr uint32_t kDtcmBase  = 0x10000;
+constexpr uint32_t kDtcmBytes = 0x02000;
+constexpr uint32_t kRegBase   = 0x20000;
+constexpr uint32_t kRegBytes  = 0x01000;
+constexpr uint32_t kBankBase  = 0x80000;
+constexpr uint32_t kBankBytes = 0x01000;
+constexpr uint32_t kMapEnd    = 0x100000;
+
+// =============================================================================
+// Encodings shared with the RTL
+// =============================================================================
+
+enum CtxState { kIdle = 0, kReady = 1, kRunning = 2, kWaiting = 3, kHalted = 4 };
+
+enum FaultCause {
+  kFaultNone      = 0,
+  kFaultIllegal   = 1,
+  kFaultMisalign  = 2,
+  kFaultAccess    = 3,
+  kFaultBankOwner = 4,
+  kFaultBankTwice = 5,
+  kFaultScalar    = 6,
+  kFaultEbreak    = 7
+};
+
+enum OwnKind { kOwnFree = 0, kOwnGroup = 1, kOwnChan = 2 };
+
+enum CplStatus { kCplDone = 0, kCplAborted = 1, kCplBounds = 2, kCplSaturated = 3 };
+
+enum AbortCause { kCauseSw = 0, kCauseMiss = 1, kCauseBounds = 2, kCauseDma = 3, kCauseFault = 4 };
+
+enum EventBit {
+  kEvDetect0 = 0,
+  kEvDetect1 = 1,
+  kEvWmark0  = 2,
+  kEvWmark1  = 3,
+  kEvJob     = 4,
+  kEvDma     = 5,
+  kEvBank    = 6,
+  kEvSw      = 7,
+  kEvTimer0  = 8
+};
+
+enum AddrMode {
+  kModeLinear   = 0,
+  kModeStrided  = 1,
+  kModeCircular = 2,
+  kModeIndirect = 3,
+  kModeBitRev   = 4,
+  kModeDigitRev = 5,
+  kModeFft      = 6
+};
+
+enum BankOp { kOpClaim = 0, kOpGive = 1, kOpRelease = 2 };
+
+constexpr uint32_t kIrqAbort    = 1u << 0;
+constexpr uint32_t kIrqMiss     = 1u << 1;
+constexpr uint32_t kIrqFault    = 1u << 2;
+constexpr uint32_t kIrqDebug    = 1u << 3;
+constexpr uint32_t kIrqOverflow = 1u << 4;
+
+// =============================================================================
+// State records
+// =============================================================================
+
+struct Owner {
+  int kind = kOwnFree;
+  int id   = 0;
+  bool operator==(const Owner &o) const { return kind == o.kind && (kind == kOwnFree || id == o.id); }
+  bool operator!=(const Owner &o) const { return !(*this == o); }
+  int encode() const { return (kind << 5) | (kind == kOwnFree ? 0 : id); }
+};
+
+struct Loop {
+  uint32_t start = 0;
+  uint32_t end   = 0;
+  uint32_t count = 0;
+};
+
+struct Slot {
+  uint32_t status = 0;
+  uint32_t result[2] = {0, 0};
+};
+
+struct FaultRecord {
+  int      cause = kFaultNone;
+  uint32_t pc    = 0;
+  uint32_t value = 0;
+};
+
+struct Context {
+  int         state = kIdle;
+  uint32_t    pc    = 0;
+  uint32_t    x[32] = {};
+  Loop        loop[2];
+  uint32_t    desc[kDescs][2] = {};
+  uint32_t    param[kParams]  = {};
+  Slot        slot[kSlots];
+  Slot        slot_before[kSlots];
+  uint32_t    slot_time[kSlots] = {};
+  uint32_t    pending = 0;
+  uint32_t    wait_mask = 0;
+  uint32_t    wait_units = 0;
+  uint32_t    ready_since = 0;
+  uint32_t    retired_at = 0;
+  int         outstanding[kUnits] = {};
+  uint64_t    instret = 0;
+  FaultRecord fault;
+
+  // configuration registers
+  int      group    = 0;
+  uint32_t start_pc = 0;
+  uint32_t start_sp = 0;
+  uint32_t wake     = 0;
+};
+
+struct Group {
+  uint32_t rel_deadline = 0;
+  int      period       = 0;
+  int      priority     = 0;
+  bool     armed        = false;
+  uint32_t deadline     = 0;
+  int      epoch        = 0;
+  uint32_t misses       = 0;
+  uint32_t aborts       = 0;
+  int32_t  min_slack    = 0x7fffffff;
+  int      last_cause   = 0;
+  uint32_t changed_at   = 0;
+};
+
+// Stream descriptor fields
+struct Descriptor {
+  int base  = 0;
+  int step  = 0;
+  int count = kBankWords;
+  int lo    = 0;
+  int hi    = kBankWords - 1;
+  int bank  = 0;
+  int mode  = kModeLinear;
+  int dir   = 0;
+
+  static Descriptor decode(uint32_t word0, uint32_t word1);
+  uint32_t word0() const;
+  uint32_t word1() const;
+};
+
+// One ticketed item in a bank's serving order
+struct Ticket {
+  bool  is_job = false;
+  int   job_id = -1;
+  int   op     = kOpClaim;
+  int   group  = 0;
+  int   target = 0;
+  int   target_epoch = 0;
+  bool  dropped = false;
+};
+
+struct Bank {
+  uint32_t           word[kBankWords] = {};
+  Owner              owner;
+  Owner              home;
+  std::deque<Ticket> queue;
+};
+
+struct Job {
+  int      id    = 0;
+  int      unit  = 0;
+  int      op    = 0;
+  int      ctx   = -1;
+  int      group = 0;
+  int      epoch = 0;
+  int      slot  = 0;
+  unsigned desc_mask = 0;
+  uint32_t desc[kDescs][2] = {};
+  uint32_t param[kParams]  = {};
+};
+
+// Result of running one job on the bank image
+struct JobResult {
+  int      status    = kCplDone;
+  uint32_t result[2] = {0, 0};
+  bool     modelled  = true;
+};
+
+// Capture channel of the front end
+struct Channel {
+  bool     enable  = false;
+  int      state   = 0;
+  uint32_t ports   = 0;
+  int      group   = 0;
+  int      bank[5] = {};
+  uint32_t pre     = 0;
+  uint32_t wmark   = 0;
+  uint32_t wr      = 0;
+  uint32_t base    = 0;
+  uint32_t fill    = 0;
+  uint32_t intact  = 0;
+  uint32_t trig    = 0;
+  uint32_t drop    = 0;
+  bool     held    = false;
+  uint32_t age     = 0;
+  uint32_t held_pre = 0;
+  bool     abort_wait = false;
+  bool     wmark_flag = false;
+  uint32_t stat_flags = 0;
+  uint32_t cfg_raw    = 0;
+  uint32_t banks_raw  = 0;
+
+  // trigger bookkeeping
+  bool     trigger_due  = false;
+  uint32_t trigger_time = 0;
+  bool     triggered    = false;
+  uint32_t last_trigger = 0;
+
+  // detector
+  uint32_t det_cfg      = 0;
+  uint32_t det_thr      = 0;
+  uint32_t enabled_at   = 0;
+  int64_t  delay_i[32]  = {};
+  int64_t  delay_q[32]  = {};
+  int64_t  win_cr[32]   = {};
+  int64_t  win_ci[32]   = {};
+  int64_t  win_p[32]    = {};
+  uint32_t samples      = 0;
+  int64_t  sum_cr       = 0;
+  int64_t  sum_ci       = 0;
+  int64_t  sum_p        = 0;
+  int64_t  nf           = 0;
+  int      det_state    = 0;
+  uint32_t det_count    = 0;
+  uint32_t fires        = 0;
+  uint32_t settle       = 0;
+
+  // AGC
+  uint32_t agc_cfg      = 0;
+  uint32_t agc_hi       = 0;
+  uint32_t agc_lo       = 0;
+};
+
+enum ChannelState { kChanDisabled = 0, kChanArming = 1, kChanArmed = 2, kChanHanding = 3, kChanTriggered = 4 };
+
+// One retired instruction as the retire trace shows it
+struct Retire {
+  uint32_t pc         = 0;
+  uint32_t insn       = 0;
+  bool     rd_we      = false;
+  int      rd         = 0;
+  uint32_t rd_value   = 0;
+  bool     mem_we     = false;
+  uint32_t mem_addr   = 0;
+  uint32_t mem_strobe = 0;
+  uint32_t mem_wdata  = 0;
+};
+
+// Outcome of executing one instruction of a context
+struct Step {
+  enum Kind { kRetired, kRetry, kFaulted };
+  Kind     kind = kRetired;
+  Retire   rec;
+  int      length = 4;
+  int      fault = kFaultNone;
+  uint32_t fault_value = 0;
+  bool     yield = false;
+  bool     stop  = false;
+  bool     volatile_rd = false;
+  bool     may_retry = false;
+  bool     resource = false;
+  bool     is_divide = false;
+  uint32_t wait_mask = 0;
+  uint32_t wait_units = 0;
+  uint32_t next_pc = 0;
+
+  // extra detail for the commit log
+  bool     is_load  = false;
+  uint32_t mem_addr = 0;
+  int      mem_size = 0;
+};
+
+// =============================================================================
+// Model
+// =============================================================================
+
+class Model {
+ public:
+  Model();
+
+  void reset();
+  void set_time(uint32_t now) {
+    now_ = now;
+    capture_due(now);
+    timer_due(now);
+  }
+  uint32_t time() const { return now_; }
+  void set_option(const std::string &name, int value);
+
+  // memories
+  void     write_byte(uint32_t addr, uint8_t value);
+  void     write_word(uint32_t addr, uint32_t value);
+  uint32_t read_word(uint32_t addr) const;
+  uint16_t fetch_half(uint32_t addr) const;
+  uint32_t bank_word(int bank, int word) const { return banks_[bank].word[word & (kBankWords - 1)]; }
+
+  // registers and APB
+  int apb_write(uint32_t addr, uint32_t data, uint32_t strobe);
+  int apb_read(uint32_t addr, uint32_t &data);
+
+  // controller
+  void start_context(int ctx);
+  Step execute(int ctx, bool commit, const Retire *seen);
+  int  retire(int ctx, const Retire &seen);
+  const Context &context(int ctx) const { return ctx_[ctx]; }
+  Context &context_mut(int ctx) { return ctx_[ctx]; }
+  const Group &group(int g) const { return grp_[g]; }
+
+  // events, completions, aborts
+  void post_group(int group, int ev);
+  void post_context(int ctx, int ev);
+  int  complete(int unit, int ctx, int slot, int status, uint32_t r0, uint32_t r1);
+  int  abort_seen(int group, int cause);
+  int  abort_end(int group);
+  void abort_group(int group, int cause);
+
+  // jobs and banks
+  JobResult run_job(const Job &job);
+  int  agen(uint32_t word0, uint32_t word1, std::vector<uint32_t> &addr) const;
+  int  address_stream(const Descriptor &d, std::vector<int> &addr) const;
+  Owner bank_owner(int bank) const { return banks_[bank].owner; }
+  void  force_owner(int bank, Owner owner) { banks_[bank].owner = owner; }
+  Owner owner_final(int bank) const;
+
+  // capture
+  void sample_cycle(uint32_t valid, const int *i_value, const int *q_value);
+  const Channel &channel(int c) const { return chan_[c]; }
+
+  const std::string &error() const { return error_; }
+
+ private:
+  bool mismatch(const std::string &text);
+  bool ranks_before(int a, int b) const;
+  void make_ready(int ctx);
+  void rank_changed(int group) { grp_[group].changed_at = now_; }
+  bool bank_access_ok(int ctx, uint32_t addr, bool &pending) const;
+  void serve_banks();
+  void serve_bank(int bank);
+  void finish_job(int job_id);
+  bool leave_is_legal(int ctx, std::string &why);
+  void apply_fault(int ctx, const Step &step);
+  void compare(int ctx, const Retire &exp, const Retire &seen);
+
+  using Effects = std::vector<std::function<void()>>;
+  int  data_check(int ctx, uint32_t addr, int size, bool write, bool &pending) const;
+  void store(int ctx, uint32_t addr, int size, uint32_t value);
+  bool custom_task(int ctx, uint32_t insn, Step &s, bool &write_rd, uint32_t &rd_value, Effects &effects);
+  bool custom_issue(int ctx, uint32_t insn, Step &s, Effects &effects);
+  bool slot_has_port(int unit, int slot) const;
+  uint32_t reg_read(uint32_t addr, bool &is_volatile);
+  bool reg_write(uint32_t addr, uint32_t value);
+  int  reg_access(uint32_t addr, bool write) const;
+  Owner op_result(int bank, const Ticket &t) const;
+  JobResult run_cmac(const Job &job);
+  void capture_rearm(int group);
+  void abort_start(int group, int cause);
+  void abort_restart(int group);
+  uint32_t group_contexts(int group) const;
+  void reset_registers();
+  void capture_update(int c);
+  void capture_trigger(int c, bool held);
+  void capture_trigger_request(int c);
+  void capture_due(uint32_t now);
+  void detector_sample(int c, int i_value, int q_value);
+  bool ring_owned_by(int c, Owner owner) const;
+  uint32_t ring_mask(int c) const;
+  uint32_t bank_stat_word(int bank) const;
+  void cfg_write(uint32_t offset, uint32_t value);
+  uint32_t cfg_read(uint32_t offset, bool &is_volatile);
+  int  cfg_kind(uint32_t offset) const;
+  int  cfg_access(uint32_t offset, bool write) const;
+  bool breakpoint_hit(int ctx) const;
+  void settle_fault(int ctx);
+  uint32_t timer_period(int k) const;
+  void timer_due(uint32_t now);
+  void push_ticket(int bank, const Ticket &ticket);
+
+  std::vector<uint8_t>            itcm_;
+  std::vector<uint8_t>            dtcm_;
+  std::array<Bank, kBanks>        banks_;
+  std::array<Context, kContexts>  ctx_;
+  std::array<Group, kGroups>      grp_;
+  std::deque<Job>                 jobs_;
+  std::array<Channel, kChannels>  chan_;
+  uint32_t                        gain_ = 0;
+  std::array<uint32_t, 1024>      cfg_regs_{};
+  std::array<int, kBanks>         ticket_next_{};
+  std::array<uint32_t, 4>         bp_pc_{};
+  std::array<uint32_t, 4>         timer_due_{};
+  std::array<uint32_t, 4>         bp_ctrl_{};
+  uint32_t                        dma_stop_     = 0;
+  uint32_t                        halt_pending_ = 0;
+  uint32_t                        step_pending_ = 0;
+  uint32_t                        resumed_      = 0;
+  uint32_t                        parked_       = 0;
+  uint32_t                        aborting_     = 0;
+  std::array<int, kGroups>        abort_cause_{};
+  int                             next_job_id_ = 0;
+
+  uint32_t now_         = 0;
+  int      running_     = -1;
+  bool     last_yield_  = false;
+  bool     last_stop_   = false;
+  uint32_t irq_status_  = 0;
+  uint32_t irq_enable_  = 0;
+  uint32_t units_built_ = 0x01;
+  std::array<bool, kContexts>   div_pending_{};
+  std::array<Retire, kContexts> div_record_{};
+  int      check_pick_  = 1;
+  uint32_t reg_error_from_ = 0;
+  std::vector<int> expected_aborts_;
+  std::string error_;
+  const Retire *seen_ = nullptr;
+};
+
+// =============================================================================
+// Helpers used across files
+// =============================================================================
+
+uint32_t expand_compressed(uint16_t half, bool &legal);
+std::string hex32(uint32_t value);
+
+}  // namespace ak
+
+#endif

@@ -1,0 +1,298 @@
+// =============================================================================
+// ak_model_dfe.cpp : capture channels of the front end
+// =============================================================================
+
+#include <algorithm>
+
+#include "ak_model.h"
+
+namespace ak {
+
+// =============================================================================
+// Ring banks
+// =============================================================================
+
+uint32_t Model::ring_mask(int c) const {
+  uint32_t mask = 0;
+  for (int p = 0; p < 5; ++p) {
+    if (chan_[c].ports >> p & 1) mask |= 1u << chan_[c].bank[p];
+  }
+  return mask;
+}
+
+bool Model::ring_owned_by(int c, Owner owner) const {
+  const uint32_t mask = ring_mask(c);
+  for (int bank = 0; bank < kBanks; ++bank) {
+    if ((mask >> bank & 1) && banks_[bank].owner != owner) return false;
+  }
+  return mask != 0;
+}
+
+// =============================================================================
+// State changes that follow ownership
+// =============================================================================
+
+// Ownership moves at once in the model, so a channel passes through ARMING
+// and HANDING as soon as the banks allow it.
+void Model::capture_update(int c) {
+  Channel &ch = chan_[c];
+  const Owner mine{kOwnChan, c};
+  const Owner packet{kOwnGroup, ch.group};
+
+  if (ch.state == kChanArming && ring_owned_by(c, mine)) ch.state = kChanArmed;
+
+  if (ch.state == kChanHanding && !ch.abort_wait && ring_owned_by(c, packet)) {
+    ch.state = kChanTriggered;
+    post_group(ch.group, c == 0 ? kEvDetect0 : kEvDetect1);
+  }
+
+  if (ch.state == kChanTriggered && !ch.abort_wait && ring_owned_by(c, mine)) {
+    if (ch.held) {
+      capture_trigger(c, true);
+    } else {
+      ch.state = kChanArmed;
+      ch.fill = ch.intact;
+    }
+  }
+
+  // watermark
+  if (ch.wmark == 0 || ch.wmark > 1024) return;
+  if (ch.fill < ch.wmark) ch.wmark_flag = true;
+  if (ch.state == kChanTriggered && !ch.abort_wait && ch.wmark_flag && ch.fill >= ch.wmark) {
+    post_group(ch.group, c == 0 ? kEvWmark0 : kEvWmark1);
+    ch.wmark_flag = false;
+  }
+}
+
+void Model::capture_trigger(int c, bool held) {
+  Channel &ch = chan_[c];
+  uint32_t keep = 0;
+  if (held) {
+    ch.trig = (ch.wr - ch.age) & 0xffff;
+    keep = std::min(ch.age + ch.held_pre, ch.intact);
+    ch.held = false;
+  } else {
+    ch.trig = ch.wr;
+    keep = std::min(ch.pre, ch.fill);
+  }
+  ch.base = (ch.wr - keep) & 0xffff;
+  ch.fill = keep;
+  ch.state = kChanHanding;
+
+  // hand-over of every bank the channel owns with no ticket
+  for (Bank &bk : banks_) {
+    if (bk.owner == Owner{kOwnChan, c} && bk.queue.empty()) bk.owner = Owner{kOwnGroup, ch.group};
+  }
+  capture_update(c);
+}
+
+// A software trigger and a detector fire at one edge are one trigger
+void Model::capture_trigger_request(int c) {
+  Channel &ch = chan_[c];
+  if (!ch.enable) return;
+  if (ch.triggered && ch.last_trigger == now_) return;
+  ch.triggered = true;
+  ch.last_trigger = now_;
+  if (ch.state == kChanArmed && !(aborting_ >> ch.group & 1)) {
+    capture_trigger(c, false);
+  } else if ((ch.state == kChanArmed || ch.state == kChanHanding || ch.state == kChanTriggered) && !ch.held) {
+    ch.held = true;
+    ch.age = 0;
+    ch.held_pre = ch.pre;
+  }
+}
+
+// A fire acts as a software trigger ten edges after its sample
+void Model::capture_due(uint32_t now) {
+  for (int c = 0; c < kChannels; ++c) {
+    Channel &ch = chan_[c];
+    if (ch.trigger_due && static_cast<int32_t>(now - ch.trigger_time) >= 0) {
+      ch.trigger_due = false;
+      const uint32_t saved = now_;
+      now_ = ch.trigger_time;
+      capture_trigger_request(c);
+      now_ = saved;
+    }
+  }
+}
+
+// =============================================================================
+// Detector and AGC
+// =============================================================================
+
+void Model::detector_sample(int c, int i_raw, int q_raw) {
+  Channel &ch = chan_[c];
+  const int delay = ((ch.det_cfg >> 8) & 31) ? static_cast<int>((ch.det_cfg >> 8) & 31) : 32;
+  const int window = ((ch.det_cfg >> 16) & 31) ? static_cast<int>((ch.det_cfg >> 16) & 31) : 32;
+  const int shift = (ch.det_cfg >> 24) & 15;
+  const int64_t i_now = (i_raw & 0x800) ? (i_raw & 0xfff) - 4096 : (i_raw & 0xfff);
+  const int64_t q_now = (q_raw & 0x800) ? (q_raw & 0xfff) - 4096 : (q_raw & 0xfff);
+
+  // delayed sample, zero before the first
+  const uint32_t n = ch.samples;
+  const int64_t i_old = n >= static_cast<uint32_t>(delay) ? ch.delay_i[(n - delay) % 32] : 0;
+  const int64_t q_old = n >= static_cast<uint32_t>(delay) ? ch.delay_q[(n - delay) % 32] : 0;
+  ch.delay_i[n % 32] = i_now;
+  ch.delay_q[n % 32] = q_now;
+
+  // window sums
+  const int64_t cr = i_now * i_old + q_now * q_old;
+  const int64_t ci = q_now * i_old - i_now * q_old;
+  const int64_t p = i_old * i_old + q_old * q_old;
+  if (n >= static_cast<uint32_t>(window)) {
+    const uint32_t out = (n - window) % 32;
+    ch.sum_cr -= ch.win_cr[out];
+    ch.sum_ci -= ch.win_ci[out];
+    ch.sum_p -= ch.win_p[out];
+  }
+  ch.win_cr[n % 32] = cr;
+  ch.win_ci[n % 32] = ci;
+  ch.win_p[n % 32] = p;
+  ch.sum_cr += cr;
+  ch.sum_ci += ci;
+  ch.sum_p += p;
+  ch.samples = n + 1;
+
+  const int64_t abs_cr = ch.sum_cr < 0 ? -ch.sum_cr : ch.sum_cr;
+  const int64_t abs_ci = ch.sum_ci < 0 ? -ch.sum_ci : ch.sum_ci;
+  const int64_t magnitude = std::max(abs_cr, abs_ci) + std::min(abs_cr, abs_ci) / 2;
+  const int64_t power = ch.sum_p;
+  const int64_t th_hi = ch.det_thr & 0xff;
+  const int64_t th_lo = (ch.det_thr >> 8) & 0xff;
+  const int64_t gate_factor = (ch.det_thr >> 16) & 0xff;
+  const uint32_t dwell = ((ch.det_thr >> 24) & 0xff) ? ((ch.det_thr >> 24) & 0xff) : 1;
+  const bool hi = power > 0 && 256 * magnitude >= th_hi * power;
+  const bool lo = power > 0 && 256 * magnitude >= th_lo * power;
+  const bool gate = 16 * power > gate_factor * ch.nf;
+  ch.nf = ch.nf - (ch.nf >> shift) + (power >> shift);
+
+  // decision
+  if (ch.settle > 0) {
+    ch.settle--;
+    ch.det_state = 0;
+    ch.det_count = 0;
+    return;
+  }
+
+  // AGC, for each sample that reaches this step while ARMED
+  if ((ch.agc_cfg & 1) && ch.state == kChanArmed) {
+    const uint32_t map = (ch.agc_cfg >> 4) & 15;
+    const int step = (ch.agc_cfg >> 8) & 63;
+    bool changed = false;
+    for (int k = 0; k < 4; ++k) {
+      if (!(map >> k & 1)) continue;
+      if (c == 1 && (chan_[0].agc_cfg & 1) && ((chan_[0].agc_cfg >> 4) >> k & 1)) continue;
+      const int word = (gain_ >> (8 * k)) & 63;
+      int next = word;
+      if (power > static_cast<int64_t>(ch.agc_hi)) next = std::max(word - step, 0);
+      else if (power < static_cast<int64_t>(ch.agc_lo)) next = std::min(word + step, 63);
+      if (next != word) {
+        gain_ = (gain_ & ~(0x3fu << (8 * k))) | static_cast<uint32_t>(next) << (8 * k);
+        changed = true;
+      }
+    }
+    if (changed) ch.settle = ch.agc_cfg >> 16;
+  }
+
+  if (!((ch.det_cfg >> 4) & 1)) {
+    ch.det_state = 0;
+    return;
+  }
+  bool fire = false;
+  switch (ch.det_state) {
+    case 0:
+      if (hi && gate) {
+        ch.det_count = 1;
+        if (ch.det_count >= dwell) fire = true;
+        else ch.det_state = 1;
+      }
+      break;
+    case 1:
+      if (lo && gate) {
+        ch.det_count++;
+        if (ch.det_count >= dwell) fire = true;
+      } else {
+        ch.det_state = 0;
+        ch.det_count = 0;
+      }
+      break;
+    default:
+      if (!lo) ch.det_state = 0;
+      break;
+  }
+  if (fire) {
+    ch.det_state = 2;
+    ch.det_count = 0;
+    if (ch.fires < 0xffff) ch.fires++;
+    ch.trigger_due = true;
+    ch.trigger_time = now_ + 10;
+  }
+}
+
+void Model::capture_rearm(int group) {
+  for (int c = 0; c < kChannels; ++c) {
+    Channel &ch = chan_[c];
+    if (ch.group != group) continue;
+    if (ch.state == kChanArmed && ch.held) {
+      capture_trigger(c, true);
+      continue;
+    }
+    if (ch.state != kChanHanding && ch.state != kChanTriggered) continue;
+    ch.abort_wait = false;
+    if (ch.state == kChanHanding) ch.state = kChanTriggered;
+    capture_update(c);
+  }
+}
+
+// =============================================================================
+// Samples
+// =============================================================================
+
+void Model::sample_cycle(uint32_t valid, const int *i_value, const int *q_value) {
+  int written[5] = {-1, -1, -1, -1, -1};
+  capture_due(now_);
+
+  // detectors see strobes from the edge after the enable
+  for (int c = 0; c < kChannels; ++c) {
+    Channel &ch = chan_[c];
+    const int port = ch.det_cfg & 7;
+    if (ch.enable && port < 5 && (valid >> port & 1) && now_ != ch.enabled_at) {
+      detector_sample(c, i_value[port], q_value[port]);
+    }
+  }
+
+  for (int c = 0; c < kChannels; ++c) {
+    Channel &ch = chan_[c];
+    if (!ch.enable || ch.ports == 0) continue;
+    int lead = 0;
+    while (!(ch.ports >> lead & 1)) lead++;
+    for (int p = 0; p < 5; ++p) {
+      if ((ch.ports >> p & 1) && ((valid >> p) & 1) != ((valid >> lead) & 1)) ch.stat_flags |= 1u << 10;
+    }
+    if (!(valid >> lead & 1)) continue;
+    if (ch.state != kChanArmed && ch.state != kChanHanding && ch.state != kChanTriggered) continue;
+
+    // flow rules
+    if (ch.state != kChanArmed && ch.fill >= 1024) {
+      if (ch.drop != 0xffffffffu) ch.drop++;
+      ch.stat_flags |= 1u << 8;
+      irq_status_ |= kIrqOverflow;
+      continue;
+    }
+    for (int p = 0; p < 5; ++p) {
+      if (!(ch.ports >> p & 1) || written[p] >= 0) continue;
+      written[p] = c;
+      const uint32_t word = (static_cast<uint32_t>(i_value[p] & 0xfff) << 4) |
+                            (static_cast<uint32_t>(q_value[p] & 0xfff) << 20);
+      Bank &bk = banks_[ch.bank[p]];
+      if (bk.home == Owner{kOwnChan, c}) bk.word[ch.wr % 1024] = word;
+    }
+    ch.wr = (ch.wr + 1) & 0xffff;
+    if (ch.fill < 1024) ch.fill++;
+    if (ch.intact < 1024) ch.intact++;
+    if (ch.held && ch.age < 1024) ch.age++;
+    capture_update(c);
+  }
+}
+
+}  // namespace ak

@@ -1,0 +1,144 @@
+// =============================================================================
+// ak_model_dpi.cpp : DPI-C entry points of the reference model
+// =============================================================================
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "ak_model.h"
+
+namespace {
+
+ak::Model &model() {
+  static ak::Model instance;
+  return instance;
+}
+
+std::string &error_text() {
+  static std::string text;
+  return text;
+}
+
+int verdict(int value) {
+  error_text() = model().error();
+  return value;
+}
+
+}  // namespace
+
+extern "C" {
+
+// -----------------------------------------------------------------------------
+// Life cycle and options
+// -----------------------------------------------------------------------------
+
+void ak_model_reset() { model().reset(); }
+
+void ak_model_option(const char *name, int value) { model().set_option(name ? name : "", value); }
+
+void ak_model_set_time(uint32_t now) { model().set_time(now); }
+
+const char *ak_model_error() { return error_text().c_str(); }
+
+// -----------------------------------------------------------------------------
+// Memories and registers
+// -----------------------------------------------------------------------------
+
+void ak_model_load_word(uint32_t addr, uint32_t data) { model().write_word(addr, data); }
+
+uint32_t ak_model_read_word(uint32_t addr) { return model().read_word(addr); }
+
+int ak_model_apb_write(uint32_t addr, uint32_t data, uint32_t strobe) {
+  return model().apb_write(addr, data, strobe);
+}
+
+int ak_model_apb_read(uint32_t addr, uint32_t *data) { return model().apb_read(addr, *data); }
+
+// -----------------------------------------------------------------------------
+// Controller
+// -----------------------------------------------------------------------------
+
+int ak_model_retire(int ctx, uint32_t pc, uint32_t insn, int rd_we, int rd, uint32_t rd_value, int mem_we,
+                    uint32_t mem_addr, uint32_t mem_strobe, uint32_t mem_wdata) {
+  ak::Retire seen;
+  seen.pc = pc;
+  seen.insn = insn;
+  seen.rd_we = rd_we != 0;
+  seen.rd = rd;
+  seen.rd_value = rd_value;
+  seen.mem_we = mem_we != 0;
+  seen.mem_addr = mem_addr;
+  seen.mem_strobe = mem_strobe;
+  seen.mem_wdata = mem_wdata;
+  return verdict(model().retire(ctx, seen));
+}
+
+int ak_model_ctx_state(int ctx) { return model().context(ctx & 7).state; }
+
+uint32_t ak_model_ctx_pc(int ctx) { return model().context(ctx & 7).pc; }
+
+uint32_t ak_model_reg(int ctx, int rd) { return (rd & 31) ? model().context(ctx & 7).x[rd & 31] : 0; }
+
+int ak_model_fault(int ctx, uint32_t *pc, uint32_t *value) {
+  const ak::FaultRecord &f = model().context(ctx & 7).fault;
+  *pc = f.pc;
+  *value = f.value;
+  return f.cause;
+}
+
+// -----------------------------------------------------------------------------
+// Events, completions and aborts
+// -----------------------------------------------------------------------------
+
+void ak_model_event(int group, int ev) { model().post_group(group & 31, ev & 15); }
+
+int ak_model_complete(int unit, int ctx, int slot, int status, uint32_t result0, uint32_t result1) {
+  return verdict(model().complete(unit, ctx, slot, status, result0, result1));
+}
+
+int ak_model_abort(int group, int cause) { return verdict(model().abort_seen(group & 31, cause)); }
+
+int ak_model_abort_end(int group) { return verdict(model().abort_end(group & 31)); }
+
+// -----------------------------------------------------------------------------
+// Jobs, banks and capture
+// -----------------------------------------------------------------------------
+
+int ak_model_run_job(int unit, int op, uint32_t desc_mask, const uint32_t *desc, const uint32_t *param,
+                     uint32_t *result) {
+  ak::Job job;
+  job.unit = unit;
+  job.op = op;
+  job.desc_mask = desc_mask;
+  for (int d = 0; d < ak::kDescs; ++d) {
+    job.desc[d][0] = desc[2 * d];
+    job.desc[d][1] = desc[2 * d + 1];
+  }
+  for (int p = 0; p < ak::kParams; ++p) job.param[p] = param[p];
+  const ak::JobResult r = model().run_job(job);
+  result[0] = r.result[0];
+  result[1] = r.result[1];
+  return r.modelled ? r.status : -1;
+}
+
+int ak_model_agen(uint32_t word0, uint32_t word1, uint32_t *addr) {
+  std::vector<uint32_t> seq;
+  const int count = model().agen(word0, word1, seq);
+  for (size_t e = 0; e < seq.size() && e < 2048; ++e) addr[e] = seq[e];
+  return count;
+}
+
+uint32_t ak_model_result(int ctx, int slot, int word) {
+  const ak::Slot &s = model().context(ctx & 7).slot[slot & 3];
+  if (word == 0) return s.status;
+  return s.result[(word - 1) & 1];
+}
+
+int ak_model_bank_owner(int bank) { return model().bank_owner(bank & 15).encode(); }
+
+void ak_model_sample_cycle(int valid, const int *i_value, const int *q_value) {
+  model().sample_cycle(static_cast<uint32_t>(valid), i_value, q_value);
+}
+
+}  // extern "C"

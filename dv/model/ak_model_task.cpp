@@ -1,0 +1,560 @@
+// =============================================================================
+// ak_model_task.cpp : custom instructions, tickets, events and abort
+// =============================================================================
+
+#include <algorithm>
+#include <cstdio>
+
+#include "ak_model.h"
+
+namespace ak {
+
+namespace {
+
+uint32_t field(uint32_t value, int hi, int lo) { return (value >> lo) & ((1u << (hi - lo + 1)) - 1); }
+
+}  // namespace
+
+// =============================================================================
+// Task, ownership and result instructions (custom-0)
+// =============================================================================
+
+bool Model::custom_task(int ctx, uint32_t insn, Step &s, bool &write_rd, uint32_t &rd_value, Effects &effects) {
+  Context &c = ctx_[ctx];
+  const int funct3 = field(insn, 14, 12);
+  const uint32_t funct7 = field(insn, 31, 25);
+  const int rs1 = field(insn, 19, 15);
+  const int rs2 = field(insn, 24, 20);
+  const uint32_t a = rs1 ? c.x[rs1] : 0;
+  const uint32_t b = rs2 ? c.x[rs2] : 0;
+
+  auto fault = [&](int cause, uint32_t value) {
+    s.kind = Step::kFaulted;
+    s.fault = cause;
+    s.fault_value = value;
+    return false;
+  };
+
+  // task control
+  if (funct3 == 0) {
+    switch (funct7) {
+      case 0:
+        s.yield = true;
+        return true;
+
+      case 1: {
+        // RETRY (bit 15) is pending most of the time in the scheduler and is
+        // not modelled, so its bit is taken from the record when asked for
+        const uint32_t mask = a & 0xffff;
+        const uint32_t retry = (seen_ && (mask >> 15 & 1)) ? (seen_->rd_value & 0x8000) : 0;
+        uint32_t taken = (c.pending & mask & 0x7fff) | retry;
+        s.may_retry = true;
+
+        // An event posted after the design's wait read its pending bits can
+        // reach the model before the retire record does, so the record's set
+        // is taken when every bit of it is pending here.
+        const int rd = field(insn, 11, 7);
+        if (seen_ && seen_->rd_we && seen_->rd == rd) {
+          const uint32_t rtl = seen_->rd_value;
+          if (rtl != 0 && (rtl & ~mask) == 0 && (rtl & 0x7fff & ~c.pending) == 0) taken = rtl;
+        }
+        if (!taken) {
+          s.kind = Step::kRetry;
+          s.wait_mask = mask;
+          return false;
+        }
+        write_rd = true;
+        rd_value = taken;
+        effects.push_back([&c, taken] { c.pending &= ~taken; });
+        return true;
+      }
+
+      case 2: {
+        const uint32_t units = a & 0x3f;
+        s.may_retry = true;
+        for (int u = 0; u < kUnits; ++u) {
+          if ((units >> u & 1) && c.outstanding[u] > 0) {
+            s.kind = Step::kRetry;
+            s.wait_units = units;
+            return false;
+          }
+        }
+        return true;
+      }
+
+      case 3: {
+        const int target = a & 7;
+        effects.push_back([this, target] { post_context(target, kEvSw); });
+        return true;
+      }
+
+      case 4: {
+        const int g = c.group;
+        effects.push_back([this, g] {
+          Group &grp = grp_[g];
+          if (grp.armed) {
+            const int32_t slack = static_cast<int32_t>(grp.deadline - now_);
+            grp.min_slack = std::min(grp.min_slack, slack);
+            grp.armed = false;
+            rank_changed(g);
+          }
+        });
+        return true;
+      }
+
+      case 5: {
+        const int g = c.group;
+        effects.push_back([this, g, a] {
+          grp_[g].armed = true;
+          rank_changed(g);
+          grp_[g].deadline = now_ + a;
+        });
+        return true;
+      }
+
+      case 6: {
+        const int target = a & 31;
+        if (target == c.group) s.stop = true;
+        effects.push_back([this, target] { expected_aborts_.push_back(target); });
+        return true;
+      }
+
+      default:
+        return fault(kFaultIllegal, s.rec.insn);
+    }
+  }
+
+  // ownership operations
+  if (funct3 == 1) {
+    if (funct7 > 2) return fault(kFaultIllegal, s.rec.insn);
+    const int bank = a & 15;
+    const Owner mine{kOwnGroup, c.group};
+    const Owner final_owner = owner_final(bank);
+    s.may_retry = true;
+    s.resource = true;
+    if (funct7 == kOpClaim && final_owner.kind != kOwnFree) return fault(kFaultBankOwner, bank);
+    if (funct7 != kOpClaim && final_owner != mine) return fault(kFaultBankOwner, bank);
+
+    Ticket ticket;
+    ticket.op = funct7;
+    ticket.group = c.group;
+    ticket.target = (funct7 == kOpGive) ? (b & 31) : c.group;
+    ticket.target_epoch = grp_[ticket.target].epoch;
+    effects.push_back([this, bank, ticket] {
+      push_ticket(bank, ticket);
+      serve_bank(bank);
+    });
+    return true;
+  }
+
+  // result slot read
+  if (funct3 == 2) {
+    const bool clear = funct7 >> 4 & 1;
+    const int word = funct7 >> 2 & 3;
+    const int slot = funct7 & 3;
+    if ((funct7 >> 5) || word == 3) return fault(kFaultIllegal, s.rec.insn);
+    write_rd = true;
+    const Slot &now = c.slot[slot];
+    rd_value = word == 0 ? now.status : now.result[word - 1];
+
+    // A completion written a few cycles before the record may have missed
+    // the design's read, which then saw the slot as it was before it.
+    const Slot &before = c.slot_before[slot];
+    const uint32_t old_value = word == 0 ? before.status : before.result[word - 1];
+    const bool recent = now_ - c.slot_time[slot] <= kSlotWindow;
+    if (seen_ && recent && seen_->rd_we && seen_->rd_value == old_value && seen_->rd_value != rd_value) {
+      rd_value = old_value;
+      return true;
+    }
+    if (clear) effects.push_back([&c, slot] { c.slot[slot].status &= ~(1u << 31); });
+    return true;
+  }
+
+  return fault(kFaultIllegal, s.rec.insn);
+}
+
+// =============================================================================
+// Job issue (custom-3)
+// =============================================================================
+
+// Descriptor slots that have a stream port; a ticket of any other slot is
+// skipped as soon as it is served
+bool Model::slot_has_port(int unit, int slot) const {
+  switch (unit) {
+    case 0: case 1: case 2: return slot <= 2;
+    case 3: return slot <= 1;
+    case 4: return slot <= 2;
+    default: return slot == 0;
+  }
+}
+
+bool Model::custom_issue(int ctx, uint32_t insn, Step &s, Effects &effects) {
+  Context &c = ctx_[ctx];
+  const int unit = field(insn, 14, 12);
+  const int op = field(insn, 31, 25);
+  const int rd = field(insn, 11, 7);
+  const int rs1 = field(insn, 19, 15);
+  const int rs2 = field(insn, 24, 20);
+
+  auto fault = [&](int cause, uint32_t value) {
+    s.kind = Step::kFaulted;
+    s.fault = cause;
+    s.fault_value = value;
+    return false;
+  };
+
+  // The slot and mask fields use their low bits only, and the upper bits
+  // count as an encoding the table does not define.
+  if (rs2 != 0 || (rd >> 2) != 0 || (rs1 >> 4) != 0) return fault(kFaultIllegal, s.rec.insn);
+  if (unit >= kUnits || !(units_built_ >> unit & 1)) return fault(kFaultIllegal, s.rec.insn);
+
+  const unsigned mask = rs1 & 15;
+  const Owner mine{kOwnGroup, c.group};
+  unsigned seen_banks = 0;
+  for (int d = 0; d < kDescs; ++d) {
+    if (!(mask >> d & 1)) continue;
+    const int bank = field(c.desc[d][1], 23, 20);
+    if (seen_banks >> bank & 1) return fault(kFaultBankTwice, bank);
+    seen_banks |= 1u << bank;
+  }
+  for (int d = 0; d < kDescs; ++d) {
+    if (!(mask >> d & 1)) continue;
+    const int bank = field(c.desc[d][1], 23, 20);
+    if (owner_final(bank) != mine) return fault(kFaultBankOwner, bank);
+  }
+  s.may_retry = true;
+  s.resource = true;
+
+  Job job;
+  job.unit = unit;
+  job.op = op;
+  job.ctx = ctx;
+  job.group = c.group;
+  job.epoch = grp_[c.group].epoch;
+  job.slot = rd & 3;
+  job.desc_mask = mask;
+  for (int d = 0; d < kDescs; ++d) {
+    job.desc[d][0] = c.desc[d][0];
+    job.desc[d][1] = c.desc[d][1];
+  }
+  for (int p = 0; p < kParams; ++p) job.param[p] = c.param[p];
+
+  effects.push_back([this, job, &c]() mutable {
+    job.id = next_job_id_++;
+    for (int d = 0; d < kDescs; ++d) {
+      if (!(job.desc_mask >> d & 1)) continue;
+      Ticket ticket;
+      ticket.is_job = true;
+      ticket.job_id = job.id;
+      ticket.group = job.group;
+      ticket.dropped = !slot_has_port(job.unit, d);
+      push_ticket(field(job.desc[d][1], 23, 20), ticket);
+      serve_bank(field(job.desc[d][1], 23, 20));
+    }
+    c.outstanding[job.unit]++;
+    jobs_.push_back(job);
+  });
+  return true;
+}
+
+// =============================================================================
+// Tickets and ownership
+// =============================================================================
+
+// Owner once every ticketed operation of the bank has been served. A claim
+// or give toward a group whose epoch has moved since the issue returns the
+// bank to its home instead.
+Owner Model::owner_final(int bank) const {
+  const Bank &bk = banks_[bank];
+  Owner owner = bk.owner;
+  for (const Ticket &t : bk.queue) {
+    if (t.is_job || t.dropped) continue;
+    owner = op_result(bank, t);
+  }
+  return owner;
+}
+
+void Model::push_ticket(int bank, const Ticket &ticket) {
+  banks_[bank].queue.push_back(ticket);
+  ticket_next_[bank] = (ticket_next_[bank] + 1) & 7;
+}
+
+Owner Model::op_result(int bank, const Ticket &t) const {
+  const Bank &bk = banks_[bank];
+  if (t.op == kOpRelease) return bk.home;
+  if (grp_[t.target].epoch != t.target_epoch) return bk.home;
+  return Owner{kOwnGroup, t.target};
+}
+
+void Model::serve_bank(int bank) {
+  Bank &bk = banks_[bank];
+  while (!bk.queue.empty()) {
+    const Ticket t = bk.queue.front();
+    if (t.is_job && !t.dropped) break;
+    bk.queue.pop_front();
+    if (t.dropped) continue;
+    const Owner next = op_result(bank, t);
+    bk.owner = next;
+    if (next.kind == kOwnGroup) post_group(next.id, kEvBank);
+    if (bk.home.kind == kOwnChan) capture_update(bk.home.id);
+  }
+}
+
+void Model::serve_banks() {
+  for (int bank = 0; bank < kBanks; ++bank) serve_bank(bank);
+}
+
+// =============================================================================
+// Events
+// =============================================================================
+
+void Model::post_context(int ctx, int ev) {
+  Context &c = ctx_[ctx];
+  c.pending |= 1u << ev;
+  if (c.state == kWaiting && (c.pending & c.wait_mask)) make_ready(ctx);
+}
+
+void Model::post_group(int group, int ev) {
+  if (ev == kEvDetect0 || ev == kEvDetect1) {
+    grp_[group].armed = true;
+    rank_changed(group);
+    grp_[group].deadline = now_ + grp_[group].rel_deadline;
+  }
+  for (int i = 0; i < kContexts; ++i) {
+    if (ctx_[i].group == group) post_context(i, ev);
+  }
+}
+
+// =============================================================================
+// Completions
+// =============================================================================
+
+int Model::complete(int unit, int ctx, int slot, int status, uint32_t r0, uint32_t r1) {
+  error_.clear();
+  auto it = std::find_if(jobs_.begin(), jobs_.end(), [&](const Job &j) { return j.unit == unit && j.ctx == ctx; });
+  if (it == jobs_.end()) {
+    mismatch("completion of unit " + std::to_string(unit) + " for context " + std::to_string(ctx) +
+             " with no outstanding job");
+    return 1;
+  }
+  const Job job = *it;
+  int verdict = 0;
+
+  // ticket order
+  for (int d = 0; d < kDescs; ++d) {
+    if (!(job.desc_mask >> d & 1) || !slot_has_port(job.unit, d)) continue;
+    const int bank = field(job.desc[d][1], 23, 20);
+    const Bank &bk = banks_[bank];
+    if (bk.queue.empty() || bk.queue.front().job_id != job.id) {
+      verdict = mismatch("job " + std::to_string(job.id) + " completed before its ticket on bank " +
+                         std::to_string(bank) + " was served") ? 1 : verdict;
+    }
+  }
+
+  // arithmetic
+  JobResult result = run_job(job);
+  if (!result.modelled) {
+    result.status = status;
+    result.result[0] = r0;
+    result.result[1] = r1;
+    if (!verdict) {
+      error_ = "unit " + std::to_string(unit) + " op " + std::to_string(job.op) + " has no model";
+      verdict = 2;
+    }
+  } else if (slot != job.slot || status != result.status || r0 != result.result[0] || r1 != result.result[1]) {
+    char text[256];
+    std::snprintf(text, sizeof text,
+                  "completion unit %d ctx %d op %d: expected slot %d status %d results %08x %08x, "
+                  "seen slot %d status %d results %08x %08x",
+                  unit, ctx, job.op, job.slot, result.status, result.result[0], result.result[1], slot, status, r0,
+                  r1);
+    mismatch(text);
+    verdict = 1;
+  }
+
+  // slot, count and event
+  Context &c = ctx_[ctx];
+  Slot &target = c.slot[job.slot];
+  c.slot_before[job.slot] = target;
+  c.slot_time[job.slot] = now_;
+  target.status = (1u << 31) | static_cast<uint32_t>(result.status) << 4 | static_cast<uint32_t>(unit);
+  target.result[0] = result.result[0];
+  target.result[1] = result.result[1];
+  if (c.outstanding[unit] > 0) c.outstanding[unit]--;
+  post_context(ctx, kEvJob);
+  if (c.state == kWaiting && c.wait_units) {
+    bool idle = true;
+    for (int u = 0; u < kUnits; ++u) idle &= !((c.wait_units >> u & 1) && c.outstanding[u] > 0);
+    if (idle) make_ready(ctx);
+  }
+  if (result.status == kCplBounds) expected_aborts_.push_back(job.group);
+
+  finish_job(job.id);
+  return verdict;
+}
+
+void Model::finish_job(int job_id) {
+  for (Bank &bk : banks_) {
+    for (Ticket &t : bk.queue) {
+      if (t.is_job && t.job_id == job_id) t.dropped = true;
+    }
+  }
+  jobs_.erase(std::remove_if(jobs_.begin(), jobs_.end(), [&](const Job &j) { return j.id == job_id; }), jobs_.end());
+  serve_banks();
+}
+
+// =============================================================================
+// Abort
+// =============================================================================
+
+// The first cycle of the sequence: the group's work is dropped and its
+// contexts parked. Records of their older instructions still arrive after
+// this, so the restart waits for abort_end.
+int Model::abort_seen(int group, int cause) {
+  error_.clear();
+  int verdict = 0;
+  if (cause == kCauseMiss &&
+      (!grp_[group].armed || static_cast<int32_t>(now_ - grp_[group].deadline) <= 0)) {
+    verdict = mismatch("deadline miss of group " + std::to_string(group) + " that is not armed or not yet due");
+  }
+  if (cause == kCauseMiss) {
+    grp_[group].misses++;
+    irq_status_ |= kIrqMiss;
+  }
+  abort_start(group, cause);
+  return verdict;
+}
+
+// The restart cycle: the cause is checked now, because the abort instruction
+// or the instructions older than a fault have retired by then
+int Model::abort_end(int group) {
+  error_.clear();
+  int verdict = 0;
+  const int cause = abort_cause_[group];
+  auto it = std::find(expected_aborts_.begin(), expected_aborts_.end(), group);
+  if (it != expected_aborts_.end()) {
+    expected_aborts_.erase(std::remove(expected_aborts_.begin(), expected_aborts_.end(), group),
+                           expected_aborts_.end());
+  } else if (cause == kCauseFault) {
+    bool found = false;
+    for (int k = 0; k < kContexts && !found; ++k) {
+      if (ctx_[k].group != group || ctx_[k].state == kIdle) continue;
+      Step step = execute(k, false, nullptr);
+      if (step.kind == Step::kFaulted && step.fault != kFaultEbreak) {
+        apply_fault(k, step);
+        found = true;
+      }
+    }
+    expected_aborts_.erase(std::remove(expected_aborts_.begin(), expected_aborts_.end(), group),
+                           expected_aborts_.end());
+    if (!found) verdict = mismatch("abort of group " + std::to_string(group) + " for a fault the model does not see");
+  } else if (cause == kCauseSw) {
+    verdict = mismatch("abort of group " + std::to_string(group) + " by software with no abort request retired");
+  }
+  abort_restart(group);
+  return verdict;
+}
+
+void Model::abort_group(int group, int cause) {
+  abort_start(group, cause);
+  abort_restart(group);
+}
+
+void Model::abort_start(int group, int cause) {
+  Group &grp = grp_[group];
+  grp.armed = false;
+  rank_changed(group);
+  grp.epoch = (grp.epoch + 1) & 15;
+  abort_cause_[group] = cause;
+  parked_ |= group_contexts(group);
+  aborting_ |= 1u << group;
+  for (Channel &ch : chan_) {
+    if (ch.group == group && (ch.state == kChanHanding || ch.state == kChanTriggered)) ch.abort_wait = true;
+  }
+
+  // jobs
+  for (const Job &job : jobs_) {
+    if (job.group != group) continue;
+    for (Bank &bk : banks_) {
+      for (Ticket &t : bk.queue) {
+        if (t.is_job && t.job_id == job.id) t.dropped = true;
+      }
+    }
+  }
+  jobs_.erase(std::remove_if(jobs_.begin(), jobs_.end(), [&](const Job &j) { return j.group == group; }),
+              jobs_.end());
+
+  // banks: operations left in the queues are served by the epoch rule of
+  // op_result, so only the banks the group holds now go home here
+  serve_banks();
+  for (Bank &bk : banks_) {
+    if (bk.owner == Owner{kOwnGroup, group}) bk.owner = bk.home;
+  }
+}
+
+void Model::abort_restart(int group) {
+  Group &grp = grp_[group];
+  if (running_ >= 0 && ctx_[running_].group == group) running_ = -1;
+  parked_ &= ~group_contexts(group);
+  aborting_ &= ~(1u << group);
+
+  // contexts: the fault record is kept
+  for (int i = 0; i < kContexts; ++i) {
+    Context &c = ctx_[i];
+    if (c.group != group || c.state == kIdle) continue;
+    c.pc = c.start_pc;
+    for (int r = 1; r < 32; ++r) c.x[r] = 0;
+    c.x[2] = c.start_sp;
+    c.pending = 0;
+    c.instret = 0;
+    div_pending_[i] = false;
+    halt_pending_ &= ~(1u << i);
+    step_pending_ &= ~(1u << i);
+    c.loop[0] = Loop();
+    c.loop[1] = Loop();
+    for (auto &d : c.desc) d[0] = d[1] = 0;
+    for (auto &p : c.param) p = 0;
+    for (auto &sl : c.slot) sl = Slot();
+    for (auto &sl : c.slot_before) sl = Slot();
+    for (auto &o : c.outstanding) o = 0;
+    c.wait_mask = c.wake;
+    c.wait_units = 0;
+    c.state = kWaiting;
+  }
+
+  // counters and interrupt
+  grp.aborts++;
+  grp.last_cause = abort_cause_[group];
+  irq_status_ |= kIrqAbort;
+  capture_rearm(group);
+}
+
+uint32_t Model::group_contexts(int group) const {
+  uint32_t mask = 0;
+  for (int i = 0; i < kContexts; ++i) {
+    if (ctx_[i].group == group) mask |= 1u << i;
+  }
+  return mask;
+}
+
+// =============================================================================
+// Faults
+// =============================================================================
+
+void Model::apply_fault(int ctx, const Step &step) {
+  Context &c = ctx_[ctx];
+  c.fault.cause = step.fault;
+  c.fault.pc = c.pc;
+  c.fault.value = step.fault_value;
+  if (step.fault == kFaultEbreak) {
+    c.state = kHalted;
+    irq_status_ |= kIrqDebug;
+    return;
+  }
+  irq_status_ |= kIrqFault;
+  c.state = kWaiting;
+  c.wait_mask = 0;
+  expected_aborts_.push_back(c.group);
+}
+
+}  // namespace ak

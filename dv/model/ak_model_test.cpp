@@ -1,0 +1,494 @@
+// =============================================================================
+// ak_model_test.cpp : directed tests of the reference model
+// =============================================================================
+
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "ak_model.h"
+
+namespace {
+
+int failures = 0;
+
+void check(bool ok, const std::string &what) {
+  if (!ok) {
+    std::printf("FAIL %s\n", what.c_str());
+    failures++;
+  }
+}
+
+// =============================================================================
+// Encoders
+// =============================================================================
+
+uint32_t r_type(int opcode, int f3, int f7, int rd, int rs1, int rs2) {
+  return static_cast<uint32_t>(f7) << 25 | rs2 << 20 | rs1 << 15 | f3 << 12 | rd << 7 | opcode;
+}
+
+uint32_t i_type(int opcode, int f3, int rd, int rs1, int imm) {
+  return (static_cast<uint32_t>(imm) & 0xfff) << 20 | rs1 << 15 | f3 << 12 | rd << 7 | opcode;
+}
+
+uint32_t addi(int rd, int rs1, int imm) { return i_type(0x13, 0, rd, rs1, imm); }
+uint32_t lui(int rd, uint32_t value) { return (value & 0xfffff000u) | rd << 7 | 0x37; }
+uint32_t lw(int rd, int rs1, int imm) { return i_type(0x03, 2, rd, rs1, imm); }
+uint32_t sw(int rs2, int rs1, int imm) {
+  const uint32_t u = static_cast<uint32_t>(imm);
+  return (u >> 5 & 0x7f) << 25 | rs2 << 20 | rs1 << 15 | 2 << 12 | (u & 31) << 7 | 0x23;
+}
+
+uint32_t yield() { return r_type(0x0b, 0, 0, 0, 0, 0); }
+uint32_t wait(int rd, int rs1) { return r_type(0x0b, 0, 1, rd, rs1, 0); }
+uint32_t vwait(int rs1) { return r_type(0x0b, 0, 2, 0, rs1, 0); }
+uint32_t post(int rs1) { return r_type(0x0b, 0, 3, 0, rs1, 0); }
+uint32_t abort_insn(int rs1) { return r_type(0x0b, 0, 6, 0, rs1, 0); }
+uint32_t claim(int rs1) { return r_type(0x0b, 1, 0, 0, rs1, 0); }
+uint32_t give(int rs1, int rs2) { return r_type(0x0b, 1, 1, 0, rs1, rs2); }
+uint32_t release(int rs1) { return r_type(0x0b, 1, 2, 0, rs1, 0); }
+uint32_t vres(int rd, int clear, int word, int slot) { return r_type(0x0b, 2, clear << 4 | word << 2 | slot, rd, 0, 0); }
+uint32_t setdesc(int index, int rs1, int rs2) { return r_type(0x2b, 0, index, 0, rs1, rs2); }
+uint32_t setparam(int index, int rs1) { return r_type(0x2b, 1, index, 0, rs1, 0); }
+uint32_t loop(int level, int rs1, int offset) { return i_type(0x5b, level, 0, rs1, offset); }
+uint32_t issue(int unit, int op, int slot, int mask) { return r_type(0x7b, unit, op, slot, mask, 0); }
+
+// register numbers
+constexpr int zero = 0, ra = 1, t0 = 5, t1 = 6, t2 = 7, s0 = 8, s1 = 9, a0 = 10, a1 = 11, a2 = 12, a3 = 13;
+
+// li for any value
+void li(std::vector<uint32_t> &code, int rd, uint32_t value) {
+  const uint32_t low = value & 0xfff;
+  uint32_t high = value - (low >= 0x800 ? low - 0x1000 : low);
+  code.push_back(lui(rd, high));
+  code.push_back(addi(rd, rd, static_cast<int>(low >= 0x800 ? low - 0x1000 : low)));
+}
+
+// =============================================================================
+// Harness
+// =============================================================================
+
+struct Bench {
+  ak::Model model;
+
+  void place(int ctx, int group, uint32_t pc, const std::vector<uint32_t> &code) {
+    for (size_t i = 0; i < code.size(); ++i) model.write_word(pc + 4 * static_cast<uint32_t>(i), code[i]);
+    model.apb_write(0x20108 + 0x40 * ctx, pc, 0xf);
+    model.apb_write(0x2010c + 0x40 * ctx, 0x11000, 0xf);
+    model.apb_write(0x20110 + 0x40 * ctx, group, 0xf);
+    model.apb_write(0x20100 + 0x40 * ctx, 1, 0xf);
+  }
+
+  // Runs a context until it leaves; returns the outcome of the last step
+  ak::Step run(int ctx, int limit = 1000) {
+    ak::Step step;
+    for (int n = 0; n < limit; ++n) {
+      step = model.execute(ctx, true, nullptr);
+      if (step.kind != ak::Step::kRetired || step.stop) return step;
+    }
+    return step;
+  }
+
+  // Retires the next instruction of a context through the checking path
+  int retire_next(int ctx, const std::function<void(ak::Retire &)> &edit = nullptr) {
+    ak::Model copy = model;
+    ak::Step step = copy.execute(ctx, true, nullptr);
+    ak::Retire seen = step.rec;
+    if (edit) edit(seen);
+    return model.retire(ctx, seen);
+  }
+};
+
+uint32_t desc0(int base, int step, int count) {
+  return static_cast<uint32_t>(base) | static_cast<uint32_t>(step & 0x7ff) << 10 | static_cast<uint32_t>(count & 0x7ff) << 21;
+}
+
+uint32_t desc1(int lo, int hi, int bank, int mode, int dir) {
+  return static_cast<uint32_t>(lo) | static_cast<uint32_t>(hi) << 10 | static_cast<uint32_t>(bank) << 20 |
+         static_cast<uint32_t>(mode) << 24 | static_cast<uint32_t>(dir) << 27;
+}
+
+// =============================================================================
+// Tests
+// =============================================================================
+
+void test_loops() {
+  Bench b;
+  std::vector<uint32_t> code;
+  code.push_back(addi(a0, zero, 4));
+  code.push_back(loop(0, a0, 8));      // body: next two instructions
+  code.push_back(addi(s0, s0, 1));
+  code.push_back(addi(s1, s1, 2));
+  code.push_back(addi(a0, zero, 3));
+  code.push_back(addi(a1, zero, 2));
+  code.push_back(loop(0, a0, 12));     // outer: loop 1, x, y
+  code.push_back(loop(1, a1, 8));      // inner: x, y, shared end
+  code.push_back(addi(t0, t0, 1));
+  code.push_back(addi(t1, t1, 1));
+  code.push_back(addi(a0, zero, 1));
+  code.push_back(loop(0, a0, 4));      // count 1 runs once
+  code.push_back(addi(t2, t2, 1));
+  code.push_back(addi(a0, zero, 3));
+  code.push_back(loop(1, a0, 8));      // yield at the end address
+  code.push_back(addi(a2, a2, 5));
+  code.push_back(yield());
+  code.push_back(abort_insn(zero));
+  b.place(0, 0, 0x100, code);
+  b.run(0);
+  const ak::Context &c = b.model.context(0);
+  check(c.x[s0] == 4 && c.x[s1] == 8, "loop: count 4 runs the body four times");
+  check(c.x[t0] == 6 && c.x[t1] == 6, "loop: nested loops sharing an end run 3 x 2 times");
+  check(c.x[t2] == 1, "loop: count 1 runs once");
+  check(c.x[a2] == 15, "loop: yield at the end address loops");
+}
+
+void test_ownership() {
+  Bench b;
+  std::vector<uint32_t> code;
+  code.push_back(addi(a0, zero, 3));
+  code.push_back(claim(a0));
+  code.push_back(addi(a1, zero, 1));
+  code.push_back(give(a0, a1));
+  code.push_back(post(a1));
+  code.push_back(claim(a0));            // bank 3 now belongs to group 1
+  b.place(0, 0, 0x100, code);
+  b.place(1, 1, 0x200, {abort_insn(zero)});
+  ak::Step step = b.run(0);
+  check(step.kind == ak::Step::kFaulted && step.fault == ak::kFaultBankOwner && step.fault_value == 3,
+        "ownership: claim of an owned bank is BANK_OWNER");
+  check(b.model.bank_owner(3) == (ak::Owner{ak::kOwnGroup, 1}), "ownership: give hands the bank over");
+  check(b.model.context(1).pending >> ak::kEvBank & 1, "ownership: give posts BANK to the receiver");
+  check(b.model.context(0).pending >> ak::kEvBank & 1, "ownership: claim posts BANK to the claimer");
+  check(b.model.context(1).pending >> ak::kEvSw & 1, "post: SW event reaches context 1");
+
+  // scalar access by the new owner and by the old one
+  Bench c;
+  std::vector<uint32_t> owner;
+  owner.push_back(addi(a0, zero, 5));
+  owner.push_back(claim(a0));
+  li(owner, t0, 0x85010);
+  owner.push_back(addi(a1, zero, 77));
+  owner.push_back(sw(a1, t0, 0));
+  owner.push_back(lw(a2, t0, 0));
+  owner.push_back(release(a0));
+  owner.push_back(lw(a3, t0, 0));
+  c.place(0, 2, 0x100, owner);
+  step = c.run(0);
+  check(c.model.context(0).x[a2] == 77, "scalar: owner reads its store");
+  check(step.kind == ak::Step::kFaulted && step.fault == ak::kFaultScalar && step.fault_value == 0x85010,
+        "scalar: access after release is SCALAR");
+  check(c.model.bank_owner(5).kind == ak::kOwnFree, "ownership: release returns the bank home");
+}
+
+void test_job() {
+  Bench b;
+  for (int k = 0; k < 8; ++k) {
+    b.model.write_word(0x80000 + 4 * k, 0x00004000);               // 1.0 at Q2.14 in bank 0
+    b.model.write_word(0x81000 + 4 * k, 0x00020000u | (k + 1));    // (k+1, 2) in bank 1
+  }
+  std::vector<uint32_t> code;
+  for (int bank = 0; bank < 3; ++bank) {
+    code.push_back(addi(a0, zero, bank));
+    code.push_back(claim(a0));
+  }
+  li(code, a0, desc0(0, 0, 8));
+  li(code, a1, desc1(0, 1023, 0, 0, 0));
+  code.push_back(setdesc(0, a0, a1));
+  li(code, a1, desc1(0, 1023, 1, 0, 0));
+  code.push_back(setdesc(1, a0, a1));
+  li(code, a1, desc1(0, 1023, 2, 0, 1));
+  code.push_back(setdesc(2, a0, a1));
+  code.push_back(addi(a0, zero, 14));
+  code.push_back(setparam(0, a0));
+  code.push_back(issue(0, 4, 2, 7));    // VMUL into slot 2
+  code.push_back(addi(a0, zero, 1));
+  code.push_back(vwait(a0));
+  code.push_back(vres(s0, 1, 0, 2));
+  code.push_back(vres(s1, 0, 0, 2));
+  code.push_back(abort_insn(zero));
+  b.place(0, 4, 0x100, code);
+
+  ak::Step step = b.run(0);
+  check(step.kind == ak::Step::kRetry, "job: vwait waits for the completion");
+  check(b.model.context(0).outstanding[0] == 1, "job: issue counts one outstanding job");
+  check(b.model.complete(0, 0, 2, ak::kCplDone, 0, 0) == 0, "job: VMUL completion matches: " + b.model.error());
+  check(b.model.read_word(0x82000 + 4 * 5) == 0x00020006u, "job: VMUL lane 5 is (6, 2)");
+  step = b.run(0);
+  const ak::Context &c = b.model.context(0);
+  check(c.x[s0] == 0x80000000u && c.x[s1] == 0, "job: vres returns the status word and clears valid");
+  check(c.pending >> ak::kEvJob & 1, "job: completion posts JOB");
+
+  // a wrong completion is reported
+  Bench d;
+  std::vector<uint32_t> twice;
+  twice.push_back(addi(a0, zero, 6));
+  twice.push_back(claim(a0));
+  li(twice, a0, desc0(0, 0, 8));
+  li(twice, a1, desc1(0, 1023, 6, 0, 0));
+  twice.push_back(setdesc(0, a0, a1));
+  twice.push_back(setdesc(1, a0, a1));
+  twice.push_back(issue(0, 2, 0, 3));
+  d.place(0, 4, 0x100, twice);
+  step = d.run(0);
+  check(step.kind == ak::Step::kFaulted && step.fault == ak::kFaultBankTwice && step.fault_value == 6,
+        "job: one bank in two descriptors is BANK_TWICE");
+}
+
+void test_retire_checks() {
+  Bench b;
+  b.model.apb_write(0x20404, 0x10, 0xf);   // group 0 priority 1
+  b.model.apb_write(0x20424, 0x00, 0xf);   // group 1 priority 0
+  b.place(0, 0, 0x100, {addi(a0, zero, 1), addi(a0, zero, 2), yield(), addi(a0, zero, 3), addi(a0, zero, 4)});
+  b.place(1, 1, 0x200, {addi(a0, zero, 9), addi(a0, zero, 8), yield()});
+
+  check(b.retire_next(0) == 0, "retire: first record matches");
+  check(b.retire_next(0, [](ak::Retire &r) { r.rd_value ^= 1; }) == 1, "retire: wrong rd value is reported");
+  check(b.retire_next(0) == 0, "retire: yield matches");
+  check(b.retire_next(1) == 1, "retire: switch to a lower-ranked context after a yield is reported");
+  check(b.retire_next(0) == 1, "retire: switch without a yield or wait is reported");
+  check(b.retire_next(0) == 0, "retire: context continues after the reported switch");
+
+  // a yield that keeps the controller although a higher-ranked context has
+  // long been READY
+  Bench y;
+  y.model.apb_write(0x20424, 0x10, 0xf);   // group 1 outranks group 0
+  y.place(0, 0, 0x100, {yield(), addi(a0, zero, 1), yield(), addi(a0, zero, 2)});
+  y.place(1, 1, 0x200, {addi(a3, zero, 3)});
+  y.model.set_time(10);
+  check(y.retire_next(0) == 0 && y.retire_next(0) == 0, "pick: continuing soon after START is accepted");
+  y.model.set_time(100);
+  check(y.retire_next(0) == 0, "pick: second yield");
+  check(y.retire_next(0) == 1, "pick: continuing past a long-READY higher-ranked context is reported");
+
+  // a divide retires after a younger instruction of its context and after
+  // an instruction of another context
+  Bench d;
+  const uint32_t divide = r_type(0x33, 4, 1, s0, a0, a1);
+  d.place(0, 0, 0x100, {addi(a0, zero, 100), addi(a1, zero, 7), divide, addi(a2, zero, 1), yield()});
+  d.model.apb_write(0x20424, 0x10, 0xf);   // group 1 outranks group 0
+  d.place(1, 1, 0x200, {addi(a3, zero, 2)});
+  check(d.retire_next(0) == 0 && d.retire_next(0) == 0, "divide: operands");
+  ak::Retire later{0x10c, addi(a2, zero, 1), true, a2, 1, false, 0, 0, 0};
+  check(d.model.retire(0, later) == 0, "divide: younger instruction first: " + d.model.error());
+  check(d.retire_next(0) == 0, "divide: yield");
+  ak::Retire other{0x200, addi(a3, zero, 2), true, a3, 2, false, 0, 0, 0};
+  check(d.model.retire(1, other) == 0, "divide: other context runs: " + d.model.error());
+  ak::Retire quotient{0x108, divide, true, s0, 14, false, 0, 0, 0};
+  check(d.model.retire(0, quotient) == 0, "divide: quotient record arrives last: " + d.model.error());
+  quotient.rd_value = 15;
+  check(d.model.retire(0, quotient) == 1, "divide: a second record of it is reported");
+}
+
+void test_wait_events() {
+  Bench b;
+  b.place(0, 0, 0x100, {addi(a0, zero, 0x90), wait(a1, a0), wait(a2, a0), wait(a3, a0)});
+  check(b.retire_next(0) == 0, "wait: mask");
+  b.model.apb_write(0x2001c, 1, 0xf);        // POST: SW to context 0
+  b.model.post_group(0, ak::kEvJob);
+  ak::Retire first{0x104, wait(a1, a0), true, a1, 0x80, false, 0, 0, 0};
+  check(b.model.retire(0, first) == 0, "wait: design took SW before JOB arrived");
+  ak::Retire second{0x108, wait(a2, a0), true, a2, 0x90, false, 0, 0, 0};
+  check(b.model.retire(0, second) == 1, "wait: an event taken twice is reported");
+  check(!(b.model.context(0).pending >> ak::kEvJob & 1), "wait: JOB taken after the report");
+  ak::Retire third{0x10c, wait(a3, a0), true, a3, 0x10, false, 0, 0, 0};
+  check(b.model.retire(0, third) == 1, "wait: nothing pending is reported");
+}
+
+void test_timers() {
+  Bench b;
+  b.place(0, 3, 0x100, {yield()});
+  b.model.set_time(10);
+  b.model.apb_write(0x20814, 50, 0xf);              // timer 1 period 50
+  b.model.apb_write(0x20810, 0x0301, 0xf);          // one-shot, group 3
+  b.model.set_time(59);
+  check(!(b.model.context(0).pending >> (ak::kEvTimer0 + 1) & 1), "timer: not yet expired");
+  b.model.set_time(60);
+  check(b.model.context(0).pending >> (ak::kEvTimer0 + 1) & 1, "timer: TIMER1 posted to the group");
+  uint32_t ctrl = 0;
+  b.model.apb_read(0x20810, ctrl);
+  check(ctrl == 0x0300, "timer: one-shot clears ENABLE");
+  b.model.apb_write(0x20800, 0x0303, 0xf);          // timer 0 periodic, period 0 acts as 1
+  b.model.context_mut(0).pending = 0;
+  b.model.set_time(61);
+  check(b.model.context(0).pending >> ak::kEvTimer0 & 1, "timer: periodic with period one");
+}
+
+void test_abort() {
+  // group 1 holds bank 7 behind a running job and releases it; group 2
+  // claims it and queues a job; group 2 is aborted
+  Bench b;
+  std::vector<uint32_t> n_code;
+  n_code.push_back(addi(a0, zero, 7));
+  n_code.push_back(claim(a0));
+  li(n_code, a0, desc0(0, 0, 4));
+  li(n_code, a1, desc1(0, 1023, 7, 0, 0));
+  n_code.push_back(setdesc(0, a0, a1));
+  n_code.push_back(setdesc(1, a0, a1));
+  n_code.push_back(issue(0, 2, 0, 1));
+  n_code.push_back(addi(a0, zero, 7));
+  n_code.push_back(release(a0));
+  n_code.push_back(vwait(a0));
+  b.place(0, 1, 0x100, n_code);
+  std::vector<uint32_t> g_code;
+  g_code.push_back(addi(a0, zero, 7));
+  g_code.push_back(claim(a0));
+  li(g_code, a0, desc0(0, 0, 4));
+  li(g_code, a1, desc1(0, 1023, 7, 0, 0));
+  g_code.push_back(setdesc(0, a0, a1));
+  g_code.push_back(issue(0, 2, 1, 1));
+  g_code.push_back(wait(zero, zero));
+  b.place(1, 2, 0x300, g_code);
+  b.model.apb_write(0x20114 + 0x40, 1u << ak::kEvSw, 0xf);
+
+  b.run(0);
+  ak::Step step = b.run(1);
+  check(step.kind == ak::Step::kRetry && b.model.context(1).outstanding[0] == 1,
+        "abort: group 2 issues behind group 1");
+  check(b.model.owner_final(7) == (ak::Owner{ak::kOwnGroup, 2}), "abort: final owner is the claimer");
+  b.model.abort_group(2, ak::kCauseSw);
+  check(b.model.owner_final(7).kind == ak::kOwnFree, "abort: the pending claim will go home");
+  check(b.model.complete(0, 0, 0, ak::kCplDone, 0, 0) == 0, "abort: group 1 job completes: " + b.model.error());
+  check(b.model.bank_owner(7).kind == ak::kOwnFree, "abort: bank ends FREE after release and void claim");
+  const ak::Context &g = b.model.context(1);
+  check(g.state == ak::kWaiting && g.pc == 0x300 && g.wait_mask == (1u << ak::kEvSw),
+        "abort: context restarts WAITING at CTX_PC with CTX_WAKE");
+  check(g.outstanding[0] == 0 && g.x[a0] == 0 && g.x[2] == 0x11000, "abort: counts and registers cleared");
+  check(b.model.group(2).epoch == 1 && b.model.group(2).aborts == 1, "abort: epoch advanced and counted");
+}
+
+void test_fault_abort() {
+  Bench b;
+  b.model.apb_write(0x204a4, 0x10, 0xf);   // group 5 outranks group 0
+  b.place(0, 5, 0x100, {addi(a0, zero, 1), addi(a1, zero, 2), 0x00000000u});
+  b.place(1, 0, 0x200, {addi(a3, zero, 3), addi(a3, zero, 4)});
+  check(b.retire_next(0) == 0 && b.retire_next(0) == 0, "fault: instructions before the fault");
+  check(b.model.abort_seen(5, ak::kCauseFault) == 0, "fault: sequence starts: " + b.model.error());
+  check(b.retire_next(1) == 0, "fault: another context runs while the group is parked: " + b.model.error());
+  check(b.model.abort_end(5) == 0, "fault: restart: " + b.model.error());
+  const ak::Context &c = b.model.context(0);
+  check(c.fault.cause == ak::kFaultIllegal && c.fault.pc == 0x108 && c.fault.value == 0,
+        "fault: ILLEGAL recorded with its PC and instruction bits");
+  check(c.pc == 0x100 && c.state == ak::kWaiting && c.x[a0] == 0, "fault: context restarted");
+  check(b.model.abort_seen(0, ak::kCauseSw) == 0 && b.model.abort_end(0) == 1,
+        "abort: a software abort nobody requested is reported");
+
+  // an ebreak of the only running context shows when its registers are read
+  Bench e;
+  e.place(0, 2, 0x100, {addi(a0, zero, 1), 0x00100073u});
+  check(e.retire_next(0) == 0, "ebreak: instruction before it");
+  e.model.set_time(100);
+  uint32_t cause = 0;
+  check(e.model.apb_read(0x20120, cause) == 0 && cause == ak::kFaultEbreak, "ebreak: CTX_FAULT_CAUSE reads 7");
+  check(e.model.context(0).state == ak::kHalted, "ebreak: context HALTED");
+}
+
+void test_capture() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);   // channel 0: port 0, group 3
+  b.model.apb_write(0x20908, 0x9, 0xf);      // ring bank 9
+  b.model.apb_write(0x2090c, 4, 0xf);        // keep 4 samples of history
+  b.model.apb_write(0x20900, 1, 0xf);
+  check(b.model.channel(0).state == ak::kChanArmed, "capture: enable arms the channel");
+  int i_value[5] = {};
+  int q_value[5] = {};
+  for (int n = 0; n < 10; ++n) {
+    i_value[0] = n;
+    q_value[0] = -n;
+    b.model.sample_cycle(1, i_value, q_value);
+  }
+  check(b.model.bank_word(9, 3) == ((3u << 4) | ((static_cast<uint32_t>(-3) & 0xfff) << 20)),
+        "capture: sample 3 left-justified");
+  b.place(0, 3, 0x100, {abort_insn(zero)});
+  b.model.apb_write(0x20914, 1, 0xf);
+  const ak::Channel &ch = b.model.channel(0);
+  check(ch.state == ak::kChanTriggered && ch.trig == 10 && ch.base == 6 && ch.fill == 4,
+        "capture: trigger keeps four samples of history");
+  check(b.model.context(0).pending >> ak::kEvDetect0 & 1, "capture: DETECT0 posted to the packet group");
+  check(b.model.group(3).armed, "capture: detect arms the packet group");
+  for (int n = 0; n < 1030; ++n) b.model.sample_cycle(1, i_value, q_value);
+  check(ch.fill == 1024 && ch.drop == 10, "capture: full ring drops and counts");
+  b.model.apb_write(0x20918, 6 + 100, 0xf);
+  check(ch.fill == 924 && ch.base == 106, "capture: release frees space");
+
+  // the packet group gives the ring back and the channel overwrites again
+  b.place(1, 3, 0x200, {addi(a0, zero, 9), release(a0), abort_insn(zero)});
+  b.run(1);
+  check(b.model.bank_owner(9) == (ak::Owner{ak::kOwnChan, 0}), "capture: release returns the ring bank");
+  check(ch.state == ak::kChanArmed && ch.fill == 1024, "capture: ring back, channel ARMED with FILL = INTACT");
+}
+
+// A false detect is aborted while a real trigger is held; the held trigger
+// is applied after the abort, with the deadline armed
+void test_held_trigger() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x2090c, 4, 0xf);
+  b.model.apb_write(0x20460, 5000, 0xf);     // group 3 relative deadline
+  b.model.apb_write(0x20900, 1, 0xf);
+  b.place(0, 3, 0x100, {abort_insn(zero)});
+  int i_value[5] = {};
+  int q_value[5] = {};
+  auto samples = [&](int count) {
+    for (int n = 0; n < count; ++n) b.model.sample_cycle(1, i_value, q_value);
+  };
+  samples(10);
+  b.model.set_time(10);
+  b.model.apb_write(0x20914, 1, 0xf);
+  samples(5);
+  b.model.set_time(20);
+  b.model.apb_write(0x20914, 1, 0xf);
+  samples(3);
+  const ak::Channel &ch = b.model.channel(0);
+  check(ch.held && ch.age == 3, "held trigger: held in TRIGGERED and aged");
+  b.model.apb_write(0x2047c, 4, 0xf);        // GRP_CMD ABORT of group 3
+  b.model.set_time(100);
+  check(b.model.abort_seen(3, ak::kCauseSw) == 0, "held trigger: abort starts");
+  check(ch.abort_wait && ch.state == ak::kChanTriggered, "held trigger: channel waits for the abort");
+  check(b.model.abort_end(3) == 0, "held trigger: abort ends: " + b.model.error());
+  check(ch.state == ak::kChanTriggered && ch.trig == 15 && ch.base == 11 && ch.fill == 7 && !ch.held,
+        "held trigger: applied with AGE and PRE");
+  check(b.model.context(0).pending >> ak::kEvDetect0 & 1, "held trigger: DETECT0 after the abort");
+  check(b.model.group(3).armed && b.model.group(3).deadline == 5100, "held trigger: deadline armed");
+}
+
+void test_agen() {
+  ak::Model m;
+  std::vector<uint32_t> addr;
+  int n = m.agen(desc0(1022, 1, 8), desc1(1020, 3, 0, ak::kModeCircular, 0), addr);
+  check(n == 8 && addr[0] == 1022 && addr[1] == 1023 && addr[2] == 0 && addr[5] == 3 && addr[6] == 1020,
+        "agen: circular window wraps at the bank edge");
+  n = m.agen(desc0(0, 3, 8), desc1(0, 1023, 0, ak::kModeBitRev, 0), addr);
+  check(n == 8 && addr[1] == 4 && addr[3] == 6 && addr[6] == 3, "agen: bit-reversed over 3 bits");
+  n = m.agen(desc0(64, 2 | 1 << 3, 16), desc1(0, 1023, 0, ak::kModeFft, 0), addr);
+  check(n == 16 && addr[0] == 64 && addr[1] == 68 && addr[4] == 65 && addr[5] == 69, "agen: FFT stage p = 1");
+  n = m.agen(desc0(0, 2 | 1 << 6, 16), desc1(0, 1023, 0, ak::kModeFft, 0), addr);
+  check(n == 16 && addr[1] == 4 && addr[4] == 1 && addr[6] == 9, "agen: FFT stage 0 digit-reversed");
+  n = m.agen(desc0(10, static_cast<uint32_t>(-3) & 0x7ff, 6), desc1(0, 1023, 0, ak::kModeStrided, 0), addr);
+  check(n == -5, "agen: negative stride leaves the bank at element 4");
+  n = m.agen(desc0(0, 0, 8), desc1(0, 5, 0, ak::kModeLinear, 0), addr);
+  check(n == -7, "agen: window hi faults element 6");
+  n = m.agen(desc0(0, 11, 8), desc1(0, 1023, 0, ak::kModeBitRev, 0), addr);
+  check(n == -1, "agen: argument out of range faults element 0");
+  n = m.agen(desc0(0, 0, 0), desc1(0, 1023, 0, ak::kModeLinear, 0), addr);
+  check(n == 1024, "agen: count 0 means 1024");
+}
+
+}  // namespace
+
+int main() {
+  test_loops();
+  test_ownership();
+  test_job();
+  test_retire_checks();
+  test_wait_events();
+  test_timers();
+  test_abort();
+  test_fault_abort();
+  test_capture();
+  test_held_trigger();
+  test_agen();
+  std::printf("ak_model_test: %d failure(s)\n", failures);
+  return failures ? 1 : 0;
+}

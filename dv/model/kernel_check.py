@@ -1,0 +1,174 @@
+#!/usr/bin/env python3
+# =============================================================================
+# kernel_check.py : model DOT, CORR, VMUL and MATVEC against NumPy
+# =============================================================================
+
+# The NumPy side works on whole vectors in float64, which is exact for these
+# sizes, and rounds with np.round (half to even).
+
+import ctypes
+import pathlib
+import sys
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+LIBRARY = ROOT / "build" / "model" / "libak_model.so"
+BANK_BASE = 0x80000
+SEED_NAME = "kernel_mix"
+SEEDS = {"kernel_mix": 7301}
+
+failures = 0
+
+
+def check(ok, what):
+    global failures
+    if not ok:
+        print(f"FAIL {what}")
+        failures += 1
+
+
+# -----------------------------------------------------------------------------
+# Model access
+# -----------------------------------------------------------------------------
+
+lib = None
+
+
+def descriptor(base, count, bank, direction, mode=0, step=0, lo=0, hi=1023):
+    word0 = (base & 0x3FF) | (step & 0x7FF) << 10 | (count & 0x7FF) << 21
+    word1 = lo | hi << 10 | bank << 20 | mode << 24 | direction << 27
+    return word0, word1
+
+
+def load(bank, base, values):
+    for index, value in enumerate(values):
+        word = (int(value.real) & 0xFFFF) | (int(value.imag) & 0xFFFF) << 16
+        lib.ak_model_load_word(BANK_BASE + 0x1000 * bank + 4 * (base + index), word)
+
+
+def read(bank, base, count):
+    out = []
+    for index in range(count):
+        word = lib.ak_model_read_word(BANK_BASE + 0x1000 * bank + 4 * (base + index))
+        re = word & 0xFFFF
+        im = word >> 16
+        out.append(complex(re - 65536 if re >= 32768 else re, im - 65536 if im >= 32768 else im))
+    return np.array(out)
+
+
+def unpack(word):
+    re = word & 0xFFFF
+    im = (word >> 16) & 0xFFFF
+    return complex(re - 65536 if re >= 32768 else re, im - 65536 if im >= 32768 else im)
+
+
+def run(op, descs, param0):
+    words = []
+    for d in descs + [(0, 0)] * (4 - len(descs)):
+        words += list(d)
+    desc = (ctypes.c_uint32 * 8)(*words)
+    param = (ctypes.c_uint32 * 4)(param0, 0, 0, 0)
+    result = (ctypes.c_uint32 * 2)()
+    status = lib.ak_model_run_job(0, op, (1 << len(descs)) - 1, desc, param, result)
+    return status, result[0], result[1]
+
+
+def rounded(values, shift):
+    scaled = values / 2.0 ** shift
+    out = np.round(scaled.real) + 1j * np.round(scaled.imag)
+    return np.clip(out.real, -32768, 32767) + 1j * np.clip(out.imag, -32768, 32767)
+
+
+def random_vector(rng, count, peak):
+    return rng.integers(-peak, peak + 1, count) + 1j * rng.integers(-peak, peak + 1, count)
+
+
+# -----------------------------------------------------------------------------
+# Kernels
+# -----------------------------------------------------------------------------
+
+def main():
+    global lib
+    if not LIBRARY.exists():
+        print(f"kernel_check: {LIBRARY} not built", file=sys.stderr)
+        return 2
+    lib = ctypes.CDLL(str(LIBRARY))
+    lib.ak_model_read_word.restype = ctypes.c_uint32
+    rng = np.random.default_rng(SEEDS[SEED_NAME])
+
+    for count in (1, 4, 7, 64, 301):
+        for conj in (0, 1):
+            a = random_vector(rng, count, 32767)
+            b = random_vector(rng, count, 32767)
+            load(0, 100, a)
+            load(1, 5, b)
+
+            # DOT
+            shift = 18
+            status, r0, r1 = run(2, [descriptor(100, count, 0, 0), descriptor(5, count, 1, 0)], shift | conj << 5)
+            expected = rounded(np.sum(a * (np.conj(b) if conj else b)), shift)
+            check(status in (0, 3) and unpack(r0) == expected, f"DOT count {count} conj {conj}")
+
+            # VMUL
+            shift = 15
+            status, _, r1 = run(4, [descriptor(100, count, 0, 0), descriptor(5, count, 1, 0),
+                                    descriptor(200, count, 2, 1)], shift | conj << 5)
+            expected = rounded(a * (np.conj(b) if conj else b), shift)
+            check(status in (0, 3) and np.array_equal(read(2, 200, count), expected),
+                  f"VMUL count {count} conj {conj}")
+            saturated = np.sum(np.abs(((a * (np.conj(b) if conj else b)) / 2.0 ** shift).real) > 32767.5)
+            check((r1 & 0xFFFF) == 0 or saturated or status == 3, f"VMUL saturation count {count}")
+
+    # CORR over 20 lags of 13 taps
+    a = random_vector(rng, 64, 20000)
+    taps = random_vector(rng, 13, 20000)
+    load(3, 10, a)
+    load(4, 0, taps)
+    for conj in (0, 1):
+        status, _, _ = run(3, [descriptor(10, 13, 3, 0), descriptor(0, 13, 4, 0), descriptor(0, 20, 5, 1)],
+                           17 | conj << 5)
+        t = np.conj(taps) if conj else taps
+        expected = rounded(np.array([np.sum(a[n:n + 13] * t) for n in range(20)]), 17)
+        check(status in (0, 3) and np.array_equal(read(5, 0, 20), expected), f"CORR conj {conj}")
+
+    # MATVEC 3 x 4 over 9 vectors
+    matrix = random_vector(rng, 16, 20000)
+    vectors = random_vector(rng, 36, 20000)
+    load(6, 0, matrix)
+    load(7, 0, vectors)
+    status, _, _ = run(5, [descriptor(0, 36, 7, 0), descriptor(0, 16, 6, 0), descriptor(0, 36, 8, 1)],
+                       16 | 2 << 8 | 3 << 10)
+    m = matrix.reshape(4, 4)[:3, :4]
+    expected = np.zeros(36, dtype=complex)
+    for v in range(9):
+        expected[4 * v:4 * v + 3] = rounded(m @ vectors[4 * v:4 * v + 4], 16)
+    check(status in (0, 3) and np.array_equal(read(8, 0, 36), expected), "MATVEC 3 x 4")
+
+    # saturation is counted and reported
+    a = np.full(8, 32767 + 32767j)
+    load(9, 0, a)
+    status, r0, r1 = run(2, [descriptor(0, 8, 9, 0), descriptor(0, 8, 9, 0)], 0)
+    check(status == 3 and (r1 & 0xFFFF) == 1 and unpack(r0) == 32767j, "DOT output saturation")
+
+    # |a|^2 summed over 512 words passes 2^39 after 64 beats, so beats 65 to
+    # 128 each clamp the real accumulator, and the output clamps once more
+    a = np.full(512, 32767 + 32767j)
+    load(10, 0, a)
+    status, r0, r1 = run(2, [descriptor(0, 512, 10, 0), descriptor(0, 512, 10, 0)], 1 << 5)
+    check(status == 3 and (r1 & 0xFFFF) == 65 and unpack(r0) == 32767, "DOT accumulator saturation")
+
+    # a bounds fault gives status 2 and zero results
+    status, r0, r1 = run(2, [descriptor(1020, 8, 9, 0), descriptor(0, 8, 9, 0)], 0)
+    check(status == 2 and r0 == 0 and r1 == 0, "DOT past the bank end is a bounds fault")
+
+    # an undefined op completes ABORTED
+    status, _, _ = run(9, [descriptor(0, 8, 9, 0)], 0)
+    check(status == 1, "undefined op is ABORTED")
+
+    print(f"kernel_check: {failures} failure(s)")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,2 @@
+-f rtl/cfg/cfg.f
+dv/unit/cfg/tb_cfg.sv

@@ -1,0 +1,2 @@
+-f rtl/sched/sched.f
+dv/unit/sched/tb_sched.sv

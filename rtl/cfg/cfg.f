@@ -1,0 +1,4 @@
+rtl/common/ak_pkg.sv
+rtl/cfg/ak_cfg_pkg.sv
+rtl/cfg/ak_cfg_regs.sv
+rtl/cfg/ak_cfg.sv

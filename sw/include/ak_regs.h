@@ -1,0 +1,180 @@
+/* ============================================================================
+ * ak_regs.h : Angklung-BBP register offsets and fields
+ * ============================================================================ */
+
+#ifndef AK_REGS_H
+#define AK_REGS_H
+
+/* ----------------------------------------------------------------------------
+ * Address map
+ * ------------------------------------------------------------------------- */
+
+#define AK_ITCM_BASE            0x00000u
+#define AK_DTCM_BASE            0x10000u
+#define AK_REG_BASE             0x20000u
+#define AK_BANK_BASE            0x80000u
+#define AK_BANK_STRIDE          0x1000u
+#define AK_BANK_WORD(b, w)      (AK_BANK_BASE + AK_BANK_STRIDE * (b) + 4u * (w))
+
+/* ----------------------------------------------------------------------------
+ * Global registers
+ * ------------------------------------------------------------------------- */
+
+#define AK_ID                   (AK_REG_BASE + 0x000u)
+#define AK_CTRL                 (AK_REG_BASE + 0x004u)
+#define AK_STATUS               (AK_REG_BASE + 0x008u)
+#define AK_TIME                 (AK_REG_BASE + 0x00Cu)
+#define AK_IRQ_STATUS           (AK_REG_BASE + 0x010u)
+#define AK_IRQ_ENABLE           (AK_REG_BASE + 0x014u)
+#define AK_IRQ_SET              (AK_REG_BASE + 0x018u)
+#define AK_POST                 (AK_REG_BASE + 0x01Cu)
+
+#define AK_ID_VALUE             0x414B0100u
+
+#define AK_CTRL_DMA_STOP        (1u << 0)
+
+#define AK_STATUS_IDLE          (1u << 0)
+#define AK_STATUS_DMA_IDLE      (1u << 1)
+#define AK_STATUS_SCHED_IDLE    (1u << 2)
+
+#define AK_IRQ_ABORT            (1u << 0)
+#define AK_IRQ_MISS             (1u << 1)
+#define AK_IRQ_FAULT            (1u << 2)
+#define AK_IRQ_DEBUG            (1u << 3)
+#define AK_IRQ_OVERFLOW         (1u << 4)
+#define AK_IRQ_SWIRQ            (1u << 5)
+
+/* ----------------------------------------------------------------------------
+ * Context registers, context n = 0..7
+ * ------------------------------------------------------------------------- */
+
+#define AK_CTX_BASE(n)          (AK_REG_BASE + 0x100u + 0x40u * (n))
+#define AK_CTX_CTRL(n)          (AK_CTX_BASE(n) + 0x00u)
+#define AK_CTX_STATUS(n)        (AK_CTX_BASE(n) + 0x04u)
+#define AK_CTX_PC(n)            (AK_CTX_BASE(n) + 0x08u)
+#define AK_CTX_SP(n)            (AK_CTX_BASE(n) + 0x0Cu)
+#define AK_CTX_GROUP(n)         (AK_CTX_BASE(n) + 0x10u)
+#define AK_CTX_WAKE(n)          (AK_CTX_BASE(n) + 0x14u)
+#define AK_CTX_CYCLES(n)        (AK_CTX_BASE(n) + 0x18u)
+#define AK_CTX_EVENTS(n)        (AK_CTX_BASE(n) + 0x1Cu)
+#define AK_CTX_FAULT_CAUSE(n)   (AK_CTX_BASE(n) + 0x20u)
+#define AK_CTX_FAULT_PC(n)      (AK_CTX_BASE(n) + 0x24u)
+#define AK_CTX_FAULT_VALUE(n)   (AK_CTX_BASE(n) + 0x28u)
+#define AK_CTX_JOBS(n)          (AK_CTX_BASE(n) + 0x2Cu)
+
+#define AK_CTX_CTRL_START       (1u << 0)
+#define AK_CTX_CTRL_HALT        (1u << 1)
+#define AK_CTX_CTRL_RESUME      (1u << 2)
+#define AK_CTX_CTRL_STEP        (1u << 3)
+
+#define AK_CTX_STATUS_STATE(v)  ((v) & 0x7u)
+#define AK_CTX_STATUS_HALT_PENDING (1u << 4)
+#define AK_CTX_STATUS_STEP      (1u << 5)
+#define AK_CTX_STATUS_PARKED    (1u << 6)
+#define AK_CTX_STATUS_ON_UNITS  (1u << 7)
+#define AK_CTX_STATUS_BUSY(v)   (((v) >> 8) & 0x3Fu)
+
+#define AK_CTX_IDLE             0u
+#define AK_CTX_READY            1u
+#define AK_CTX_RUNNING          2u
+#define AK_CTX_WAITING          3u
+#define AK_CTX_HALTED           4u
+
+#define AK_CTX_EVENTS_PENDING(v)   ((v) & 0xFFFFu)
+#define AK_CTX_EVENTS_WAIT_MASK(v) (((v) >> 16) & 0xFFFFu)
+#define AK_CTX_JOBS_UNIT(v, u)  (((v) >> (4u * (u))) & 0xFu)
+
+/* ----------------------------------------------------------------------------
+ * Events, units and fault causes
+ * ------------------------------------------------------------------------- */
+
+#define AK_EV_DETECT0           (1u << 0)
+#define AK_EV_DETECT1           (1u << 1)
+#define AK_EV_WMARK0            (1u << 2)
+#define AK_EV_WMARK1            (1u << 3)
+#define AK_EV_JOB               (1u << 4)
+#define AK_EV_DMA               (1u << 5)
+#define AK_EV_BANK              (1u << 6)
+#define AK_EV_SW                (1u << 7)
+#define AK_EV_TIMER(k)          (1u << (8u + (k)))
+#define AK_EV_RETRY             (1u << 15)
+
+#define AK_UNIT_CMAC0           0u
+#define AK_UNIT_CMAC1           1u
+#define AK_UNIT_CALU            2u
+#define AK_UNIT_VIT             3u
+#define AK_UNIT_BIT             4u
+#define AK_UNIT_DMA             5u
+
+#define AK_FAULT_NONE           0u
+#define AK_FAULT_ILLEGAL        1u
+#define AK_FAULT_MISALIGN       2u
+#define AK_FAULT_ACCESS         3u
+#define AK_FAULT_BANK_OWNER     4u
+#define AK_FAULT_BANK_TWICE     5u
+#define AK_FAULT_SCALAR         6u
+#define AK_FAULT_EBREAK         7u
+
+/* ----------------------------------------------------------------------------
+ * Breakpoint registers, breakpoint k = 0..3
+ * ------------------------------------------------------------------------- */
+
+#define AK_BP_PC(k)             (AK_REG_BASE + 0x300u + 0x10u * (k))
+#define AK_BP_CTRL(k)           (AK_REG_BASE + 0x304u + 0x10u * (k))
+
+#define AK_BP_CTRL_ENABLE       (1u << 0)
+#define AK_BP_CTRL_CTX_MATCH    (1u << 1)
+#define AK_BP_CTRL_CTX(c)       (((c) & 0x7u) << 4)
+
+/* ----------------------------------------------------------------------------
+ * Task-group registers, group g = 0..31
+ * ------------------------------------------------------------------------- */
+
+#define AK_GRP_BASE(g)          (AK_REG_BASE + 0x400u + 0x20u * (g))
+#define AK_GRP_DEADLINE(g)      (AK_GRP_BASE(g) + 0x00u)
+#define AK_GRP_SCHED(g)         (AK_GRP_BASE(g) + 0x04u)
+#define AK_GRP_ABS(g)           (AK_GRP_BASE(g) + 0x08u)
+#define AK_GRP_STATUS(g)        (AK_GRP_BASE(g) + 0x0Cu)
+#define AK_GRP_MISSES(g)        (AK_GRP_BASE(g) + 0x10u)
+#define AK_GRP_ABORTS(g)        (AK_GRP_BASE(g) + 0x14u)
+#define AK_GRP_MIN_SLACK(g)     (AK_GRP_BASE(g) + 0x18u)
+#define AK_GRP_CMD(g)           (AK_GRP_BASE(g) + 0x1Cu)
+
+#define AK_GRP_SCHED_VALUE(cls, prio) (((cls) & 0x7u) | (((prio) & 0x7u) << 4))
+
+#define AK_GRP_STATUS_ARMED     (1u << 0)
+#define AK_GRP_STATUS_ABORTING  (1u << 1)
+#define AK_GRP_STATUS_EPOCH(v)  (((v) >> 8) & 0xFu)
+#define AK_GRP_STATUS_CAUSE(v)  (((v) >> 16) & 0x7u)
+
+#define AK_GRP_CMD_ARM          (1u << 0)
+#define AK_GRP_CMD_DISARM       (1u << 1)
+#define AK_GRP_CMD_ABORT        (1u << 2)
+
+#define AK_CAUSE_SW             0u
+#define AK_CAUSE_MISS           1u
+#define AK_CAUSE_BOUNDS         2u
+#define AK_CAUSE_DMA            3u
+#define AK_CAUSE_FAULT          4u
+
+/* ----------------------------------------------------------------------------
+ * Timer registers, timer k = 0..3
+ * ------------------------------------------------------------------------- */
+
+#define AK_TMR_CTRL(k)          (AK_REG_BASE + 0x800u + 0x10u * (k))
+#define AK_TMR_PERIOD(k)        (AK_REG_BASE + 0x804u + 0x10u * (k))
+#define AK_TMR_COUNT(k)         (AK_REG_BASE + 0x808u + 0x10u * (k))
+
+#define AK_TMR_CTRL_ENABLE      (1u << 0)
+#define AK_TMR_CTRL_PERIODIC    (1u << 1)
+#define AK_TMR_CTRL_GROUP(g)    (((g) & 0x1Fu) << 8)
+
+/* ----------------------------------------------------------------------------
+ * Ranges owned by other units
+ * ------------------------------------------------------------------------- */
+
+#define AK_CAP_REG_BASE         (AK_REG_BASE + 0x900u)
+#define AK_BANK_REG_BASE        (AK_REG_BASE + 0xA00u)
+#define AK_DMA_REG_BASE         (AK_REG_BASE + 0xB00u)
+
+#endif /* AK_REGS_H */

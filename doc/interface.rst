@@ -265,7 +265,9 @@ context is the first of the READY contexts in this order:
 
 1. The earliest absolute deadline of its group, compared modulo 2^32 as
    ``(a - b)`` taken as a signed 32-bit number. Contexts of unarmed groups
-   rank after all armed ones.
+   rank after all armed ones. Armed deadlines must lie less than 2^31 cycles
+   apart. For a pair exactly 2^31 apart the lower context number ranks
+   first.
 2. The lower period class of its group.
 3. The higher priority of its group.
 4. The lower context number.

@@ -1,0 +1,19 @@
+# =============================================================================
+# pick.sby : pick order over two contexts and two groups
+# =============================================================================
+
+[tasks]
+order
+
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+read_rtlil pick.il
+
+[files]
+../build/formal/pick.il

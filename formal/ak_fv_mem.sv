@@ -365,6 +365,7 @@ module ak_fv_mem
   logic   [NB-1:0]               skip_ok_r;
   logic   [NB-1:0]               op_served_r;
   owner_t [NB-1:0]               op_owner_r;
+  owner_t [NB-1:0]               op_home_r;
   logic                          rst_r;
 
   always_ff @(posedge i_clk) begin
@@ -377,6 +378,7 @@ module ak_fv_mem
                          (!current[b].started && !load_hit[b] && (current[b].void_tk || !current[b].has_port)));
       op_served_r[b] <= used[b] != '0 && current[b].kind != SK_JOB;
       op_owner_r[b] <= op_result(current[b], stat[b].home);
+      op_home_r[b]  <= stat[b].home;
     end
   end
 
@@ -480,7 +482,9 @@ module ak_fv_mem
         p_quiet_final :
         assert (used[b] != '0 || u_mem.u_own.ret_r[b] || owner_eq(owner, stat[b].owner_final));
         p_op_effect :
-        assert (serve[b] == serve_r[b] || !op_served_r[b] || owner_eq(owner, op_owner_r[b]));
+        assert (serve[b] == serve_r[b] || !op_served_r[b] || owner_eq(owner, op_owner_r[b]) ||
+                (owner_eq(op_owner_r[b], op_home_r[b]) && op_home_r[b].kind == OWN_CHAN &&
+                 stat[b].home.kind == OWN_FREE && owner.kind == OWN_FREE));
 
         // stream connection only for the serving job, on a bank its group owns
         p_conn_job :
@@ -593,7 +597,9 @@ module ak_fv_mem
         serve[b]
     ) |-> owner_eq(
         owner, $past(op_result(current[b], stat[b].home))
-    ));
+    ) || (owner_eq($past(op_result(current[b], stat[b].home)), $past(stat[b].home)) &&
+          $past(stat[b].home.kind) == OWN_CHAN && stat[b].home.kind == OWN_FREE &&
+          owner.kind == OWN_FREE));
     s_conn_job :
     assert property (conn |-> used[b] != '0 && current[b].kind == SK_JOB && current[b].started &&
                      !current[b].void_tk && GROUP_W'(current[b].group) == conn_group);

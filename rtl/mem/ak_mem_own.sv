@@ -290,8 +290,8 @@ module ak_mem_own
         if (i_cap_own[c].valid) begin
           case (i_cap_own[c].op)
             COP_BIND: begin
-              if (i_cap_own[c].banks[b] && (owner_r[b].kind == OWN_FREE) && (final_r[b].kind == OWN_FREE) &&
-                  (home_r[b].kind == OWN_FREE) && !outstanding) begin
+              if (i_cap_own[c].banks[b] && (owner_r[b].kind == OWN_FREE) && (final_n[b].kind == OWN_FREE) &&
+                  (home_r[b].kind == OWN_FREE) && !outstanding && (next_n[b] == next_r[b])) begin
                 owner_n[b] = chan;
                 final_n[b] = chan;
                 home_n[b]  = chan;
@@ -307,10 +307,13 @@ module ak_mem_own
               end
             end
             COP_UNBIND: begin
+              // Compare with the next state, so that a release served or
+              // issued in this cycle, which returns the bank to the old home,
+              // is unbound as well
               if (owner_eq(home_r[b], chan)) begin
                 home_n[b] = OWNER_FREE;
-                if (owner_eq(final_r[b], chan)) final_n[b] = OWNER_FREE;
-                if (owner_eq(owner_r[b], chan)) owner_n[b] = OWNER_FREE;
+                if (owner_eq(final_n[b], chan)) final_n[b] = OWNER_FREE;
+                if (owner_eq(owner_n[b], chan)) owner_n[b] = OWNER_FREE;
               end
             end
             default: ;
@@ -324,8 +327,8 @@ module ak_mem_own
         chan.kind = OWN_CHAN;
         chan.id   = GROUP_W'(i_reg_chan);
         if (i_reg_bind) begin
-          if ((owner_r[b].kind == OWN_FREE) && (final_r[b].kind == OWN_FREE) &&
-              (home_r[b].kind == OWN_FREE) && !outstanding) begin
+          if ((owner_r[b].kind == OWN_FREE) && (final_n[b].kind == OWN_FREE) &&
+              (home_r[b].kind == OWN_FREE) && !outstanding && (next_n[b] == next_r[b])) begin
             owner_n[b] = chan;
             final_n[b] = chan;
             home_n[b]  = chan;

@@ -45,11 +45,15 @@ module ak_mem_scalar
   logic                      take_ctl;
   logic                      take_dbg;
   owner_t                    group;
+  logic                      owner_ok;
+  logic                      final_ok;
   logic        [CWORD_W-1:0] merged;
 
   assign take_ctl = i_rst_n && (state_r == ST_IDLE) && i_ctl_req.valid;
   assign take_dbg = i_rst_n && (state_r == ST_IDLE) && !i_ctl_req.valid && i_dbg_req.valid;
   assign group    = group_owner(req_r.group);
+  assign owner_ok = req_r.debug || owner_eq(i_bank_stat[req_r.bank].owner, group);
+  assign final_ok = owner_eq(i_bank_stat[req_r.bank].owner_final, group);
 
   // Partial strobes merge the new bytes into the word just read
   always_comb begin
@@ -79,9 +83,9 @@ module ak_mem_scalar
           end
         end
         ST_CHECK: begin
-          if (!req_r.debug && !owner_eq(i_bank_stat[req_r.bank].owner, group)) begin
+          if (!owner_ok) begin
             state_r <= ST_RESP;
-            if (owner_eq(i_bank_stat[req_r.bank].owner_final, group)) wait_r <= 1'b1;
+            if (final_ok) wait_r <= 1'b1;
             else deny_r <= 1'b1;
           end else if (req_r.write && (req_r.strobe == 4'hF)) begin
             state_r <= ST_WRITE;
@@ -89,9 +93,19 @@ module ak_mem_scalar
             state_r <= ST_READ;
           end
         end
-        ST_READ:   if (i_grant) state_r <= ST_RDWAIT;
+
+        // The owner is checked again in the access cycle, because a release
+        // or give can be served while the access waits for its sub-bank.
+        ST_READ, ST_WRITE: begin
+          if (!owner_ok) begin
+            state_r <= ST_RESP;
+            if (final_ok) wait_r <= 1'b1;
+            else deny_r <= 1'b1;
+          end else if (i_grant) begin
+            state_r <= (state_r == ST_READ) ? ST_RDWAIT : ST_RESP;
+          end
+        end
         ST_RDWAIT: if (i_rvalid) state_r <= req_r.write ? ST_WRITE : ST_RESP;
-        ST_WRITE:  if (i_grant) state_r <= ST_RESP;
         ST_RESP:   state_r <= ST_IDLE;
         default:   state_r <= ST_IDLE;
       endcase
@@ -111,7 +125,7 @@ module ak_mem_scalar
 
   always_comb begin
     o_scl       = '0;
-    o_scl.valid = (state_r == ST_READ) || (state_r == ST_WRITE);
+    o_scl.valid = ((state_r == ST_READ) || (state_r == ST_WRITE)) && owner_ok;
     o_scl.write = (state_r == ST_WRITE);
     o_scl.sub   = sub_of(req_r.word);
     o_scl.row   = req_r.word[WORD_AW-1:2];

@@ -376,6 +376,13 @@ module ak_cfg
     if (!i_rst_n) ctl_open_r <= '0;
     else ctl_open_r <= ctl_open_r + 2'(take_ctl) - 2'(o_ctl_reg_rsp.rvalid);
   end
+  // window answers only come to an open request
+  a_tcm_answer_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tcm_rsp.rvalid |-> apb_state_r == A_TCM_RSP);
+  a_bank_answer_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_bank_rsp.rvalid |-> apb_state_r == A_BANK_RSP);
   a_ctl_answer_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ctl_open_r <= 2'd1 && (o_ctl_reg_rsp.rvalid -> ctl_open_r == 2'd1));

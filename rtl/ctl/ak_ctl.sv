@@ -1007,5 +1007,12 @@ module ak_ctl
     !(fault_now && ex_task && ex_r.dec.kind == K_ABORT));
   a_redirect_empty_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) redir_valid_r |-> !id_valid_r);
+  a_leave_mask_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_to_sched.leave_valid && !(o_to_sched.leave_kind inside {LV_WAIT, LV_RETRY})
+      |-> o_to_sched.leave_mask == '0);
+  a_leave_units_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_to_sched.leave_valid && o_to_sched.leave_kind != LV_VWAIT |-> o_to_sched.leave_units == '0);
 
 endmodule

@@ -433,11 +433,13 @@ registered flags. ``fast`` is set when all of the following hold:
 * for every named bank, ``ticket_next`` equals ``ticket_serve`` and
   ``owner_final`` is the issuing context's group,
 * no ``issue`` in EX or MEM names the same unit or any of the same banks,
-* no ownership operation in EX or MEM names any of the same banks,
+* no ownership operation in EX names any of the same banks,
 * no ``setdesc`` of the same context is in EX.
 
 The last three items cover operations that the registered flags do not yet
-reflect. A job whose ``fast`` is clear goes through the unit queue with its
+reflect. An ownership operation in MEM needs no check, because ak_mem took
+its ticket at the edge that ended its EX cycle, so the bank's ticket compare
+already refuses fast start. A job whose ``fast`` is clear goes through the unit queue with its
 normal tickets. ``fast`` is registered into EX and sent as ``job_t.fast``.
 
 7 Hardware loops

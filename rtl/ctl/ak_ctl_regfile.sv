@@ -25,10 +25,9 @@ module ak_ctl_regfile
     input logic [NUM_CTX-1:0][XLEN-1:0] i_restart_sp
 );
 
-  // Register contents are not reset; a restart loads them
-  // Entry 0 of each bank is never written or read, so a read index needs no
-  // range check.
-  logic [XLEN-1:0] regs_r[NUM_CTX][32];
+  // Register contents are not reset; a restart loads them. Only x1 to x31
+  // are stored, and x0 reads as zero through the read mux.
+  logic [XLEN-1:0] regs_r[NUM_CTX][1:31];
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -46,22 +45,21 @@ module ak_ctl_regfile
   // Read
   // ===========================================================================
 
-  always_comb begin
-    if (i_rs1 == 5'd0) begin
-      o_rs1_val = '0;
-    end else if (i_we && i_wr_ctx == i_rd_ctx && i_rd == i_rs1) begin
-      o_rs1_val = i_wdata;
-    end else begin
-      o_rs1_val = regs_r[i_rd_ctx][i_rs1];
-    end
+  logic rs1_bypass;
+  logic rs2_bypass;
 
-    if (i_rs2 == 5'd0) begin
-      o_rs2_val = '0;
-    end else if (i_we && i_wr_ctx == i_rd_ctx && i_rd == i_rs2) begin
-      o_rs2_val = i_wdata;
-    end else begin
-      o_rs2_val = regs_r[i_rd_ctx][i_rs2];
+  assign rs1_bypass = i_rs1 != 5'd0 && i_we && i_wr_ctx == i_rd_ctx && i_rd == i_rs1;
+  assign rs2_bypass = i_rs2 != 5'd0 && i_we && i_wr_ctx == i_rd_ctx && i_rd == i_rs2;
+
+  always_comb begin
+    o_rs1_val = '0;
+    o_rs2_val = '0;
+    for (int r = 1; r < 32; r++) begin
+      if (i_rs1 == 5'(r)) o_rs1_val = regs_r[i_rd_ctx][r];
+      if (i_rs2 == 5'(r)) o_rs2_val = regs_r[i_rd_ctx][r];
     end
+    if (rs1_bypass) o_rs1_val = i_wdata;
+    if (rs2_bypass) o_rs2_val = i_wdata;
   end
 
 endmodule

@@ -141,6 +141,8 @@ module ak_top
 
   // Read by testbenches through a hierarchical reference
   retire_t                                    retire_trace;
+  cpl_trace_t                                 cpl_trace;
+  abort_trace_t                               abort_trace;
 
   // ===========================================================================
   // Controller
@@ -202,8 +204,11 @@ module ak_top
       .i_post_mask  (post_mask),
       .o_irq_set    (sched_irq),
       .o_time       (time_now),
-      .o_quiet      (sched_quiet)
+      .o_quiet      (sched_quiet),
+      .o_abort_trace(abort_trace)
   );
+
+  assign cpl_trace = '{valid: cpl_valid, rec: cpl};
 
   // ===========================================================================
   // Configuration and APB
@@ -327,11 +332,12 @@ module ak_top
 
   // Outputs of the absent units' connections and of the DMA controls have no
   // load until those units are built. The sink keeps lint quiet about them,
-  // and the retire trace is kept for testbenches only.
+  // and the retire, completion and abort traces are kept for testbenches only.
   logic unused_absent;
 
   always_comb begin
-    unused_absent = ^{unit_cpl_ready[NUM_UNIT-1:1], dma_stop, chan_home, retire_trace};
+    unused_absent = ^{unit_cpl_ready[NUM_UNIT-1:1], dma_stop, chan_home, retire_trace, cpl_trace,
+                     abort_trace};
     for (int p = int'(PORT_CMAC0_D) + 1; p < NUM_PORT; p++) begin
       unused_absent ^= ^strm_rsp[p];
     end

@@ -1,0 +1,41 @@
+rtl/common/ak_pkg.sv
+rtl/common/ak_ram_sp.sv
+rtl/ctl/ak_ctl_pkg.sv
+rtl/ctl/ak_ctl_rvc.sv
+rtl/ctl/ak_ctl_decode.sv
+rtl/ctl/ak_ctl_regfile.sv
+rtl/ctl/ak_ctl_div.sv
+rtl/ctl/ak_ctl_tcm.sv
+rtl/ctl/ak_ctl_ctx.sv
+rtl/ctl/ak_ctl_issue.sv
+rtl/ctl/ak_ctl_ex.sv
+rtl/ctl/ak_ctl_mem.sv
+rtl/ctl/ak_ctl.sv
+rtl/sched/ak_sched_pkg.sv
+rtl/sched/ak_sched_group.sv
+rtl/sched/ak_sched_abort.sv
+rtl/sched/ak_sched_cpl.sv
+rtl/sched/ak_sched_timer.sv
+rtl/sched/ak_sched_pick.sv
+rtl/sched/ak_sched.sv
+rtl/cfg/ak_cfg_pkg.sv
+rtl/cfg/ak_cfg_regs.sv
+rtl/cfg/ak_cfg.sv
+rtl/mem/ak_mem_pkg.sv
+rtl/mem/ak_mem_agen.sv
+rtl/mem/ak_mem_bank.sv
+rtl/mem/ak_mem_own.sv
+rtl/mem/ak_mem_scalar.sv
+rtl/mem/ak_mem_xbar.sv
+rtl/mem/ak_mem.sv
+rtl/cmac/ak_cmac_pkg.sv
+rtl/cmac/ak_cmac_twiddle.sv
+rtl/cmac/ak_cmac_queue.sv
+rtl/cmac/ak_cmac_dp.sv
+rtl/cmac/ak_cmac_ctl.sv
+rtl/cmac/ak_cmac.sv
+rtl/dfe/ak_dfe_pkg.sv
+rtl/dfe/ak_dfe_det.sv
+rtl/dfe/ak_dfe_chan.sv
+rtl/dfe/ak_dfe.sv
+rtl/top/ak_top.sv

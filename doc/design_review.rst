@@ -151,7 +151,7 @@ The following table lists the findings on the architecture.
      - A divide that finds the divider busy makes its context wait and
        retry. The quotient returns through a reserved write-back slot to its
        own context's register bank.
-     - ``ctl_div_yield_div``, ``ctl_div_starve``
+     - ``ctl_div_yield_div``, ``ctl_div_starve``, ``top_div_yield_div``
 
 The review also recomputed the budgets that held: a 256-point FFT with its
 headroom pass and stage drains in about 390 cycles, the Viterbi

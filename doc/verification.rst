@@ -270,6 +270,17 @@ be waived with a reason. A unit's rows join CI as lines of a test list in
 the form ``mutant_m01: python3 dv/mutants/run.py --id m01``, which passes
 only if that mutant is killed.
 
+The first run of the table, with the tests first named in it, killed 20 of
+the 30 mutants. For each survivor another existing test was tried, and the
+table now names the test that catches it. Two survivors were caught only
+after contract assertions were added (leave records carry no wait mask
+outside WAIT and RETRY in ak_ctl, and window answers come only to an open
+request in ak_cfg). Mutant m18 widens a cast whose extra bits are truncated
+away, and eqy proves the changed statement equal to the original
+(``dv/mutants/equiv/m18.eqy``). All 30 rows run in ``make test`` through
+``dv/tests/lists/mutants.list``: 29 killed and one proved equivalent. No row
+is waived.
+
 6 Known issues
 ==============
 

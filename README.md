@@ -33,16 +33,16 @@ units are in `rtl/ak_top.f`.
 
 | Unit | Function | Built |
 |---|---|---|
-| ak_ctl | RV32IMC five-stage controller, eight contexts, two-level zero-overhead loops, 16 KB ITCM, 8 KB DTCM, vector issue | |
-| ak_sched | Eight contexts, 32 task groups, EDF pick, events, timers, abort, deadline watchdog | |
-| ak_mem | 16 banks with sub-bank skew, address generators, ownership and tickets, crossbar | |
-| ak_cmac (x2) | Radix-4 FFT, dot product, correlation, complex vector multiply, matrix-vector | |
-| ak_calu | Complex add and subtract, magnitude, max search, NCO rotation, CORDIC, soft demapper | |
-| ak_dfe | Five sample ports, two capture channels with detector, AGC and noise floor | |
-| ak_vit | K=7 64-state soft Viterbi decoder | |
-| ak_bit | Deinterleaver, descrambler, CRC, bit packing | |
-| ak_dma | 128-bit AXI4 manager with per-context descriptor queues | |
-| ak_cfg | APB4 registers, interrupts, run control, per-task counters | |
+| ak_ctl | RV32IMC five-stage controller, eight contexts, two-level zero-overhead loops, 16 KB ITCM, 8 KB DTCM, vector issue | yes |
+| ak_sched | Eight contexts, 32 task groups, EDF pick, events, timers, abort, deadline watchdog | yes |
+| ak_mem | 16 banks with sub-bank skew, address generators, ownership and tickets, crossbar | yes |
+| ak_cmac (x2) | Radix-4 FFT, dot product, correlation, complex vector multiply, matrix-vector | one instance (CMAC0) |
+| ak_calu | Complex add and subtract, magnitude, max search, NCO rotation, CORDIC, soft demapper | no |
+| ak_dfe | Five sample ports, two capture channels with detector, AGC and noise floor | yes |
+| ak_vit | K=7 64-state soft Viterbi decoder | no |
+| ak_bit | Deinterleaver, descrambler, CRC, bit packing | no |
+| ak_dma | 128-bit AXI4 manager with per-context descriptor queues | no (AXI outputs held idle) |
+| ak_cfg | APB4 registers, interrupts, run control, per-task counters | yes |
 
 ## Build and test
 
@@ -83,8 +83,15 @@ targets, with the make target that measured each.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| Yield to the next task's first issued instruction, reconnect included | 4 cycles | | `make test TESTS=top_yield_latency` |
-| Abort releases every resource | 64 cycles | | `make test TESTS='top_*'` |
-| FFT SQNR, full scale to 48 dB below | 60 dB | | `make sqnr` |
-| Combined workload, 200 seeds | 0 deadline misses | | |
-| Clock at the ASAP7 slow corner | 360 MHz | | `make synth` |
+| Yield in ID to the next context's first instruction in EX | 4 cycles | 3 cycles, both resume alignments | `make test TESTS=top_yield_latency` |
+| Yield in ID to the live crossbar connection of that context's first job | 4 cycles | 4 cycles | `make test TESTS=top_yield_latency` |
+| Abort request to every bank, unit slot and context released | 64 cycles | 12 cycles at most | `make test TESTS='top_*'` |
+| FFT SQNR, every size, full scale to 48 dB below | 60 dB | 65.0 dB worst case | `make sqnr` |
+| Combined workload, 200 seeds | 0 deadline misses | not run (accelerators not built) | |
+| Clock at the ASAP7 slow corner, whole design | 360 MHz (2.78 ns) | met by 8 ps, synthesis estimate only, no layout | `make synth` |
+
+`make synth` reports about 430,000 cells, 75,000 of them registers, with the
+64 sub-bank macros and the three ITCM and DTCM macros placed. Layout
+(`make pnr`) and the equivalence check have not been run. Failing and open
+items are listed in `dv/tests/known_issues.txt`, which `doc/verification.rst`
+includes.

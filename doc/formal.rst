@@ -315,8 +315,9 @@ the RTL that is handed to its unit and listed in the known issues.
    * - ``mem_own_access``
      - ``p_scalar_owner``, ``p_capture_home``
      - abc pdr
-     - ``p_capture_home`` proved. ``p_scalar_owner`` fails (access made
-       after the owner changed)
+     - Both proved, ``p_scalar_owner`` after ak_mem was changed to check
+       the owner again in the access cycle. The first run failed on an
+       access made after the owner changed
    * - ``mem_apart_*``
      - As ``mem_own_tickets`` and ``mem_own_owners``
      - abc pdr

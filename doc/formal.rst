@@ -301,17 +301,23 @@ the RTL that is handed to its unit and listed in the known issues.
      - ``p_owner_kind``, ``p_home_kind``, ``p_quiet_final``, ``p_conn_job``,
        ``p_conn_owner``
      - abc pdr
-     - ``p_owner_kind``, ``p_home_kind`` and ``p_conn_job`` proved.
-       ``p_quiet_final`` fails (ring or BANK_CTRL change with a ticket in one
-       cycle). ``p_conn_owner`` fails with a counterexample not yet
-       analysed
+     - ``p_owner_kind``, ``p_home_kind`` and ``p_conn_job`` proved. In the
+       first run ``p_quiet_final`` failed (ring or BANK_CTRL change with a
+       ticket in one cycle) and ``p_conn_owner`` failed with a counterexample
+       that was not analysed. After ak_mem was changed to apply ring bind and
+       unbind against the same cycle's tickets, a rerun found no
+       counterexample in 30 minutes, with 9 of 20 assertion outputs proved
+       and the rest undecided when it was stopped, so the task counts as
+       failed
    * - ``mem_own_tickets``
      - ``p_ticket_*``, ``p_serve_*``, ``p_op_effect``
      - abc pdr
      - ``p_ticket_next``, ``p_ticket_bound`` and ``p_serve_step`` proved.
-       ``p_op_effect`` fails. ``p_serve_order`` failed through a fault of the
-       harness, which is fixed, and was undecided when the rerun was stopped
-       after 15 minutes
+       ``p_op_effect`` failed in the first run. ``p_serve_order`` failed
+       through a fault of the harness, which is fixed. The property now
+       allows a release whose bank is unbound in the same cycle to end FREE.
+       A rerun on the changed ak_mem found no counterexample in 30 minutes
+       and was stopped with the rest undecided, so the task counts as failed
    * - ``mem_own_access``
      - ``p_scalar_owner``, ``p_capture_home``
      - abc pdr

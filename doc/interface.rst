@@ -675,8 +675,9 @@ cleared after the read.
      - Field
    * - 2:0
      - Unit
-   * - 5:4
-     - Status: 0 done, 1 aborted, 2 bounds fault, 3 saturated
+   * - 6:4
+     - Status: 0 done, 1 aborted, 2 bounds fault, 3 saturated, 4 refused
+       (the job's configuration failed the unit's check at its start)
    * - 31
      - Valid: a record has arrived since the last clear
 

@@ -130,7 +130,7 @@ module ak_fv_mem
     end
 
     kill.valid = i_kill_valid;
-    kill.group = GROUP_W'(i_kill_group);
+    kill.groups = NUM_GROUP'(1) << i_kill_group;
 
     for (int c = 0; c < NUM_CHAN; c++) begin
       cap_own[c].valid = i_cap_own_valid[c];

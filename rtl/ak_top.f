@@ -30,7 +30,7 @@ rtl/mem/ak_mem_xbar.sv
 rtl/mem/ak_mem.sv
 rtl/cmac/ak_cmac_pkg.sv
 rtl/cmac/ak_cmac_twiddle.sv
-rtl/cmac/ak_cmac_queue.sv
+rtl/common/ak_job_queue.sv
 rtl/cmac/ak_cmac_dp.sv
 rtl/cmac/ak_cmac_ctl.sv
 rtl/cmac/ak_cmac.sv

@@ -26,7 +26,7 @@ cycle while the streams flow. Output beats go through a sixteen-entry output
 queue, and a read beat is taken only while the queue has room for every beat
 in flight, so the pipeline never stalls on the write port.
 
-The unit is made of four modules: ``ak_cmac`` (top), ``ak_cmac_queue`` (job
+The unit is made of four modules: ``ak_cmac`` (top), ``ak_job_queue`` (job
 queue and start choice), ``ak_cmac_ctl`` (passes, stream control,
 completion and kill) and ``ak_cmac_dp`` (pipeline and output queue), with the
 twiddle table ``ak_cmac_twiddle``. The file list is ``rtl/cmac/cmac.f``.

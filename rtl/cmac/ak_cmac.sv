@@ -45,7 +45,7 @@ module ak_cmac
   logic queue_empty_nxt;
   logic queue_has_group;
 
-  ak_cmac_queue u_queue (
+  ak_job_queue u_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_job_valid (i_job_valid),

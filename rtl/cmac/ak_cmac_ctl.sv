@@ -157,7 +157,7 @@ module ak_cmac_ctl
     end
   end
 
-  assign stop = running && ((i_kill.valid && i_kill.group == job_r.group) || fault);
+  assign stop = running && ((i_kill.valid && i_kill.groups[job_r.group]) || fault);
 
   assign go = (state_r == ST_PASS) && !stop && !i_mat_busy && (res_count_r < ($clog2(
       OQ_DEPTH
@@ -255,7 +255,7 @@ module ak_cmac_ctl
   job_t start_job;
 
   assign start_fast   = (state_r == ST_IDLE) && i_job_valid && i_job_ready && i_job.fast
-                     && i_queue_empty && !(i_kill.valid && i_kill.group == i_job.group);
+                     && i_queue_empty && !(i_kill.valid && i_kill.groups[i_job.group]);
   assign start_queued = (state_r == ST_IDLE) && i_pick_valid && !start_fast;
   assign start_job = start_fast ? i_job : i_pick_job;
   assign o_start = start_queued;
@@ -567,7 +567,7 @@ module ak_cmac_ctl
 
       idle_r <= (state_nxt == ST_IDLE) && i_queue_empty_nxt && !start_fast;
       kill_ack_r <= i_kill.valid && !i_queue_has_group
-                 && !(running_nxt && job_r.group == i_kill.group);
+                 && !(running_nxt && i_kill.groups[job_r.group]);
     end
   end
 

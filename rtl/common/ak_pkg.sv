@@ -189,11 +189,13 @@ package ak_pkg;
   // Completion record
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    CST_DONE      = 2'd0,
-    CST_ABORTED   = 2'd1,
-    CST_BOUNDS    = 2'd2,
-    CST_SATURATED = 2'd3
+  // CST_ERROR: the job's configuration was refused at its start
+  typedef enum logic [2:0] {
+    CST_DONE      = 3'd0,
+    CST_ABORTED   = 3'd1,
+    CST_BOUNDS    = 3'd2,
+    CST_SATURATED = 3'd3,
+    CST_ERROR     = 3'd4
   } cpl_status_e;
 
   typedef struct packed {
@@ -261,9 +263,10 @@ package ak_pkg;
     event_e             ev;
   } ev_post_t;
 
+  // Kill names a set of groups, held for a whole abort sequence
   typedef struct packed {
-    logic               valid;
-    logic [GROUP_W-1:0] group;
+    logic                 valid;
+    logic [NUM_GROUP-1:0] groups;
   } kill_t;
 
   typedef enum logic [2:0] {

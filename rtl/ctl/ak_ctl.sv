@@ -422,7 +422,7 @@ module ak_ctl
 
   // Outputs stay idle in the reset cycle whatever the registers hold
   assign ex_go = i_rst_n && ex_r.valid && !front_hold && !gone[ex_r.ctx] &&
-                 !(i_kill.valid && i_from_sched.group[ex_r.ctx] == i_kill.group);
+                 !(i_kill.valid && i_kill.groups[i_from_sched.group[ex_r.ctx]]);
 
   assign ex_leave = ex_go && (ex_fault || ex_retry || ex_wait_leave || ex_vwait_leave);
   assign ex_complete = ex_go && !ex_leave;
@@ -908,7 +908,7 @@ module ak_ctl
 
   logic ex_killed_group;
 
-  assign ex_killed_group = i_kill.valid && i_from_sched.group[ex_r.ctx] == i_kill.group;
+  assign ex_killed_group = i_kill.valid && i_kill.groups[i_from_sched.group[ex_r.ctx]];
   assign job_send = ex_complete && !ex_r.pseudo && ex_r.dec.kind == K_ISSUE && !ex_killed_group;
   assign own_send = ex_complete && !ex_r.pseudo && ex_r.dec.kind == K_OWN && !ex_killed_group;
 

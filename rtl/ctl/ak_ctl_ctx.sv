@@ -150,7 +150,7 @@ module ak_ctl_ctx
           if (i_restart[c]) begin
             slot_r[c][s] <= '0;
           end else if (hits(i_cpl_valid, i_cpl.ctx, CTX_W'(c)) && i_cpl.slot == SLOT_W'(s)) begin
-            slot_r[c][s][0] <= {1'b1, 25'h0, i_cpl.status, 1'b0, i_cpl.unit};
+            slot_r[c][s][0] <= {1'b1, 24'h0, i_cpl.status, 1'b0, i_cpl.unit};
             slot_r[c][s][1] <= i_cpl.result[0];
             slot_r[c][s][2] <= i_cpl.result[1];
           end else if (hits(

@@ -132,7 +132,7 @@ module ak_dfe_chan
   logic kill_rise;
   logic rearm_group;
 
-  assign kill_group  = i_kill.valid && (i_kill.group == i_cfg.group);
+  assign kill_group  = i_kill.valid && i_kill.groups[i_cfg.group];
   assign kill_rise   = kill_group && !kill_seen_r;
   assign rearm_group = i_rearm_valid && (i_rearm_group == i_cfg.group);
 

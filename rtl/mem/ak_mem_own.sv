@@ -93,15 +93,15 @@ module ak_mem_own
   end
 
   logic                          kill_first;
-  logic [ GROUP_W-1:0]           kill_group;
+  logic [NUM_GROUP-1:0]           kill_set;
   logic                          job_take;
   logic                          op_take;
   logic [NUM_DESC-1:0][PORT_W:0] job_port;
 
   assign kill_first = i_kill.valid && !kill_seen_r;
-  assign kill_group = i_kill.group;
-  assign job_take = |(i_job_valid & i_job_ready) && !(i_kill.valid && (i_job.group == kill_group));
-  assign op_take = i_own_op.valid && !(i_kill.valid && (i_own_op.group == kill_group));
+  assign kill_set = i_kill.valid ? i_kill.groups : '0;
+  assign job_take = |(i_job_valid & i_job_ready) && !kill_set[i_job.group];
+  assign op_take = i_own_op.valid && !kill_set[i_own_op.group];
 
   always_comb begin
     for (int i = 0; i < NUM_DESC; i++) begin
@@ -157,7 +157,7 @@ module ak_mem_own
                        !cur.started) begin
             loaded                    = 1'b1;
             tk_n[b][cur_slot].started = 1'b1;
-            if (!cur.void_tk && !(i_kill.valid && (cur.group == kill_group))) begin
+            if (!cur.void_tk && !kill_set[cur.group]) begin
               conn_n[b]     = 1'b1;
               cport_n[b]    = PORT_W'(p);
               cgroup_n[b]   = cur.group;
@@ -259,23 +259,23 @@ module ak_mem_own
           if (TICKET_W'(t) < used[b]) begin
             logic [1:0] slot;
             slot = 2'(serve_r[b] + TICKET_W'(t));
-            if ((tk_r[b][slot].kind == TK_JOB) && (tk_r[b][slot].group == kill_group)) begin
+            if ((tk_r[b][slot].kind == TK_JOB) && kill_set[tk_r[b][slot].group]) begin
               tk_n[b][slot].void_tk = 1'b1;
             end
-            if (((tk_r[b][slot].kind == TK_CLAIM) && (tk_r[b][slot].group == kill_group)) ||
-                ((tk_r[b][slot].kind == TK_GIVE) && (tk_r[b][slot].target == kill_group))) begin
+            if (((tk_r[b][slot].kind == TK_CLAIM) && kill_set[tk_r[b][slot].group]) ||
+                ((tk_r[b][slot].kind == TK_GIVE) && kill_set[tk_r[b][slot].target])) begin
               tk_n[b][slot].to_home = 1'b1;
             end
           end
         end
-        if (owner_eq(final_r[b], group_owner(kill_group))) begin
+        if ((final_r[b].kind == OWN_GROUP) && kill_set[final_r[b].id]) begin
           // An older return point already covers this bank, because the
           // owner after it can only have come from tickets now made void
           if (!ret_n[b]) ret_tk_n[b] = next_r[b];
           final_n[b] = home_r[b];
           ret_n[b]   = 1'b1;
         end
-        if (conn_r[b] && (cgroup_r[b] == kill_group)) begin
+        if (conn_r[b] && kill_set[cgroup_r[b]]) begin
           conn_n[b]      = 1'b0;
           o_cmd[b].load  = 1'b0;
           o_cmd[b].flush = 1'b1;
@@ -417,13 +417,13 @@ module ak_mem_own
   always_comb begin
     ack_cond = i_kill.valid && kill_seen_r;
     for (int b = 0; b < NUM_BANK; b++) begin
-      if (owner_eq(owner_r[b], group_owner(kill_group))) ack_cond = 1'b0;
-      if (conn_r[b] && (cgroup_r[b] == kill_group)) ack_cond = 1'b0;
+      if ((owner_r[b].kind == OWN_GROUP) && kill_set[owner_r[b].id]) ack_cond = 1'b0;
+      if (conn_r[b] && kill_set[cgroup_r[b]]) ack_cond = 1'b0;
       for (int t = 0; t < MAX_TICKETS; t++) begin
         if ((TICKET_W'(t) < used[b]) &&
             (tk_r[b][2'(serve_r[b] + TICKET_W'(t))].kind == TK_JOB) &&
             tk_r[b][2'(serve_r[b] + TICKET_W'(t))].started &&
-            (tk_r[b][2'(serve_r[b] + TICKET_W'(t))].group == kill_group)) begin
+            kill_set[tk_r[b][2'(serve_r[b] + TICKET_W'(t))].group]) begin
           ack_cond = 1'b0;
         end
       end
@@ -505,7 +505,7 @@ module ak_mem_own
     // The bank is connected only for a started job of its owner
     a_conn_owner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      conn_r[b] && !(i_kill.valid && cgroup_r[b] == kill_group) |->
+      conn_r[b] && !kill_set[cgroup_r[b]] |->
         owner_eq(
         owner_r[b], group_owner(cgroup_r[b])
     ));

@@ -153,7 +153,7 @@ module ak_sched_abort
   // ===========================================================================
 
   assign o_kill.valid    = (state_r == ST_FIRST) || (state_r == ST_WAIT) || (state_r == ST_RESTART);
-  assign o_kill.group    = group_r;
+  assign o_kill.groups   = {{(NUM_GROUP - 1) {1'b0}}, 1'b1} << group_r;
   assign o_first.valid   = (state_r == ST_FIRST);
   assign o_first.group   = group_r;
   assign o_park.valid    = o_kill.valid;
@@ -193,7 +193,7 @@ module ak_sched_abort
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kill.valid && $past(
       o_kill.valid
   ) |-> $stable(
-      o_kill.group
+      o_kill.groups
   ));
   a_queued_not_in_service :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active |-> !queued_r[group_r]);

@@ -74,7 +74,15 @@ module ak_top
 );
 
   // Units built in this release, for the controller's illegal-job check
-  localparam logic [NUM_UNIT-1:0] UNITS_BUILT = 6'b000001;
+  localparam logic CMAC0_BUILT = 1'b1;
+  localparam logic CMAC1_BUILT = 1'b0;
+  localparam logic CALU_BUILT = 1'b0;
+  localparam logic VIT_BUILT = 1'b0;
+  localparam logic BIT_BUILT = 1'b0;
+  localparam logic DMA_BUILT = 1'b0;
+  localparam logic [NUM_UNIT-1:0] UNITS_BUILT = {
+    DMA_BUILT, BIT_BUILT, VIT_BUILT, CALU_BUILT, CMAC1_BUILT, CMAC0_BUILT
+  };
 
   // ===========================================================================
   // Interconnect
@@ -134,6 +142,11 @@ module ak_top
   logic        [     GROUP_W-1:0]             rearm_group;
   logic                                       dfe_overflow;
 
+  // DMA
+  logic        [      BANK_W-1:0]             dma_wr_bank;
+  abort_req_t                                 dma_abort;
+  logic                                       dma_idle;
+
   // Capture
   cap_wr_t     [   NUM_SPORT-1:0]             cap_wr;
   logic        [   NUM_SPORT-1:0][CHAN_W-1:0] cap_chan;
@@ -187,7 +200,7 @@ module ak_top
       .o_sched      (sched_to_ctl),
       .i_abort_ctl  (ctl_abort),
       .i_fault      (fault_rec),
-      .i_abort_dma  ('0),
+      .i_abort_dma  (dma_abort),
       .i_dfe_ev     (dfe_ev),
       .i_mem_ev     (mem_ev),
       .i_cpl_valid  (unit_cpl_valid),
@@ -245,7 +258,7 @@ module ak_top
       .i_sched_irq   (sched_irq),
       .i_sched_quiet (sched_quiet),
       .i_dfe_overflow(dfe_overflow),
-      .i_dma_idle    (1'b1),
+      .i_dma_idle    (dma_idle),
       .o_dma_stop    (dma_stop),
       .o_post_mask   (post_mask),
       .o_bp          (bp_cfg),
@@ -264,7 +277,7 @@ module ak_top
       .i_strm_req      (strm_req),
       .o_strm_rsp      (strm_rsp),
       .i_strm_ctl      (strm_ctl),
-      .i_dma_wr_bank   ('0),
+      .i_dma_wr_bank   (dma_wr_bank),
       .i_job_valid     (job_valid),
       .i_job_ready     (job_ready),
       .i_job           (job),
@@ -310,38 +323,118 @@ module ak_top
   );
 
   // ===========================================================================
-  // Units not built: CMAC1, CALU, VIT, BIT, DMA
+  // MAC cluster 1
   // ===========================================================================
 
-  // Their stream ports are idle, they take no job, complete nothing and
-  // acknowledge every kill at once.
-  for (genvar u = 0; u < NUM_UNIT; u++) begin : g_unit_absent
-    if (u != int'(UNIT_CMAC0)) begin : g_tie
-      assign job_ready[u]      = 1'b0;
-      assign unit_idle[u]      = 1'b0;
-      assign unit_cpl_valid[u] = 1'b0;
-      assign unit_cpl[u]       = '0;
-      assign kill_ack[u]       = kill.valid;
-    end
-  end
+  // Not built: the unit takes no job, completes nothing and acknowledges
+  // every kill at once, and its stream ports are idle.
+  assign job_ready[UNIT_CMAC1]      = 1'b0;
+  assign unit_idle[UNIT_CMAC1]      = 1'b0;
+  assign unit_cpl_valid[UNIT_CMAC1] = 1'b0;
+  assign unit_cpl[UNIT_CMAC1]       = '0;
+  assign kill_ack[UNIT_CMAC1]       = kill.valid;
+  assign strm_req[PORT_CMAC1_D:PORT_CMAC1_A]  = '0;
+  assign strm_ctl[PORT_CMAC1_D:PORT_CMAC1_A]  = '0;
 
-  for (genvar p = int'(PORT_CMAC0_D) + 1; p < NUM_PORT; p++) begin : g_port_absent
-    assign strm_req[p] = '0;
-    assign strm_ctl[p] = '0;
-  end
+  logic unused_cmac1;
+  assign unused_cmac1 = ^{unit_cpl_ready[UNIT_CMAC1], strm_rsp[PORT_CMAC1_D:PORT_CMAC1_A]};
 
-  // Outputs of the absent units' connections and of the DMA controls have no
-  // load until those units are built. The sink keeps lint quiet about them,
-  // and the retire, completion and abort traces are kept for testbenches only.
-  logic unused_absent;
+  // ===========================================================================
+  // Complex ALU cluster
+  // ===========================================================================
 
-  always_comb begin
-    unused_absent = ^{unit_cpl_ready[NUM_UNIT-1:1], dma_stop, chan_home, retire_trace, cpl_trace,
-                     abort_trace};
-    for (int p = int'(PORT_CMAC0_D) + 1; p < NUM_PORT; p++) begin
-      unused_absent ^= ^strm_rsp[p];
-    end
-  end
+  // Not built: the unit takes no job, completes nothing and acknowledges
+  // every kill at once, and its stream ports are idle.
+  assign job_ready[UNIT_CALU]      = 1'b0;
+  assign unit_idle[UNIT_CALU]      = 1'b0;
+  assign unit_cpl_valid[UNIT_CALU] = 1'b0;
+  assign unit_cpl[UNIT_CALU]       = '0;
+  assign kill_ack[UNIT_CALU]       = kill.valid;
+  assign strm_req[PORT_CALU_D:PORT_CALU_A]  = '0;
+  assign strm_ctl[PORT_CALU_D:PORT_CALU_A]  = '0;
+
+  logic unused_calu;
+  assign unused_calu = ^{unit_cpl_ready[UNIT_CALU], strm_rsp[PORT_CALU_D:PORT_CALU_A]};
+
+  // ===========================================================================
+  // Viterbi decoder
+  // ===========================================================================
+
+  // Not built: the unit takes no job, completes nothing and acknowledges
+  // every kill at once, and its stream ports are idle.
+  assign job_ready[UNIT_VIT]      = 1'b0;
+  assign unit_idle[UNIT_VIT]      = 1'b0;
+  assign unit_cpl_valid[UNIT_VIT] = 1'b0;
+  assign unit_cpl[UNIT_VIT]       = '0;
+  assign kill_ack[UNIT_VIT]       = kill.valid;
+  assign strm_req[PORT_VIT_OUT:PORT_VIT_IN]  = '0;
+  assign strm_ctl[PORT_VIT_OUT:PORT_VIT_IN]  = '0;
+
+  logic unused_vit;
+  assign unused_vit = ^{unit_cpl_ready[UNIT_VIT], strm_rsp[PORT_VIT_OUT:PORT_VIT_IN]};
+
+  // ===========================================================================
+  // Bit accelerator
+  // ===========================================================================
+
+  // Not built: the unit takes no job, completes nothing and acknowledges
+  // every kill at once, and its stream ports are idle.
+  assign job_ready[UNIT_BIT]      = 1'b0;
+  assign unit_idle[UNIT_BIT]      = 1'b0;
+  assign unit_cpl_valid[UNIT_BIT] = 1'b0;
+  assign unit_cpl[UNIT_BIT]       = '0;
+  assign kill_ack[UNIT_BIT]       = kill.valid;
+  assign strm_req[PORT_BIT_TAB:PORT_BIT_IN]  = '0;
+  assign strm_ctl[PORT_BIT_TAB:PORT_BIT_IN]  = '0;
+
+  logic unused_bit;
+  assign unused_bit = ^{unit_cpl_ready[UNIT_BIT], strm_rsp[PORT_BIT_TAB:PORT_BIT_IN]};
+
+  // ===========================================================================
+  // DMA
+  // ===========================================================================
+
+  // Not built: the unit takes no job, completes nothing and acknowledges
+  // every kill at once, its stream ports are idle and AXI is held idle.
+  assign job_ready[UNIT_DMA]      = 1'b0;
+  assign unit_idle[UNIT_DMA]      = 1'b0;
+  assign unit_cpl_valid[UNIT_DMA] = 1'b0;
+  assign unit_cpl[UNIT_DMA]       = '0;
+  assign kill_ack[UNIT_DMA]       = kill.valid;
+  assign strm_req[PORT_DMA_FROM:PORT_DMA_TO]  = '0;
+  assign strm_ctl[PORT_DMA_FROM:PORT_DMA_TO]  = '0;
+  assign dma_wr_bank = '0;
+  assign dma_abort   = '0;
+  assign dma_idle    = 1'b1;
+
+  assign o_axi_awvalid = 1'b0;
+  assign o_axi_awid    = '0;
+  assign o_axi_awaddr  = '0;
+  assign o_axi_awlen   = '0;
+  assign o_axi_awsize  = '0;
+  assign o_axi_awburst = '0;
+  assign o_axi_wvalid  = 1'b0;
+  assign o_axi_wdata   = '0;
+  assign o_axi_wstrb   = '0;
+  assign o_axi_wlast   = 1'b0;
+  assign o_axi_bready  = 1'b1;
+  assign o_axi_arvalid = 1'b0;
+  assign o_axi_arid    = '0;
+  assign o_axi_araddr  = '0;
+  assign o_axi_arlen   = '0;
+  assign o_axi_arsize  = '0;
+  assign o_axi_arburst = '0;
+  assign o_axi_rready  = 1'b1;
+
+  logic unused_dma;
+  assign unused_dma = ^{unit_cpl_ready[UNIT_DMA], strm_rsp[PORT_DMA_FROM:PORT_DMA_TO], dma_stop,
+                        i_axi_awready, i_axi_wready, i_axi_bvalid, i_axi_bid, i_axi_bresp,
+                        i_axi_arready, i_axi_rvalid, i_axi_rid, i_axi_rdata, i_axi_rresp,
+                        i_axi_rlast};
+
+  // The traces are read by testbenches only
+  logic unused_trace;
+  assign unused_trace = ^{chan_home, retire_trace, cpl_trace, abort_trace};
 
   // ===========================================================================
   // Front end
@@ -367,35 +460,4 @@ module ak_top
       .o_reg_rsp     (dfe_reg_rsp),
       .o_overflow    (dfe_overflow)
   );
-
-  // ===========================================================================
-  // AXI4 manager, idle until the DMA unit is built
-  // ===========================================================================
-
-  assign o_axi_awvalid = 1'b0;
-  assign o_axi_awid    = '0;
-  assign o_axi_awaddr  = '0;
-  assign o_axi_awlen   = '0;
-  assign o_axi_awsize  = '0;
-  assign o_axi_awburst = '0;
-  assign o_axi_wvalid  = 1'b0;
-  assign o_axi_wdata   = '0;
-  assign o_axi_wstrb   = '0;
-  assign o_axi_wlast   = 1'b0;
-  assign o_axi_bready  = 1'b1;
-  assign o_axi_arvalid = 1'b0;
-  assign o_axi_arid    = '0;
-  assign o_axi_araddr  = '0;
-  assign o_axi_arlen   = '0;
-  assign o_axi_arsize  = '0;
-  assign o_axi_arburst = '0;
-  assign o_axi_rready  = 1'b1;
-
-  // AXI inputs are not read until the DMA unit is built
-  logic unused_axi;
-
-  assign unused_axi = ^{i_axi_awready, i_axi_wready, i_axi_bvalid, i_axi_bid, i_axi_bresp,
-                        i_axi_arready, i_axi_rvalid, i_axi_rid, i_axi_rdata, i_axi_rresp,
-                        i_axi_rlast};
-
 endmodule

@@ -415,7 +415,7 @@ module tb;
     int unsigned               start;
     group = job_word(index, 9) [GROUP_W-1:0];
     repeat (job_word(index, 18)) @(posedge clk);
-    kill <= '{valid: 1'b1, group: group};
+    kill <= '{valid: 1'b1, groups: NUM_GROUP'(1) << group};
     start = cycle;
     @(posedge clk);
     @(posedge clk);
@@ -668,7 +668,7 @@ module tb;
         $display("[%0d] issue group %0d ctx %0d fast %0d", cycle, job.group, job.ctx, job.fast);
       end
       if (kill.valid) begin
-        $display("[%0d] kill group %0d ack %0d", cycle, kill.group, kill_ack);
+        $display("[%0d] kill groups %08x ack %0d", cycle, kill.groups, kill_ack);
       end
     end
   end

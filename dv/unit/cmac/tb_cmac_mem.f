@@ -1,7 +1,7 @@
 -f rtl/mem/ak_mem.f
 rtl/cmac/ak_cmac_pkg.sv
 rtl/cmac/ak_cmac_twiddle.sv
-rtl/cmac/ak_cmac_queue.sv
+rtl/common/ak_job_queue.sv
 rtl/cmac/ak_cmac_dp.sv
 rtl/cmac/ak_cmac_ctl.sv
 rtl/cmac/ak_cmac.sv

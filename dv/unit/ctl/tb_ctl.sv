@@ -190,7 +190,7 @@ module tb_ctl;
       for (int u = 0; u < NUM_UNIT; u++) from_sched.busy[c][u] = busy_count[c][u] != 0;
     end
     kill.valid = abort_timer > 0;
-    kill.group = abort_group;
+    kill.groups = NUM_GROUP'(1) << abort_group;
   end
 
   // Round robin after the last context that ran
@@ -546,7 +546,7 @@ module tb_ctl;
         record = cpl_queue.pop_front();
         cpl_banks <= banks_queue.pop_front();
         cpl_desc_valid <= valid_queue.pop_front();
-        if (!(kill.valid && record.group == kill.group) && record.epoch == epoch[record.ctx]) begin
+        if (!(kill.valid && kill.groups[record.group]) && record.epoch == epoch[record.ctx]) begin
           cpl_valid <= 1'b1;
           cpl <= record;
         end
@@ -656,11 +656,11 @@ module tb_ctl;
       for (int c = 0; c < NUM_CTX; c++) begin
         if (restart[c] && !restart_ready[c]) aborted_ctx[c] <= 1'b1;
       end
-      if (kill.valid && job_valid != '0 && job.group == kill.group) begin
-        $error("job of group %0d issued while it is killed", kill.group);
+      if (kill.valid && job_valid != '0 && kill.groups[job.group]) begin
+        $error("job of group %0d issued while it is killed", job.group);
       end
-      if (kill.valid && own_op.valid && own_op.group == kill.group) begin
-        $error("ownership operation of group %0d issued while it is killed", kill.group);
+      if (kill.valid && own_op.valid && kill.groups[own_op.group]) begin
+        $error("ownership operation of group %0d issued while it is killed", own_op.group);
       end
       if (retire.valid && aborted_ctx[retire.ctx]) begin
         $error("context %0d retired an instruction after its abort restart", retire.ctx);

@@ -848,7 +848,7 @@ module tb;
     density = '{0, 0};
     ticks(4);
     kill.valid = 1'b1;
-    kill.group = 5'd12;
+    kill.groups = NUM_GROUP'(1) << 12;
     model[0].kill_change(1);
     ticks(5);
     return_ring(0);

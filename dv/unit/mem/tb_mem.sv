@@ -1095,7 +1095,7 @@ module tb_mem;
   task automatic kill_group(int g, output int ack_cycles);
     int n;
     kill.valid = 1'b1;
-    kill.group = GROUP_W'(g);
+    kill.groups = NUM_GROUP'(1) << g;
     n = 0;
     @(negedge clk);
     while (!kill_ack && n < 200) begin

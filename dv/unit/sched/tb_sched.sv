@@ -664,10 +664,10 @@ module tb_sched;
   always @(posedge clk) begin
     if (rst_n && kill.valid) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (dut.group_r[c] == kill.group && !sched.park[c]) begin
-          fail($sformatf("context %0d of group %0d not parked during kill", c, kill.group));
+        if (kill.groups[dut.group_r[c]] && !sched.park[c]) begin
+          fail($sformatf("context %0d of group %0d not parked during kill", c, dut.group_r[c]));
         end
-        if (dut.group_r[c] == kill.group && sched.ready[c]) begin
+        if (kill.groups[dut.group_r[c]] && sched.ready[c]) begin
           fail($sformatf("context %0d READY during kill", c));
         end
       end

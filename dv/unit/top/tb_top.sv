@@ -467,7 +467,7 @@ module tb_top;
       // No job of a group enters a unit during its kill or with an old epoch
       for (int u = 0; u < NUM_UNIT; u++) begin
         if (dut.job_valid[u] && dut.job_ready[u]) begin
-          if (dut.kill.valid && dut.job.group == dut.kill.group) begin
+          if (dut.kill.valid && dut.kill.groups[dut.job.group]) begin
             fail($sformatf("job of group %0d taken during its kill", dut.job.group));
           end
           if (stale_valid[dut.job.group] && dut.job.epoch == stale_epoch[dut.job.group]) begin
@@ -482,11 +482,11 @@ module tb_top;
       end
       // The abort trace marks the first cycle of the kill and the restart
       if (dut.abort_trace.first_valid != (dut.kill.valid && !kill_was) ||
-          (dut.abort_trace.first_valid && dut.abort_trace.first_group != dut.kill.group)) begin
+          (dut.abort_trace.first_valid && !dut.kill.groups[dut.abort_trace.first_group])) begin
         fail("abort_trace.first_valid does not mark the first kill cycle");
       end
       if (dut.abort_trace.restart_valid) begin
-        if (!dut.kill.valid || dut.abort_trace.restart_group != dut.kill.group) fail("abort_trace.restart_valid outside the kill of its group");
+        if (!dut.kill.valid || !dut.kill.groups[dut.abort_trace.restart_group]) fail("abort_trace.restart_valid outside the kill of its group");
         trace_restart_cycle = cycle;
       end
       if (kill_was && |dut.sched_to_ctl.restart && cycle - trace_restart_cycle > 1) begin
@@ -496,8 +496,12 @@ module tb_top;
       if (trace_on && dut.abort_trace.first_valid) $display("%0d: abort_trace first group %0d", cycle, dut.abort_trace.first_group);
       if (trace_on && dut.kill.valid != kill_was) $display("%0d: kill %0d", cycle, dut.kill.valid);
       if (dut.kill.valid && !kill_was) begin
-        stale_valid[dut.kill.group] = 1'b1;
-        stale_epoch[dut.kill.group] = last_epoch[dut.kill.group];
+        for (int g = 0; g < NUM_GROUP; g++) begin
+          if (dut.kill.groups[g]) begin
+            stale_valid[g] = 1'b1;
+            stale_epoch[g] = last_epoch[g];
+          end
+        end
       end
       kill_was = dut.kill.valid;
 
@@ -566,7 +570,7 @@ module tb_top;
       end
       if (dut.kill.valid && !abort_open) begin
         abort_open       = 1'b1;
-        kill_group_seen      = int'(dut.kill.group);
+        for (int g = NUM_GROUP - 1; g >= 0; g--) if (dut.kill.groups[g]) kill_group_seen = g;
         abort_banks_done = 1'b0;
         abort_unit_done  = 1'b0;
         abort_ctx_done   = 1'b0;

@@ -1,8 +1,8 @@
 // =============================================================================
-// ak_cmac_queue.sv : two-slot job queue with deadline pick
+// ak_job_queue.sv : two-slot unit job queue with deadline pick
 // =============================================================================
 
-module ak_cmac_queue
+module ak_job_queue
   import ak_pkg::*;
 (
     input logic i_clk,
@@ -45,7 +45,7 @@ module ak_cmac_queue
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      killed[i] = valid_r[i] && i_kill.valid && (job_r[i].group == i_kill.group);
+      killed[i] = valid_r[i] && i_kill.valid && i_kill.groups[job_r[i].group];
       served[i] = 1'b1;
       for (int d = 0; d < NUM_DESC; d++) begin
         if (job_r[i].desc_valid[d]
@@ -89,7 +89,7 @@ module ak_cmac_queue
   logic [QUEUE_DEPTH-1:0] valid_nxt;
 
   always_comb begin
-    enqueue = i_job_valid && ready_r && !i_bypass && !(i_kill.valid && i_job.group == i_kill.group);
+    enqueue = i_job_valid && ready_r && !i_bypass && !(i_kill.valid && i_kill.groups[i_job.group]);
 
     remove = killed;
     if (i_start) begin

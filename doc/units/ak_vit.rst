@@ -1,0 +1,641 @@
+.. ============================================================================
+.. ak_vit.rst : Viterbi decoder unit datasheet
+.. ============================================================================
+
+==============================
+ak_vit Viterbi Decoder
+==============================
+
+1 Design
+========
+
+ak_vit decodes rate 1/2 convolutional codes of constraint length 7 (64
+states) with both generator polynomials and the puncturing pattern taken from
+the job. It reads 6-bit soft inputs from one bank through the stream port
+VIT_IN and writes hard decisions, packed 32 to a word, to another bank
+through VIT_OUT. It runs one job at a time from the common two-slot queue.
+
+The decoder advances one trellis step per cycle. Sixty-four add-compare-select
+(ACS) units update every state in that cycle from registered branch metrics.
+Path metrics are 12-bit modulo numbers, never renormalized (section 5.3).
+The 64 decision bits of each step are collected eight steps at a time into
+a 512-bit word of the survivor memory, a single-port RAM of 16 words behind
+the RAM wrapper. A traceback engine reads one survivor word per cycle and
+follows eight steps in that cycle, so a segment of eight decoded bits costs
+six reads against eight ACS cycles. The start state of each traceback is the
+best state of the path metrics, found by a pipelined comparator tree.
+
+A code block longer than one job is decoded by a chain of jobs. A job that is
+not the last of its block saves its path metrics and the survivors that are
+not yet decoded to a state area in its output bank, and the next job of the
+chain restores them, so the decoded bits of a block do not depend on how it
+is cut into jobs or on what runs on the decoder between them.
+
+The unit is made of these modules. The file list is ``rtl/vit/ak_vit.f``.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``ak_vit``
+     - Unit top, queue and module connections
+   * - ``ak_vit_ctl``
+     - Job checks, stream loads and drops, restore and save, completion, kill
+   * - ``ak_vit_bm``
+     - Soft input unpacking, depuncturing and branch metrics
+   * - ``ak_vit_acs``
+     - 64 ACS units, path metrics, start and restore
+   * - ``ak_vit_best``
+     - Pipelined best-state comparator tree
+   * - ``ak_vit_trace``
+     - Survivor memory, traceback engine and output packing
+   * - ``ak_vit_pkg``
+     - Widths, parameter fields and the state area layout
+
+2 Ports
+=======
+
+The ports follow the common unit contract. The two stream ports are indexed
+IN = 0 and OUT = 1, matching descriptor slots 0 and 1 of the job and the
+ports ``PORT_VIT_IN`` and ``PORT_VIT_OUT``.
+
+.. list-table:: ak_vit ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - Clock and synchronous active-low reset
+   * - ``i_job_valid``, ``i_job``
+     - in
+     - logic, ``job_t``
+     - A job is offered
+   * - ``o_job_ready``
+     - out
+     - logic
+     - The queue has a free slot. Registered, low while ``i_rst_n`` is low.
+   * - ``o_idle``
+     - out
+     - logic
+     - Registered. No job queued or running and no completion pending.
+   * - ``i_bank_stat[16]``
+     - in
+     - ``bank_stat_t``
+     - Bank status from ak_mem, ``ticket_serve`` used
+   * - ``o_strm_req[2]``
+     - out
+     - ``strm_req_t``
+     - Stream requests of VIT_IN and VIT_OUT
+   * - ``i_strm_rsp[2]``
+     - in
+     - ``strm_rsp_t``
+     - Stream responses of VIT_IN and VIT_OUT
+   * - ``o_strm_ctl[2]``
+     - out
+     - ``strm_ctl_t``
+     - Generator load and connection drop of VIT_IN and VIT_OUT
+   * - ``o_cpl_valid``, ``o_cpl``
+     - out
+     - logic, ``cpl_t``
+     - Completion record, held until taken
+   * - ``i_cpl_ready``
+     - in
+     - logic
+     - The record is taken
+   * - ``i_kill``
+     - in
+     - ``kill_t``
+     - Kill of a set of task groups, a level
+   * - ``o_kill_ack``
+     - out
+     - logic
+     - Registered. High while ``i_kill`` is valid and no job of its groups is
+       queued or running (section 3.6).
+
+3 Job control
+=============
+
+3.1 Queue and start
+-------------------
+
+Queueing, the ticket check, the start order between the two queued jobs and
+the fast start are those of the common job queue, exactly as in the complex
+MAC cluster document (section 3.1 there). A queued job starts with a ``load``
+on each port whose ``desc_valid`` bit is set, carrying the descriptor as
+issued. A fast job has had its ports loaded by ak_mem at issue and gets no
+such load.
+
+In the cycle after the start the job's configuration is checked (section
+3.4). A job that passes then reloads VIT_OUT for its first use, which is the
+restore read for a job that is not first and the output write otherwise. The
+descriptor that the job issued for VIT_OUT therefore only names the bank and
+the output window, and its ``dir``, ``mode`` and ``step`` fields are
+ignored. Descriptor 0 is used as issued and must be a linear read.
+
+3.2 Phases of a job
+-------------------
+
+A job runs the following phases. Only the first and last jobs of a chain skip
+the restore and the save.
+
+1. Restore (not first). VIT_OUT reads the 124-word state area (section 6).
+   Decoding starts once the header, the partial survivor word and the path
+   metrics have arrived (beat 10). The remaining survivor words are written
+   into the survivor memory while decoding runs, and tracebacks wait until
+   they are in.
+2. Decode. One trellis step per cycle while soft inputs are available.
+   Segments of eight bits are traced back as they become decidable and
+   their bits are written through VIT_OUT, reloaded as a linear write of
+   exactly the job's output words.
+3. Flush (last job only). After the last step, the final traceback of
+   section 5.6 decodes the remaining bits.
+4. Save (not last). When every output word has reached its bank
+   (``wr_last``), VIT_OUT is reloaded as a linear write of the state area
+   and the 31 beats of section 6 are written.
+5. End. When the last write of VIT_OUT has reached its bank, ``drop`` is
+   sent on both ports and the completion record is offered in the same
+   cycle.
+
+Every reload of VIT_OUT keeps ``bank``, ``lo`` and ``hi`` of the issued
+descriptor, uses mode 0 (linear) and step 0, and sets ``dir``, ``base`` and
+``count`` as the following table shows. ``S0`` is the state offset and
+``Wout`` the number of output words (section 4.3).
+
+.. list-table:: VIT_OUT reloads
+   :header-rows: 1
+
+   * - Use
+     - dir
+     - base
+     - count
+   * - Restore
+     - read
+     - ``S0``
+     - 124
+   * - Output
+     - write
+     - ``desc[1].base``
+     - ``Wout``, omitted when ``Wout`` is 0
+   * - Save
+     - write
+     - ``S0``
+     - 124
+
+3.3 Completion record
+---------------------
+
+The record carries ``unit`` = ``UNIT_VIT`` and the job's ``ctx``, ``group``,
+``epoch`` and ``slot``. The status is one of the following. The unit has no
+saturating path, so it never reports ``CST_SATURATED``.
+
+.. list-table:: Completion status
+   :header-rows: 1
+
+   * - Status
+     - Condition
+   * - ``CST_DONE``
+     - The job completed
+   * - ``CST_ERROR``
+     - The configuration was refused (section 3.4), the restored header was
+       invalid, or the input stream ran out of soft inputs (section 4.1)
+   * - ``CST_BOUNDS``
+     - A port of the job reported ``fault``. The scheduler aborts the group.
+   * - ``CST_ABORTED``
+     - The job was stopped by a kill
+
+The result words are zero unless the status is ``CST_DONE``, when they hold
+the following fields.
+
+.. list-table:: Result words
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31:0
+     - ``Nout``, the number of decoded bits written by the job
+   * - 1
+     - 5:0
+     - End state: the traceback start state ``sigma_T`` of the final
+       traceback for a last job, and ``best(tau_end)`` otherwise
+   * - 1
+     - 15:6
+     - Zero
+   * - 1
+     - 31:16
+     - ``tau_end`` mod 65,536, the block step count at the end of the job
+
+3.4 Refused jobs
+----------------
+
+The following checks are made in the cycle after the start, from the job as
+issued. A job that fails any of them is refused.
+
+* The op code is not 0x01.
+* ``desc_valid[0]`` or ``desc_valid[1]`` is clear, or ``desc_valid[2]`` or
+  ``desc_valid[3]`` is set.
+* Descriptor 0 has ``dir`` = write or a mode other than linear.
+* ``G0`` or ``G1`` is zero.
+* The pattern keeps no bit: ``(KEEP0 | KEEP1) & (2^P - 1)`` is zero.
+* ``L`` is zero.
+* ``CONT`` is set and ``FIRST`` is set too, or neither ``FIRST`` nor
+  ``CONT`` is set. (A job is first, continue or last by the flags of
+  section 4.2, and this combination names none of them.)
+* For a job that is not both first and last, the state window
+  ``[S0, S0 + 124)`` leaves the bank (``S0 + 124 > 1024``), is not inside
+  ``[lo, hi]`` of descriptor 1, or overlaps the output window
+  ``[base, base + N1)`` of descriptor 1, where ``N1`` is its count with 0
+  meaning 1,024.
+* For a first job, ``Wout > N1``.
+
+A job that is not first makes two more checks when the restore has read the
+header and path metrics (beat 10), and is refused if either fails:
+
+* the header marker is not 0x7E11, ``U`` is above 47, or the phase is not
+  below ``P``. A continue or last job whose first job never ran finds no
+  marker and is refused this way,
+* ``Wout > N1``.
+
+A refused job writes nothing through VIT_OUT except where a restore has
+already started, drops the ports that were loaded for it and completes with
+``CST_ERROR`` at most 40 cycles after its start. It never waits for input.
+
+3.5 Bounds faults
+-----------------
+
+A ``fault`` on either port stops the job at once, as for a kill, with status
+``CST_BOUNDS``. An output window that leaves the bank or the ``[lo, hi]``
+range of descriptor 1 faults this way when the first write reaches it.
+
+3.6 Kill
+--------
+
+While ``i_kill.valid`` is high, jobs of the groups in ``i_kill.groups`` are
+handled as follows:
+
+* a queued job of those groups is removed without a completion,
+* a running job stops at once: no further read beat is taken, no further
+  write beat is offered from the next cycle, ``drop`` is sent on each port
+  loaded for it two cycles after the kill is first seen, and a completion
+  with ``CST_ABORTED`` is offered,
+* a job of those groups offered while the kill is high is taken and
+  discarded without a completion.
+
+``o_kill_ack`` is registered and rises at most 3 cycles after ``i_kill.valid``
+rises, whatever the unit is doing. It is then high while ``i_kill.valid``
+stays high. The bound is asserted in the unit. Jobs of other groups are not
+affected, and a queued job of another group starts as soon as the unit is
+free.
+
+3.7 Reset
+---------
+
+``i_rst_n`` clears the queue and stops a running job without drops or a
+completion. While ``i_rst_n`` is low, and in the cycle in which it is first
+sampled low, ``o_job_ready``, ``o_cpl_valid`` and every ``load`` and
+``drop`` are low. A job offered in the first cycle after reset is taken in
+the cycle after that. The survivor memory is not cleared. No result depends
+on its contents before they are written by a job.
+
+4 Job parameters and streams
+============================
+
+4.1 Soft inputs
+---------------
+
+Soft inputs are read through VIT_IN as a linear read of ``N0`` words, the
+count of descriptor 0 with 0 meaning 1,024. Each word holds four soft values,
+one per byte, as written by the soft demapper. Value ``v`` of the stream
+(from 0) is byte ``v mod 4`` of word ``v div 4``, that is bits
+``8(v mod 4) + 5`` to ``8(v mod 4)`` of that word, taken as a 6-bit two's
+complement number from -32 to 31. Bits 7:6 of each byte are ignored. A
+positive value means that the coded bit is more likely 0.
+
+Values are consumed in order as the depuncturer (section 5.1) needs them.
+The job ends with ``CST_ERROR`` if it needs a value when all ``4 * N0``
+values have been consumed. Values left over at the end of the job are not
+read, and the stream is dropped.
+
+4.2 Parameters
+--------------
+
+The op code 0x01 (DECODE) is the only operation. The four parameter words
+are laid out as follows. Reserved bits are ignored and should be written
+zero.
+
+.. list-table:: Parameter word 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 6:0
+     - ``G0``
+     - Generator of coded bit c0 (section 5.2)
+   * - 14:8
+     - ``G1``
+     - Generator of coded bit c1
+   * - 16
+     - ``FIRST``
+     - The job starts a block. Its path metrics are initialized.
+   * - 17
+     - ``LAST``
+     - The job ends a block and runs the final traceback
+   * - 18
+     - ``CONT``
+     - The job continues a block and restores its state. Exactly one of
+       ``FIRST`` and ``CONT`` is set.
+   * - 19
+     - ``TRUNC``
+     - End mode of a last job: 0 terminated (final traceback from state 0),
+       1 truncated (from the best state)
+   * - 20
+     - ``EQUAL``
+     - Start mode of a first job: 0 from state 0, 1 all states equal
+
+A first job has ``FIRST`` = 1 and ``CONT`` = 0, a continue job has
+``FIRST`` = 0 and ``CONT`` = 1, and either can have ``LAST`` = 1. A job with
+``FIRST`` = 1 and ``LAST`` = 1 decodes a whole block alone.
+
+.. list-table:: Parameter word 1
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 11:0
+     - ``L``
+     - Trellis steps of the job, 1 to 4,095
+   * - 25:16
+     - ``S0``
+     - Word offset of the state area in the bank of descriptor 1
+
+.. list-table:: Parameter word 2
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 7:0
+     - ``KEEP0``
+     - Bit i set: coded bit c0 of pattern pair i is sent
+   * - 15:8
+     - ``KEEP1``
+     - Bit i set: coded bit c1 of pattern pair i is sent
+   * - 18:16
+     - ``PM1``
+     - Pattern period less one, so ``P`` = ``PM1`` + 1 pairs (1 to 8)
+
+Parameter word 3 is reserved. The usual patterns are listed below.
+
+.. list-table:: Puncturing patterns
+   :header-rows: 1
+
+   * - Rate
+     - P
+     - KEEP0
+     - KEEP1
+   * - 1/2
+     - 1
+     - 0x01
+     - 0x01
+   * - 2/3
+     - 2
+     - 0x03
+     - 0x01
+   * - 3/4
+     - 3
+     - 0x03
+     - 0x05
+   * - 5/6
+     - 5
+     - 0x0B
+     - 0x15
+
+Every job of a chain must carry the same generators, pattern, ``TRUNC`` and
+``S0``, and the same bank in descriptor 1. The unit does not check this.
+
+4.3 Output
+----------
+
+Let ``tau_start`` be the block step at which the job starts (0 for a first
+job, the restored step count otherwise), ``tau_end = tau_start + L``, and
+``u_start`` the first block step whose bit is not yet decoded at the start
+(0 for a first job, ``tau_start - U`` otherwise). The job writes the decoded
+bits of block steps ``u_start`` to ``u_end - 1``, where
+
+* ``u_end = T = tau_end`` for a last job,
+* ``u_end = 8 * floor((tau_end - 40) / 8)`` for any other job with
+  ``tau_end >= 48``, and 0 when ``tau_end < 48``.
+
+``Nout = u_end - u_start`` and ``Wout = ceil(Nout / 32)``. Bit ``i`` of the
+job's output, the bit of block step ``u_start + i``, is bit ``i mod 32`` of
+word ``desc[1].base + i div 32``. Bits of the last word above ``Nout`` are
+zero. Exactly ``Wout`` words are written.
+
+5 Arithmetic
+============
+
+5.1 Depuncturing
+----------------
+
+Each trellis step ``t`` takes a soft pair ``(y0, y1)``. The step's pattern
+pair is ``i = phi(t)``, where ``phi`` starts at 0 for the first job of a
+block, at the restored phase for any other job, and advances by one modulo
+``P`` per step. If ``KEEP0`` bit ``i`` is set, ``y0`` is the next soft value
+of the stream, otherwise 0. Then, if ``KEEP1`` bit ``i`` is set, ``y1`` is
+the next soft value, otherwise 0. A step can take zero, one or two values.
+
+5.2 Trellis
+-----------
+
+The encoder's shift register holds ``r = (u_t, u_t-1, ..., u_t-6)`` with the
+newest input bit ``u_t`` in bit 6. Coded bit ``c_i`` is the parity of
+``r & G_i``. The state before step ``t`` is ``s = r[5:0]`` =
+``(u_t-1, ..., u_t-6)`` and the state after it is ``s' = r[6:1]``. Each
+state ``s'`` therefore has the two predecessors ``p_b = {s'[4:0], b}`` for
+``b`` = 0, 1, and the branch from ``p_b`` carries the input bit ``s'[5]``
+and the coded bits ``c_i(s', b) = parity({s', b} & G_i)``. With the common
+generators 0x5B (133 octal) and 0x79 (171 octal), the top bit of each taps
+the newest input.
+
+5.3 Branch and path metrics
+---------------------------
+
+The branch metric of step ``t`` for coded bits ``(c0, c1)`` is
+
+   ``BM(c0, c1) = (c0 ? -y0 : y0) + (c1 ? -y1 : y1)``
+
+exactly, from -64 to 64. Path metrics are larger for more likely paths.
+Path metric ``PM_t[s]`` is a 12-bit unsigned number taken modulo 4,096. For
+each ``s'`` the ACS unit forms
+
+   ``a_b = (PM_t[p_b] + BM(c0(s', b), c1(s', b))) mod 4096``
+
+for ``b`` = 0, 1, and ``D = (a_1 - a_0) mod 4096``. Branch 1 wins when
+``1 <= D <= 2047``, and branch 0 wins otherwise, including a tie. The
+decision bit ``d_t[s']`` is the winning ``b`` and ``PM_t+1[s'] = a_b``.
+
+A first job starts from ``PM_0[s] = 0`` for every ``s`` when ``EQUAL`` is
+set. Otherwise ``PM_0[0] = 0`` and ``PM_0[s] = 3072`` (that is -1024) for
+``s`` from 1 to 63.
+
+The modulo compare is exact because the spread of the true metrics is
+bounded. In one step the four branch metrics lie within a range of
+``2(|y0| + |y1|) <= 128``. Every state can be reached from every state in
+six steps, so for ``t >= 6`` the spread ``max PM_t - min PM_t`` is at most
+``6 * 128 = 768``. Before that, with the start from state 0, the spread is
+at most ``1024 + 128 t``, at most 1,664 at ``t = 5``. Two candidates of one
+state differ by at most the spread plus 128, so by at most 1,792, which is
+below 2,048. Twelve bits are therefore enough, and metrics can wrap any
+number of times without renormalization. A start penalty of 1,024 exceeds
+the 768 that any path can gain in six steps, so a start from state 0 is
+exact. The unit asserts that every metric lies within 1,664 of ``PM[0]`` in
+the modulo sense.
+
+5.4 Best state
+--------------
+
+``best(t)`` is the lowest-numbered state whose metric is the largest of
+``PM_t``, comparing two metrics ``a`` and ``b`` as ``a > b`` when
+``(a - b) mod 4096`` is from 1 to 2,047. It is found by a six-level
+comparator tree in three pipeline stages, in which each node takes its
+upper input only when that input's metric is strictly larger.
+
+5.5 Traceback
+-------------
+
+A traceback from step ``tau`` in state ``sigma`` decodes the bits of steps
+``tau - 1`` down to some step ``t0``. For each step ``t`` from ``tau - 1``
+down to ``t0`` the bit of step ``t`` is ``sigma[5]``, and then
+``sigma = {sigma[4:0], d_t[sigma]}``.
+
+5.6 Decoded bits of a block
+---------------------------
+
+The block has steps 0 to ``T - 1``, over all the jobs of its chain. Segment
+``k`` is steps ``8k`` to ``8k + 7`` and has the decision point
+``tau_k = 8k + 48``. Its bits are decided as follows.
+
+* If ``tau_k < T``, the eight bits of segment ``k`` are the last eight of
+  a traceback from ``tau_k`` in state ``best(tau_k)``. The traceback depth
+  is therefore 41 to 48 steps, above the 35 steps of five constraint
+  lengths.
+* Every bit from ``u_f = 8 * #{k : tau_k < T}`` to ``T - 1`` is decoded by
+  the final traceback from ``T`` in state ``sigma_T``, which is 0 when
+  ``TRUNC`` is 0 and ``best(T)`` when ``TRUNC`` is 1.
+
+The decoded bits depend only on the block's soft values, generators,
+pattern and modes. A job that is not last decides exactly the segments with
+``tau_k <= tau_end`` that were not decided before it, so the output of a
+chain, concatenated over its jobs, is the same as that of one job decoding
+the whole block. A terminated block must end with six zero tail bits,
+which are decoded and written like any other bits.
+
+6 State area
+============
+
+The state area is 124 words (31 beats) at word offset ``S0`` of the bank of
+descriptor 1. A job that is not last writes all 31 beats, and a job that is
+not first reads all of them. ``U = tau_end - u_end`` is the number of steps
+whose survivors are kept, at most 47, and ``tau_end mod 8`` of them form the
+partial survivor word. Lane ``m`` of beat ``j`` is word ``S0 + 4j + m``.
+
+.. list-table:: State area beats
+   :header-rows: 1
+
+   * - Beat
+     - Lane
+     - Content
+   * - 0
+     - 0
+     - Header: bits 5:0 ``U``, bits 10:8 the phase ``phi(tau_end)``, bits
+       31:16 the marker 0x7E11, other bits zero
+   * - 0
+     - 1
+     - ``tau_end``, the block step count
+   * - 0
+     - 2, 3
+     - Zero
+   * - 1 to 4
+     - 0 to 3
+     - Partial word: row ``r`` (0 to 7) is in beat ``1 + r div 2``, lanes
+       ``2(r mod 2)`` and ``2(r mod 2) + 1``
+   * - 5 to 10
+     - 0 to 3
+     - Path metrics: beat ``5 + j`` lane ``m`` is bits ``128j + 32m + 31`` to
+       ``128j + 32m`` of the vector in which ``PM[s]`` is bits ``12s + 11``
+       to ``12s``
+   * - 11 to 30
+     - 0 to 3
+     - Full survivor words, newest first: beat ``11 + 4i + q`` holds rows
+       ``2q`` and ``2q + 1`` of word slot ``i``, laid out as for the partial
+       word
+
+A row is the 64 decision bits of one step as two words, ``d_t[s]`` in bit
+``s`` of the first word for ``s`` below 32 and in bit ``s - 32`` of the
+second word otherwise. Row ``r`` of the partial word is step
+``8 floor(tau_end / 8) + r``, and the rows at and above ``tau_end mod 8``
+are zero. Word slot ``i`` holds steps ``8w`` to ``8w + 7`` with
+``w = floor(tau_end / 8) - 1 - i``, for the ``(U - tau_end mod 8) / 8``
+slots from ``i = 0`` whose steps are not below ``u_end``. The other slots
+are zero.
+
+The path metrics are ``PM_tau_end``, the metrics after the job's last step.
+A restoring job takes ``tau_start``, ``U`` and the phase from the header and
+the metrics and survivors from the rest, and continues as if the block had
+never been cut.
+
+7 Timing
+========
+
+7.1 Throughput
+--------------
+
+The decoder takes one trellis step per cycle while soft inputs are
+available. A beat of VIT_IN holds 16 values, enough for eight steps at rate
+1/2 and more at higher rates, so the input port is never the limit when it
+delivers a beat per cycle. A job of ``L`` steps completes within about
+``L + 70`` cycles of its start when it restores and saves, and the target is
+that a job of 900 steps at rate 3/4 with both completes within 1,000 cycles
+of its start. The measured figure is given in section 8.
+
+7.2 Where requests meet
+-----------------------
+
+The following table gives the outcome where two requests meet on the unit.
+
+.. list-table:: Requests on the unit
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Two queued jobs
+     - Start order of the common queue: issue order within a group, deadline
+       between groups
+   * - Kill of a group and the completion of its running job in one cycle
+     - The completion that is already offered stays offered until taken. A
+       job that has not yet offered its record completes with
+       ``CST_ABORTED``.
+   * - Kill and the start of a job of the group in one cycle
+     - The job does not start. It is removed from the queue.
+   * - Two jobs of one chain with another group's job between them
+     - The other job runs with its own state. The chain's decoded bits are
+       those of the unbroken block.
+   * - Bounds fault and kill in one cycle
+     - ``CST_BOUNDS``
+
+8 Verification
+==============
+
+The unit testbench ``dv/unit/vit/tb_vit.sv`` runs ak_vit against
+behavioural banks. Expected output words, state areas and result words come
+from ``dv/unit/vit/vit_model.py``, written from this document. The tests are
+listed in ``dv/tests/lists/vit.list`` and run with
+``make test TESTS='vit_*'``.

@@ -1,0 +1,114 @@
+// =============================================================================
+// ak_vit_pkg.sv : Viterbi decoder widths, fields and layouts
+// =============================================================================
+
+package ak_vit_pkg;
+
+  import ak_pkg::*;
+
+  // ===========================================================================
+  // Ports and code
+  // ===========================================================================
+
+  localparam int unsigned NUM_VPORT = 2;
+  localparam int unsigned VPORT_IN = 0;
+  localparam int unsigned VPORT_OUT = 1;
+
+  localparam int unsigned NUM_STATE = 64;
+  localparam int unsigned STATE_W = 6;
+  localparam int unsigned GEN_W = 7;
+  localparam int unsigned SOFT_W = 6;
+  localparam int unsigned BM_W = 8;
+  localparam int unsigned PM_W = 12;
+  localparam int unsigned PM_FLAT_W = NUM_STATE * PM_W;
+
+  // Start penalty of states other than 0 (-1024 modulo 4096), and the metric
+  // spread that the unit asserts
+  localparam logic [PM_W-1:0] PM_PENALTY = 12'd3072;
+  localparam int unsigned SPREAD_MAX = 1664;
+
+  // ===========================================================================
+  // Soft input window and pattern
+  // ===========================================================================
+
+  localparam int unsigned BEAT_VALUES = 16;
+  localparam int unsigned WIN_VALUES = 32;
+  localparam int unsigned WIN_AW = 5;
+  localparam int unsigned PAT_LEN = 8;
+  localparam int unsigned PHASE_W = 3;
+  localparam int unsigned VALUES_W = 13;
+
+  // ===========================================================================
+  // Survivor memory and traceback
+  // ===========================================================================
+
+  localparam int unsigned SEG_STEPS = 8;
+  localparam int unsigned MERGE_WORDS = 5;
+  localparam int unsigned SURV_DEPTH = 16;
+  localparam int unsigned SURV_AW = 4;
+  localparam int unsigned SURV_W = SEG_STEPS * NUM_STATE;
+  localparam int unsigned REL_W = 13;
+  localparam int unsigned RELW_W = REL_W - 3;
+  localparam int unsigned OUT_RING = 256;
+  localparam int unsigned BEAT_W = NUM_LANE * CWORD_W;
+
+  // Ring guard: words the decoder may run ahead of the oldest undecoded word
+  localparam int unsigned RING_AHEAD = 14;
+
+  // ===========================================================================
+  // Job parameters
+  // ===========================================================================
+
+  localparam logic [OP_W-1:0] VIT_OP_DECODE = 7'h01;
+
+  localparam int unsigned LEN_W = 12;
+  localparam int unsigned UNDEC_W = 6;
+  localparam int unsigned MAX_UNDEC = 47;
+
+  typedef struct packed {
+    logic [GEN_W-1:0]   g0;
+    logic [GEN_W-1:0]   g1;
+    logic               first;
+    logic               last;
+    logic               cont;
+    logic               trunc;
+    logic               equal;
+    logic [LEN_W-1:0]   len;
+    logic [WORD_AW-1:0] state_off;
+    logic [PAT_LEN-1:0] keep0;
+    logic [PAT_LEN-1:0] keep1;
+    logic [PHASE_W-1:0] period_m1;
+  } vit_cfg_t;
+
+  // Parameter word 3 is reserved
+  function automatic vit_cfg_t vit_cfg(input logic [2:0][XLEN-1:0] param);
+    vit_cfg_t cfg;
+    cfg.g0        = param[0][6:0];
+    cfg.g1        = param[0][14:8];
+    cfg.first     = param[0][16];
+    cfg.last      = param[0][17];
+    cfg.cont      = param[0][18];
+    cfg.trunc     = param[0][19];
+    cfg.equal     = param[0][20];
+    cfg.len       = param[1][11:0];
+    cfg.state_off = param[1][25:16];
+    cfg.keep0     = param[2][7:0];
+    cfg.keep1     = param[2][15:8];
+    cfg.period_m1 = param[2][18:16];
+    return cfg;
+  endfunction
+
+  // ===========================================================================
+  // State area
+  // ===========================================================================
+
+  localparam int unsigned STATE_WORDS = 124;
+  localparam int unsigned STATE_BEATS = 31;
+  localparam int unsigned SB_HEADER = 0;
+  localparam int unsigned SB_PART = 1;
+  localparam int unsigned SB_PM = 5;
+  localparam int unsigned SB_SLOTS = 11;
+  localparam int unsigned SBEAT_W = 5;
+  localparam logic [15:0] STATE_MARKER = 16'h7E11;
+
+endpackage

@@ -67,8 +67,8 @@ module ak_vit_acs
       logic [PM_W-1:0] cand0;
       logic [PM_W-1:0] cand1;
       logic [PM_W-1:0] diff;
-      cand0 = pm_r[{s[4:0], 1'b0}] + PM_W'(i_bm[label_r[s][0]]);
-      cand1 = pm_r[{s[4:0], 1'b1}] + PM_W'(i_bm[label_r[s][1]]);
+      cand0 = pm_r[{s[4:0], 1'b0}] + PM_W'(signed'(i_bm[label_r[s][0]]));
+      cand1 = pm_r[{s[4:0], 1'b1}] + PM_W'(signed'(i_bm[label_r[s][1]]));
       diff = cand1 - cand0;
       decide[s] = (diff != '0) && !diff[PM_W-1];
       pm_step[s] = decide[s] ? cand1 : cand0;

@@ -1,0 +1,2 @@
+-f rtl/vit/ak_vit.f
+dv/unit/vit/tb_vit.sv

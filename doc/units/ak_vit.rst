@@ -271,7 +271,11 @@ already started, drops the ports that were loaded for it and completes with
 
 A ``fault`` on either port stops the job at once, as for a kill, with status
 ``CST_BOUNDS``. An output window that leaves the bank or the ``[lo, hi]``
-range of descriptor 1 faults this way when the first write reaches it.
+range of descriptor 1 faults this way when the first write reaches it. The
+address generator of VIT_IN reads ahead of the decoder, so a word of
+descriptor 0 outside its window but beyond the last word the job consumes may
+or may not fault before the job ends. Firmware must keep the whole count of
+descriptor 0 inside its window.
 
 3.6 Kill
 --------
@@ -319,8 +323,10 @@ positive value means that the coded bit is more likely 0.
 
 Values are consumed in order as the depuncturer (section 5.1) needs them.
 The job ends with ``CST_ERROR`` if it needs a value when all ``4 * N0``
-values have been consumed. Values left over at the end of the job are not
-read, and the stream is dropped.
+values have been consumed. Output beats that were complete before that point
+may have been written, so the output window's content is undefined after
+such a stop, and the state area is not written. Values left over at the end
+of the job are not consumed, and the stream is dropped.
 
 4.2 Parameters
 --------------

@@ -47,6 +47,7 @@ package ak_vit_pkg;
   localparam int unsigned SURV_DEPTH = 16;
   localparam int unsigned SURV_AW = 4;
   localparam int unsigned SURV_W = SEG_STEPS * NUM_STATE;
+  localparam int unsigned SURV_SPLIT = 2;
   localparam int unsigned REL_W = 13;
   localparam int unsigned RELW_W = REL_W - 3;
   localparam int unsigned OUT_RING = 256;

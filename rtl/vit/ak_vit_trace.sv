@@ -159,17 +159,21 @@ module ak_vit_trace
     end
   end
 
-  ak_ram_sp #(
-      .DEPTH(SURV_DEPTH),
-      .WIDTH(SURV_W)
-  ) u_surv (
-      .i_clk  (i_clk),
-      .i_ce   (ram_ce),
-      .i_we   (ram_we),
-      .i_addr (ram_addr),
-      .i_wdata(ram_wdata),
-      .o_rdata(ram_rdata)
-  );
+  // Two halves of four steps each, because the RAM wrapper keeps arrays of
+  // at most 4,096 bits
+  for (genvar h = 0; h < SURV_SPLIT; h++) begin : g_surv
+    ak_ram_sp #(
+        .DEPTH(SURV_DEPTH),
+        .WIDTH(SURV_W / SURV_SPLIT)
+    ) u_surv (
+        .i_clk  (i_clk),
+        .i_ce   (ram_ce),
+        .i_we   (ram_we),
+        .i_addr (ram_addr),
+        .i_wdata(ram_wdata[h*SURV_W/SURV_SPLIT+:SURV_W/SURV_SPLIT]),
+        .o_rdata(ram_rdata[h*SURV_W/SURV_SPLIT+:SURV_W/SURV_SPLIT])
+    );
+  end
 
   // Restored slot beats: slot i holds word (undec / 8) - 1 - i
   logic [SBEAT_W-1:0] rs_index;

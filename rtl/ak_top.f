@@ -38,4 +38,11 @@ rtl/dfe/ak_dfe_pkg.sv
 rtl/dfe/ak_dfe_det.sv
 rtl/dfe/ak_dfe_chan.sv
 rtl/dfe/ak_dfe.sv
+rtl/vit/ak_vit_pkg.sv
+rtl/vit/ak_vit_bm.sv
+rtl/vit/ak_vit_acs.sv
+rtl/vit/ak_vit_best.sv
+rtl/vit/ak_vit_trace.sv
+rtl/vit/ak_vit_ctl.sv
+rtl/vit/ak_vit.sv
 rtl/top/ak_top.sv

@@ -21,6 +21,7 @@ package ak_tb_pkg;
 `include "ak_tb_env.svh"
 `include "ak_tb_test.svh"
 `include "ak_tb_tests_bus.svh"
+`include "ak_tb_tests_vit.svh"
 `include "ak_tb_tests_fw.svh"
 
 endpackage

@@ -577,6 +577,7 @@ class ak_tb_test_list;
     ak_test_capture_rings     capture_rings;
     ak_test_fw_random         fw_random;
     ak_test_reg_random        reg_random;
+    ak_test_vit_decode        vit_decode;
 
     case (name)
       "reset_outputs":     begin reset_outputs = new(env); return reset_outputs; end
@@ -599,6 +600,7 @@ class ak_tb_test_list;
       end
       "fw_random":         begin fw_random = new(env); return fw_random; end
       "reg_random":        begin reg_random = new(env); return reg_random; end
+      "vit_decode":        begin vit_decode = new(env); return vit_decode; end
       default:             return null;
     endcase
   endfunction

@@ -77,7 +77,7 @@ module ak_top
   localparam logic CMAC0_BUILT = 1'b1;
   localparam logic CMAC1_BUILT = 1'b0;
   localparam logic CALU_BUILT = 1'b0;
-  localparam logic VIT_BUILT = 1'b0;
+  localparam logic VIT_BUILT = 1'b1;
   localparam logic BIT_BUILT = 1'b0;
   localparam logic DMA_BUILT = 1'b0;
   localparam logic [NUM_UNIT-1:0] UNITS_BUILT = {
@@ -360,18 +360,23 @@ module ak_top
   // Viterbi decoder
   // ===========================================================================
 
-  // Not built: the unit takes no job, completes nothing and acknowledges
-  // every kill at once, and its stream ports are idle.
-  assign job_ready[UNIT_VIT]      = 1'b0;
-  assign unit_idle[UNIT_VIT]      = 1'b0;
-  assign unit_cpl_valid[UNIT_VIT] = 1'b0;
-  assign unit_cpl[UNIT_VIT]       = '0;
-  assign kill_ack[UNIT_VIT]       = kill.valid;
-  assign strm_req[PORT_VIT_OUT:PORT_VIT_IN]  = '0;
-  assign strm_ctl[PORT_VIT_OUT:PORT_VIT_IN]  = '0;
-
-  logic unused_vit;
-  assign unused_vit = ^{unit_cpl_ready[UNIT_VIT], strm_rsp[PORT_VIT_OUT:PORT_VIT_IN]};
+  ak_vit u_vit (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_valid(job_valid[UNIT_VIT]),
+      .i_job      (job),
+      .o_job_ready(job_ready[UNIT_VIT]),
+      .o_idle     (unit_idle[UNIT_VIT]),
+      .i_bank_stat(bank_stat),
+      .o_strm_req (strm_req[PORT_VIT_OUT:PORT_VIT_IN]),
+      .i_strm_rsp (strm_rsp[PORT_VIT_OUT:PORT_VIT_IN]),
+      .o_strm_ctl (strm_ctl[PORT_VIT_OUT:PORT_VIT_IN]),
+      .o_cpl_valid(unit_cpl_valid[UNIT_VIT]),
+      .o_cpl      (unit_cpl[UNIT_VIT]),
+      .i_cpl_ready(unit_cpl_ready[UNIT_VIT]),
+      .i_kill     (kill),
+      .o_kill_ack (kill_ack[UNIT_VIT])
+  );
 
   // ===========================================================================
   // Bit accelerator

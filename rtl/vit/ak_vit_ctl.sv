@@ -245,9 +245,12 @@ module ak_vit_ctl
   assign rd_open = (state_r == ST_RESTORE) || (state_r == ST_DECODE && restoring_r && !i_rs_stall);
   assign rd_take = rd_open && !stop && i_strm_rsp[VPORT_OUT].rd_valid;
 
-  logic [BEAT_W-1:0] save_data;
-  logic              save_valid;
-  logic              save_take;
+  logic [       7:0][BEAT_W-1:0] pm_beats;
+  logic [BEAT_W-1:0]             save_data;
+
+  assign pm_beats = {(8 * BEAT_W - PM_FLAT_W)'(0), i_pm};
+  logic save_valid;
+  logic save_take;
 
   always_comb begin
     save_data = i_save_data;
@@ -258,7 +261,7 @@ module ak_vit_ctl
       save_data[31:16] = STATE_MARKER;
       save_data[63:32] = tau_end;
     end else if (sbeat_r >= SBEAT_W'(SB_PM) && sbeat_r < SBEAT_W'(SB_SLOTS)) begin
-      save_data = i_pm[BEAT_W*32'(sbeat_r-SBEAT_W'(SB_PM))+:BEAT_W];
+      save_data = pm_beats[3'(sbeat_r-SBEAT_W'(SB_PM))];
     end
   end
 

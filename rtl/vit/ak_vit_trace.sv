@@ -205,7 +205,7 @@ module ak_vit_trace
       asm_r[NUM_STATE*rows_r[2:0]+:NUM_STATE] <= i_row;
       wr_addr_r <= SURV_AW'(rows_r >> 3);
     end else if (i_rs_valid && i_rs_beat >= SBEAT_W'(SB_PART) && i_rs_beat < SBEAT_W'(SB_PM)) begin
-      asm_r[BEAT_W*32'(i_rs_beat-SBEAT_W'(SB_PART))+:BEAT_W] <= i_rs_data;
+      asm_r[BEAT_W*2'(i_rs_beat-SBEAT_W'(SB_PART))+:BEAT_W] <= i_rs_data;
     end
     if (i_rs_valid && i_rs_beat >= SBEAT_W'(SB_SLOTS)) begin
       rs_word_r[BEAT_W*rs_quarter+:BEAT_W] <= i_rs_data;
@@ -544,7 +544,7 @@ module ak_vit_trace
   always_comb begin
     o_save_data = '0;
     if (i_save_beat >= SBEAT_W'(SB_PART) && i_save_beat < SBEAT_W'(SB_PM)) begin
-      o_save_data = part_masked[BEAT_W*32'(i_save_beat-SBEAT_W'(SB_PART))+:BEAT_W];
+      o_save_data = part_masked[BEAT_W*2'(i_save_beat-SBEAT_W'(SB_PART))+:BEAT_W];
     end else if (i_save_beat >= SBEAT_W'(SB_SLOTS) && RELW_W'(save_slot) < full_words) begin
       o_save_data = ram_rdata[BEAT_W*save_index[1:0]+:BEAT_W];
     end

@@ -1,0 +1,73 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_top.py : replay the firmware decode test on the job model
+# =============================================================================
+"""Check a vit_decode run folder: every job's output words, the last saved
+state area and the result words against vit_model.py.
+
+Usage: check_top.py RUN_DIR
+"""
+
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import vit_model as vm  # noqa: E402
+
+# Constants of dv/tests/cases/fw/vit_decode.c
+IN_BANKS = (4, 5)
+OUT_BANK = 6
+REC_BANK = 7
+STATE_OFF = 900
+STEPS = (100, 900, 300)
+OUT_BASE = (0, 64, 128)
+PATTERN = vm.PATTERNS["3/4"]
+GENS = (0x5B, 0x79)
+
+
+def read_hex(path):
+    with open(path) as f:
+        return [int(line, 16) for line in f if line.strip()]
+
+
+def main():
+    run = sys.argv[1]
+    out = read_hex(os.path.join(run, "vit_out.hex"))
+    rec = read_hex(os.path.join(run, "vit_rec.hex"))
+    mbox = read_hex(os.path.join(run, "vit_mbox.hex"))
+    first_word = mbox[13:17]
+    image = {}
+    errors = 0
+    for j, steps in enumerate(STEPS):
+        bank = IN_BANKS[j % 2]
+        words = first_word[j + 1] - first_word[j]
+        for w in range(words):
+            image[(bank, w)] = rec[first_word[j] + w]
+        last = j == len(STEPS) - 1
+        param = vm.make_param(GENS[0], GENS[1], int(j == 0), int(last), int(j != 0), 0, 0, steps,
+                              STATE_OFF, PATTERN)
+        status, r0, r1, writes = vm.decode_job(1, 3, vm.Desc(bank, 0, words),
+                                               vm.Desc(OUT_BANK, OUT_BASE[j], 40, dir_write=1),
+                                               param, lambda b, w: image.get((b, w), 0))
+        if status != vm.CST_DONE or (r0, r1) != (mbox[3 + j], mbox[6 + j]):
+            print(f"job {j}: model status {status} result {r0:08x} {r1:08x}, "
+                  f"design {mbox[3 + j]:08x} {mbox[6 + j]:08x}")
+            errors += 1
+        for b, w, v in writes:
+            image[(b, w)] = v
+        out_writes = [(w, v) for b, w, v in writes if w < STATE_OFF]
+        for w, v in out_writes:
+            if out[w] != v:
+                print(f"job {j}: output word {w} is {out[w]:08x}, model {v:08x}")
+                errors += 1
+        print(f"job {j}: {steps} steps, {r0} bits in {len(out_writes)} words compared")
+    for w in range(STATE_OFF, STATE_OFF + vm.STATE_WORDS):
+        if out[w] != image.get((OUT_BANK, w), 0):
+            print(f"state area word {w} is {out[w]:08x}, model {image.get((OUT_BANK, w), 0):08x}")
+            errors += 1
+    print("check_top: " + ("PASS" if errors == 0 else f"FAIL, {errors} differences"))
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

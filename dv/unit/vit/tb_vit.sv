@@ -13,8 +13,8 @@ module tb;
 
   localparam int unsigned HEADER_WORDS = 8;
   localparam int unsigned JOB_WORDS = 32;
-  localparam int unsigned MAX_JOBS = 128;
-  localparam int unsigned MAX_PRELOAD = 65536;
+  localparam int unsigned MAX_JOBS = 256;
+  localparam int unsigned MAX_PRELOAD = 131072;
   localparam int unsigned MAX_EXPECT = 65536;
   localparam int unsigned NO_CHECK = 8'hFF;
   localparam int unsigned WRITE_LATENCY = 3;

@@ -382,6 +382,28 @@ def case_random(case):
         done[c] += 1
 
 
+def case_false_detect(case):
+    """A false detect's packet group is aborted while the narrowband chain holds
+    the decoder: its queued job, and then its running job, are killed, and the
+    narrowband jobs complete with their own output and within their time."""
+    rng = case.rng
+    nb_pattern = vm.PATTERNS["1/2"]
+    _, nb_soft = block_soft(case, 1600, nb_pattern, noise=0.7)
+    nb = Chain(case, 2, [0, 1], 2, 0, 880, nb_pattern, soft=nb_soft)
+    ofdm_pattern = vm.PATTERNS["3/4"]
+    _, noise_soft = block_soft(case, 3000, ofdm_pattern, noise=3.0)
+    nb.job(200)
+    for n in range(2):
+        # Narrowband running, packet job queued behind it and killed there
+        nb.job(300, wait=1, max_cycles=300 + 100)
+        packet = Chain(case, 9, [8 + n], 9 + n, 0, 900, ofdm_pattern, soft=noise_soft)
+        packet.job(1500, wait=0, kill=int(rng.integers(20, 200)))
+        # Packet job running, narrowband queued behind it
+        packet = Chain(case, 9, [12 + n], 13 + n, 0, 900, ofdm_pattern, soft=noise_soft)
+        packet.job(1500, wait=1, kill=int(rng.integers(40, 400)))
+        nb.job(200 if n == 0 else 500, last=n == 1, wait=0, max_cycles=500 + 100)
+
+
 def case_backpressure(case):
     case_chain(case)
     case.backpressure = 45
@@ -397,6 +419,7 @@ CASES = {
     "reset": case_reset,
     "random": case_random,
     "backpressure": case_backpressure,
+    "false_detect": case_false_detect,
 }
 
 

@@ -170,6 +170,41 @@
 #define AK_TMR_CTRL_GROUP(g)    (((g) & 0x1Fu) << 8)
 
 /* ----------------------------------------------------------------------------
+ * Viterbi decoder jobs (doc/units/ak_vit.rst)
+ * ------------------------------------------------------------------------- */
+
+#define AK_VIT_OP_DECODE        0x01u
+
+/* Parameter word 0 */
+#define AK_VIT_P0_G0(g)         ((g) & 0x7Fu)
+#define AK_VIT_P0_G1(g)         (((g) & 0x7Fu) << 8)
+#define AK_VIT_P0_FIRST         (1u << 16)
+#define AK_VIT_P0_LAST          (1u << 17)
+#define AK_VIT_P0_CONT          (1u << 18)
+#define AK_VIT_P0_TRUNC         (1u << 19)
+#define AK_VIT_P0_EQUAL         (1u << 20)
+
+/* Parameter word 1 */
+#define AK_VIT_P1_LEN(n)        ((n) & 0xFFFu)
+#define AK_VIT_P1_STATE_OFF(w)  (((w) & 0x3FFu) << 16)
+
+/* Parameter word 2: pattern of period p, keep masks of c0 and c1 */
+#define AK_VIT_P2_PATTERN(p, keep0, keep1) \
+  (((keep0) & 0xFFu) | (((keep1) & 0xFFu) << 8) | ((((p) - 1u) & 0x7u) << 16))
+#define AK_VIT_RATE_1_2         AK_VIT_P2_PATTERN(1u, 0x01u, 0x01u)
+#define AK_VIT_RATE_2_3         AK_VIT_P2_PATTERN(2u, 0x03u, 0x01u)
+#define AK_VIT_RATE_3_4         AK_VIT_P2_PATTERN(3u, 0x03u, 0x05u)
+#define AK_VIT_RATE_5_6         AK_VIT_P2_PATTERN(5u, 0x0Bu, 0x15u)
+
+/* State area of a chained block, in words of the output bank */
+#define AK_VIT_STATE_WORDS      124u
+#define AK_VIT_STATE_MARKER     0x7E11u
+
+/* Result words */
+#define AK_VIT_RES1_END_STATE(v) ((v) & 0x3Fu)
+#define AK_VIT_RES1_STEPS(v)     (((v) >> 16) & 0xFFFFu)
+
+/* ----------------------------------------------------------------------------
  * Ranges owned by other units
  * ------------------------------------------------------------------------- */
 

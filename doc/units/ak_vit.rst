@@ -19,8 +19,8 @@ The decoder advances one trellis step per cycle. Sixty-four add-compare-select
 (ACS) units update every state in that cycle from registered branch metrics.
 Path metrics are 12-bit modulo numbers, never renormalized (section 5.3).
 The 64 decision bits of each step are collected eight steps at a time into
-a 512-bit word of the survivor memory, a single-port RAM of 16 words behind
-the RAM wrapper. A traceback engine reads one survivor word per cycle and
+a 512-bit word of the survivor memory, 16 words of single-port RAM behind the
+RAM wrapper, built as two halves of 16 x 256 bits that share one address. A traceback engine reads one survivor word per cycle and
 follows eight steps in that cycle, so a segment of eight decoded bits costs
 six reads against eight ACS cycles. The start state of each traceback is the
 best state of the path metrics, found by a pipelined comparator tree.
@@ -641,7 +641,84 @@ The following table gives the outcome where two requests meet on the unit.
 ==============
 
 The unit testbench ``dv/unit/vit/tb_vit.sv`` runs ak_vit against
-behavioural banks. Expected output words, state areas and result words come
-from ``dv/unit/vit/vit_model.py``, written from this document. The tests are
-listed in ``dv/tests/lists/vit.list`` and run with
-``make test TESTS='vit_*'``.
+behavioural banks with random read and write backpressure. Expected output
+words, state areas and result words come from ``dv/unit/vit/vit_model.py``,
+a job model written from this document, and the testbench checks every word
+that a job must write when the job completes. ``gen_case.py`` builds the
+cases from fixed seeds. The tests are listed in ``dv/tests/lists/vit.list``
+and run with ``make test TESTS='vit_*'``.
+
+.. list-table:: Unit and top-level tests
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``vit_basic_*``
+     - Whole blocks in one job at every rate, both end modes and both start
+       modes
+   * - ``vit_chain_*``
+     - Blocks cut at random into two to five jobs, interleaved with a second
+       stream's chain in other banks, some queued behind each other. The case
+       generator also checks that the chain's bits equal those of the whole
+       block in one job.
+   * - ``vit_wrap_*``
+     - All soft inputs at 31 or at -32 for 1,200 steps, so every metric wraps
+       about 18 times, in one job and chained
+   * - ``vit_errors_*``
+     - Every refused configuration of section 3.4 and a continue job without
+       a first, each followed at once by a chained job of another group, an
+       input run-out and an output window that faults
+   * - ``vit_kill_*``
+     - Kills of a running chain job at random points with another group's job
+       queued behind it, and a kill of a queued job
+   * - ``vit_false_detect_*``
+     - A packet group's job killed while queued behind the narrowband chain
+       and while running ahead of it. The narrowband jobs must match the
+       model and finish within ``L + 100`` cycles of their start.
+   * - ``vit_throughput``
+     - The 900-step continue job at rate 3/4, failing above 1,000 cycles from
+       its start
+   * - ``vit_reset_mid_job_*``
+     - Reset in mid-job and a job offered in the first cycle after it
+   * - ``vit_random_*``, ``vit_backpressure_*``, ``vit_random_init_*``
+     - Random chains, patterns, generators and modes, with heavy
+       backpressure, and from a random initial state
+   * - ``vit_top_decode_amber``
+     - Firmware ``vit_decode`` in the top-level testbench: a chained rate 3/4
+       block of 1,300 steps through the real memory unit, its bits checked
+       against the source by the firmware and every output and state word by
+       ``dv/unit/vit/check_top.py``
+   * - ``make vit-ber``
+     - Bit-error rate over AWGN for each rate at three points, 50 blocks of
+       1,000 bits each, through the design, against a floating-point decoder
+       with a whole-block traceback
+
+The bit-error rate margin is 0.5 dB: at each Eb/N0 point x the design must
+make no more bit errors than the floating-point decoder makes at x - 0.5 dB
+on the same blocks. Inputs are quantized at 8 per unit amplitude.
+
+The following results were measured.
+
+.. list-table:: Measured results
+   :header-rows: 1
+
+   * - Quantity
+     - Result
+     - Target
+     - Measured by
+   * - 900-step continue job at rate 3/4, start to completion
+     - 983 cycles
+     - 1,000
+     - ``vit_throughput``
+   * - The same job at the top level, issue to the return of ``vwait``
+     - 991 cycles
+     - 1,000
+     - ``vit_top_decode_amber``
+   * - Kill to acknowledge
+     - 3 cycles, asserted at most 3
+     - 3
+     - ``vit_kill_*``
+   * - ak_vit alone at the slow corner, 2.78 ns
+     - met, worst slack 22 ps by the synthesis estimate, 59,037 cells
+     - 0 ps
+     - ``make vit-synth``

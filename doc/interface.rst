@@ -759,6 +759,10 @@ address or resource.
    * - Two aborts at once
      - Served one group at a time in request order. A second request for a
        group already being aborted is ignored.
+   * - Jobs of two streams on the Viterbi decoder
+     - Run one at a time in the queue's start order. The decoded bits of a
+       chained block are those of the whole block in one job, whatever runs
+       between its jobs (``doc/units/ak_vit.rst`` section 5.6).
 
 10 Retire trace
 ===============
@@ -795,10 +799,12 @@ ak_vit keeps no decoder state between jobs, because jobs of the two streams
 alternate on it. A code block longer than one job is decoded as a chain of
 jobs marked first, continue and last. A job that is not last ends by writing
 its 64 path metrics and the survivors of its unfinished traceback window to a
-state area in a bank owned by its group, and a job that is not first starts
-by reading them back. The cycles of the save and restore count against the
-job. The decoded output of a chained block is then the same whatever runs on
-the decoder between its jobs.
+124-word state area in its output bank, which its group owns, and a job that
+is not first starts by reading them back. The cycles of the save and restore
+count against the job. The decoded output of a chained block is then the same
+whatever runs on the decoder between its jobs. The unit document
+``doc/units/ak_vit.rst`` gives the parameters, the state area layout and the
+checks that refuse a chain job.
 
 11.2 Write responses of aborted DMA transfers
 ---------------------------------------------

@@ -578,6 +578,7 @@ class ak_tb_test_list;
     ak_test_fw_random         fw_random;
     ak_test_reg_random        reg_random;
     ak_test_vit_decode        vit_decode;
+    ak_test_vit_false_detect  vit_false_detect;
 
     case (name)
       "reset_outputs":     begin reset_outputs = new(env); return reset_outputs; end
@@ -601,6 +602,7 @@ class ak_tb_test_list;
       "fw_random":         begin fw_random = new(env); return fw_random; end
       "reg_random":        begin reg_random = new(env); return reg_random; end
       "vit_decode":        begin vit_decode = new(env); return vit_decode; end
+      "vit_false_detect":  begin vit_false_detect = new(env); return vit_false_detect; end
       default:             return null;
     endcase
   endfunction

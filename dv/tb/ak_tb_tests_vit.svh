@@ -15,6 +15,7 @@ class ak_test_vit_decode extends ak_tb_test;
   localparam int                NUM_JOBS   = 3;
   localparam int                MBOX_WORDS = 17;
   localparam int                LIMIT      = 1000;
+  localparam int                AK_EV_DETECT0_MASK = 1 << EV_DETECT0;
   localparam bit [ADDR_W-1:0]   VIT_MBOX   = 20'h1_1F40;
 
   function new(ak_tb_env env);
@@ -60,6 +61,105 @@ class ak_test_vit_decode extends ak_tb_test;
                      mbox[9], LIMIT));
     ak_tb_log::info($sformatf("vit: 900-step continue job at rate 3/4, %0d cycles from issue to vwait",
                               mbox[9]));
+
+    dump_bank("vit_out.hex", OUT_BANK);
+    dump_bank("vit_rec.hex", REC_BANK);
+    fd = $fopen(env.cfg.path(env.cfg.out_dir, "vit_mbox.hex"), "w");
+    if (fd != 0) begin
+      foreach (mbox[n]) $fdisplay(fd, "%08h", mbox[n]);
+      $fclose(fd);
+    end
+  endtask
+
+endclass
+
+// Runs dv/tests/cases/fw/vit_false_detect: context 0 (group 1) decodes a
+// narrowband block in three chained jobs while a software trigger of capture
+// channel 0 hands the ring to packet group 2, whose context 1 queues a long
+// decode job on it and then aborts its own group, as for a rejected header.
+// The narrowband bits must match the source and the job model, and each of
+// its jobs must finish within its steps plus 100 cycles of its issue.
+class ak_test_vit_false_detect extends ak_test_vit_decode;
+
+  localparam int              NB_GROUP   = 1;
+  localparam int              PKT_CTX    = 1;
+  localparam int              PKT_GROUP  = 2;
+  localparam int              RING_BANK  = 0;
+  localparam bit [31:0]       PKT_STACK  = 32'h1_1C00;
+  localparam int              NB_STEPS[3] = '{200, 400, 300};
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  task start_packet_channel(bit [31:0] entry, output bit armed);
+    bit [31:0] data;
+    env.apb.poke(ak_tb_regs::grp_reg(PKT_GROUP, ak_tb_regs::GRP_DEADLINE), PACKET_DEADLINE);
+    env.apb.poke(ak_tb_regs::ctx_reg(PKT_CTX, ak_tb_regs::CTX_WAKE), 32'(AK_EV_DETECT0_MASK));
+    env.apb.boot_ctx(PKT_CTX, entry, PKT_STACK, PKT_GROUP);
+    env.apb.poke(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_CFG), 32'h1 | (32'(PKT_GROUP) << 8));
+    env.apb.poke(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_BANKS), 32'(RING_BANK));
+    env.apb.poke(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_PRE), 32'h0);
+    env.apb.poke(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_WMARK), 32'd16);
+    env.apb.poke(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_CTRL), 32'h1);
+    env.apb.poll(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_STAT), 32'h7, 32'h2, 200, armed);
+    if (!armed) begin
+      env.apb.peek(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_STAT), data);
+      ak_tb_log::error($sformatf("vit: channel 0 not ARMED, CAP_STAT 0x%08h", data));
+    end
+  endtask
+
+  virtual task body();
+    bit        reached;
+    bit        armed;
+    bit [31:0] mbox[32];
+    bit [31:0] data;
+    int        fd;
+
+    env.reset(4);
+    env.sb.set_live(RGN_DTCM, 1);
+    boot_program("vit_false_detect", 0, NB_GROUP);
+    wait_state(ST_READY, 20000, reached);
+    if (!reached) return;
+    env.apb.peek(VIT_MBOX + ADDR_W'(4 * 19), data);
+    start_packet_channel(data, armed);
+    if (!armed) return;
+
+    // The narrowband chain starts, and the false detect comes while its
+    // first job holds the decoder
+    env.apb.poke(ak_tb_regs::POST, 32'h1);
+    env.wait_cycles(40);
+    env.apb.poke(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_TRIG), 32'h1);
+    wait_state(ST_DONE, 20000, reached);
+    if (!reached) return;
+
+    foreach (mbox[n]) env.apb.peek(VIT_MBOX + ADDR_W'(4 * n), mbox[n]);
+    for (int j = 0; j < 3; j++) begin
+      ak_tb_log::check(mbox[j][31] && mbox[j][2:0] == 3'(UNIT_VIT) && mbox[j][6:4] == 3'(CST_DONE),
+                       $sformatf("vit: narrowband job %0d status word 0x%08h, expected done", j,
+                                 mbox[j]));
+      ak_tb_log::check(mbox[9+j] <= 32'(NB_STEPS[j] + 100), $sformatf(
+                       "vit: narrowband job %0d of %0d steps took %0d cycles from issue", j,
+                       NB_STEPS[j], mbox[9+j]));
+      ak_tb_log::info($sformatf("vit: narrowband job %0d of %0d steps, %0d cycles from issue", j,
+                                NB_STEPS[j], mbox[9+j]));
+    end
+    ak_tb_log::check(mbox[17] == 0 && mbox[18] == 900, $sformatf(
+                     "vit: %0d of %0d narrowband bits differ from the source", mbox[17], mbox[18]));
+    ak_tb_log::check(mbox[20] == 2, $sformatf("vit: packet context reached step %0d, expected 2",
+                                              mbox[20]));
+    // Packet job issued and its group aborted while the first narrowband job
+    // held the decoder
+    ak_tb_log::check(mbox[22] < mbox[21] && mbox[21] < mbox[23] && mbox[23] < mbox[22] + mbox[9],
+                     $sformatf({"vit: narrowband job 0 from cycle %0d for %0d cycles, packet job ",
+                                "issued at %0d and aborted at %0d"}, mbox[22], mbox[9], mbox[21],
+                               mbox[23]));
+    read_expect(ak_tb_regs::grp_reg(PKT_GROUP, ak_tb_regs::GRP_ABORTS), 32'h1,
+                "vit: aborts of the packet group");
+    read_expect(ak_tb_regs::grp_reg(NB_GROUP, ak_tb_regs::GRP_ABORTS), 32'h0,
+                "vit: aborts of the narrowband group");
+    read_expect(ak_tb_regs::grp_reg(NB_GROUP, ak_tb_regs::GRP_MISSES), 32'h0,
+                "vit: deadline misses of the narrowband group");
 
     dump_bank("vit_out.hex", OUT_BANK);
     dump_bank("vit_rec.hex", REC_BANK);

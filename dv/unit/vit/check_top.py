@@ -2,27 +2,29 @@
 # =============================================================================
 # check_top.py : replay the firmware decode test on the job model
 # =============================================================================
-"""Check a vit_decode run folder: every job's output words, the last saved
-state area and the result words against vit_model.py.
+"""Check a vit_decode or vit_false_detect run folder: every job's output
+words, the last saved state area and the result words against vit_model.py.
 
-Usage: check_top.py RUN_DIR
+Usage: check_top.py RUN_DIR [--program NAME]
 """
 
+import argparse
 import os
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import vit_model as vm  # noqa: E402
 
-# Constants of dv/tests/cases/fw/vit_decode.c
+# Constants of the programs in dv/tests/cases/fw
 IN_BANKS = (4, 5)
 OUT_BANK = 6
-REC_BANK = 7
 STATE_OFF = 900
-STEPS = (100, 900, 300)
 OUT_BASE = (0, 64, 128)
-PATTERN = vm.PATTERNS["3/4"]
 GENS = (0x5B, 0x79)
+PROGRAMS = {
+    "vit_decode": ((100, 900, 300), vm.PATTERNS["3/4"]),
+    "vit_false_detect": ((200, 400, 300), vm.PATTERNS["1/2"]),
+}
 
 
 def read_hex(path):
@@ -31,21 +33,26 @@ def read_hex(path):
 
 
 def main():
-    run = sys.argv[1]
+    ap = argparse.ArgumentParser()
+    ap.add_argument("run")
+    ap.add_argument("--program", choices=sorted(PROGRAMS), default="vit_decode")
+    args = ap.parse_args()
+    run = args.run
+    steps_of, pattern = PROGRAMS[args.program]
     out = read_hex(os.path.join(run, "vit_out.hex"))
     rec = read_hex(os.path.join(run, "vit_rec.hex"))
     mbox = read_hex(os.path.join(run, "vit_mbox.hex"))
     first_word = mbox[13:17]
     image = {}
     errors = 0
-    for j, steps in enumerate(STEPS):
+    for j, steps in enumerate(steps_of):
         bank = IN_BANKS[j % 2]
         words = first_word[j + 1] - first_word[j]
         for w in range(words):
             image[(bank, w)] = rec[first_word[j] + w]
-        last = j == len(STEPS) - 1
+        last = j == len(steps_of) - 1
         param = vm.make_param(GENS[0], GENS[1], int(j == 0), int(last), int(j != 0), 0, 0, steps,
-                              STATE_OFF, PATTERN)
+                              STATE_OFF, pattern)
         status, r0, r1, writes = vm.decode_job(1, 3, vm.Desc(bank, 0, words),
                                                vm.Desc(OUT_BANK, OUT_BASE[j], 40, dir_write=1),
                                                param, lambda b, w: image.get((b, w), 0))

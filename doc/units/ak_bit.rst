@@ -1,0 +1,565 @@
+.. ============================================================================
+.. ak_bit.rst : bit accelerator unit specification
+.. ============================================================================
+
+============================
+ak_bit Bit Accelerator
+============================
+
+1 Design
+========
+
+ak_bit works on LLR and bit streams between the demapper and the Viterbi
+decoder and after it. It deinterleaves LLRs by row-column parameters or by a
+permutation table, descrambles bits with a programmable LFSR whose seed can
+be recovered from the stream, computes a CRC of any polynomial up to 32 bits
+and packs and unpacks bits. It runs one job at a time from the common
+two-slot job queue.
+
+A job reads its input from the bank of descriptor slot 0 (port ``BIT_IN``),
+writes its output to the bank of slot 1 (``BIT_OUT``) and reads a
+permutation table from slot 2 (``BIT_TAB``). Slot 3 has no port.
+
+The deinterleaver holds the whole block in a buffer of sixteen single-port
+RAMs of 128 x 6 bits, so a block has at most 2,048 LLRs. It first writes the
+input into the buffer, up to sixteen LLRs per cycle, and then reads it out in
+output order, up to sixteen LLRs per cycle in row-column mode and one per
+cycle in table mode. The descrambler and the CRC share one engine that
+advances 32 bits per cycle by a 32 x 32 matrix over GF(2), which is built
+from the job's polynomial in eight cycles at the start of the job, while the
+first input beat is on its way.
+
+The unit is made of ``ak_bit`` (top), ``ak_job_queue`` (queue and start
+choice), ``ak_bit_ctl`` (checks, stream control, completion and kill),
+``ak_bit_deint`` (deinterleaver buffer), ``ak_bit_lfsr`` (matrix engine) and
+``ak_bit_word`` (word path of the bit jobs). The file list is
+``rtl/bit/ak_bit.f``.
+
+1.1 Data formats
+----------------
+
+Element ``e`` of a stream travels in beat ``e div 4``, lane ``e mod 4``, as
+the memory unit document gives. Within a 32-bit word the formats are the
+following.
+
+* LLR stream: LLR ``i`` is byte ``i mod 4`` (bits ``8b+7:8b`` with
+  ``b = i mod 4``) of word ``i div 4``. The LLR is the 6-bit two's
+  complement value in bits ``8b+5:8b``. Bits ``8b+7:8b+6`` are ignored on
+  input and written as copies of bit ``8b+5`` on output. A positive LLR
+  favours bit 0 and a negative one bit 1.
+* Bit stream: bit ``i`` is bit ``i mod 32`` of word ``i div 32``, so bit 0 of
+  word 0 comes first in time.
+* Table: entry ``j`` is halfword ``j mod 2`` of word ``j div 2``, bits 15:0
+  first, as an unsigned 16-bit number.
+
+Bytes or bits of the last output word that lie beyond the job's length are
+written as zero. The whole last word is written (its lane mask bit is set).
+
+2 Ports
+=======
+
+The ports are those of every execution unit, listed below. The three stream
+ports are indexed IN = 0, OUT = 1, TAB = 2 and are connected to
+``PORT_BIT_IN``, ``PORT_BIT_OUT`` and ``PORT_BIT_TAB``.
+
+.. list-table:: ak_bit ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - Clock and synchronous active-low reset
+   * - ``i_job_valid``, ``i_job``
+     - in
+     - logic, ``job_t``
+     - A job is offered
+   * - ``o_job_ready``
+     - out
+     - logic
+     - The queue has a free slot. Registered, low while ``i_rst_n`` is low.
+   * - ``o_idle``
+     - out
+     - logic
+     - Registered. No job queued or running and no completion pending.
+   * - ``i_bank_stat[16]``
+     - in
+     - ``bank_stat_t``
+     - Bank status from ak_mem, ``ticket_serve`` used
+   * - ``o_strm_req[3]``, ``i_strm_rsp[3]``, ``o_strm_ctl[3]``
+     - out, in, out
+     - stream types
+     - Stream ports IN, OUT, TAB
+   * - ``o_cpl_valid``, ``o_cpl``
+     - out
+     - logic, ``cpl_t``
+     - Completion record, offered until ``i_cpl_ready``
+   * - ``i_cpl_ready``
+     - in
+     - logic
+     - The record is taken
+   * - ``i_kill``
+     - in
+     - ``kill_t``
+     - Kill of a set of task groups, a level
+   * - ``o_kill_ack``
+     - out
+     - logic
+     - Registered kill acknowledge (section 3.5)
+
+3 Job control
+=============
+
+3.1 Queue and start
+-------------------
+
+Queueing, the ticket check, the start order and the fast start are those of
+the MAC cluster (its unit document, section 3.1). A queued job starts by
+sending ``load`` with the job's descriptor, as issued, on each of ports IN,
+OUT and TAB whose ``desc_valid`` bit is set. A fast job gets no load. Every
+job, refused or not, ends with ``drop`` on each of these ports whose
+``desc_valid`` bit is set, and then offers its completion record until
+``i_cpl_ready``. The next job starts at the earliest in the cycle after the
+record is taken.
+
+A job ends when its last output beat has been accepted and the OUT port
+shows ``idle``, or, for a job without output, when its last input beat has
+been taken and its result is formed.
+
+3.2 Configuration checks
+------------------------
+
+In the two cycles after its start, the unit checks the job as listed below.
+A job that fails any check is refused. It takes no read beat and writes
+nothing, its ports are dropped in the third cycle after the start, and it
+completes with status ``CST_ERROR`` and result word 0 holding one bit per
+failed check.
+
+.. list-table:: Configuration checks
+   :header-rows: 1
+
+   * - Bit
+     - Check
+     - Refused when
+   * - 0
+     - op
+     - The op code is not one of section 4. Bits 1 to 4 are then zero.
+   * - 1
+     - descriptors
+     - The set of valid descriptor slots is not exactly the set that the op
+       uses (section 4.1). Slot 3 is never used.
+   * - 2
+     - direction
+     - A used slot has the wrong ``dir``: IN and TAB must be 0 (read), OUT
+       must be 1 (write)
+   * - 3
+     - count
+     - A used and valid slot has a count (0 meaning 1,024) other than the
+       number of words given in section 4.1
+   * - 4
+     - parameters
+     - A parameter lies outside the range that section 4 gives for the op
+
+The descriptor mode, base, step and window are not checked. The memory unit
+checks every address (bounds fault).
+
+3.3 Completion record
+---------------------
+
+The record carries ``unit`` = ``UNIT_BIT`` and the job's ``ctx``, ``group``,
+``epoch`` and ``slot``. Its status is one of the following. The unit has no
+arithmetic that can saturate, so it never reports ``CST_SATURATED``.
+
+.. list-table:: Completion status
+   :header-rows: 1
+
+   * - Status
+     - Condition
+     - Result words
+   * - ``CST_DONE``
+     - The job completed
+     - As section 4 gives for the op
+   * - ``CST_ERROR``
+     - The job was refused (section 3.2)
+     - Word 0 the failed checks, word 1 zero
+   * - ``CST_BOUNDS``
+     - A used port reported ``fault``. The job stops as for a kill.
+     - Zero
+   * - ``CST_ABORTED``
+     - The job was stopped by a kill
+     - Zero
+
+3.4 Kill
+--------
+
+While ``i_kill.valid`` is high, for every group g set in ``i_kill.groups``:
+
+* a queued job of g is removed without a completion,
+* a running job of g stops at once. It takes no further read beat, lowers
+  ``wr_valid`` in the next cycle, so at most the write beat offered in the
+  cycle in which the kill is first seen is accepted, sends ``drop`` on each of
+  its valid ports two cycles after that cycle and offers a completion with
+  ``CST_ABORTED``,
+* a job of g offered while the kill is high is accepted and discarded
+  without a completion.
+
+``o_kill_ack`` is high, one register late, while ``i_kill.valid`` is high
+and no job of a killed group is queued or running. It rises at most
+4 cycles after ``i_kill.valid`` rises (the acknowledge bound), whatever the
+unit is doing and whether or not the completion has been taken. An assertion
+in ``ak_bit_ctl`` fails when ``i_kill.valid`` has been high for 4 cycles with
+``o_kill_ack`` low. Jobs of other groups continue.
+
+A bounds fault and a kill in the same cycle give ``CST_BOUNDS``.
+
+3.5 Reset
+---------
+
+``i_rst_n`` clears the queue, stops a running job without drops or a
+completion and clears every buffer of the unit except the deinterleaver RAMs,
+whose contents are never read before they are written by the same job. While
+``i_rst_n`` is low, and in the cycle in which it is first sampled low,
+``o_job_ready``, ``o_cpl_valid`` and every ``load``, ``drop``, ``rd_ready``
+and ``wr_valid`` are low. A job offered in the first cycle after reset is
+taken in the cycle after that.
+
+4 Jobs
+======
+
+4.1 Operations
+--------------
+
+The op code is the funct7 field of ``issue``. The following table gives the
+operations, the slots that each uses and the count that each slot must have.
+``n`` is the job's length in LLRs or bits (section 4.2 onward) and
+``ceil`` rounds up.
+
+.. list-table:: Operations
+   :header-rows: 1
+
+   * - Op
+     - Name
+     - IN count
+     - OUT count
+     - TAB count
+   * - 0x01
+     - DEINT_RC
+     - ceil(N / 4)
+     - ceil(N / 4)
+     - not used
+   * - 0x02
+     - DEINT_TAB
+     - ceil(N / 4)
+     - ceil(N / 4)
+     - ceil(N / 2)
+   * - 0x03
+     - DESCRAMBLE
+     - ceil(n / 32)
+     - ceil(n / 32)
+     - not used
+   * - 0x04
+     - CRC
+     - ceil((n + w) / 32)
+     - not used
+     - not used
+   * - 0x05
+     - PACK
+     - ceil(n / 4)
+     - ceil(n / 32)
+     - not used
+   * - 0x06
+     - UNPACK
+     - ceil(n / 32)
+     - ceil(n / 4)
+     - not used
+
+Reserved parameter bits are ignored. Parameter words that an op does not
+name are ignored.
+
+4.2 DEINT_RC
+------------
+
+The block is a matrix of R rows and C columns whose elements are groups of E
+consecutive LLRs, so it holds N = R x C x E LLRs. The interleaver wrote the
+block row by row and sent it column by column, so the input holds element
+(r, c) at position ``c R + r`` and the output holds it at position
+``r C + c``. In LLRs:
+
+``out[(r C + c) E + e] = in[(c R + r) E + e]``
+
+for every ``r < R``, ``c < C`` and ``e < E``.
+
+.. list-table:: Parameter word 0, DEINT_RC
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Range
+   * - 10:0
+     - R, rows
+     - 1 to 2,047
+   * - 21:11
+     - C, columns
+     - 1 to 2,047
+   * - 23:22
+     - log2 E, element size in LLRs (1, 2, 4, 8)
+     - 0 to 3
+
+The parameter check refuses R = 0, C = 0, N > 2,048, and
+``ceil(R E / 16) x C > 128``, which is the buffer's row limit. The result
+words are zero.
+
+In the buffer, LLR ``e`` of element (r, c) has row index
+``rho = r E + e`` and is held in RAM ``(c E + rho) mod 16`` at address
+``(rho div 16) x C + c``. These addresses are distinct, so a run of up to 16
+consecutive LLRs of one input column, or of one output row, falls in 16
+different RAMs. The write phase takes one input beat (16 LLRs) per cycle for
+each column that the beat touches, and the read phase forms one output beat
+per cycle for each row that the beat touches. A block with ``R E`` and
+``C E`` multiples of 16 therefore moves 16 LLRs per cycle each way.
+
+4.3 DEINT_TAB
+-------------
+
+Entry ``j`` of the table names the input position of output LLR ``j``:
+
+``out[j] = in[T[j]]`` if ``T[j] < N``, and ``out[j] = 0`` otherwise,
+
+for ``j < N``.
+
+.. list-table:: Parameter word 0, DEINT_TAB
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Range
+   * - 11:0
+     - N, LLRs
+     - 1 to 2,048
+
+Result word 0 is the number of table entries at or above N, word 1 zero. The
+write phase stores the input at up to 16 LLRs per cycle and the read phase
+gathers one LLR per cycle.
+
+4.4 DESCRAMBLE
+--------------
+
+The descrambler is additive. The sequence ``s`` obeys
+
+``s[i] = XOR over k in K of s[i - k]``
+
+where K is the set of tap distances, ``k`` in K when bit ``k - 1`` of the
+polynomial word is set (k = 1 to 32). The degree L is the largest tap. The
+seed is the first L bits of the sequence, ``s[i]`` = seed bit ``i`` for
+``i < L``. The output is ``out[i] = in[i] XOR s[i]`` for ``i < n``. For
+example, the polynomial ``x^7 + x^4 + 1`` has taps 7 and 4, polynomial word
+0x48 and L = 7.
+
+With ``recover`` set, the plaintext of the first L bits is taken as zero, so
+the seed is the first L input bits, seed bit ``i`` = ``in[i]``, and those
+output bits are zero.
+
+.. list-table:: Parameters, DESCRAMBLE
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Range
+   * - 0
+     - 15:0
+     - n, bits
+     - 1 to 32,768
+   * - 0
+     - 16
+     - recover
+     - 
+   * - 1
+     - 31:0
+     - Polynomial, bit ``k - 1`` for tap ``k``
+     - not zero
+   * - 2
+     - 31:0
+     - Seed, bits at and above L ignored
+     - 
+
+The parameter check refuses n = 0, n > 32,768, a zero polynomial, and
+``recover`` with n < L.
+
+.. list-table:: Result words, DESCRAMBLE
+   :header-rows: 1
+
+   * - Word
+     - Contents
+   * - 0
+     - The seed used, ``s[0]`` in bit 0 to ``s[L - 1]`` in bit L - 1, zero
+       above
+   * - 1
+     - The next seed, ``s[n]`` in bit 0 to ``s[n + L - 1]`` in bit L - 1,
+       zero above, so a job with this seed continues the sequence
+
+The engine advances 32 sequence bits per cycle, one word per cycle.
+
+4.5 CRC
+-------
+
+The CRC follows the usual parametrised model: width w, polynomial P (the
+coefficients of ``x^(w-1)`` down to ``x^0`` in bits ``w - 1`` to 0, with
+``x^w`` implied), initial value, input and output reflection and a final
+XOR. The message is the first n bits of the input stream, and the received
+CRC is the w bits after it.
+
+The register ``r`` of w bits starts at the initial value. The message bits
+are fed one at a time, each by
+
+``f = r[w-1] XOR b``, ``r = (r << 1) mod 2^w``, and ``r = r XOR P`` if f = 1.
+
+With ``refin`` = 1 the bits are fed in stream order. With ``refin`` = 0 they
+are fed a byte at a time, the eight stream bits ``8m`` to ``8m + 7`` as
+``8m + 7`` first and ``8m`` last, so a byte stored in memory is fed most
+significant bit first, and n must be a multiple of 8. The CRC is then
+
+``crc = (refout ? reflect_w(r) : r) XOR xorout``
+
+where ``reflect_w`` exchanges bits ``i`` and ``w - 1 - i``. The received
+value V holds stream bit ``n + i`` in bit ``i`` for ``i < w``, and the match
+flag is ``V == crc``. A CRC transmitted with its highest coefficient first
+matches with ``refout`` = 1. The catalogue's CRC-32 (w = 32, P = 0x04C11DB7,
+init and xorout 0xFFFFFFFF, refin = refout = 1) over the bytes of "123456789"
+stored one per byte in stream order gives 0xCBF43926.
+
+.. list-table:: Parameters, CRC
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Range
+   * - 0
+     - 15:0
+     - n, message bits
+     - 1 to 32,768
+   * - 0
+     - 21:16
+     - w, width
+     - 1 to 32
+   * - 0
+     - 22
+     - refin
+     - 
+   * - 0
+     - 23
+     - refout
+     - 
+   * - 1
+     - 31:0
+     - P, bits at and above w ignored
+     - 
+   * - 2
+     - 31:0
+     - Initial value, bits at and above w ignored
+     - 
+   * - 3
+     - 31:0
+     - Final XOR, bits at and above w ignored
+     - 
+
+The parameter check refuses n = 0, n > 32,768, w = 0, w > 32, and
+``refin`` = 0 with n not a multiple of 8.
+
+.. list-table:: Result words, CRC
+   :header-rows: 1
+
+   * - Word
+     - Contents
+   * - 0
+     - crc, zero above bit w - 1
+   * - 1
+     - Bit 0 the match flag, bits 31:1 zero
+
+The engine takes 32 message bits per cycle.
+
+4.6 PACK
+--------
+
+PACK takes one bit of each input byte: ``out[i]`` = bit ``s`` of byte ``i``
+of the input (byte ``i mod 4`` of word ``i div 4``), for ``i < n``. With
+``s`` = 5 it packs the hard decisions of LLRs (1 for a negative LLR), and
+with ``s`` = 0 it packs bits held one per byte.
+
+.. list-table:: Parameter word 0, PACK
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Range
+   * - 15:0
+     - n, bits
+     - 1 to 4,096
+   * - 18:16
+     - s, bit select
+     - 0 to 7
+
+The result words are zero. One input beat (16 bytes) is taken per cycle.
+
+4.7 UNPACK
+----------
+
+UNPACK turns each input bit into an LLR of magnitude M: ``out[i] = +M`` if
+bit ``i`` is 0 and ``-M`` if it is 1, for ``i < n``, written as in section 1.1.
+
+.. list-table:: Parameter word 0, UNPACK
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Range
+   * - 15:0
+     - n, bits
+     - 1 to 4,096
+   * - 20:16
+     - M, magnitude
+     - 0 to 31
+
+The result words are zero. One output beat (16 LLRs) is written per cycle.
+
+5 Performance
+=============
+
+Every job spends two cycles on its checks, the memory unit's load-to-first-beat
+latency on its first input beat, and the OUT port's write latency before it
+can drop. The target is that a deinterleave of 1,200 LLRs (R = 75, C = 16,
+E = 1), a descramble of 900 bits and a CRC-24 of 900 bits, issued back to
+back, take at most 450 cycles together from the first issue to the last
+completion. ``make test TESTS=bit_budget`` measures it through the top level
+and fails above 450.
+
+6 Requests that meet
+====================
+
+.. list-table:: Requests on one resource
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - A kill and the completion of a job of a killed group
+     - The record is offered as usual. The scheduler discards it by epoch.
+   * - A kill and a bounds fault of the running job in one cycle
+     - ``CST_BOUNDS``
+   * - A fast job and a queued job
+     - A fast job is only offered while ``o_idle`` is high, so none is queued
+   * - IN and OUT naming the same bank
+     - Refused by the controller at issue (BANK_TWICE fault)
+   * - A job writing a bank that the next job reads
+     - The tickets order them. The writing job drops OUT only after ``idle``.
+
+7 Verification
+==============
+
+The tests are listed in ``dv/tests/lists/bit.list``. Expected values come
+from NumPy implementations written from this document
+(``dv/unit/bit/bit_ref.py``) that run bit by bit, so they share no
+structure with the matrix engine or the banked buffer.

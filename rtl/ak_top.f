@@ -38,4 +38,11 @@ rtl/dfe/ak_dfe_pkg.sv
 rtl/dfe/ak_dfe_det.sv
 rtl/dfe/ak_dfe_chan.sv
 rtl/dfe/ak_dfe.sv
+rtl/bit/ak_bit_pkg.sv
+rtl/bit/ak_bit_ctl.sv
+rtl/bit/ak_bit_oq.sv
+rtl/bit/ak_bit_lfsr.sv
+rtl/bit/ak_bit_word.sv
+rtl/bit/ak_bit_deint.sv
+rtl/bit/ak_bit.sv
 rtl/top/ak_top.sv

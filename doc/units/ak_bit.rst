@@ -31,9 +31,9 @@ first input beat is on its way.
 
 The unit is made of ``ak_bit`` (top), ``ak_job_queue`` (queue and start
 choice), ``ak_bit_ctl`` (checks, stream control, completion and kill),
-``ak_bit_deint`` (deinterleaver buffer), ``ak_bit_lfsr`` (matrix engine) and
-``ak_bit_word`` (word path of the bit jobs). The file list is
-``rtl/bit/ak_bit.f``.
+``ak_bit_deint`` (deinterleaver buffer), ``ak_bit_lfsr`` (matrix engine),
+``ak_bit_word`` (word path of the bit jobs) and ``ak_bit_oq`` (eight-beat
+output queue toward OUT). The file list is ``rtl/bit/ak_bit.f``.
 
 1.1 Data formats
 ----------------
@@ -134,9 +134,11 @@ been taken and its result is formed.
 
 In the two cycles after its start, the unit checks the job as listed below.
 A job that fails any check is refused. It takes no read beat and writes
-nothing, its ports are dropped in the third cycle after the start, and it
-completes with status ``CST_ERROR`` and result word 0 holding one bit per
-failed check.
+nothing, and in the fourth cycle after the start its ports are dropped and
+its completion is offered, with status ``CST_ERROR`` and result word 0
+holding one bit per failed check. A job that names slot 3 is refused in the
+same way. Because slot 3 has no port, ak_mem skips its ticket at once, so
+the unit leaves slot 3 out of the queue's ticket check.
 
 .. list-table:: Configuration checks
    :header-rows: 1
@@ -153,8 +155,8 @@ failed check.
        uses (section 4.1). Slot 3 is never used.
    * - 2
      - direction
-     - A used slot has the wrong ``dir``: IN and TAB must be 0 (read), OUT
-       must be 1 (write)
+     - A used and valid slot has the wrong ``dir``: IN and TAB must be 0
+       (read), OUT must be 1 (write)
    * - 3
      - count
      - A used and valid slot has a count (0 meaning 1,024) other than the
@@ -207,11 +209,12 @@ While ``i_kill.valid`` is high, for every group g set in ``i_kill.groups``:
   without a completion.
 
 ``o_kill_ack`` is high, one register late, while ``i_kill.valid`` is high
-and no job of a killed group is queued or running. It rises at most
-4 cycles after ``i_kill.valid`` rises (the acknowledge bound), whatever the
-unit is doing and whether or not the completion has been taken. An assertion
-in ``ak_bit_ctl`` fails when ``i_kill.valid`` has been high for 4 cycles with
-``o_kill_ack`` low. Jobs of other groups continue.
+and no job of a killed group is queued or running. It rises 2 cycles after
+``i_kill.valid`` rises, in the cycle of the drops, and at most 3 cycles
+after it (the acknowledge bound), whatever the unit is doing and whether or
+not the completion has been taken. An assertion in ``ak_bit_ctl``
+(``a_kill_ack_bound``) fails when ``i_kill.valid`` has been high with
+``o_kill_ack`` low for 4 cycles in a row. Jobs of other groups continue.
 
 A bounds fault and a kill in the same cycle give ``CST_BOUNDS``.
 
@@ -531,11 +534,34 @@ The result words are zero. One output beat (16 LLRs) is written per cycle.
 
 Every job spends two cycles on its checks, the memory unit's load-to-first-beat
 latency on its first input beat, and the OUT port's write latency before it
-can drop. The target is that a deinterleave of 1,200 LLRs (R = 75, C = 16,
-E = 1), a descramble of 900 bits and a CRC-24 of 900 bits, issued back to
-back, take at most 450 cycles together from the first issue to the last
-completion. ``make test TESTS=bit_budget`` measures it through the top level
-and fails above 450.
+can drop. The descrambler and the CRC build their matrix in eight cycles,
+which overlap the first beat's latency. The target is that a deinterleave of
+1,200 LLRs (R = 75, C = 16, E = 1), a descramble of 900 bits and a CRC of
+900 bits, issued back to back, take at most 450 cycles together from the
+first issue to the last completion. The following table gives the measured
+figures. Both tests fail above 450 cycles.
+
+.. list-table:: Measured job times
+   :header-rows: 1
+
+   * - Quantity
+     - Cycles
+     - Make target
+   * - The three jobs through the top level, first issue to last completion
+     - 281
+     - ``make test TESTS=bit_budget``
+   * - The same jobs in the unit testbench, through the memory unit
+     - 282
+     - ``make test TESTS=bit_budget_unit_amber``
+   * - Of these, the deinterleave of 1,200 LLRs, issue to completion
+     - 187
+     - ``make test TESTS=bit_budget_unit_amber``
+   * - Descramble of 900 bits, after the deinterleave
+     - 51
+     - ``make test TESTS=bit_budget_unit_amber``
+   * - CRC of 900 bits, after the descramble
+     - 44
+     - ``make test TESTS=bit_budget_unit_amber``
 
 6 Requests that meet
 ====================
@@ -559,7 +585,47 @@ and fails above 450.
 7 Verification
 ==============
 
-The tests are listed in ``dv/tests/lists/bit.list``. Expected values come
-from NumPy implementations written from this document
-(``dv/unit/bit/bit_ref.py``) that run bit by bit, so they share no
-structure with the matrix engine or the banked buffer.
+The tests are listed in ``dv/tests/lists/bit.list`` and run with
+``make test TESTS='bit_*'``. Expected values come from NumPy and Python
+implementations written from this document (``dv/unit/bit/bit_ref.py``)
+that run bit by bit and LLR by LLR, so they share no structure with the
+matrix engine or the banked buffer. ``bit_ref.py`` checks its CRC against
+the catalogue values of CRC-32, CRC-16/CCITT-FALSE and CRC-24/OPENPGP, and
+the period of the ``x^7 + x^4 + 1`` sequence.
+
+The unit testbench (``dv/unit/bit/tb_bit.sv``) connects ak_bit to the
+memory unit's RTL, loads and reads the banks by back door, and inserts
+random stalls on the three ports and on ``i_cpl_ready``. Its scenarios are
+generated by ``dv/unit/bit/gen_case.py`` on fixed seeds.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Scenario
+     - What it checks
+   * - ``ops``
+     - Every op with edge shapes: a 1 x 1 block, 2,048 LLRs, element sizes
+       2 and 8, lengths of 1, 31, 32, 33 and 4,096, and the catalogue CRC-32
+   * - ``random``
+     - 24 random jobs of three groups with back-to-back issue and fast start
+   * - ``refuse``
+     - Each configuration check, slot 3 named, each followed at once by a
+       good job of another group
+   * - ``kill``
+     - A long job killed at a random point, a queued job of the same group
+       dropped without a completion, and another group's job behind them
+   * - ``reset``
+     - Reset in mid-job and a job offered in the first cycle after reset
+   * - ``bounds``
+     - A window that each kind of job leaves, giving ``CST_BOUNDS``
+   * - ``budget``
+     - The three jobs of section 5 against 450 cycles
+
+The top-level tests (``bit_top_*`` and ``bit_budget``) run firmware
+(``dv/tests/cases/top/bit_jobs.S`` and ``bit_budget.S``) on the real
+``ak_top``. Two tasks of two groups run random job tables, with two refused
+jobs each, and the abort tests abort one group at a random point and let its
+task run its table again. ``dv/unit/bit/top_case.py`` generates the tables
+and checks the result slots and output banks.
+
+The reference model has not yet been run against this unit.

@@ -78,7 +78,7 @@ module ak_top
   localparam logic CMAC1_BUILT = 1'b0;
   localparam logic CALU_BUILT = 1'b0;
   localparam logic VIT_BUILT = 1'b0;
-  localparam logic BIT_BUILT = 1'b0;
+  localparam logic BIT_BUILT = 1'b1;
   localparam logic DMA_BUILT = 1'b0;
   localparam logic [NUM_UNIT-1:0] UNITS_BUILT = {
     DMA_BUILT, BIT_BUILT, VIT_BUILT, CALU_BUILT, CMAC1_BUILT, CMAC0_BUILT
@@ -377,18 +377,23 @@ module ak_top
   // Bit accelerator
   // ===========================================================================
 
-  // Not built: the unit takes no job, completes nothing and acknowledges
-  // every kill at once, and its stream ports are idle.
-  assign job_ready[UNIT_BIT]      = 1'b0;
-  assign unit_idle[UNIT_BIT]      = 1'b0;
-  assign unit_cpl_valid[UNIT_BIT] = 1'b0;
-  assign unit_cpl[UNIT_BIT]       = '0;
-  assign kill_ack[UNIT_BIT]       = kill.valid;
-  assign strm_req[PORT_BIT_TAB:PORT_BIT_IN]  = '0;
-  assign strm_ctl[PORT_BIT_TAB:PORT_BIT_IN]  = '0;
-
-  logic unused_bit;
-  assign unused_bit = ^{unit_cpl_ready[UNIT_BIT], strm_rsp[PORT_BIT_TAB:PORT_BIT_IN]};
+  ak_bit u_bit (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_valid(job_valid[UNIT_BIT]),
+      .i_job      (job),
+      .o_job_ready(job_ready[UNIT_BIT]),
+      .o_idle     (unit_idle[UNIT_BIT]),
+      .i_bank_stat(bank_stat),
+      .o_strm_req (strm_req[PORT_BIT_TAB:PORT_BIT_IN]),
+      .i_strm_rsp (strm_rsp[PORT_BIT_TAB:PORT_BIT_IN]),
+      .o_strm_ctl (strm_ctl[PORT_BIT_TAB:PORT_BIT_IN]),
+      .o_cpl_valid(unit_cpl_valid[UNIT_BIT]),
+      .o_cpl      (unit_cpl[UNIT_BIT]),
+      .i_cpl_ready(unit_cpl_ready[UNIT_BIT]),
+      .i_kill     (kill),
+      .o_kill_ack (kill_ack[UNIT_BIT])
+  );
 
   // ===========================================================================
   // DMA

@@ -177,4 +177,37 @@
 #define AK_BANK_REG_BASE        (AK_REG_BASE + 0xA00u)
 #define AK_DMA_REG_BASE         (AK_REG_BASE + 0xB00u)
 
+/* ----------------------------------------------------------------------------
+ * Bit accelerator jobs (doc/units/ak_bit.rst)
+ * ------------------------------------------------------------------------- */
+
+#define AK_BIT_OP_DEINT_RC      0x01u
+#define AK_BIT_OP_DEINT_TAB     0x02u
+#define AK_BIT_OP_DESCRAMBLE    0x03u
+#define AK_BIT_OP_CRC           0x04u
+#define AK_BIT_OP_PACK          0x05u
+#define AK_BIT_OP_UNPACK        0x06u
+
+#define AK_BIT_RC_PARAM(rows, cols, esize_log) \
+  (((rows) & 0x7FFu) | (((cols) & 0x7FFu) << 11) | (((esize_log) & 0x3u) << 22))
+#define AK_BIT_SCRAMBLE_PARAM(bits, recover) \
+  (((bits) & 0xFFFFu) | (((recover) & 0x1u) << 16))
+#define AK_BIT_CRC_PARAM(bits, width, refin, refout) \
+  (((bits) & 0xFFFFu) | (((width) & 0x3Fu) << 16) | (((refin) & 0x1u) << 22) | \
+   (((refout) & 0x1u) << 23))
+#define AK_BIT_PACK_PARAM(count, select) \
+  (((count) & 0xFFFFu) | (((select) & 0x7u) << 16))
+#define AK_BIT_UNPACK_PARAM(bits, magnitude) \
+  (((bits) & 0xFFFFu) | (((magnitude) & 0x1Fu) << 16))
+
+/* Result word 0 of a refused job (status 4), one bit per failed check */
+#define AK_BIT_CHK_OP           (1u << 0)
+#define AK_BIT_CHK_DESC         (1u << 1)
+#define AK_BIT_CHK_DIR          (1u << 2)
+#define AK_BIT_CHK_COUNT        (1u << 3)
+#define AK_BIT_CHK_PARAM        (1u << 4)
+
+/* Result word 1 of a CRC job */
+#define AK_BIT_CRC_MATCH        (1u << 0)
+
 #endif /* AK_REGS_H */

@@ -32,6 +32,9 @@ plusargs=(+test="${test%%_*}" +prog=prog.hex +results=results.txt)
 if [[ $test == fft* ]]; then
   python3 dv/unit/top/fft_check.py gen "$test" "$seed" "$out/cases.txt"
   plusargs+=(+cases=cases.txt)
+elif [[ $test == bit* ]]; then
+  python3 dv/unit/bit/top_case.py gen "$test" "$seed" "$out"
+  plusargs+=(+cases=cases.txt)
 fi
 
 seed_number=$(python3 -c "import zlib,sys; print(zlib.crc32(sys.argv[1].encode()) % 100000)" "$seed")
@@ -43,6 +46,8 @@ grep -q "^PASS" "$out/sim.log" || { echo "FAIL $name: no pass line"; exit 1; }
 
 if [[ $test == fft* ]]; then
   python3 dv/unit/top/fft_check.py check "$out/cases.txt" "$out/results.txt"
+elif [[ $test == bit* ]]; then
+  python3 dv/unit/bit/top_case.py check "$test" "$seed" "$out"
 elif [[ $test == adjacent ]]; then
   python3 dv/unit/top/fft_check.py pairs "$out/results.txt"
 fi

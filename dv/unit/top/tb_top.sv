@@ -1750,6 +1750,84 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // Test: bit accelerator jobs from a command file (dv/unit/bit/top_case.py)
+  // ===========================================================================
+
+  int bit_first = -1;
+  int bit_last = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.job_valid[UNIT_BIT] && dut.job_ready[UNIT_BIT] && bit_first < 0) bit_first = cycle;
+    if (rst_n && dut.cpl_trace.valid && dut.cpl_trace.rec.unit == UNIT_BIT) bit_last = cycle;
+  end
+
+  task automatic test_bit();
+    string       cases_path;
+    string       results_path;
+    int          cases_fd;
+    int          results_fd;
+    string       command;
+    int          a;
+    int          b;
+    logic [31:0] value;
+
+    if (!$value$plusargs("cases=%s", cases_path)) fail("no +cases file");
+    if (!$value$plusargs("results=%s", results_path)) fail("no +results file");
+    cases_fd   = $fopen(cases_path, "r");
+    results_fd = $fopen(results_path, "w");
+    if (cases_fd == 0 || results_fd == 0) begin
+      fail("cannot open the case or result file");
+      return;
+    end
+    while ($fscanf(cases_fd, "%s", command) == 1) begin
+      case (command)
+        "bank":  begin void'($fscanf(cases_fd, "%d %d %h", a, b, value)); bank_write(a, b, value); end
+        "dtcm":  begin void'($fscanf(cases_fd, "%h %h", a, value)); apb_write(20'(a), value); end
+        "ctx":   begin
+          void'($fscanf(cases_fd, "%d %d", a, b));
+          grp_setup(b, 32'h0, 1, 1);
+          ctx_setup(a, b, 16'(1 << EV_SW));
+        end
+        "post":  begin void'($fscanf(cases_fd, "%d", a)); post_sw(a); end
+        "start": begin void'($fscanf(cases_fd, "%d", a)); ctx_start(a); end
+        "wait":  begin void'($fscanf(cases_fd, "%d %h", a, value)); wait_mbox(a, value); end
+        "delay": begin void'($fscanf(cases_fd, "%d", a)); wait_cycles(a); end
+        "abort": begin
+          // The restarted task runs its table again and sets its done word anew
+          void'($fscanf(cases_fd, "%d %d", a, b));
+          $display("abort of group %0d at cycle %0d, bit accelerator in state %0d with group %0d",
+                   a, cycle, dut.u_bit.u_ctl.state_r, dut.u_bit.u_ctl.job_r.group);
+          abort_group(a);
+          wait_kill_end();
+          mbox[b] = '0;
+        end
+        "dump":  begin
+          void'($fscanf(cases_fd, "%d %d %d", a, b, value));
+          for (int w = b; w < b + int'(value); w++) begin
+            logic [31:0] data;
+            bank_read(a, w, data);
+            $fdisplay(results_fd, "bank %0d %0d %08h", a, w, data);
+          end
+        end
+        "mbox":  begin
+          void'($fscanf(cases_fd, "%d %d", a, b));
+          for (int w = a; w < a + b; w++) $fdisplay(results_fd, "mbox %0d %08h", w, mbox[w]);
+        end
+        "budget": begin
+          void'($fscanf(cases_fd, "%d", a));
+          $display("bit jobs: %0d cycles from the first issue to the last completion, limit %0d",
+                   bit_last - bit_first, a);
+          $fdisplay(results_fd, "span %0d", bit_last - bit_first);
+          if (bit_first < 0 || bit_last < 0 || bit_last - bit_first > a) fail("bit job budget exceeded");
+        end
+        default: fail($sformatf("unknown command %s", command));
+      endcase
+    end
+    $fclose(cases_fd);
+    $fclose(results_fd);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1789,6 +1867,7 @@ module tb_top;
       "fft4":    test_fft4();
       "fftkill": test_fft_kill();
       "divyield": test_div_yield();
+      "bit":     test_bit();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -32,6 +32,7 @@ FILE_TEST = {
     "ak_ctl_issue.sv":    "ctl_jobs",
     "ak_ctl_mem.sv":      "ctl_random_amber",
     "ak_ctl_tcm.sv":      "ctl_random_amber",
+    "ak_bit_ctl.sv":      "bit_refuse_amber",
 }
 
 # Files that a generator writes
@@ -45,6 +46,7 @@ UNIT_TEST = {
     "cmac":  "cmac_random_mix_seed_amber",
     "dfe":   "dfe_random_amber",
     "cfg":   "cfg_windows_seed_amber",
+    "bit":   "bit_random_amber",
 }
 
 # -----------------------------------------------------------------------------

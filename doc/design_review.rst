@@ -224,3 +224,32 @@ review, numbered on from section 2.
      - At a plain yield the yielding context competes as if READY and
        continues when it ranks first.
      - ``top_edf_yield_background``
+   * - DR-18
+     - Several groups fail in one cycle: deadlines of equal value miss
+       together, both channels detect falsely and a bounds fault follows. The
+       sequencer served one group per sequence at 6 to 12 cycles each, so the
+       sixth group in its queue was released after more than 64 cycles.
+     - high
+     - Requests join a pending set. One sequence takes the whole set and
+       kill names a set of groups, so a request waits for at most the
+       sequence in progress. The watchdog requests every missed group in one
+       cycle.
+     - ``sched_abort_all_groups_seed_amber``,
+       ``sched_abort_all_groups_seed_birch`` (26 groups in one sequence, two
+       more during it, acknowledges at their bound), ``top_abort_all_groups``
+       (18 groups with contexts, banks, jobs or armed deadlines in one
+       sequence, two register aborts during it)
+   * - DR-19
+     - A unit never raises its kill acknowledge. The sequencer waits for
+       ever and no other group can be aborted. CMAC0 also lowered its
+       acknowledge for one cycle when it started the next job, because the
+       check looked at the finished job's group.
+     - high
+     - Every unit states its acknowledge bound and asserts it (CMAC 2
+       cycles, other units 8, ak_mem 20), and ak_sched_abort asserts the kill
+       length and the release of every accepted request. There is no
+       time-out that skips a unit. CMAC0 checks the group of the job it
+       holds next.
+     - ``a_kill_ack_bound`` in ak_cmac_ctl and ak_mem, ``a_kill_bound`` and
+       ``a_release_bound`` in ak_sched_abort, in every test;
+       ``top_give_under_job_abort`` fails on the earlier acknowledge

@@ -705,27 +705,34 @@ An abort of group g is requested by ``abort``, by a missed deadline, by an
 address-generator bounds fault of one of g's jobs, by a DMA error response
 and by a controller fault. Each request carries g's epoch at the time of the
 event that caused it. A request whose epoch is not g's current epoch, or that
-names a group already being aborted, is ignored. Within at most 64 cycles of
-the request:
+names a group already pending or being aborted, is ignored. Requests that are
+taken join a pending set of groups. An abort sequence takes the whole pending
+set at its start and aborts every group in it together, so a request taken
+while a sequence runs waits for that sequence only, whatever the number of
+groups that fail at once. A sequence aborts its set G as follows:
 
-* g's deadline is disarmed and its epoch advanced (first cycle),
-* g's contexts leave the controller, and every instruction of theirs in the
-  pipeline is squashed,
-* every queued or running job of g is dropped and its remaining bank writes
+* the deadlines of G are disarmed and their epochs advanced (first cycle),
+* the contexts of G leave the controller, and every instruction of theirs in
+  the pipeline is squashed,
+* every queued or running job of G is dropped and its remaining bank writes
   are squashed, and its completion is reported with status ABORTED to no one
   (the result slots are cleared),
-* every DMA descriptor of g is dropped,
-* every bank whose owner after pending operations is g is returned to its
-  home, and ownership operations that g ticketed before the abort take effect
+* every DMA descriptor of G is dropped,
+* every bank whose owner after pending operations is in G is returned to its
+  home, and ownership operations that G ticketed before the abort take effect
   in ticket order,
-* g's contexts are restarted at ``CTX_PC`` in WAITING with wait mask
+* the contexts of G are restarted at ``CTX_PC`` in WAITING with wait mask
   ``CTX_WAKE``, with x2 reloaded and their loops, descriptors, parameters,
   result slots and outstanding counts cleared,
-* ``GRP_ABORTS`` is incremented, the cause is recorded and the ABORT
-  interrupt status bit is set,
-* finally any capture channel whose packet group is g is re-armed.
+* ``GRP_ABORTS`` of each group is incremented, its cause is recorded and the
+  ABORT interrupt status bit is set,
+* finally any capture channel whose packet group is in G is re-armed.
 
-Other groups' jobs, contexts, tickets and capture are not touched.
+Every unit acknowledges the kill within a bound stated in its document, and
+the sequence waits for every acknowledge without a time-out. With those
+bounds every bank, unit slot and context of g is released within 64 cycles
+of the request, one sequence in progress included. Other groups' jobs,
+contexts, tickets and capture are not touched.
 
 9 Meeting requests
 ==================
@@ -757,8 +764,12 @@ address or resource.
    * - Two completions for one context in one cycle
      - Both records are written, one per cycle, in unit-number order.
    * - Two aborts at once
-     - Served one group at a time in request order. A second request for a
-       group already being aborted is ignored.
+     - Requests taken in one cycle, or while no sequence has started, are
+       aborted by one sequence. A request taken during a sequence is aborted
+       by the next one. A second request for a group already pending or being
+       aborted is ignored, and the cause recorded is that of the first
+       request taken (in one cycle: controller, bounds, DMA, missed deadline,
+       ``GRP_CMD``).
 
 10 Retire trace
 ===============
@@ -778,9 +789,11 @@ written. Completions discarded because their epoch is stale never appear.
 
 A third signal ``abort_trace`` of type ``abort_trace_t`` marks each abort
 sequence. ``first_valid`` is high for one cycle in the sequence's first cycle
-(deadline disarmed, epoch advanced, kill raised) with the group and cause, and
-``restart_valid`` is high for one cycle in the cycle in which the group's
-contexts are restarted.
+(deadlines disarmed, epochs advanced, kill raised) with ``first_groups``, the
+set of groups of the sequence, and ``cause``, which holds one cause per group
+and is meaningful for the groups of the set. ``restart_valid`` is high for one
+cycle in the cycle in which the contexts of the set are restarted, with the
+same set in ``restart_groups``.
 
 11 Rules for units not yet built
 ================================

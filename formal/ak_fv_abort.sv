@@ -17,6 +17,7 @@ module ak_fv_abort
     input logic [NUM_ABORT_SRC-1:0]              i_req_group,
     input logic [NUM_ABORT_SRC-1:0][EPOCH_W-1:0] i_req_epoch,
     input logic [              1:0][EPOCH_W-1:0] i_epoch,
+    input logic [              1:0]              i_miss,
 
     // Kill acknowledges
     input logic [NUM_KILL_ACK-1:0] i_kill_ack
@@ -31,17 +32,20 @@ module ak_fv_abort
   abort_req_t   [NUM_ABORT_SRC-1:0]              req;
   logic         [    NUM_GROUP-1:0][EPOCH_W-1:0] epoch;
   kill_t                                         kill;
-  group_op_t                                     first;
-  group_op_t                                     park;
-  group_op_t                                     restart;
-  abort_cause_e                                  cause;
-  group_op_t                                     rearm;
+  group_set_t                                    first;
+  group_set_t                                    park;
+  group_set_t                                    restart;
+  abort_cause_e [    NUM_GROUP-1:0]              cause;
+  group_set_t                                    rearm;
+  logic         [    NUM_GROUP-1:0]              miss;
   logic         [    NUM_GROUP-1:0]              accepted;
   logic         [    NUM_GROUP-1:0]              aborting;
   logic                                          busy;
 
   always_comb begin
     epoch = '0;
+    miss  = '0;
+    for (int g = 0; g < NG; g++) miss[g] = i_miss[g];
     for (int g = 0; g < NG; g++) epoch[g] = i_epoch[g];
     for (int k = 0; k < NUM_ABORT_SRC; k++) begin
       req[k].valid = i_req_valid[k];
@@ -55,6 +59,7 @@ module ak_fv_abort
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_req     (req),
+      .i_miss    (miss),
       .i_epoch   (epoch),
       .o_kill    (kill),
       .i_kill_ack(i_kill_ack),
@@ -85,7 +90,7 @@ module ak_fv_abort
       kill_len_r <= '0;
     end else begin
       for (int g = 0; g < NG; g++) begin
-        if (restart.valid && restart.group == GROUP_W'(g)) begin
+        if (restart.valid && restart.groups[g]) begin
           pending_r[g] <= 1'b0;
           wait_r[g]    <= '0;
         end else if (accepted[g]) begin
@@ -122,7 +127,7 @@ module ak_fv_abort
 
   for (genvar g = 0; g < NG; g++) begin : g_group
     s_abort_bound :
-    assert property (accepted[g] |-> ##[1:ABORT_MAX] (restart.valid && restart.group == GROUP_W'(g)));
+    assert property (accepted[g] |-> ##[1:ABORT_MAX] (restart.valid && restart.groups[g]));
   end
 `endif
 

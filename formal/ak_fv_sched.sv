@@ -65,7 +65,7 @@ module ak_fv_sched
   logic                        cpl_valid;
   cpl_t                        cpl;
   logic                        rearm_valid;
-  logic       [   GROUP_W-1:0] rearm_group;
+  logic       [ NUM_GROUP-1:0] rearm_groups;
   logic       [   NUM_IRQ-1:0] irq_set;
   logic       [    TIME_W-1:0] now;
   logic                        quiet;
@@ -141,7 +141,7 @@ module ak_fv_sched
       .o_kill       (kill),
       .i_kill_ack   (i_kill_ack),
       .o_rearm_valid(rearm_valid),
-      .o_rearm_group(rearm_group),
+      .o_rearm_groups(rearm_groups),
       .i_reg_req    (reg_req),
       .o_reg_rsp    (reg_rsp),
       .i_post_mask  ('0),
@@ -226,7 +226,7 @@ module ak_fv_sched
       kill_len_r   <= '0;
     end else begin
       for (int g = 0; g < NC; g++) begin
-        if (u_sched.abort_restart.valid && u_sched.abort_restart.group == GROUP_W'(g)) begin
+        if (u_sched.abort_restart.valid && u_sched.abort_restart.groups[g]) begin
           in_service_r[g] <= 1'b0;
           wait_r[g]       <= '0;
         end else if (u_sched.accepted[g]) begin
@@ -354,7 +354,7 @@ module ak_fv_sched
                                    !(sched.pick2_valid && pick2 == CTX_W'(c)));
     s_abort_bound :
     assert property (u_sched.accepted[c] |->
-                     ##[1:ABORT_MAX] (u_sched.abort_restart.valid && u_sched.abort_restart.group == GROUP_W'(c)));
+                     ##[1:ABORT_MAX] (u_sched.abort_restart.valid && u_sched.abort_restart.groups[c]));
     // a yielding context is READY the next cycle and named two cycles on,
     // or another context is
     s_yield_pick :

@@ -211,8 +211,8 @@ ports loaded, then drops them in the next cycle and completes with
 3.5 Kill
 --------
 
-While ``i_kill.valid`` is high, jobs of ``i_kill.group`` are handled as
-follows:
+While ``i_kill.valid`` is high, jobs of the groups in ``i_kill.groups`` are
+handled as follows:
 
 * a queued job of the group is removed from the queue without a completion,
 * a running job of the group stops at once: no further read beat is taken,
@@ -225,8 +225,10 @@ follows:
 A write beat can still be accepted in the cycle in which the kill is first
 seen. The drops of a stopped job are sent two cycles after that cycle.
 ``o_kill_ack`` is high, one register late, while ``i_kill.valid`` is high and
-no job of the group is queued or running. It rises at the earliest in the
-cycle of the drops. Jobs of other groups continue.
+no job of the set is queued or running. It rises at the earliest in the cycle
+of the drops and at the latest 2 cycles after the first kill cycle
+(``CMAC_ACK_MAX``), which ``a_kill_ack_bound`` asserts. Jobs of other groups
+continue.
 
 3.6 Reset
 ---------

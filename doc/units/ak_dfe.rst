@@ -84,11 +84,11 @@ The unit's ports are listed below. Types are those of the shared package.
    * - ``i_kill``
      - in
      - ``kill_t``
-     - Abort in progress for a group (level)
-   * - ``i_rearm_valid``, ``i_rearm_group``
+     - Abort in progress for a set of groups (level)
+   * - ``i_rearm_valid``, ``i_rearm_groups``
      - in
-     - 1, 5
-     - Pulse at the last step of an abort, naming the aborted group
+     - 1, 32
+     - Pulse at the last step of an abort, naming the set of aborted groups
    * - ``i_reg_req``, ``o_reg_rsp``
      - in, out
      - ``bus_req_t``, ``bus_rsp_t``

@@ -493,7 +493,20 @@ with h's queued jobs behind it. Tickets of other groups are not touched.
 A void job that its unit had started keeps its ticket until the unit drops
 the job's ports (section 4.2). ``o_kill_ack`` is high while ``i_kill`` is high
 and, one cycle earlier, no port was connected for g, no bank was owned by g
-and no started job of g held a ticket.
+and no started job of g held a ticket. Here g stands for every group of the
+set that ``i_kill.groups`` names.
+
+The acknowledge rises at most 20 cycles after the first kill cycle
+(``MEM_ACK_MAX``), which ``a_kill_ack_bound`` asserts. The bound holds when
+every unit sends the drops of a stopped job within ``KILL_UNIT_MAX`` = 8
+cycles of the first kill cycle. A bank owned by g has only tickets of g ahead
+of the point where it leaves g, because the tickets of other groups were
+issued before g became its final owner and were served before the bank
+reached g. Those tickets are void jobs, skipped one per cycle, stopped jobs,
+served when their drops arrive, and gives and releases of g. With at most
+four tickets per bank the last one is served by cycle 14, the return takes
+effect a cycle later, and the registered acknowledge follows, within 17
+cycles.
 
 8 Registers
 ===========

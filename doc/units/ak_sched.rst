@@ -32,7 +32,7 @@ The unit is built from these modules.
    * - ``ak_sched_cpl``
      - Completion arbiter and epoch filter
    * - ``ak_sched_abort``
-     - Abort request queue and sequencer
+     - Abort pending set and sequencer
    * - ``ak_sched_timer``
      - Four event timers
 
@@ -97,10 +97,10 @@ All ports are synchronous to ``i_clk``. Types are from ``ak_pkg``.
      - in
      - ``[7]``
      - Kill acknowledge, bit u of unit u, bit 6 of ak_mem
-   * - ``o_rearm_valid``, ``o_rearm_group``
+   * - ``o_rearm_valid``, ``o_rearm_groups``
      - out
-     - logic, ``[5]``
-     - Re-arm of the capture channels whose packet group is the group
+     - logic, ``[32]``
+     - Re-arm of the capture channels whose packet group is in the set
    * - ``i_reg_req``, ``o_reg_rsp``
      - in, out
      - ``bus_req_t``, ``bus_rsp_t``
@@ -120,12 +120,12 @@ All ports are synchronous to ``i_clk``. Types are from ``ak_pkg``.
    * - ``o_quiet``
      - out
      - logic
-     - No job outstanding and no abort queued or running
+     - No job outstanding and no abort pending or running
    * - ``o_abort_trace``
      - out
      - ``abort_trace_t``
-     - First cycle (group, cause) and restart cycle (group) of each abort
-       sequence, for the top-level testbench
+     - First cycle (set of groups, cause per group) and restart cycle (set
+       of groups) of each abort sequence, for the top-level testbench
 
 3 Contexts
 ==========
@@ -293,10 +293,13 @@ record's epoch. ``o_cpl_ready`` is low during reset.
 The time is a 32-bit count that starts at zero after reset. Every cycle the
 watchdog compares each armed group's absolute deadline with the time. A group
 whose time minus deadline is positive as a signed 32-bit number has missed.
-A deadline written in a cycle is first compared one cycle later. One missed
-group is served per cycle, lowest number first: it is disarmed, its
-``GRP_MISSES`` is incremented, MISS is raised, and an abort with cause MISS
-and the group's epoch is requested.
+A deadline written in a cycle is first compared one cycle later. Every group
+that has missed is served in the same cycle: it is disarmed, its
+``GRP_MISSES`` is incremented, MISS is raised, and the set of missed groups
+requests an abort with cause MISS one cycle later. A group whose abort starts
+in that cycle is disarmed by the abort and not counted as a miss. The miss
+set needs no epoch, because an armed deadline always belongs to the group's
+current epoch.
 
 When several sources write one group's deadline in one cycle, an abort's
 first cycle disarms over everything, then a miss disarms, then an arm
@@ -310,20 +313,22 @@ first cycle disarms over everything, then a miss disarms, then an arm
 ------------
 
 Requests come from the controller, the completion arbiter (BOUNDS), the DMA
-unit, the watchdog (MISS) and ``GRP_CMD`` (SW). The controller sends the
-epoch of the requesting context's own group. A controller request with cause
-SW (the ``abort`` instruction) may name another group, so it is taken with
-the named group's current epoch and is never stale. A request is dropped when its
-epoch differs from the group's current epoch, when the group is queued or
-being aborted, or when an earlier source in the same cycle names the same
-group (sources in the order just given). Accepted requests enter a queue of
-32 entries in request order and are served one at a time.
+unit, the watchdog (MISS, a set of groups) and ``GRP_CMD`` (SW). The
+controller sends the epoch of the requesting context's own group. A
+controller request with cause SW (the ``abort`` instruction) may name another
+group, so it is taken with the named group's current epoch and is never
+stale. A request is dropped when its epoch differs from the group's current
+epoch, or when the group is pending or in the running sequence. Requests that
+are taken set the group's bit in a pending set of 32 bits, with the cause of
+the first source in the order just given.
 
 6.2 Steps
 ---------
 
-The sequence for group g takes these cycles, counted from the cycle after the
-request is accepted (cycle 0).
+A sequence starts when no sequence runs and the pending set is not empty. It
+takes the whole set G and clears it, so requests taken from then on wait for
+the next sequence. The sequence takes these cycles, counted from the cycle
+after the first request of G is taken (cycle 0).
 
 .. list-table:: Abort sequence
    :header-rows: 1
@@ -331,52 +336,89 @@ request is accepted (cycle 0).
    * - Cycle
      - Step
    * - 0
-     - The queue head is taken.
+     - The pending set is taken as G.
    * - 1 (first)
-     - g is disarmed and its epoch advanced. ``o_kill`` is asserted with
-       group g and g's contexts are parked (``o_sched.park``). A parked
-       context is not READY and ignores leaves and runs.
+     - Every group of G is disarmed and its epoch advanced. ``o_kill`` is
+       asserted with the set G and the contexts of G are parked
+       (``o_sched.park``). A parked context is not READY and ignores leaves
+       and runs.
    * - 2 and later
      - Wait until every bit of ``i_kill_ack`` is set.
    * - n
-     - Restart step (``o_abort_trace.restart_valid``). Every context of g
+     - Restart step (``o_abort_trace.restart_valid``). Every context of G
        that is not IDLE is set to WAITING with wait mask ``CTX_WAKE``, its
        pending events and outstanding counts are cleared, and
-       ``HALT_PENDING`` and ``STEP`` are cleared. ``GRP_ABORTS`` is
-       incremented and the cause recorded. Kill and park are still asserted.
+       ``HALT_PENDING`` and ``STEP`` are cleared. ``GRP_ABORTS`` of each
+       group is incremented and its cause recorded. Kill and park are still
+       asserted.
    * - n + 1
      - ``restart`` pulses for those contexts, which are now WAITING. Kill and
-       park drop, ``o_rearm_valid`` pulses with group g, and the ABORT
+       park drop, ``o_rearm_valid`` pulses with the set G, and the ABORT
        interrupt status bit is raised.
    * - n + 2
-     - The next queued group may be taken.
+     - The pending set may be taken by the next sequence.
 
-A context of g that is IDLE stays IDLE. A HALTED context of g is restarted
+A context of G that is IDLE stays IDLE. A HALTED context of G is restarted
 like the others.
 
 6.3 Kill acknowledge
 --------------------
 
 Every unit and ak_mem drives its ``i_kill_ack`` bit high while it sees kill
-and has finished dropping the group's work. The bit may be combinational or
-one register behind kill, but no later. The acknowledge is not looked at in
-the first cycle of kill, and kill is low for at least two cycles between two
-sequences, so an acknowledge of one sequence is never taken for the next. A
-unit that is not built ties its bit to ``o_kill.valid``.
+and has finished dropping the work of the groups in the set. The bit may be
+combinational or one register behind kill, but no later. The acknowledge is
+not looked at in the first cycle of kill, and kill is low for at least two
+cycles between two sequences, so an acknowledge of one sequence is never
+taken for the next. The sequencer has no time-out. Each unit states its
+bound in its own document and asserts it. The following table gives the
+bounds, counted from the first kill cycle, as the package constants
+``KILL_UNIT_MAX`` and ``KILL_ACK_MAX`` set them.
+
+.. list-table:: Kill acknowledge bounds
+   :header-rows: 1
+
+   * - Acknowledge
+     - Bound (cycles)
+     - Stated in
+   * - ak_cmac
+     - 2
+     - ak_cmac.rst, section on abort
+   * - Every other unit
+     - at most ``KILL_UNIT_MAX`` = 8, drop pulse of a stopped job included
+     - its own document
+   * - ak_mem
+     - 20 (``MEM_ACK_MAX``), at most ``KILL_ACK_MAX`` = 24
+     - ak_mem.rst, section on abort
+   * - Unit not built
+     - 0, its bit is tied to ``o_kill.valid``
+     - ak_top.rst
+
+ak_sched_abort asserts that kill lasts at most ``KILL_ACK_MAX`` + 2 cycles
+and that every accepted request reaches its restart step within
+2 ``KILL_ACK_MAX`` + 7 cycles.
 
 6.4 Release time
 ----------------
 
 With every acknowledge arriving one cycle after kill, the restart step comes
 4 cycles, and the ``restart`` pulse and the capture re-arm 5 cycles, after the
-cycle in which the request is presented. A unit's drop time adds to this directly, and a request that
-waits behind another group's sequence adds that sequence. The target is that
-the sequence releases everything within 64 cycles of the request. The
-scheduler testbench checks the 4 and 5 cycles with immediate acknowledges,
-and measures every release against the target with acknowledges delayed by
-up to 20 cycles and with two groups queued (``make test TESTS='sched_abort*'``).
-The longest release printed by the two listed seeds is 33 cycles, against the
-64-cycle target.
+cycle in which the request is presented. Let W be the number of cycles that
+the sequence waits for its acknowledges, at most ``KILL_ACK_MAX``. A sequence
+then lasts W + 4 cycles from its first cycle to the cycle in which the next
+one can take the pending set. The longest wait is that of a request taken in
+the cycle in which another sequence takes its set: it waits W + 4 cycles for
+that sequence and 1 + W + 2 cycles in its own, so its contexts are restarted
+2W + 7 cycles after the request. With W at most 24 that is 55 cycles, inside
+the 64-cycle target, and it does not grow with the number of groups that fail
+together.
+
+The scheduler testbench checks the 4 and 5 cycles with immediate
+acknowledges, measures every release against the target with acknowledges
+delayed by up to 20 cycles, and in ``all`` aborts 26 groups in one sequence
+(24 deadlines missing in one cycle, with controller and DMA requests in the
+same cycle) with acknowledges at the bound and two more requests arriving
+during that sequence (``make test TESTS='sched_abort*'``). The longest release
+there is 48 cycles, against the 64-cycle target.
 
 7 Reset and registers
 =====================
@@ -419,13 +461,18 @@ with ``make test TESTS='sched_*'``. The table lists what each test checks.
      - the 4 and 5-cycle restart and re-arm with prompt acknowledges, the
        release time against 64 cycles with delayed acknowledges, stale and
        duplicate requests, an abort of another group by the ``abort``
-       instruction, two aborts queued, an abort by a bounds completion,
+       instruction, two groups in one sequence, an abort by a bounds completion,
        random request bursts, choices and ``run_first`` two cycles after a
        request, a context moved into a group being aborted. In every test
        a monitor checks that no choice names a parked context.
    * - ``miss``
      - ``done`` slack, a missed deadline with its count, cause and release,
        the detect arm
+   * - ``all``
+     - 24 deadlines missing in one cycle beside controller and DMA
+       requests, all 26 groups in one sequence, two requests during it in the
+       next sequence, a repeated request ignored, every release within 64
+       cycles with acknowledges at the bound
    * - ``debug``
      - cycle counters, halt of a running and of a READY context, single step,
        resume, a fault leave with its interrupt and fault record

@@ -170,8 +170,8 @@ per unit, port or channel is indexed in the order of the shared package.
      - ``ev_post_t [4]``
      - ak_dfe
      - ak_sched
-   * - ``rearm_valid``, ``rearm_group``
-     - 1, 5
+   * - ``rearm_valid``, ``rearm_groups``
+     - 1, 32
      - ak_sched
      - ak_dfe
    * - ``dfe_overflow``

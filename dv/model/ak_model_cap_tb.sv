@@ -94,7 +94,7 @@ module ak_model_cap_tb;
       .o_ev_post     (dfe_ev),
       .i_kill        ('0),
       .i_rearm_valid (1'b0),
-      .i_rearm_group ('0),
+      .i_rearm_groups('0),
       .i_reg_req     (reg_req),
       .o_reg_rsp     (reg_rsp),
       .o_overflow    (overflow)

@@ -60,11 +60,13 @@ class ak_retire_monitor;
         ak_tb_log::error("abort: abort trace valid bits are unknown");
       end
       if (abt.first_valid === 1'b1) begin
-        if (log_fd != 0) begin
-          $fdisplay(log_fd, "%0d abort group=%0d cause=%0d", since_reset, abt.first_group,
-                    abt.cause);
+        for (int g = 0; g < NUM_GROUP; g++) begin
+          if (abt.first_groups[g] !== 1'b1) continue;
+          if (log_fd != 0) begin
+            $fdisplay(log_fd, "%0d abort group=%0d cause=%0d", since_reset, g, abt.cause[g]);
+          end
+          sb.abort_first(g, int'(abt.cause[g]));
         end
-        sb.abort_first(int'(abt.first_group), int'(abt.cause));
       end
 
       rec = vif.cb.rec;
@@ -86,8 +88,11 @@ class ak_retire_monitor;
       end
 
       if (abt.restart_valid === 1'b1) begin
-        if (log_fd != 0) $fdisplay(log_fd, "%0d restart group=%0d", since_reset, abt.restart_group);
-        sb.abort_restart(int'(abt.restart_group));
+        for (int g = 0; g < NUM_GROUP; g++) begin
+          if (abt.restart_groups[g] !== 1'b1) continue;
+          if (log_fd != 0) $fdisplay(log_fd, "%0d restart group=%0d", since_reset, g);
+          sb.abort_restart(g);
+        end
       end
     end
   endtask

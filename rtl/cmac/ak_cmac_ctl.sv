@@ -567,7 +567,7 @@ module ak_cmac_ctl
 
       idle_r <= (state_nxt == ST_IDLE) && i_queue_empty_nxt && !start_fast;
       kill_ack_r <= i_kill.valid && !i_queue_has_group
-                 && !(running_nxt && i_kill.groups[job_r.group]);
+                 && !(running_nxt && i_kill.groups[job_nxt.group]);
     end
   end
 
@@ -632,5 +632,17 @@ module ak_cmac_ctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_strm_ctl[0].load && o_strm_ctl[0].drop) && !(o_strm_ctl[1].load && o_strm_ctl[1].drop)
     && !(o_strm_ctl[2].load && o_strm_ctl[2].drop));
+
+  // Acknowledge bound
+  logic [7:0] kill_len_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_kill.valid) kill_len_r <= '0;
+    else if (kill_len_r != '1) kill_len_r <= kill_len_r + 8'd1;
+  end
+
+  a_kill_ack_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_kill.valid && kill_len_r >= 8'(CMAC_ACK_MAX) |-> o_kill_ack);
 
 endmodule

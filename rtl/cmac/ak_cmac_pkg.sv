@@ -16,6 +16,9 @@ package ak_cmac_pkg;
   localparam logic [OP_W-1:0] CMAC_OP_VMUL = 7'h04;
   localparam logic [OP_W-1:0] CMAC_OP_MATVEC = 7'h05;
 
+  // Kill acknowledge at most this many cycles after the first kill cycle
+  localparam int unsigned CMAC_ACK_MAX = 2;
+
   localparam int unsigned NUM_CPORT = 3;
   localparam int unsigned CPORT_A = 0;
   localparam int unsigned CPORT_B = 1;

@@ -417,6 +417,13 @@ package ak_pkg;
   localparam int unsigned NUM_KILL_ACK = NUM_UNIT + 1;
   localparam int unsigned KILL_ACK_MEM = NUM_UNIT;
 
+  // Kill acknowledge bounds, counted from the first kill cycle. A unit has
+  // dropped the killed jobs, pulsed drop for a stopped one and raised its
+  // acknowledge after KILL_UNIT_MAX cycles, and ak_mem, which waits for those
+  // drops, after KILL_ACK_MAX. Two sequences fit the 64-cycle release.
+  localparam int unsigned KILL_UNIT_MAX = 8;
+  localparam int unsigned KILL_ACK_MAX  = 24;
+
   // Interrupt status bits
   localparam int unsigned NUM_IRQ      = 6;
   localparam int unsigned IRQ_ABORT    = 0;
@@ -474,13 +481,14 @@ package ak_pkg;
     cpl_t rec;
   } cpl_trace_t;
 
-  // Abort trace, first cycle and restart cycle of each sequence, read by testbenches
+  // Abort trace, first cycle and restart cycle of each sequence, read by
+  // testbenches. A sequence aborts a set of groups, each with its own cause.
   typedef struct packed {
-    logic               first_valid;
-    logic [GROUP_W-1:0] first_group;
-    abort_cause_e       cause;
-    logic               restart_valid;
-    logic [GROUP_W-1:0] restart_group;
+    logic                             first_valid;
+    logic [NUM_GROUP-1:0]             first_groups;
+    abort_cause_e [NUM_GROUP-1:0]     cause;
+    logic                             restart_valid;
+    logic [NUM_GROUP-1:0]             restart_groups;
   } abort_trace_t;
 
   // Scalar bank access (controller and APB)

@@ -28,7 +28,7 @@ module ak_dfe
     output ev_post_t [2*NUM_CHAN-1:0] o_ev_post,
     input  kill_t                     i_kill,
     input  logic                      i_rearm_valid,
-    input  logic     [   GROUP_W-1:0] i_rearm_group,
+    input  logic     [ NUM_GROUP-1:0] i_rearm_groups,
 
     // Register bus
     input  bus_req_t i_reg_req,
@@ -361,25 +361,25 @@ module ak_dfe
     ak_dfe_chan #(
         .CHAN(c)
     ) u_chan (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_cfg        (cfg_r[c]),
-        .i_trig       (trig_r[c] || det_fire[c]),
-        .i_rel_valid  (rel_r[c]),
-        .i_rel_index  (rel_index_r),
-        .i_stat_clear (stat_clear_r[c]),
-        .i_port_valid (s0_valid_r),
-        .i_bank_stat  (i_bank_stat),
-        .i_kill       (i_kill),
-        .i_rearm_valid(i_rearm_valid),
-        .i_rearm_group(i_rearm_group),
-        .o_accept     (accept[c]),
-        .o_word       (word[c]),
-        .o_own        (own[c]),
-        .o_detect     (detect[c]),
-        .o_wmark      (wmark[c]),
-        .o_drop       (drop[c]),
-        .o_stat       (stat[c])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_cfg         (cfg_r[c]),
+        .i_trig        (trig_r[c] || det_fire[c]),
+        .i_rel_valid   (rel_r[c]),
+        .i_rel_index   (rel_index_r),
+        .i_stat_clear  (stat_clear_r[c]),
+        .i_port_valid  (s0_valid_r),
+        .i_bank_stat   (i_bank_stat),
+        .i_kill        (i_kill),
+        .i_rearm_valid (i_rearm_valid),
+        .i_rearm_groups(i_rearm_groups),
+        .o_accept      (accept[c]),
+        .o_word        (word[c]),
+        .o_own         (own[c]),
+        .o_detect      (detect[c]),
+        .o_wmark       (wmark[c]),
+        .o_drop        (drop[c]),
+        .o_stat        (stat[c])
     );
   end
 

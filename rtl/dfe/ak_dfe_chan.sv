@@ -22,10 +22,10 @@ module ak_dfe_chan
     input logic [NUM_SPORT-1:0] i_port_valid,
 
     // Bank owners and abort
-    input bank_stat_t [NUM_BANK-1:0] i_bank_stat,
-    input kill_t                     i_kill,
-    input logic                      i_rearm_valid,
-    input logic       [ GROUP_W-1:0] i_rearm_group,
+    input bank_stat_t [ NUM_BANK-1:0] i_bank_stat,
+    input kill_t                      i_kill,
+    input logic                       i_rearm_valid,
+    input logic       [NUM_GROUP-1:0] i_rearm_groups,
 
     // Capture decision for the registered sample
     output logic               o_accept,
@@ -134,7 +134,7 @@ module ak_dfe_chan
 
   assign kill_group  = i_kill.valid && i_kill.groups[i_cfg.group];
   assign kill_rise   = kill_group && !kill_seen_r;
-  assign rearm_group = i_rearm_valid && (i_rearm_group == i_cfg.group);
+  assign rearm_group = i_rearm_valid && i_rearm_groups[i_cfg.group];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

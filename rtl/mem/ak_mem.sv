@@ -404,6 +404,19 @@ module ak_mem
     a_home_kind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bank_stat[b].home.kind != OWN_GROUP);
   end
+
+  // Acknowledge bound, with every unit dropping its killed job within
+  // KILL_UNIT_MAX cycles
+  logic [7:0] kill_len_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_kill.valid) kill_len_r <= '0;
+    else if (kill_len_r != '1) kill_len_r <= kill_len_r + 8'd1;
+  end
+
+  a_kill_ack_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_kill.valid && kill_len_r >= 8'(MEM_ACK_MAX) |-> o_kill_ack);
 `endif
 
 endmodule

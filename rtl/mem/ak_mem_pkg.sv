@@ -10,6 +10,9 @@ package ak_mem_pkg;
   // Sizes
   // ===========================================================================
 
+  // Kill acknowledge at most this many cycles after the first kill cycle
+  localparam int unsigned MEM_ACK_MAX = 20;
+
   localparam int unsigned FIFO_DEPTH = 8;
   localparam int unsigned FIFO_AW = 3;
   localparam int unsigned FIFO_CW = 4;

@@ -36,8 +36,8 @@ module ak_sched
     input  logic  [NUM_KILL_ACK-1:0] i_kill_ack,
 
     // Capture re-arm to ak_dfe
-    output logic               o_rearm_valid,
-    output logic [GROUP_W-1:0] o_rearm_group,
+    output logic                 o_rearm_valid,
+    output logic [NUM_GROUP-1:0] o_rearm_groups,
 
     // Registers and status to ak_cfg
     input  bus_req_t               i_reg_req,
@@ -92,16 +92,16 @@ module ak_sched
   logic         [    NUM_GROUP-1:0][          2:0] grp_prio;
   group_op_t    [   2*NUM_CHAN-1:0]                detect;
   group_op_t                                       done_op;
-  abort_req_t                                      miss_req;
+  logic         [    NUM_GROUP-1:0]                miss_set;
   abort_req_t                                      reg_abort_req;
 
   // Abort sequencer
   abort_req_t   [NUM_ABORT_SRC-1:0]                abort_req;
-  group_op_t                                       abort_first;
-  group_op_t                                       abort_park;
-  group_op_t                                       abort_restart;
-  group_op_t                                       abort_rearm;
-  abort_cause_e                                    abort_cause;
+  group_set_t                                      abort_first;
+  group_set_t                                      abort_park;
+  group_set_t                                      abort_restart;
+  group_set_t                                      abort_rearm;
+  abort_cause_e [    NUM_GROUP-1:0]                abort_cause;
   logic         [    NUM_GROUP-1:0]                aborting;
   logic         [    NUM_GROUP-1:0]                accepted;
   logic         [      NUM_CTX-1:0]                doomed;
@@ -248,7 +248,7 @@ module ak_sched
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      parked[c]  = abort_park.valid && abort_park.group == group_r[c];
+      parked[c]  = abort_park.valid && abort_park.groups[group_r[c]];
       ready[c]   = (state_r[c] == CS_READY) && !parked[c];
       // the group after this cycle's CTX_GROUP write
       doomed[c]  = aborting[group_next[c]] || accepted[group_next[c]];
@@ -274,7 +274,7 @@ module ak_sched
       ctrl    = (ctrl_wr && reg_ctx == CTX_W'(c)) ? acc.wdata[3:0] : 4'd0;
       to_halt = 1'b0;
 
-      if (abort_restart.valid && abort_restart.group == group_r[c]) begin
+      if (abort_restart.valid && abort_restart.groups[group_r[c]]) begin
         // abort restart of a started context
         if (state_r[c] != CS_IDLE) begin
           state_nxt[c]     = CS_WAITING;
@@ -361,14 +361,14 @@ module ak_sched
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       logic wipe;
-      wipe           = restart_nxt[c] || (abort_restart.valid && abort_restart.group == group_r[c]);
+      wipe           = restart_nxt[c] || (abort_restart.valid && abort_restart.groups[group_r[c]]);
       pending_nxt[c] = wipe ? '0 : ((pending_r[c] & ~ev_clear[c]) | ev_set[c]);
       for (int u = 0; u < NUM_UNIT; u++) begin
         logic inc;
         logic dec;
         inc = i_ctl.issue_valid && i_ctl.issue_ctx == CTX_W'(c) && i_ctl.issue_unit == unit_e'(u);
         dec = take_valid && take.ctx == CTX_W'(c) && take.unit == unit_e'(u);
-        if (abort_restart.valid && abort_restart.group == group_r[c]) jobs_nxt[c][u] = '0;
+        if (abort_restart.valid && abort_restart.groups[group_r[c]]) jobs_nxt[c][u] = '0;
         else jobs_nxt[c][u] = jobs_r[c][u] + JOBCNT_W'(inc) - JOBCNT_W'(dec);
       end
     end
@@ -431,7 +431,7 @@ module ak_sched
       .i_reg          (acc),
       .o_reg          (ans_group),
       .o_reg_abort    (reg_abort_req),
-      .o_miss         (miss_req),
+      .o_miss         (miss_set),
       .o_armed        (grp_armed),
       .o_abs          (grp_abs),
       .o_epoch        (grp_epoch),
@@ -448,13 +448,13 @@ module ak_sched
   end
   assign abort_req[1] = bounds_req;
   assign abort_req[2] = i_abort_dma;
-  assign abort_req[3] = miss_req;
-  assign abort_req[4] = reg_abort_req;
+  assign abort_req[3] = reg_abort_req;
 
   ak_sched_abort u_abort (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_req     (abort_req),
+      .i_miss    (miss_set),
       .i_epoch   (grp_epoch),
       .o_kill    (kill_seq),
       .i_kill_ack(i_kill_ack),
@@ -554,18 +554,18 @@ module ak_sched
     o_kill.valid = kill_seq.valid && i_rst_n;
   end
 
-  assign o_cpl_valid   = cpl_valid_seq && i_rst_n;
-  assign o_rearm_valid = abort_rearm.valid && i_rst_n;
-  assign o_rearm_group = abort_rearm.group;
-  assign o_time        = now_r;
-  assign o_quiet       = !abort_busy && (busy == '0);
+  assign o_cpl_valid    = cpl_valid_seq && i_rst_n;
+  assign o_rearm_valid  = abort_rearm.valid && i_rst_n;
+  assign o_rearm_groups = abort_rearm.groups;
+  assign o_time         = now_r;
+  assign o_quiet        = !abort_busy && (busy == '0);
 
   always_comb begin
-    o_abort_trace.first_valid   = abort_first.valid && i_rst_n;
-    o_abort_trace.first_group   = abort_first.group;
-    o_abort_trace.cause         = abort_cause;
-    o_abort_trace.restart_valid = abort_restart.valid && i_rst_n;
-    o_abort_trace.restart_group = abort_restart.group;
+    o_abort_trace.first_valid    = abort_first.valid && i_rst_n;
+    o_abort_trace.first_groups   = abort_first.groups;
+    o_abort_trace.cause          = abort_cause;
+    o_abort_trace.restart_valid  = abort_restart.valid && i_rst_n;
+    o_abort_trace.restart_groups = abort_restart.groups;
   end
 
   always_ff @(posedge i_clk) begin
@@ -574,7 +574,7 @@ module ak_sched
     end else begin
       o_irq_set            <= '0;
       o_irq_set[IRQ_ABORT] <= abort_restart.valid;
-      o_irq_set[IRQ_MISS]  <= miss_req.valid;
+      o_irq_set[IRQ_MISS]  <= miss_set != '0;
       o_irq_set[IRQ_FAULT] <= irq_fault;
       o_irq_set[IRQ_DEBUG] <= irq_debug;
     end

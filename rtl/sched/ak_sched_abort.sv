@@ -1,5 +1,5 @@
 // =============================================================================
-// ak_sched_abort.sv : abort request queue and sequencer
+// ak_sched_abort.sv : abort pending set and sequencer
 // =============================================================================
 
 module ak_sched_abort
@@ -9,8 +9,9 @@ module ak_sched_abort
     input logic i_clk,
     input logic i_rst_n,
 
-    // Requests, lower index first within a cycle
+    // Requests, lower index first for the cause, then the watchdog set
     input abort_req_t [NUM_ABORT_SRC-1:0]              i_req,
+    input logic       [    NUM_GROUP-1:0]              i_miss,
     input logic       [    NUM_GROUP-1:0][EPOCH_W-1:0] i_epoch,
 
     // Kill handshake
@@ -18,11 +19,11 @@ module ak_sched_abort
     input  logic  [NUM_KILL_ACK-1:0] i_kill_ack,
 
     // Sequence steps
-    output group_op_t    o_first,
-    output group_op_t    o_park,
-    output group_op_t    o_restart,
-    output abort_cause_e o_cause,
-    output group_op_t    o_rearm,
+    output group_set_t                   o_first,
+    output group_set_t                   o_park,
+    output group_set_t                   o_restart,
+    output abort_cause_e [NUM_GROUP-1:0] o_cause,
+    output group_set_t                   o_rearm,
 
     // Status
     output logic [NUM_GROUP-1:0] o_accepted,
@@ -30,8 +31,14 @@ module ak_sched_abort
     output logic                 o_busy
 );
 
-  localparam int unsigned PTR_W = GROUP_W;
-  localparam int unsigned CNT_W = GROUP_W + 1;
+  // The watchdog set ranks after the controller, bounds and DMA requests and
+  // ahead of the register command
+  localparam int unsigned MISS_RANK = 3;
+
+  // Longest kill, first cycle to restart step, and longest release of an
+  // accepted request: one whole sequence in progress, then its own
+  localparam int unsigned KILL_MAX = KILL_ACK_MAX + 2;
+  localparam int unsigned RELEASE_MAX = 2 * KILL_ACK_MAX + 7;
 
   typedef enum logic [2:0] {
     ST_IDLE    = 3'd0,
@@ -45,77 +52,68 @@ module ak_sched_abort
   // State
   // ===========================================================================
 
-  state_e                                        state_r;
-  logic         [      GROUP_W-1:0]              group_r;
-  abort_cause_e                                  cause_r;
+  state_e                           state_r;
+  logic         [    NUM_GROUP-1:0] set_r;
+  abort_cause_e [    NUM_GROUP-1:0] cause_r;
+  logic         [    NUM_GROUP-1:0] pending_r;
+  abort_cause_e [    NUM_GROUP-1:0] pend_cause_r;
 
-  logic         [    NUM_GROUP-1:0][GROUP_W-1:0] fifo_group_r;
-  abort_cause_e [    NUM_GROUP-1:0]              fifo_cause_r;
-  logic         [        PTR_W-1:0]              rd_ptr_r;
-  logic         [        PTR_W-1:0]              wr_ptr_r;
-  logic         [        CNT_W-1:0]              count_r;
-  logic         [    NUM_GROUP-1:0]              queued_r;
-
-  logic         [NUM_ABORT_SRC-1:0]              accept;
-  logic         [NUM_ABORT_SRC-1:0][  PTR_W-1:0] slot;
-  logic         [        CNT_W-1:0]              num_accept;
-  logic                                          pop;
-  logic                                          active;
+  logic                             active;
+  logic                             take;
+  logic         [    NUM_GROUP-1:0] request;
+  abort_cause_e [    NUM_GROUP-1:0] request_cause;
+  logic         [    NUM_GROUP-1:0] accept;
+  logic         [NUM_ABORT_SRC-1:0] current;
 
   assign active = (state_r != ST_IDLE);
-  assign pop    = (state_r == ST_IDLE) && (count_r != '0);
+  assign take   = (state_r == ST_IDLE) && (pending_r != '0);
 
   // ===========================================================================
   // Request filter
   // ===========================================================================
 
-  // A stale epoch, a queued group, the group in service, or a second request
-  // for one group in the same cycle is dropped.
   always_comb begin
-    accept     = '0;
-    slot       = '0;
-    num_accept = '0;
     for (int k = 0; k < NUM_ABORT_SRC; k++) begin
-      logic take;
-      take = i_req[k].valid &&
-             (i_req[k].epoch == i_epoch[i_req[k].group]) &&
-             !queued_r[i_req[k].group] &&
-             !(active && group_r == i_req[k].group);
-      for (int j = 0; j < k; j++) begin
-        if (accept[j] && i_req[j].group == i_req[k].group) take = 1'b0;
-      end
-      accept[k]  = take;
-      slot[k]    = wr_ptr_r + PTR_W'(num_accept);
-      num_accept = num_accept + CNT_W'(take);
+      current[k] = i_req[k].valid && (i_req[k].epoch == i_epoch[i_req[k].group]);
     end
   end
 
+  // The highest-ranked request of each group gives the cause. A watchdog miss
+  // needs no epoch check, because an armed deadline always belongs to the
+  // current epoch (the first cycle of an abort disarms it).
+  always_comb begin
+    for (int g = 0; g < NUM_GROUP; g++) begin
+      request[g]       = 1'b0;
+      request_cause[g] = AC_SW;
+      for (int k = NUM_ABORT_SRC - 1; k >= 0; k--) begin
+        if (k == MISS_RANK - 1 && i_miss[g]) begin
+          request[g]       = 1'b1;
+          request_cause[g] = AC_MISS;
+        end
+        if (current[k] && i_req[k].group == GROUP_W'(g)) begin
+          request[g]       = 1'b1;
+          request_cause[g] = i_req[k].cause;
+        end
+      end
+    end
+  end
+
+  // A group already pending or in the sequence drops the request
+  assign accept = request & ~pending_r & ~(active ? set_r : '0);
+
   // ===========================================================================
-  // Queue
+  // Pending set
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fifo_group_r <= '0;
-      fifo_cause_r <= {NUM_GROUP{AC_SW}};
-      rd_ptr_r     <= '0;
-      wr_ptr_r     <= '0;
-      count_r      <= '0;
-      queued_r     <= '0;
+      pending_r    <= '0;
+      pend_cause_r <= {NUM_GROUP{AC_SW}};
     end else begin
-      for (int k = 0; k < NUM_ABORT_SRC; k++) begin
-        if (accept[k]) begin
-          fifo_group_r[slot[k]] <= i_req[k].group;
-          fifo_cause_r[slot[k]] <= i_req[k].cause;
-          queued_r[i_req[k].group] <= 1'b1;
-        end
+      pending_r <= (take ? '0 : pending_r) | accept;
+      for (int g = 0; g < NUM_GROUP; g++) begin
+        if (accept[g]) pend_cause_r[g] <= request_cause[g];
       end
-      if (pop) begin
-        queued_r[fifo_group_r[rd_ptr_r]] <= 1'b0;
-        rd_ptr_r <= rd_ptr_r + 1'b1;
-      end
-      wr_ptr_r <= wr_ptr_r + PTR_W'(num_accept);
-      count_r  <= count_r + num_accept - CNT_W'(pop);
     end
   end
 
@@ -126,15 +124,15 @@ module ak_sched_abort
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
-      group_r <= '0;
-      cause_r <= AC_SW;
+      set_r   <= '0;
+      cause_r <= {NUM_GROUP{AC_SW}};
     end else begin
       case (state_r)
         ST_IDLE: begin
-          if (pop) begin
+          if (take) begin
             state_r <= ST_FIRST;
-            group_r <= fifo_group_r[rd_ptr_r];
-            cause_r <= fifo_cause_r[rd_ptr_r];
+            set_r   <= pending_r;
+            cause_r <= pend_cause_r;
           end
         end
         ST_FIRST:   state_r <= ST_WAIT;
@@ -152,51 +150,67 @@ module ak_sched_abort
   // Outputs
   // ===========================================================================
 
-  assign o_kill.valid    = (state_r == ST_FIRST) || (state_r == ST_WAIT) || (state_r == ST_RESTART);
-  assign o_kill.groups   = {{(NUM_GROUP - 1) {1'b0}}, 1'b1} << group_r;
-  assign o_first.valid   = (state_r == ST_FIRST);
-  assign o_first.group   = group_r;
-  assign o_park.valid    = o_kill.valid;
-  assign o_park.group    = group_r;
+  assign o_kill.valid = (state_r == ST_FIRST) || (state_r == ST_WAIT) || (state_r == ST_RESTART);
+  assign o_kill.groups = set_r;
+  assign o_first.valid = (state_r == ST_FIRST);
+  assign o_first.groups = set_r;
+  assign o_park.valid = o_kill.valid;
+  assign o_park.groups = set_r;
   assign o_restart.valid = (state_r == ST_RESTART);
-  assign o_restart.group = group_r;
-  assign o_cause         = cause_r;
-  assign o_rearm.valid   = (state_r == ST_REARM);
-  assign o_rearm.group   = group_r;
+  assign o_restart.groups = set_r;
+  assign o_cause = cause_r;
+  assign o_rearm.valid = (state_r == ST_REARM);
+  assign o_rearm.groups = set_r;
 
-  always_comb begin
-    o_accepted = '0;
-    for (int k = 0; k < NUM_ABORT_SRC; k++) begin
-      if (accept[k]) o_accepted[i_req[k].group] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    o_aborting = queued_r;
-    if (active) o_aborting[group_r] = 1'b1;
-  end
-
-  assign o_busy = active || (count_r != '0);
+  assign o_accepted = accept;
+  assign o_aborting = pending_r | (active ? set_r : '0);
+  assign o_busy = active || (pending_r != '0);
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_queue_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(NUM_GROUP));
+  logic [7:0] kill_len_r;
+  logic [NUM_GROUP-1:0][7:0] wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_len_r <= '0;
+      wait_r     <= '0;
+    end else begin
+      kill_len_r <= o_kill.valid ? kill_len_r + 8'd1 : '0;
+      for (int g = 0; g < NUM_GROUP; g++) begin
+        if (o_restart.valid && set_r[g]) wait_r[g] <= '0;
+        else if (accept[g]) wait_r[g] <= 8'd1;
+        else if (wait_r[g] != '0 && wait_r[g] != '1) wait_r[g] <= wait_r[g] + 8'd1;
+      end
+    end
+  end
+
   a_kill_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
       o_kill.valid
   ) |-> !o_kill.valid ##1 !o_kill.valid);
-  a_kill_group_stable :
+  a_kill_set_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kill.valid && $past(
       o_kill.valid
   ) |-> $stable(
       o_kill.groups
   ));
-  a_queued_not_in_service :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active |-> !queued_r[group_r]);
+  a_kill_set_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kill.valid |-> o_kill.groups != '0);
+  a_pending_not_in_service :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active |-> (pending_r & set_r) == '0);
+  // Every unit acknowledges within KILL_ACK_MAX cycles of the first kill cycle
+  a_kill_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_len_r <= 8'(KILL_MAX));
+  // An accepted request reaches its restart step within one sequence in
+  // progress and its own
+  for (genvar g = 0; g < NUM_GROUP; g++) begin : g_release
+    a_release_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[g] <= 8'(RELEASE_MAX));
+  end
 `endif
 
 endmodule

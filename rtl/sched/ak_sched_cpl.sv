@@ -15,8 +15,8 @@ module ak_sched_cpl
     output logic [NUM_UNIT-1:0] o_cpl_ready,
 
     // Epoch of every group, and the group whose epoch advances this cycle
-    input logic      [NUM_GROUP-1:0][EPOCH_W-1:0] i_epoch,
-    input group_op_t                              i_abort_first,
+    input logic       [NUM_GROUP-1:0][EPOCH_W-1:0] i_epoch,
+    input group_set_t                              i_abort_first,
 
     // Accepted record of the current epoch, this cycle
     output logic o_take_valid,
@@ -60,7 +60,7 @@ module ak_sched_cpl
 
   // A record whose group starts an abort in this cycle is of the old epoch too.
   assign current = (sel.epoch == i_epoch[sel.group]) &&
-                   !(i_abort_first.valid && i_abort_first.group == sel.group);
+                   !(i_abort_first.valid && i_abort_first.groups[sel.group]);
 
   assign o_take_valid = i_rst_n && sel_valid && current;
   assign o_take = sel;

@@ -20,9 +20,9 @@ module ak_sched_group
     input group_op_t               i_done,
 
     // Abort sequencer steps
-    input group_op_t                    i_abort_first,
-    input group_op_t                    i_abort_restart,
-    input abort_cause_e                 i_abort_cause,
+    input group_set_t                   i_abort_first,
+    input group_set_t                   i_abort_restart,
+    input abort_cause_e [NUM_GROUP-1:0] i_abort_cause,
     input logic         [NUM_GROUP-1:0] i_aborting,
 
     // Registers
@@ -30,8 +30,8 @@ module ak_sched_group
     output reg_ans_t   o_reg,
     output abort_req_t o_reg_abort,
 
-    // Watchdog
-    output abort_req_t o_miss,
+    // Watchdog, every group that missed in one cycle
+    output logic [NUM_GROUP-1:0] o_miss,
 
     // Table
     output logic [NUM_GROUP-1:0]              o_armed,
@@ -70,10 +70,9 @@ module ak_sched_group
   logic         [  GROUP_W-1:0]              done_group_r;
   logic         [   TIME_W-1:0]              done_slack_r;
 
-  // Miss selection
+  // Misses and abort first cycle
   logic         [NUM_GROUP-1:0]              missed;
-  logic                                      miss_any;
-  logic         [  GROUP_W-1:0]              miss_group;
+  logic         [NUM_GROUP-1:0]              first_set;
 
   // Register decode
   logic                                      reg_group_hit;
@@ -91,17 +90,12 @@ module ak_sched_group
   assign wr_cmd        = reg_group_hit && i_reg.write && (reg_off == GRP_CMD);
 
   // ===========================================================================
-  // Watchdog select
+  // Watchdog
   // ===========================================================================
 
-  always_comb begin
-    missed     = armed_r & expired_r;
-    miss_any   = |missed;
-    miss_group = '0;
-    for (int g = NUM_GROUP - 1; g >= 0; g--) begin
-      if (missed[g]) miss_group = GROUP_W'(g);
-    end
-  end
+  // A group whose abort starts in this cycle is disarmed by it and not counted
+  assign first_set     = i_abort_first.valid ? i_abort_first.groups : '0;
+  assign missed        = armed_r & expired_r & ~first_set;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUP; g++) late[g] = i_now - abs_r[g];
@@ -154,11 +148,7 @@ module ak_sched_group
       end
 
       // miss and abort disarm over everything
-      if (miss_any && miss_group == GROUP_W'(g)) begin
-        armed_nxt[g] = 1'b0;
-        touch[g]     = 1'b1;
-      end
-      if (i_abort_first.valid && i_abort_first.group == GROUP_W'(g)) begin
+      if (missed[g] || first_set[g]) begin
         armed_nxt[g] = 1'b0;
         touch[g]     = 1'b1;
       end
@@ -197,17 +187,13 @@ module ak_sched_group
         prio_r[reg_group]  <= i_reg.wdata[6:4];
       end
 
-      if (miss_any && !(i_abort_first.valid && i_abort_first.group == miss_group)) begin
-        if (misses_r[miss_group] != '1) misses_r[miss_group] <= misses_r[miss_group] + 1'b1;
-      end
-
-      if (i_abort_first.valid) epoch_r[i_abort_first.group] <= epoch_r[i_abort_first.group] + 1'b1;
-
-      if (i_abort_restart.valid) begin
-        if (aborts_r[i_abort_restart.group] != '1) begin
-          aborts_r[i_abort_restart.group] <= aborts_r[i_abort_restart.group] + 1'b1;
+      for (int g = 0; g < NUM_GROUP; g++) begin
+        if (missed[g] && misses_r[g] != '1) misses_r[g] <= misses_r[g] + 1'b1;
+        if (first_set[g]) epoch_r[g] <= epoch_r[g] + 1'b1;
+        if (i_abort_restart.valid && i_abort_restart.groups[g]) begin
+          if (aborts_r[g] != '1) aborts_r[g] <= aborts_r[g] + 1'b1;
+          cause_r[g] <= i_abort_cause[g];
         end
-        cause_r[i_abort_restart.group] <= i_abort_cause;
       end
 
       if (done_valid_r && ($signed(done_slack_r) < $signed(min_slack_r[done_group_r]))) begin
@@ -237,10 +223,7 @@ module ak_sched_group
       done_group_r      <= i_done.group;
       done_slack_r      <= abs_r[i_done.group] - i_now;
 
-      o_miss.valid      <= miss_any && !(i_abort_first.valid && i_abort_first.group == miss_group);
-      o_miss.group      <= miss_group;
-      o_miss.epoch      <= epoch_r[miss_group];
-      o_miss.cause      <= AC_MISS;
+      o_miss            <= missed;
 
       o_reg_abort.valid <= wr_cmd && i_reg.wdata[CMD_ABORT];
       o_reg_abort.group <= reg_group;
@@ -295,11 +278,8 @@ module ak_sched_group
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_miss_was_armed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_miss.valid |-> !armed_r[o_miss.group]);
-  a_miss_one_hot_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_miss.valid |-> o_miss.cause == AC_MISS);
+  a_miss_disarmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_miss & armed_r) == '0);
 `endif
 
 endmodule

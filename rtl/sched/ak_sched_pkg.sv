@@ -12,7 +12,7 @@ package ak_sched_pkg;
 
   localparam int unsigned JOBCNT_W = 4;
   localparam int unsigned RETRY_PERIOD = 16;
-  localparam int unsigned NUM_ABORT_SRC = 5;
+  localparam int unsigned NUM_ABORT_SRC = 4;
   localparam logic [XLEN-1:0] SLACK_INIT = 32'h7FFF_FFFF;
 
   // ===========================================================================
@@ -85,5 +85,11 @@ package ak_sched_pkg;
     logic               valid;
     logic [GROUP_W-1:0] group;
   } group_op_t;
+
+  // One step of an abort sequence, applied to a set of groups
+  typedef struct packed {
+    logic                 valid;
+    logic [NUM_GROUP-1:0] groups;
+  } group_set_t;
 
 endpackage

@@ -139,7 +139,7 @@ module ak_top
   bp_cfg_t                                    bp_cfg;
   ev_post_t    [  2*NUM_CHAN-1:0]             dfe_ev;
   logic                                       rearm_valid;
-  logic        [     GROUP_W-1:0]             rearm_group;
+  logic        [   NUM_GROUP-1:0]             rearm_groups;
   logic                                       dfe_overflow;
 
   // DMA
@@ -211,7 +211,7 @@ module ak_top
       .o_kill       (kill),
       .i_kill_ack   (kill_ack),
       .o_rearm_valid(rearm_valid),
-      .o_rearm_group(rearm_group),
+      .o_rearm_groups(rearm_groups),
       .i_reg_req    (sched_reg_req),
       .o_reg_rsp    (sched_reg_rsp),
       .i_post_mask  (post_mask),
@@ -455,7 +455,7 @@ module ak_top
       .o_ev_post     (dfe_ev),
       .i_kill        (kill),
       .i_rearm_valid (rearm_valid),
-      .i_rearm_group (rearm_group),
+      .i_rearm_groups(rearm_groups),
       .i_reg_req     (dfe_reg_req),
       .o_reg_rsp     (dfe_reg_rsp),
       .o_overflow    (dfe_overflow)

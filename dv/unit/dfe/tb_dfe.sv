@@ -47,7 +47,7 @@ module tb;
   ev_post_t   [2*NUM_CHAN-1:0]             ev_post;
   kill_t                                   kill;
   logic                                    rearm_valid;
-  logic       [   GROUP_W-1:0]             rearm_group;
+  logic       [ NUM_GROUP-1:0]             rearm_groups;
   bus_req_t                                req;
   bus_rsp_t                                rsp;
   logic                                    overflow;
@@ -67,7 +67,7 @@ module tb;
       .o_ev_post     (ev_post),
       .i_kill        (kill),
       .i_rearm_valid (rearm_valid),
-      .i_rearm_group (rearm_group),
+      .i_rearm_groups(rearm_groups),
       .i_reg_req     (req),
       .o_reg_rsp     (rsp),
       .o_overflow    (overflow)
@@ -856,7 +856,7 @@ module tb;
     d = detects[0];
     if (d != 1) fail($sformatf("%0d DETECT posts before re-arm, expected 1", d));
     rearm_valid = 1'b1;
-    rearm_group = 5'd12;
+    rearm_groups = NUM_GROUP'(1) << 12;
     model[0].rearm();
     model[0].ring_back();
     tick();
@@ -1220,7 +1220,7 @@ module tb;
     sample_q     = '0;
     kill         = '0;
     rearm_valid  = 1'b0;
-    rearm_group  = '0;
+    rearm_groups = '0;
     req          = '0;
     density      = '{0, 0};
     skew_on      = 0;

@@ -47,7 +47,7 @@ module tb_sched;
   kill_t                           kill;
   logic         [NUM_KILL_ACK-1:0] kill_ack;
   logic                            rearm_valid;
-  logic         [     GROUP_W-1:0] rearm_group;
+  logic         [   NUM_GROUP-1:0] rearm_groups;
   bus_req_t                        reg_req;
   bus_rsp_t                        reg_rsp;
   logic         [     NUM_CTX-1:0] post_mask;
@@ -74,7 +74,7 @@ module tb_sched;
       .o_kill       (kill),
       .i_kill_ack   (kill_ack),
       .o_rearm_valid(rearm_valid),
-      .o_rearm_group(rearm_group),
+      .o_rearm_groups(rearm_groups),
       .i_reg_req    (reg_req),
       .o_reg_rsp    (reg_rsp),
       .i_post_mask  (post_mask),
@@ -421,7 +421,7 @@ module tb_sched;
       end
       tick(4);
 
-      if (dut.miss_req.valid || kill.valid)
+      if (dut.miss_set != '0 || kill.valid)
         fail($sformatf("round %0d: watchdog or abort during the pick test", r));
       model_picks(sched.ready, now, first, second);
       if (sched.pick1_valid != (first >= 0) || (first >= 0 && sched.pick1_ctx != CTX_W'(first))) begin
@@ -651,12 +651,12 @@ module tb_sched;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (rearm_valid) rearm_cycle[rearm_group] <= cycle;
-      if (abort_trace.restart_valid) restart_cycle[abort_trace.restart_group] <= cycle;
-      if (abort_trace.first_valid) begin
-        first_cycle[abort_trace.first_group] <= cycle;
-        kill_count <= kill_count + 1;
+      for (int g = 0; g < NUM_GROUP; g++) begin
+        if (rearm_valid && rearm_groups[g]) rearm_cycle[g] <= cycle;
+        if (abort_trace.restart_valid && abort_trace.restart_groups[g]) restart_cycle[g] <= cycle;
+        if (abort_trace.first_valid && abort_trace.first_groups[g]) first_cycle[g] <= cycle;
       end
+      if (abort_trace.first_valid) kill_count <= kill_count + 1;
     end
   end
 
@@ -803,16 +803,20 @@ module tb_sched;
     if (kill_count - kills != 1) fail("SW abort of another group ignored");
     expect_reg(grp_reg(6, 'h14), 32'hFFFF, 32'd2, "SW abort of another group");
 
-    // two groups queued in one cycle, served in order, both measured
+    // two groups requested in one cycle share one sequence
     ack_delay_max = 12;
+    kills = kill_count;
     request_abort(abort_ctl, 7, AC_FAULT, 1);
     request_abort(abort_dma, 5, AC_DMA, 1);
     t_req = cycle;
     tick();
     tick(80);
-    check_release(7, t_req, "queued first");
-    check_release(5, t_req, "queued second");
-    if (first_cycle[5] <= rearm_cycle[7]) fail("second abort started before the first finished");
+    check_release(7, t_req, "together first");
+    check_release(5, t_req, "together second");
+    if (first_cycle[5] != first_cycle[7] || kill_count - kills != 1)
+      fail("two groups requested in one cycle took separate sequences");
+    expect_reg(grp_reg(7, 'h0C), 32'h0007_0000, 32'h0004_0000, "cause of the first group");
+    expect_reg(grp_reg(5, 'h0C), 32'h0007_0000, 32'h0003_0000, "cause of the second group");
 
     // a bounds completion aborts its group with its epoch
     reg_read(grp_reg(6, 'h0C), data);
@@ -850,6 +854,86 @@ module tb_sched;
     $display("abort: longest release %0d cycles (limit %0d)", max_release, RELEASE_LIMIT);
   endtask
 
+  // Every group with a context or an armed deadline fails in one cycle: 24
+  // deadlines miss together while the controller and the DMA port abort two
+  // more groups. Requests that arrive during that sequence take the next one.
+  // Acknowledges come as late as the bound allows.
+  longint unsigned accept_cycle[NUM_GROUP];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int g = 0; g < NUM_GROUP; g++) if (dut.accepted[g]) accept_cycle[g] <= cycle;
+    end
+  end
+
+  task automatic test_all();
+    logic [31:0] target;
+    longint unsigned seq_one;
+    longint unsigned seq_two;
+    int kills;
+    int worst = 0;
+
+    for (int c = 0; c < NUM_CTX; c++) begin
+      bind_ctx(c, c);
+      reg_write(ctx_reg(c, 'h14), 32'h0000_0001);
+      ctx_cmd(c, 4'b0001);
+    end
+    ack_delay_max = KILL_ACK_MAX - 1;
+
+    // one absolute deadline for groups 0 to 23
+    target = now + 200;
+    for (int g = 0; g < 24; g++) begin
+      @(negedge clk);
+      ctl.rearm_valid = 1'b1;
+      ctl.rearm_group = GROUP_W'(g);
+      ctl.rearm_rel   = target - now;
+      tick();
+    end
+    for (int g = 0; g < 24; g++) begin
+      if (dut.grp_abs[g] != target) fail($sformatf("all: group %0d deadline %0d", g, dut.grp_abs[g]));
+    end
+
+    // controller and DMA aborts in the cycle in which the misses are presented
+    kills = kill_count;
+    do @(negedge clk); while (dut.u_group.missed == '0);
+    @(negedge clk);
+    if (dut.miss_set[23:0] != 24'hFF_FFFF) fail($sformatf("all: miss set %08h", dut.miss_set));
+    request_abort(abort_ctl, 24, AC_SW, 0);
+    request_abort(abort_dma, 25, AC_DMA, 0);
+    tick();
+
+    // two more during the sequence, and a repeat for a group in it
+    while (!kill.valid) tick();
+    tick(3);
+    request_abort(abort_ctl, 26, AC_SW, 0);
+    request_abort(abort_dma, 27, AC_DMA, 0);
+    tick();
+    request_abort(abort_dma, 5, AC_DMA, 1);
+    tick();
+    tick(3 * KILL_ACK_MAX + 20);
+
+    seq_one = first_cycle[0];
+    seq_two = first_cycle[26];
+    if (kill_count - kills != 2) fail($sformatf("all: %0d sequences, expected 2", kill_count - kills));
+    for (int g = 0; g < 28; g++) begin
+      longint unsigned span = rearm_cycle[g] - accept_cycle[g];
+      if (first_cycle[g] != (g < 26 ? seq_one : seq_two))
+        fail($sformatf("all: group %0d not in its sequence", g));
+      if (rearm_cycle[g] < accept_cycle[g]) fail($sformatf("all: group %0d never released", g));
+      else if (span > RELEASE_LIMIT) fail($sformatf("all: group %0d released after %0d cycles", g, span));
+      if (int'(span) > worst) worst = int'(span);
+    end
+    for (int g = 0; g < 24; g++) begin
+      expect_reg(grp_reg(g, 'h0C), 32'h0007_0001, 32'h0001_0000, "all: cause MISS, disarmed");
+      expect_reg(grp_reg(g, 'h10), 32'hFFFF, 32'd1, "all: one miss");
+      expect_reg(grp_reg(g, 'h14), 32'hFFFF, 32'd1, "all: one abort");
+    end
+    expect_reg(grp_reg(5, 'h14), 32'hFFFF, 32'd1, "all: repeat during the sequence ignored");
+    for (int c = 0; c < NUM_CTX; c++) expect_state(c, CS_WAITING, "all: restart");
+    $display("all: 26 groups in one sequence, 2 in the next, longest release %0d cycles (limit %0d)",
+             worst, RELEASE_LIMIT);
+  endtask
+
   // A context of a group with an accepted abort leaves the choices two cycles
   // after the request, when it is parked at the earliest.
   task automatic test_doomed();
@@ -879,7 +963,7 @@ module tb_sched;
     // a READY context moved into a group that is being aborted
     bind_ctx(4, 9);
     ctx_cmd(4, 4'b0001);
-    ack_delay_max = 40;
+    ack_delay_max = KILL_ACK_MAX - 1;
     request_abort(abort_ctl, 6, AC_FAULT, 1);
     tick();
     while (!kill.valid) tick();
@@ -1386,26 +1470,30 @@ module tb_sched;
       if (take_u >= 0) begin
         automatic cpl_t rec = cpl[take_u];
         if (rec.epoch == EPOCH_W'(c_epoch[rec.group]) &&
-            !(dut.abort_first.valid && dut.abort_first.group == rec.group)) begin
+            !(dut.abort_first.valid && dut.abort_first.groups[rec.group])) begin
           c_jobs[rec.ctx][take_u]--;
         end
       end
       if (ctl.issue_valid) c_jobs[ctl.issue_ctx][ctl.issue_unit]++;
-      if (dut.abort_first.valid) begin
-        c_epoch[dut.abort_first.group] = (c_epoch[dut.abort_first.group] + 1) % 16;
-        chaos_first[dut.abort_first.group] = int'(cycle);
+      for (int g = 0; g < NUM_GROUP; g++) begin
+        if (dut.abort_first.valid && dut.abort_first.groups[g]) begin
+          c_epoch[g] = (c_epoch[g] + 1) % 16;
+          chaos_first[g] = int'(cycle);
+        end
       end
       if (dut.abort_restart.valid) begin
         for (int c = 0; c < NUM_CTX; c++) begin
-          if (m_group[c] == int'(dut.abort_restart.group)) begin
+          if (dut.abort_restart.groups[m_group[c]]) begin
             for (int u = 0; u < NUM_UNIT; u++) c_jobs[c][u] = 0;
           end
         end
       end
-      if (rearm_valid) begin
-        automatic int span = int'(cycle) - chaos_first[rearm_group];
-        chaos_aborts++;
-        if (span > chaos_worst) chaos_worst = span;
+      for (int g = 0; g < NUM_GROUP; g++) begin
+        if (rearm_valid && rearm_groups[g]) begin
+          automatic int span = int'(cycle) - chaos_first[g];
+          chaos_aborts++;
+          if (span > chaos_worst) chaos_worst = span;
+        end
       end
     end
   end
@@ -1588,6 +1676,7 @@ module tb_sched;
         test_doomed();
       end
       "miss": test_miss();
+      "all": test_all();
       "debug": test_debug();
       "reset": test_reset();
       "regs": test_regs();
@@ -1602,6 +1691,8 @@ module tb_sched;
         test_abort(rounds / 20);
         do_reset();
         test_miss();
+        do_reset();
+        test_all();
         do_reset();
         test_debug();
         do_reset();

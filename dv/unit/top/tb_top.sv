@@ -482,18 +482,18 @@ module tb_top;
       end
       // The abort trace marks the first cycle of the kill and the restart
       if (dut.abort_trace.first_valid != (dut.kill.valid && !kill_was) ||
-          (dut.abort_trace.first_valid && !dut.kill.groups[dut.abort_trace.first_group])) begin
-        fail("abort_trace.first_valid does not mark the first kill cycle");
+          (dut.abort_trace.first_valid && dut.kill.groups != dut.abort_trace.first_groups)) begin
+        fail("abort_trace.first_valid does not mark the first kill cycle with its groups");
       end
       if (dut.abort_trace.restart_valid) begin
-        if (!dut.kill.valid || !dut.kill.groups[dut.abort_trace.restart_group]) fail("abort_trace.restart_valid outside the kill of its group");
+        if (!dut.kill.valid || dut.kill.groups != dut.abort_trace.restart_groups) fail("abort_trace.restart_valid outside the kill of its groups");
         trace_restart_cycle = cycle;
       end
       if (kill_was && |dut.sched_to_ctl.restart && cycle - trace_restart_cycle > 1) begin
         fail("contexts restarted more than one cycle after abort_trace.restart_valid");
       end
-      if (trace_on && dut.abort_trace.restart_valid) $display("%0d: abort_trace restart group %0d", cycle, dut.abort_trace.restart_group);
-      if (trace_on && dut.abort_trace.first_valid) $display("%0d: abort_trace first group %0d", cycle, dut.abort_trace.first_group);
+      if (trace_on && dut.abort_trace.restart_valid) $display("%0d: abort_trace restart groups %08h", cycle, dut.abort_trace.restart_groups);
+      if (trace_on && dut.abort_trace.first_valid) $display("%0d: abort_trace first groups %08h", cycle, dut.abort_trace.first_groups);
       if (trace_on && dut.kill.valid != kill_was) $display("%0d: kill %0d", cycle, dut.kill.valid);
       if (dut.kill.valid && !kill_was) begin
         for (int g = 0; g < NUM_GROUP; g++) begin
@@ -538,20 +538,20 @@ module tb_top;
 
   // ===========================================================================
   // Abort release time: request to the last bank, unit slot and context of
-  // the group released
+  // each group released
   // ===========================================================================
 
   int unsigned abort_req_cycle[NUM_GROUP];
-  bit          abort_open = 1'b0;
-  int          kill_group_seen;
-  int unsigned abort_banks_cycle;
-  int unsigned abort_unit_cycle;
-  int unsigned abort_ctx_cycle;
-  bit          abort_banks_done;
-  bit          abort_unit_done;
-  bit          abort_ctx_done;
+  bit          abort_open     [NUM_GROUP];
+  int unsigned abort_banks_cycle[NUM_GROUP];
+  int unsigned abort_unit_cycle [NUM_GROUP];
+  int unsigned abort_ctx_cycle  [NUM_GROUP];
+  bit          abort_banks_done [NUM_GROUP];
+  bit          abort_unit_done  [NUM_GROUP];
+  bit          abort_ctx_done   [NUM_GROUP];
   int          release_max = 0;
   int          release_count = 0;
+  int          release_time_of[NUM_GROUP];
 
   function automatic bit group_holds_bank(int group);
     owner_t owner = '{kind: OWN_GROUP, id: GROUP_W'(group)};
@@ -561,51 +561,58 @@ module tb_top;
     return 1'b0;
   endfunction
 
+  // A group holds the unit slot while a job of it is queued or running there
+  function automatic bit group_in_unit(int group);
+    if (dut.u_cmac0.u_queue.valid_r[0] && dut.u_cmac0.u_queue.job_r[0].group == GROUP_W'(group)) return 1'b1;
+    if (dut.u_cmac0.u_queue.valid_r[1] && dut.u_cmac0.u_queue.job_r[1].group == GROUP_W'(group)) return 1'b1;
+    // states 1 to 3 are PASS, DRAIN and END
+    if (int'(dut.u_cmac0.u_ctl.state_r) inside {[1:3]} && dut.u_cmac0.u_ctl.job_r.group == GROUP_W'(group))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int i = 0; i < $size(dut.u_sched.abort_req); i++) begin
-        if (dut.u_sched.abort_req[i].valid && !(abort_open && int'(dut.u_sched.abort_req[i].group) == kill_group_seen)) begin
-          abort_req_cycle[dut.u_sched.abort_req[i].group] = cycle;
+      for (int g = 0; g < NUM_GROUP; g++) begin
+        if (dut.u_sched.accepted[g]) abort_req_cycle[g] = cycle;
+        if (dut.kill.valid && dut.kill.groups[g] && !abort_open[g]) begin
+          abort_open[g]       = 1'b1;
+          abort_banks_done[g] = 1'b0;
+          abort_unit_done[g]  = 1'b0;
+          abort_ctx_done[g]   = 1'b0;
         end
-      end
-      if (dut.kill.valid && !abort_open) begin
-        abort_open       = 1'b1;
-        for (int g = NUM_GROUP - 1; g >= 0; g--) if (dut.kill.groups[g]) kill_group_seen = g;
-        abort_banks_done = 1'b0;
-        abort_unit_done  = 1'b0;
-        abort_ctx_done   = 1'b0;
-      end
-      if (abort_open) begin
-        if (!abort_banks_done && !group_holds_bank(kill_group_seen)) begin
-          abort_banks_done  = 1'b1;
-          abort_banks_cycle = cycle;
-        end
-        if (!abort_unit_done && dut.kill_ack[UNIT_CMAC0]) begin
-          abort_unit_done  = 1'b1;
-          abort_unit_cycle = cycle;
-        end
-        if (!abort_ctx_done && |dut.sched_to_ctl.restart) begin
-          abort_ctx_done  = 1'b1;
-          abort_ctx_cycle = cycle;
-        end
-        if (abort_banks_done && abort_unit_done && abort_ctx_done) begin
-          automatic int unsigned last = abort_banks_cycle;
-          automatic int release_time;
-          if (abort_unit_cycle > last) last = abort_unit_cycle;
-          if (abort_ctx_cycle > last) last = abort_ctx_cycle;
-          release_time = int'(last - abort_req_cycle[kill_group_seen]);
-          $display("abort of group %0d: banks %0d, unit slot %0d, contexts %0d cycles after the request",
-                   kill_group_seen, abort_banks_cycle - abort_req_cycle[kill_group_seen],
-                   abort_unit_cycle - abort_req_cycle[kill_group_seen],
-                   abort_ctx_cycle - abort_req_cycle[kill_group_seen]);
-          if (release_time > 64) fail($sformatf("abort of group %0d released after %0d cycles", kill_group_seen, release_time));
-          if (release_time > release_max) release_max = release_time;
-          release_count++;
-          abort_open = 1'b0;
-        end else if (!dut.kill.valid) begin
-          fail($sformatf("abort of group %0d ended with banks %0d unit %0d contexts %0d released", kill_group_seen,
-                         abort_banks_done, abort_unit_done, abort_ctx_done));
-          abort_open = 1'b0;
+        if (abort_open[g]) begin
+          if (!abort_banks_done[g] && !group_holds_bank(g)) begin
+            abort_banks_done[g]  = 1'b1;
+            abort_banks_cycle[g] = cycle;
+          end
+          if (!abort_unit_done[g] && !group_in_unit(g)) begin
+            abort_unit_done[g]  = 1'b1;
+            abort_unit_cycle[g] = cycle;
+          end
+          if (!abort_ctx_done[g] && dut.abort_trace.restart_valid && dut.abort_trace.restart_groups[g]) begin
+            abort_ctx_done[g]  = 1'b1;
+            abort_ctx_cycle[g] = cycle + 1;
+          end
+          if (abort_banks_done[g] && abort_unit_done[g] && abort_ctx_done[g] && !dut.kill.valid) begin
+            automatic int unsigned last = abort_banks_cycle[g];
+            automatic int release_time;
+            if (abort_unit_cycle[g] > last) last = abort_unit_cycle[g];
+            if (abort_ctx_cycle[g] > last) last = abort_ctx_cycle[g];
+            release_time = int'(last - abort_req_cycle[g]);
+            release_time_of[g] = release_time;
+            $display("abort of group %0d: banks %0d, unit slot %0d, contexts %0d cycles after the request", g,
+                     abort_banks_cycle[g] - abort_req_cycle[g], abort_unit_cycle[g] - abort_req_cycle[g],
+                     abort_ctx_cycle[g] - abort_req_cycle[g]);
+            if (release_time > 64) fail($sformatf("abort of group %0d released after %0d cycles", g, release_time));
+            if (release_time > release_max) release_max = release_time;
+            release_count++;
+            abort_open[g] = 1'b0;
+          end else if (!dut.kill.valid && abort_ctx_done[g]) begin
+            fail($sformatf("abort of group %0d ended with banks %0d unit %0d contexts %0d released", g,
+                           abort_banks_done[g], abort_unit_done[g], abort_ctx_done[g]));
+            abort_open[g] = 1'b0;
+          end
         end
       end
     end
@@ -822,7 +829,10 @@ module tb_top;
         lat_issue_count[half]++;
         if (latency > lat_issue_max[half]) lat_issue_max[half] = latency;
         if (latency > 4) fail($sformatf("yield at %0d: next context in EX after %0d cycles", yield_cycle, latency));
-        if (dut.job_valid[UNIT_CMAC0] && dut.job_ready[UNIT_CMAC0] && int'(dut.job.ctx) == yield_next) begin
+        // The 4-cycle target holds for a job to an idle unit with ready banks,
+        // which is the fast start, so queued jobs are not measured
+        if (dut.job_valid[UNIT_CMAC0] && dut.job_ready[UNIT_CMAC0] && int'(dut.job.ctx) == yield_next &&
+            dut.job.fast) begin
           conn_open        = 1'b1;
           conn_yield_cycle = yield_cycle;
           conn_bank        = int'(dut.job.desc[0].bank);
@@ -954,6 +964,103 @@ module tb_top;
   task automatic expect_no_fault(int ctx, int group, string what);
     expect_reg(ctx_reg(ctx, CTX_FAULT), 32'hF, 32'h0, $sformatf("%s: fault cause of context %0d", what, ctx));
     expect_reg(grp_reg(group, GRP_ABORTS), 32'hFFFF, 32'h0, $sformatf("%s: aborts of group %0d", what, group));
+  endtask
+
+  // ===========================================================================
+  // Test: every group fails in one cycle
+  // ===========================================================================
+
+  // Groups 1 to 6 hold contexts and banks, groups 9 to 20 hold only an armed
+  // deadline, and all 18 deadlines are set to one cycle. Groups 7 and 8 are
+  // aborted by register writes while that sequence runs. The release monitor
+  // measures every group against 64 cycles.
+  // The deadline write and the arm command each take a fixed number of
+  // cycles, measured on the first attempt and used for the next.
+  int unsigned arm_write_cycles = 0;
+  int unsigned arm_cmd_cycles = 0;
+
+  task automatic arm_at(int group, logic [31:0] target);
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      logic [31:0] t_write;
+      logic [31:0] t_cmd;
+      logic [31:0] rel;
+      t_write = dut.u_sched.now_r;
+      rel = target - t_write - arm_write_cycles - arm_cmd_cycles;
+      apb_write(grp_reg(group, GRP_DEADLINE), rel);
+      t_cmd = dut.u_sched.now_r;
+      apb_write(grp_reg(group, GRP_CMD), 32'h1);
+      wait_cycles(3);
+      if (dut.u_sched.grp_armed[group] && dut.u_sched.grp_abs[group] == target) return;
+      arm_write_cycles = t_cmd - t_write;
+      arm_cmd_cycles   = dut.u_sched.grp_abs[group] - rel - t_cmd;
+    end
+    fail($sformatf("deadline of group %0d not placed at %0d", group, target));
+  endtask
+
+  logic [NUM_GROUP-1:0] sequence_sets[$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.abort_trace.first_valid) sequence_sets.push_back(dut.abort_trace.first_groups);
+  end
+
+  task automatic test_abort_all();
+    logic [31:0] target;
+    int unsigned first_seen;
+    logic [NUM_GROUP-1:0] first_set;
+    logic [NUM_GROUP-1:0] expect_set;
+
+    for (int c = 0; c < NUM_CTX; c++) begin
+      grp_setup(c + 1, 32'h0, 1, 0);
+      ctx_setup(c, c + 1, 16'(1 << EV_SW));
+    end
+    for (int c = 0; c < 4; c++) begin
+      fill_bank(3 * c, 256);
+      fill_bank(3 * c + 1, 256);
+    end
+    for (int c = 0; c < NUM_CTX; c++) ctx_start(c);
+    wait_cycles(3000);
+    for (int b = 0; b < NUM_BANK; b++) begin
+      automatic int owner_group = b < 12 ? b / 3 + 1 : b - 7;
+      if (bank_owner(b) != '{kind: OWN_GROUP, id: GROUP_W'(owner_group)})
+        fail($sformatf("bank %0d before the abort owned by %s", b, owner_text(bank_owner(b))));
+    end
+
+    target = dut.u_sched.now_r + 20000;
+    expect_set = '0;
+    for (int g = 1; g <= 6; g++) begin
+      arm_at(g, target);
+      expect_set[g] = 1'b1;
+    end
+    for (int g = 9; g <= 20; g++) begin
+      arm_at(g, target);
+      expect_set[g] = 1'b1;
+    end
+
+    while (!dut.kill.valid) @(posedge clk);
+    first_set = dut.kill.groups;
+    first_seen = cycle;
+    if (first_set != expect_set) fail($sformatf("first sequence took groups %08h, expected %08h", first_set, expect_set));
+    abort_group(7);
+    if (!dut.kill.valid) fail("group 7 was not requested during the first sequence");
+    abort_group(8);
+    wait_cycles(200);
+    if (sequence_sets.size() < 2 || !sequence_sets[1][7])
+      fail("group 7, requested during the first sequence, is not in the second");
+    if (!(sequence_sets.size() >= 2 && sequence_sets[1][8]) && !(sequence_sets.size() >= 3 && sequence_sets[2][8]))
+      fail("group 8 waited for more than one sequence");
+
+    for (int g = 1; g <= 20; g++) begin
+      expect_reg(grp_reg(g, GRP_ABORTS), 32'hFFFF, 32'd1, $sformatf("aborts of group %0d", g));
+      if (release_time_of[g] == 0) fail($sformatf("no release measured for group %0d", g));
+    end
+    for (int b = 0; b < NUM_BANK; b++) expect_owner(b, OWN_FREE, 0, "bank after the aborts");
+    for (int c = 0; c < NUM_CTX; c++) begin
+      expect_reg(ctx_reg(c, CTX_FAULT), 32'hF, 32'h0, $sformatf("fault cause of context %0d", c));
+      expect_reg(ctx_reg(c, CTX_JOBS), 32'hFF_FFFF, 32'h0, $sformatf("outstanding jobs of context %0d", c));
+      if (restart_count[c] != 2) fail($sformatf("context %0d restarted %0d times", c, restart_count[c]));
+    end
+    $display("abort of 20 groups: 18 in one sequence at %0d, 2 in the next, longest release %0d cycles",
+             first_seen, release_max);
   endtask
 
   // ===========================================================================
@@ -1789,6 +1896,7 @@ module tb_top;
       "fft4":    test_fft4();
       "fftkill": test_fft_kill();
       "divyield": test_div_yield();
+      "abortall": test_abort_all();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -209,12 +209,11 @@ While ``i_kill.valid`` is high, for every group g set in ``i_kill.groups``:
   without a completion.
 
 ``o_kill_ack`` is high, one register late, while ``i_kill.valid`` is high
-and no job of a killed group is queued or running. It rises 2 cycles after
-``i_kill.valid`` rises, in the cycle of the drops, and at most 3 cycles
-after it (the acknowledge bound), whatever the unit is doing and whether or
-not the completion has been taken. An assertion in ``ak_bit_ctl``
-(``a_kill_ack_bound``) fails when ``i_kill.valid`` has been high with
-``o_kill_ack`` low for 4 cycles in a row. Jobs of other groups continue.
+and no job of a killed group is queued or running. It rises at the latest
+2 cycles after the first kill cycle (``BIT_ACK_MAX``, the acknowledge
+bound), in the cycle of the drops of a stopped job, whatever the unit is
+doing and whether or not the completion has been taken. ``a_kill_ack_bound``
+in ``ak_bit_ctl`` asserts it. Jobs of other groups continue.
 
 A bounds fault and a kill in the same cycle give ``CST_BOUNDS``.
 

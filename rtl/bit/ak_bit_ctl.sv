@@ -5,9 +5,7 @@
 module ak_bit_ctl
   import ak_pkg::*;
   import ak_bit_pkg::*;
-#(
-    parameter int unsigned KILL_ACK_BOUND = 4
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -415,19 +413,20 @@ module ak_bit_ctl
   // Assertions
   // ===========================================================================
 
-  // Cycles for which a kill has waited for its acknowledge
-  logic [3:0] kill_wait_r;
+  // Acknowledge bound
+  logic [7:0] kill_len_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_kill.valid || o_kill_ack) begin
-      kill_wait_r <= '0;
-    end else if (kill_wait_r != '1) begin
-      kill_wait_r <= kill_wait_r + 1'b1;
+    if (!i_rst_n || !i_kill.valid) begin
+      kill_len_r <= '0;
+    end else if (kill_len_r != '1) begin
+      kill_len_r <= kill_len_r + 8'd1;
     end
   end
 
   a_kill_ack_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_wait_r < 4'(KILL_ACK_BOUND));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_kill.valid && kill_len_r >= 8'(BIT_ACK_MAX) |-> o_kill_ack);
 
   a_kill_ack_with_kill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kill_ack |-> $past(i_kill.valid));

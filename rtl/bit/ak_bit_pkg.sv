@@ -41,6 +41,9 @@ package ak_bit_pkg;
   localparam int unsigned OQ_DEPTH = 8;
   localparam int unsigned OQ_AW = 3;
 
+  // Kill acknowledge bound in cycles from the first kill cycle
+  localparam int unsigned BIT_ACK_MAX = 2;
+
   // Checks, one bit each in result word 0 of a refused job
   localparam int unsigned CHK_OP = 0;
   localparam int unsigned CHK_DESC = 1;

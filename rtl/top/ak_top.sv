@@ -75,7 +75,7 @@ module ak_top
 
   // Units built in this release, for the controller's illegal-job check
   localparam logic CMAC0_BUILT = 1'b1;
-  localparam logic CMAC1_BUILT = 1'b0;
+  localparam logic CMAC1_BUILT = 1'b1;
   localparam logic CALU_BUILT = 1'b0;
   localparam logic VIT_BUILT = 1'b0;
   localparam logic BIT_BUILT = 1'b0;
@@ -326,18 +326,25 @@ module ak_top
   // MAC cluster 1
   // ===========================================================================
 
-  // Not built: the unit takes no job, completes nothing and acknowledges
-  // every kill at once, and its stream ports are idle.
-  assign job_ready[UNIT_CMAC1]      = 1'b0;
-  assign unit_idle[UNIT_CMAC1]      = 1'b0;
-  assign unit_cpl_valid[UNIT_CMAC1] = 1'b0;
-  assign unit_cpl[UNIT_CMAC1]       = '0;
-  assign kill_ack[UNIT_CMAC1]       = kill.valid;
-  assign strm_req[PORT_CMAC1_D:PORT_CMAC1_A]  = '0;
-  assign strm_ctl[PORT_CMAC1_D:PORT_CMAC1_A]  = '0;
-
-  logic unused_cmac1;
-  assign unused_cmac1 = ^{unit_cpl_ready[UNIT_CMAC1], strm_rsp[PORT_CMAC1_D:PORT_CMAC1_A]};
+  ak_cmac #(
+      .UNIT(UNIT_CMAC1)
+  ) u_cmac1 (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_valid(job_valid[UNIT_CMAC1]),
+      .i_job      (job),
+      .o_job_ready(job_ready[UNIT_CMAC1]),
+      .o_idle     (unit_idle[UNIT_CMAC1]),
+      .i_bank_stat(bank_stat),
+      .o_strm_req (strm_req[PORT_CMAC1_D:PORT_CMAC1_A]),
+      .i_strm_rsp (strm_rsp[PORT_CMAC1_D:PORT_CMAC1_A]),
+      .o_strm_ctl (strm_ctl[PORT_CMAC1_D:PORT_CMAC1_A]),
+      .o_cpl_valid(unit_cpl_valid[UNIT_CMAC1]),
+      .o_cpl      (unit_cpl[UNIT_CMAC1]),
+      .i_cpl_ready(unit_cpl_ready[UNIT_CMAC1]),
+      .i_kill     (kill),
+      .o_kill_ack (kill_ack[UNIT_CMAC1])
+  );
 
   // ===========================================================================
   // Complex ALU cluster

@@ -580,7 +580,7 @@ module tb_top;
           abort_banks_done  = 1'b1;
           abort_banks_cycle = cycle;
         end
-        if (!abort_unit_done && dut.kill_ack[UNIT_CMAC0]) begin
+        if (!abort_unit_done && &dut.kill_ack[NUM_UNIT-1:0]) begin
           abort_unit_done  = 1'b1;
           abort_unit_cycle = cycle;
         end

@@ -1,0 +1,2 @@
+-f rtl/calu/ak_calu.f
+dv/unit/calu/tb_calu.sv

@@ -625,6 +625,12 @@ The unit field of ``issue`` and the unit mask of ``vwait`` use these numbers.
      - DMA
      - bank, unused, unused, unused
 
+CMAC0 and CMAC1 are two instances of the MAC cluster, specified in
+``doc/units/ak_cmac.rst``, and run the same jobs on their own stream ports.
+CALU is the ALU cluster of ``doc/units/ak_calu.rst``. Its DEMAP job writes
+6-bit LLRs one per byte, sign-extended, four to a word, with the first LLR in
+bits 7:0, which is the soft input format of VIT and BIT.
+
 6.7 Events
 ----------
 

@@ -34,6 +34,14 @@ rtl/common/ak_job_queue.sv
 rtl/cmac/ak_cmac_dp.sv
 rtl/cmac/ak_cmac_ctl.sv
 rtl/cmac/ak_cmac.sv
+rtl/calu/ak_calu_pkg.sv
+rtl/calu/ak_calu_sine.sv
+rtl/calu/ak_calu_nco.sv
+rtl/calu/ak_calu_cordic.sv
+rtl/calu/ak_calu_demap.sv
+rtl/calu/ak_calu_dp.sv
+rtl/calu/ak_calu_ctl.sv
+rtl/calu/ak_calu.sv
 rtl/dfe/ak_dfe_pkg.sv
 rtl/dfe/ak_dfe_det.sv
 rtl/dfe/ak_dfe_chan.sv

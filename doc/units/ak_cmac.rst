@@ -618,3 +618,23 @@ leaves the data of masked read lanes unknown, as the memory unit does. A
 further test (``cmac_with_mem_seed_amber``) runs FFTs of every size and each
 other job through the memory unit's RTL, loading and checking the banks
 through its debug port.
+
+8 Second instance
+=================
+
+The top level holds two instances of the cluster. CMAC0 is
+``ak_cmac #(.UNIT(UNIT_CMAC0))`` on stream ports ``PORT_CMAC0_A``, ``_B`` and
+``_D``, and CMAC1 is ``ak_cmac #(.UNIT(UNIT_CMAC1))`` on ``PORT_CMAC1_A``,
+``_B`` and ``_D``. The two share nothing but the job bus, the kill and the
+completion arbiter, so they run jobs at the same time on different banks.
+Firmware addresses them by the unit field of ``issue`` (0 or 1), and the
+same program runs on either. The parameter only sets ``unit`` in the
+completion record.
+
+The top-level tests ``top_jobs_three_clusters_*`` run DOT, CORR, VMUL and
+MATVEC jobs on both instances from two contexts running the same program,
+with both clusters busy at once, and compare every result slot and output
+word with the reference model. ``top_dr04_same_cycle_completions`` issues
+pairs of jobs to CMAC0 and CMAC1, and to CMAC0 and the ALU cluster, so that
+both complete for one context in the same cycle, and checks that both
+records reach their slots in unit-number order.

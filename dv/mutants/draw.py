@@ -35,7 +35,7 @@ FILE_TEST = {
 }
 
 # Files that a generator writes
-GENERATED = {"ak_cmac_twiddle.sv"}
+GENERATED = {"ak_cmac_twiddle.sv", "ak_calu_sine.sv"}
 
 # Test that each unit's mutants run against
 UNIT_TEST = {
@@ -45,6 +45,7 @@ UNIT_TEST = {
     "cmac":  "cmac_random_mix_seed_amber",
     "dfe":   "dfe_random_amber",
     "cfg":   "cfg_windows_seed_amber",
+    "calu":  "calu_suite_seed_amber",
 }
 
 # -----------------------------------------------------------------------------

@@ -76,7 +76,7 @@ module ak_top
   // Units built in this release, for the controller's illegal-job check
   localparam logic CMAC0_BUILT = 1'b1;
   localparam logic CMAC1_BUILT = 1'b1;
-  localparam logic CALU_BUILT = 1'b0;
+  localparam logic CALU_BUILT = 1'b1;
   localparam logic VIT_BUILT = 1'b0;
   localparam logic BIT_BUILT = 1'b0;
   localparam logic DMA_BUILT = 1'b0;
@@ -350,18 +350,23 @@ module ak_top
   // Complex ALU cluster
   // ===========================================================================
 
-  // Not built: the unit takes no job, completes nothing and acknowledges
-  // every kill at once, and its stream ports are idle.
-  assign job_ready[UNIT_CALU]      = 1'b0;
-  assign unit_idle[UNIT_CALU]      = 1'b0;
-  assign unit_cpl_valid[UNIT_CALU] = 1'b0;
-  assign unit_cpl[UNIT_CALU]       = '0;
-  assign kill_ack[UNIT_CALU]       = kill.valid;
-  assign strm_req[PORT_CALU_D:PORT_CALU_A]  = '0;
-  assign strm_ctl[PORT_CALU_D:PORT_CALU_A]  = '0;
-
-  logic unused_calu;
-  assign unused_calu = ^{unit_cpl_ready[UNIT_CALU], strm_rsp[PORT_CALU_D:PORT_CALU_A]};
+  ak_calu u_calu (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_valid(job_valid[UNIT_CALU]),
+      .i_job      (job),
+      .o_job_ready(job_ready[UNIT_CALU]),
+      .o_idle     (unit_idle[UNIT_CALU]),
+      .i_bank_stat(bank_stat),
+      .o_strm_req (strm_req[PORT_CALU_D:PORT_CALU_A]),
+      .i_strm_rsp (strm_rsp[PORT_CALU_D:PORT_CALU_A]),
+      .o_strm_ctl (strm_ctl[PORT_CALU_D:PORT_CALU_A]),
+      .o_cpl_valid(unit_cpl_valid[UNIT_CALU]),
+      .o_cpl      (unit_cpl[UNIT_CALU]),
+      .i_cpl_ready(unit_cpl_ready[UNIT_CALU]),
+      .i_kill     (kill),
+      .o_kill_ack (kill_ack[UNIT_CALU])
+  );
 
   // ===========================================================================
   // Viterbi decoder

@@ -170,6 +170,35 @@
 #define AK_TMR_CTRL_GROUP(g)    (((g) & 0x1Fu) << 8)
 
 /* ----------------------------------------------------------------------------
+ * ALU cluster jobs: op codes, parameter word fields, LLR bytes
+ * ------------------------------------------------------------------------- */
+
+#define AK_CALU_OP_ADD          0x01u
+#define AK_CALU_OP_SUB          0x02u
+#define AK_CALU_OP_COPY         0x03u
+#define AK_CALU_OP_MAG2         0x04u
+#define AK_CALU_OP_MAX          0x05u
+#define AK_CALU_OP_ROT          0x06u
+#define AK_CALU_OP_CORDIC       0x07u
+#define AK_CALU_OP_DEMAP        0x08u
+
+#define AK_CALU_P0_MOD(m)       ((m) & 0x7u)
+#define AK_CALU_P0_WEIGHT       (1u << 3)
+#define AK_CALU_P0_KEY_REAL     (1u << 0)
+#define AK_CALU_P0_SHIFT(k)     (((k) & 0x1Fu) << 8)
+#define AK_CALU_P1_DEMAP(d, g)  (((d) & 0xFFFFu) | (((g) & 0xFFFFu) << 16))
+
+#define AK_CALU_MOD_BPSK        0u
+#define AK_CALU_MOD_QPSK        1u
+#define AK_CALU_MOD_QAM16       2u
+#define AK_CALU_MOD_QAM64       3u
+#define AK_CALU_MOD_QAM256      4u
+
+/* LLR n of a DEMAP output is byte n % 4 of word n / 4, sign-extended 6 bits */
+#define AK_CALU_LLR(word, n)    ((int)(signed char)(((word) >> (8u * ((n) & 3u))) & 0xFFu))
+#define AK_CALU_LLR_MAX         31
+
+/* ----------------------------------------------------------------------------
  * Ranges owned by other units
  * ------------------------------------------------------------------------- */
 

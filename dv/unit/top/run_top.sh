@@ -32,6 +32,10 @@ plusargs=(+test="${test%%_*}" +prog=prog.hex +results=results.txt)
 if [[ $test == fft* ]]; then
   python3 dv/unit/top/fft_check.py gen "$test" "$seed" "$out/cases.txt"
   plusargs+=(+cases=cases.txt)
+elif [[ $test == jobs* || $test == pairs* ]]; then
+  python3 dv/unit/top/jobs_check.py gen "$test" "$seed" "$out/cases.txt"
+  plusargs+=(+cases=cases.txt)
+  dv/model/build.sh >/dev/null
 fi
 
 seed_number=$(python3 -c "import zlib,sys; print(zlib.crc32(sys.argv[1].encode()) % 100000)" "$seed")
@@ -43,6 +47,8 @@ grep -q "^PASS" "$out/sim.log" || { echo "FAIL $name: no pass line"; exit 1; }
 
 if [[ $test == fft* ]]; then
   python3 dv/unit/top/fft_check.py check "$out/cases.txt" "$out/results.txt"
+elif [[ $test == jobs* || $test == pairs* ]]; then
+  python3 dv/unit/top/jobs_check.py check "$out/cases.txt" "$out/results.txt"
 elif [[ $test == adjacent ]]; then
   python3 dv/unit/top/fft_check.py pairs "$out/results.txt"
 fi

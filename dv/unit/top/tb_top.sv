@@ -634,6 +634,127 @@ module tb_top;
   endfunction
 
   // ===========================================================================
+  // Test: job tables on both MAC clusters and the ALU cluster
+  // ===========================================================================
+
+  // Completions offered for one context by two units in the same cycle, and
+  // the unit order in which their records reach the result slots
+  int          same_cycle = 0;
+  logic [NUM_UNIT-1:0] cpl_offered;
+  int          same_order[$];
+  int          macs_busy = 0;
+  int          all_busy = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_offered <= '0;
+    end else begin
+      if (dut.cpl_trace.valid && same_order.size() != 0
+          && int'(dut.cpl_trace.rec.ctx) == same_order[0]) begin
+        if (int'(dut.cpl_trace.rec.unit) != same_order[1]) begin
+          fail($sformatf("same-cycle completions written with unit %0d before unit %0d",
+                         dut.cpl_trace.rec.unit, same_order[1]));
+        end
+        void'(same_order.pop_front());
+        void'(same_order.pop_front());
+      end
+      for (int u = 0; u < NUM_UNIT; u++) begin
+        for (int v = u + 1; v < NUM_UNIT; v++) begin
+          if (dut.unit_cpl_valid[u] && !cpl_offered[u] && dut.unit_cpl_valid[v] && !cpl_offered[v]
+              && dut.unit_cpl[u].ctx == dut.unit_cpl[v].ctx) begin
+            same_cycle++;
+            same_order.push_back(int'(dut.unit_cpl[u].ctx));
+            same_order.push_back(u);
+            same_order.push_back(int'(dut.unit_cpl[u].ctx));
+            same_order.push_back(v);
+            $display("%0d: units %0d and %0d complete for context %0d in one cycle", cycle, u, v,
+                     dut.unit_cpl[u].ctx);
+          end
+        end
+      end
+      cpl_offered <= dut.unit_cpl_valid;
+      if (!dut.unit_idle[UNIT_CMAC0] && !dut.unit_idle[UNIT_CMAC1]) macs_busy++;
+      if (!dut.unit_idle[UNIT_CMAC0] && !dut.unit_idle[UNIT_CMAC1] && !dut.unit_idle[UNIT_CALU]) all_busy++;
+    end
+  end
+
+  task automatic test_jobs();
+    string       cases_path;
+    string       results_path;
+    string       kind;
+    int          cases_fd;
+    int          results_fd;
+    int          a;
+    int          b;
+    int          c;
+    int          contexts[$];
+    logic [31:0] word;
+
+    void'($value$plusargs("cases=%s", cases_path));
+    void'($value$plusargs("results=%s", results_path));
+    cases_fd   = $fopen(cases_path, "r");
+    results_fd = $fopen(results_path, "w");
+    if (cases_fd == 0 || results_fd == 0) begin
+      fail("cannot open the case or result file");
+      return;
+    end
+    while ($fscanf(cases_fd, "%s", kind) == 1) begin
+      case (kind)
+        "ctx": begin
+          void'($fscanf(cases_fd, "%d %d %h", a, b, c));
+          grp_setup(b, 32'h0, 1, 1);
+          ctx_setup(a, b, 16'(1 << EV_SW));
+          contexts.push_back(a);
+        end
+        "dtcm": begin
+          void'($fscanf(cases_fd, "%h %h", a, word));
+          apb_write(20'(a), word);
+        end
+        "bank": begin
+          void'($fscanf(cases_fd, "%d %d %h", a, b, word));
+          bank_write(a, b, word);
+        end
+        "read": void'($fscanf(cases_fd, "%d %d %d", a, b, c));
+        "slot": void'($fscanf(cases_fd, "%h", a));
+        "need": void'($fscanf(cases_fd, "%d", a));
+        default: fail($sformatf("unknown case line %s", kind));
+      endcase
+    end
+    $display("jobs: tables and banks loaded at cycle %0d", cycle);
+    foreach (contexts[i]) ctx_start(contexts[i]);
+    foreach (contexts[i]) wait_mbox(48 + contexts[i], 32'd1);
+    $display("jobs: every context done at cycle %0d", cycle);
+    wait_cycles(20);
+
+    // Slot records of every entry and the written bank ranges
+    void'($rewind(cases_fd));
+    while ($fscanf(cases_fd, "%s", kind) == 1) begin
+      if (kind == "slot") begin
+        void'($fscanf(cases_fd, "%h", a));
+        for (int k = 0; k < 3; k++) begin
+          apb_read(20'(a + 4 * k), word);
+          $fdisplay(results_fd, "dtcm %h %h", 20'(a + 4 * k), word);
+        end
+      end else if (kind == "read") begin
+        void'($fscanf(cases_fd, "%d %d %d", a, b, c));
+        for (int w = b; w < b + c; w++) begin
+          bank_read(a, w, word);
+          $fdisplay(results_fd, "bank %0d %0d %h", a, w, word);
+        end
+      end else begin
+        void'($fgets(kind, cases_fd));
+      end
+    end
+    $fdisplay(results_fd, "same %0d", same_cycle);
+    $display("jobs: %0d same-cycle completion pairs for one context", same_cycle);
+    $display("jobs: %0d cycles with both MAC clusters busy, %0d with all three clusters busy",
+             macs_busy, all_busy);
+    if (test == "jobs" && (macs_busy == 0 || all_busy == 0)) fail("the clusters never ran at the same time");
+    $fclose(cases_fd);
+    $fclose(results_fd);
+  endtask
+
+  // ===========================================================================
   // Test: FFT of captured blocks (DR-04, DR-05)
   // ===========================================================================
 
@@ -1789,6 +1910,8 @@ module tb_top;
       "fft4":    test_fft4();
       "fftkill": test_fft_kill();
       "divyield": test_div_yield();
+      "jobs":    test_jobs();
+      "pairs":   test_jobs();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

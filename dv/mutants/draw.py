@@ -36,7 +36,7 @@ FILE_TEST = {
 }
 
 # Files that a generator writes
-GENERATED = {"ak_cmac_twiddle.sv"}
+GENERATED = {"ak_cmac_twiddle.sv", "ak_calu_sine.sv"}
 
 # Test that each unit's mutants run against
 UNIT_TEST = {
@@ -47,6 +47,7 @@ UNIT_TEST = {
     "dfe":   "dfe_random_amber",
     "cfg":   "cfg_windows_seed_amber",
     "bit":   "bit_random_amber",
+    "calu":  "calu_suite_seed_amber",
 }
 
 # -----------------------------------------------------------------------------

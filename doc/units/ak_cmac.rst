@@ -211,8 +211,8 @@ ports loaded, then drops them in the next cycle and completes with
 3.5 Kill
 --------
 
-While ``i_kill.valid`` is high, jobs of ``i_kill.group`` are handled as
-follows:
+While ``i_kill.valid`` is high, jobs of the groups in ``i_kill.groups`` are
+handled as follows:
 
 * a queued job of the group is removed from the queue without a completion,
 * a running job of the group stops at once: no further read beat is taken,
@@ -225,8 +225,10 @@ follows:
 A write beat can still be accepted in the cycle in which the kill is first
 seen. The drops of a stopped job are sent two cycles after that cycle.
 ``o_kill_ack`` is high, one register late, while ``i_kill.valid`` is high and
-no job of the group is queued or running. It rises at the earliest in the
-cycle of the drops. Jobs of other groups continue.
+no job of the set is queued or running. It rises at the earliest in the cycle
+of the drops and at the latest 2 cycles after the first kill cycle
+(``CMAC_ACK_MAX``), which ``a_kill_ack_bound`` asserts. Jobs of other groups
+continue.
 
 3.6 Reset
 ---------
@@ -618,3 +620,23 @@ leaves the data of masked read lanes unknown, as the memory unit does. A
 further test (``cmac_with_mem_seed_amber``) runs FFTs of every size and each
 other job through the memory unit's RTL, loading and checking the banks
 through its debug port.
+
+8 Second instance
+=================
+
+The top level holds two instances of the cluster. CMAC0 is
+``ak_cmac #(.UNIT(UNIT_CMAC0))`` on stream ports ``PORT_CMAC0_A``, ``_B`` and
+``_D``, and CMAC1 is ``ak_cmac #(.UNIT(UNIT_CMAC1))`` on ``PORT_CMAC1_A``,
+``_B`` and ``_D``. The two share nothing but the job bus, the kill and the
+completion arbiter, so they run jobs at the same time on different banks.
+Firmware addresses them by the unit field of ``issue`` (0 or 1), and the
+same program runs on either. The parameter only sets ``unit`` in the
+completion record.
+
+The top-level tests ``top_jobs_three_clusters_*`` run DOT, CORR, VMUL and
+MATVEC jobs on both instances from two contexts running the same program,
+with both clusters busy at once, and compare every result slot and output
+word with the reference model. ``top_dr04_same_cycle_completions`` issues
+pairs of jobs to CMAC0 and CMAC1, and to CMAC0 and the ALU cluster, so that
+both complete for one context in the same cycle, and checks that both
+records reach their slots in unit-number order.

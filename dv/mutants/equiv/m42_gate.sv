@@ -1,8 +1,8 @@
 // =============================================================================
-// m34_gate.sv : path metric beats of mutant m34, mutated
+// m42_gate.sv : path metric beats of mutant m42, mutated
 // =============================================================================
 
-module m34_beats
+module m42_beats
   import ak_vit_pkg::*;
 (
   input  logic [PM_FLAT_W-1:0]   i_pm,

@@ -1,8 +1,8 @@
 // =============================================================================
-// m34_gold.sv : path metric beats of mutant m34, as in the design
+// m42_gold.sv : path metric beats of mutant m42, as in the design
 // =============================================================================
 
-module m34_beats
+module m42_beats
   import ak_vit_pkg::*;
 (
   input  logic [PM_FLAT_W-1:0]   i_pm,

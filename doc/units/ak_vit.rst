@@ -262,9 +262,11 @@ header and path metrics (beat 10), and is refused if either fails:
   marker and is refused this way,
 * ``Wout > N1``.
 
-A refused job writes nothing through VIT_OUT except where a restore has
-already started, drops the ports that were loaded for it and completes with
-``CST_ERROR`` at most 40 cycles after its start. It never waits for input.
+A refused job writes nothing through VIT_OUT, drops the ports that were
+loaded for it and offers its completion with ``CST_ERROR`` two cycles after
+the check, which is two cycles after the start for the first list and two
+cycles after beat 10 of the restore for the second. It waits for no soft
+input.
 
 3.5 Bounds faults
 -----------------

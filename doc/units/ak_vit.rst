@@ -264,9 +264,9 @@ header and path metrics (beat 10), and is refused if either fails:
 
 A refused job writes nothing through VIT_OUT, drops the ports that were
 loaded for it and offers its completion with ``CST_ERROR`` two cycles after
-the check, which is two cycles after the start for the first list and two
-cycles after beat 10 of the restore for the second. It waits for no soft
-input.
+the check. The check is made in the cycle after the start for the first list
+and in the cycle after beat 10 of the restore for the second. A refused job
+waits for no soft input.
 
 3.5 Bounds faults
 -----------------

@@ -68,7 +68,7 @@ enum FaultCause {
 
 enum OwnKind { kOwnFree = 0, kOwnGroup = 1, kOwnChan = 2 };
 
-enum CplStatus { kCplDone = 0, kCplAborted = 1, kCplBounds = 2, kCplSaturated = 3 };
+enum CplStatus { kCplDone = 0, kCplAborted = 1, kCplBounds = 2, kCplSaturated = 3, kCplRefused = 4 };
 
 enum AbortCause { kCauseSw = 0, kCauseMiss = 1, kCauseBounds = 2, kCauseDma = 3, kCauseFault = 4 };
 
@@ -360,8 +360,10 @@ class Model {
   void post_context(int ctx, int ev);
   int  complete(int unit, int ctx, int slot, int status, uint32_t r0, uint32_t r1);
   int  abort_seen(int group, int cause);
+  int  abort_seen_set(uint32_t groups, const int *causes);
   int  abort_end(int group);
   void abort_group(int group, int cause);
+  uint32_t aborting() const { return aborting_; }
 
   // jobs and banks
   JobResult run_job(const Job &job);
@@ -402,7 +404,8 @@ class Model {
   Owner op_result(int bank, const Ticket &t) const;
   JobResult run_cmac(const Job &job);
   void capture_rearm(int group);
-  void abort_start(int group, int cause);
+  void abort_start(uint32_t groups, const int *causes);
+  bool abort_check_cause(int group, int cause);
   void abort_restart(int group);
   uint32_t group_contexts(int group) const;
   void reset_registers();

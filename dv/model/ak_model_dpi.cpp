@@ -99,6 +99,10 @@ int ak_model_complete(int unit, int ctx, int slot, int status, uint32_t result0,
 
 int ak_model_abort(int group, int cause) { return verdict(model().abort_seen(group & 31, cause)); }
 
+int ak_model_abort_set(uint32_t groups, const int *causes) {
+  return verdict(model().abort_seen_set(groups, causes));
+}
+
 int ak_model_abort_end(int group) { return verdict(model().abort_end(group & 31)); }
 
 // -----------------------------------------------------------------------------
@@ -117,6 +121,33 @@ int ak_model_run_job(int unit, int op, uint32_t desc_mask, const uint32_t *desc,
   }
   for (int p = 0; p < ak::kParams; ++p) job.param[p] = param[p];
   const ak::JobResult r = model().run_job(job);
+  result[0] = r.result[0];
+  result[1] = r.result[1];
+  return r.modelled ? r.status : -1;
+}
+
+// One job on a bank image of 16 x 1,024 words, which is replaced by the
+// image after the job. A scratch model is used, so the checking model of a
+// testbench is not disturbed.
+int ak_model_job_image(int unit, int op, uint32_t desc_mask, const uint32_t *desc, const uint32_t *param,
+                       uint32_t *banks, uint32_t *result) {
+  static ak::Model scratch;
+  for (int b = 0; b < ak::kBanks; ++b) {
+    for (int w = 0; w < ak::kBankWords; ++w) scratch.write_word(ak::kBankBase + ak::kBankBytes * b + 4 * w, banks[b * ak::kBankWords + w]);
+  }
+  ak::Job job;
+  job.unit = unit;
+  job.op = op;
+  job.desc_mask = desc_mask;
+  for (int d = 0; d < ak::kDescs; ++d) {
+    job.desc[d][0] = desc[2 * d];
+    job.desc[d][1] = desc[2 * d + 1];
+  }
+  for (int p = 0; p < ak::kParams; ++p) job.param[p] = param[p];
+  const ak::JobResult r = scratch.run_job(job);
+  for (int b = 0; b < ak::kBanks; ++b) {
+    for (int w = 0; w < ak::kBankWords; ++w) banks[b * ak::kBankWords + w] = scratch.bank_word(b, w);
+  }
   result[0] = r.result[0];
   result[1] = r.result[1];
   return r.modelled ? r.status : -1;

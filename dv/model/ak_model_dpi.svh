@@ -118,6 +118,13 @@ import "DPI-C" function int ak_model_abort(
   input int cause
 );
 
+// First cycle of an abort sequence that takes a set of groups at once, with
+// each group's cause at its index
+import "DPI-C" function int ak_model_abort_set(
+  input int unsigned groups,
+  input int causes[32]
+);
+
 // Restart of the group's contexts, after that cycle's retire records
 import "DPI-C" function int ak_model_abort_end(input int group);
 

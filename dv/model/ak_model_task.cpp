@@ -407,21 +407,45 @@ void Model::finish_job(int job_id) {
 // Abort
 // =============================================================================
 
-// The first cycle of the sequence: the group's work is dropped and its
+// The first cycle of the sequence: the groups' work is dropped and their
 // contexts parked. Records of their older instructions still arrive after
 // this, so the restart waits for abort_end.
-int Model::abort_seen(int group, int cause) {
-  error_.clear();
-  int verdict = 0;
+bool Model::abort_check_cause(int group, int cause) {
+  bool bad = false;
   if (cause == kCauseMiss &&
       (!grp_[group].armed || static_cast<int32_t>(now_ - grp_[group].deadline) <= 0)) {
-    verdict = mismatch("deadline miss of group " + std::to_string(group) + " that is not armed or not yet due");
+    bad = mismatch("deadline miss of group " + std::to_string(group) + " that is not armed or not yet due");
   }
   if (cause == kCauseMiss) {
     grp_[group].misses++;
     irq_status_ |= kIrqMiss;
   }
-  abort_start(group, cause);
+  return bad;
+}
+
+int Model::abort_seen(int group, int cause) {
+  int causes[kGroups] = {};
+  causes[group] = cause;
+  return abort_seen_set(1u << group, causes);
+}
+
+// One sequence takes every pending group at once. Every epoch advances
+// before any bank is served, so a give between two groups of the set goes
+// home rather than to a group that is itself being killed.
+int Model::abort_seen_set(uint32_t groups, const int *causes) {
+  error_.clear();
+  int verdict = 0;
+  if (!groups) verdict = mismatch("abort sequence with no group");
+  for (int g = 0; g < kGroups; ++g) {
+    if (!(groups >> g & 1)) continue;
+    if (aborting_ >> g & 1) {
+      verdict = mismatch("abort of group " + std::to_string(g) + " while its sequence runs");
+      groups &= ~(1u << g);
+      continue;
+    }
+    if (abort_check_cause(g, causes[g])) verdict = 1;
+  }
+  abort_start(groups, causes);
   return verdict;
 }
 
@@ -456,39 +480,45 @@ int Model::abort_end(int group) {
 }
 
 void Model::abort_group(int group, int cause) {
-  abort_start(group, cause);
+  int causes[kGroups] = {};
+  causes[group] = cause;
+  abort_start(1u << group, causes);
   abort_restart(group);
 }
 
-void Model::abort_start(int group, int cause) {
-  Group &grp = grp_[group];
-  grp.armed = false;
-  rank_changed(group);
-  grp.epoch = (grp.epoch + 1) & 15;
-  abort_cause_[group] = cause;
-  parked_ |= group_contexts(group);
-  aborting_ |= 1u << group;
-  for (Channel &ch : chan_) {
-    if (ch.group == group && (ch.state == kChanHanding || ch.state == kChanTriggered)) ch.abort_wait = true;
+void Model::abort_start(uint32_t groups, const int *causes) {
+  auto in_set = [groups](int g) { return (groups >> g & 1) != 0; };
+  for (int g = 0; g < kGroups; ++g) {
+    if (!in_set(g)) continue;
+    Group &grp = grp_[g];
+    grp.armed = false;
+    rank_changed(g);
+    grp.epoch = (grp.epoch + 1) & 15;
+    abort_cause_[g] = causes[g];
+    parked_ |= group_contexts(g);
+    aborting_ |= 1u << g;
+    for (Channel &ch : chan_) {
+      if (ch.group == g && (ch.state == kChanHanding || ch.state == kChanTriggered)) ch.abort_wait = true;
+    }
   }
 
   // jobs
   for (const Job &job : jobs_) {
-    if (job.group != group) continue;
+    if (!in_set(job.group)) continue;
     for (Bank &bk : banks_) {
       for (Ticket &t : bk.queue) {
         if (t.is_job && t.job_id == job.id) t.dropped = true;
       }
     }
   }
-  jobs_.erase(std::remove_if(jobs_.begin(), jobs_.end(), [&](const Job &j) { return j.group == group; }),
+  jobs_.erase(std::remove_if(jobs_.begin(), jobs_.end(), [&](const Job &j) { return in_set(j.group); }),
               jobs_.end());
 
   // banks: operations left in the queues are served by the epoch rule of
-  // op_result, so only the banks the group holds now go home here
+  // op_result, so only the banks the groups hold now go home here
   serve_banks();
   for (Bank &bk : banks_) {
-    if (bk.owner == Owner{kOwnGroup, group}) bk.owner = bk.home;
+    if (bk.owner.kind == kOwnGroup && in_set(bk.owner.id)) bk.owner = bk.home;
   }
 }
 

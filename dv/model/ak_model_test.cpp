@@ -477,6 +477,125 @@ void test_agen() {
 
 }  // namespace
 
+void test_abort_set() {
+  // group 1 runs a job on bank 3 and queues a give of it to group 2; group 2
+  // holds bank 5; group 3 runs a job on bank 6. Groups 1 and 2 are killed
+  // by one sequence.
+  Bench b;
+  auto holder = [](int bank, int receiver, bool job) {
+    std::vector<uint32_t> code;
+    code.push_back(addi(a0, zero, bank));
+    code.push_back(claim(a0));
+    if (job) {
+      li(code, a1, desc0(0, 0, 4));
+      li(code, a2, desc1(0, 1023, bank, 0, 0));
+      code.push_back(setdesc(0, a1, a2));
+      code.push_back(setdesc(1, a1, a2));
+      code.push_back(issue(0, 2, 0, 1));
+    }
+    if (receiver >= 0) {
+      code.push_back(addi(a1, zero, receiver));
+      code.push_back(give(a0, a1));
+    }
+    code.push_back(wait(zero, zero));
+    return code;
+  };
+  b.place(0, 1, 0x100, holder(3, 2, true));
+  b.place(1, 2, 0x300, holder(5, -1, false));
+  b.place(2, 3, 0x500, holder(6, -1, true));
+  b.run(0);
+  b.run(1);
+  b.run(2);
+  check(b.model.owner_final(3) == (ak::Owner{ak::kOwnGroup, 2}), "abort set: give to group 2 is pending");
+
+  int causes[ak::kGroups] = {};
+  causes[1] = ak::kCauseSw;
+  causes[2] = ak::kCauseMiss;
+  check(b.model.abort_seen_set(0x6, causes) == 1, "abort set: a miss of an unarmed group is reported");
+  check(b.model.aborting() == 0x6, "abort set: both groups in the sequence");
+  check(b.model.bank_owner(3).kind == ak::kOwnFree && b.model.bank_owner(5).kind == ak::kOwnFree,
+        "abort set: a give between two killed groups goes home, and held banks return");
+  check(b.model.bank_owner(6) == (ak::Owner{ak::kOwnGroup, 3}), "abort set: group 3 keeps its bank");
+  check(b.model.group(1).epoch == 1 && b.model.group(2).epoch == 1 && b.model.group(3).epoch == 0,
+        "abort set: epochs of the set advance together");
+  check(b.model.abort_seen(2, ak::kCauseSw) == 1, "abort set: a group already in a sequence is reported");
+  check(b.model.complete(0, 0, 0, ak::kCplDone, 0, 0) == 1, "abort set: a completion of a dropped job is reported");
+  const int group3 = b.model.complete(0, 2, 0, ak::kCplDone, 0, 0);
+  check(group3 == 0, "abort set: group 3 job completes: " + b.model.error());
+  b.model.abort_end(1);
+  b.model.abort_end(2);
+  check(b.model.aborting() == 0, "abort set: both groups restarted");
+  check(b.model.group(1).aborts == 1 && b.model.group(2).aborts == 1 && b.model.group(2).last_cause == ak::kCauseMiss,
+        "abort set: each group counts its aborts and keeps its cause");
+  check(b.model.context(0).state == ak::kWaiting && b.model.context(0).pc == 0x100 &&
+        b.model.context(1).pc == 0x300 && b.model.context(2).outstanding[0] == 0,
+        "abort set: contexts of the set restart, the other context goes on");
+}
+
+void test_two_units() {
+  // one context keeps jobs on both MAC clusters; slot 2 is named by both
+  Bench b;
+  b.model.set_option("units_built", 0x3);
+  for (int k = 0; k < 4; ++k) {
+    b.model.write_word(0x80000 + 4 * k, 0x00004000);
+    b.model.write_word(0x81000 + 4 * k, 0x00010000u | (k + 1));
+  }
+  std::vector<uint32_t> code;
+  for (int bank = 0; bank < 4; ++bank) {
+    code.push_back(addi(a0, zero, bank));
+    code.push_back(claim(a0));
+  }
+  li(code, a0, desc0(0, 0, 4));
+  li(code, a1, desc1(0, 1023, 0, 0, 0));
+  code.push_back(setdesc(0, a0, a1));
+  li(code, a1, desc1(0, 1023, 1, 0, 0));
+  code.push_back(setdesc(1, a0, a1));
+  li(code, a1, desc1(0, 1023, 2, 0, 1));
+  code.push_back(setdesc(2, a0, a1));
+  code.push_back(addi(a0, zero, 14));
+  code.push_back(setparam(0, a0));
+  code.push_back(issue(0, 4, 0, 7));    // VMUL on CMAC0 into slot 0
+  li(code, a1, desc1(0, 1023, 3, 0, 1));
+  code.push_back(setdesc(2, a0, a1));
+  code.push_back(issue(1, 2, 1, 3));    // DOT on CMAC1 into slot 1
+  code.push_back(issue(0, 2, 2, 3));    // DOT on CMAC0 into slot 2
+  code.push_back(issue(1, 2, 2, 3));    // DOT on CMAC1 into slot 2
+  code.push_back(addi(a0, zero, 3));
+  code.push_back(vwait(a0));
+  code.push_back(vres(s0, 0, 0, 0));
+  code.push_back(vres(s1, 0, 0, 1));
+  code.push_back(vres(a2, 0, 0, 2));
+  code.push_back(vres(a3, 0, 1, 1));
+  b.place(0, 1, 0x100, code);
+
+  ak::Step step = b.run(0);
+  check(step.kind == ak::Step::kRetry && b.model.context(0).outstanding[0] == 2 &&
+        b.model.context(0).outstanding[1] == 2, "two units: two jobs outstanding on each cluster");
+
+  // DOT of (1.0) against (k+1, 1) for k = 0..3 at shift 14 is (10, 4)
+  const uint32_t dot = 0x0004000a;
+  ak::Model copy = b.model;
+  const int first = copy.complete(1, 0, 1, ak::kCplDone, dot, 0);
+  check(first == 1, "two units: CMAC1 cannot complete ahead of the older job on its banks");
+  check(b.model.complete(0, 0, 0, ak::kCplDone, 0, 0) == 0, "two units: CMAC0 VMUL: " + b.model.error());
+  check(b.model.complete(1, 0, 1, ak::kCplDone, dot, 0) == 0, "two units: CMAC1 DOT: " + b.model.error());
+  check(b.model.complete(0, 0, 2, ak::kCplDone, dot, 0) == 0, "two units: CMAC0 DOT: " + b.model.error());
+  check(b.model.complete(1, 0, 2, ak::kCplDone, dot, 0) == 0, "two units: CMAC1 DOT in one cycle with CMAC0: " +
+        b.model.error());
+  check(b.model.complete(1, 0, 2, ak::kCplDone, dot, 0) == 1, "two units: a third completion is reported");
+  step = b.run(0);
+  const ak::Context &c = b.model.context(0);
+  check(c.x[s0] == 0x80000000u && c.x[s1] == 0x80000001u, "two units: each slot holds its own unit's record");
+  check(c.x[a2] == 0x80000001u, "two units: the slot both name holds the later record, CMAC1's");
+  check(c.x[a3] == dot, "two units: CMAC1 result word");
+  check(b.model.read_word(0x82000 + 4 * 3) == 0x00010004u, "two units: VMUL on CMAC0 lane 3");
+
+  // status 4 occupies bits 6:4 of the status word
+  ak::Slot slot;
+  slot.status = (1u << 31) | static_cast<uint32_t>(ak::kCplRefused) << 4 | 3u;
+  check(((slot.status >> 4) & 7) == 4 && (slot.status & 7) == 3, "status word: refused status field is 3 bits");
+}
+
 int main() {
   test_loops();
   test_ownership();
@@ -486,6 +605,8 @@ int main() {
   test_timers();
   test_abort();
   test_fault_abort();
+  test_abort_set();
+  test_two_units();
   test_capture();
   test_held_trigger();
   test_agen();

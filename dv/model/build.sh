@@ -6,4 +6,4 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "$root/build/model"
-exec flock "$root/build/model/.lock" make -s -C "$root/dv/model" "$@"
+exec flock "$root/build/model/.lock" make -s -j4 -C "$root/dv/model" "$@"

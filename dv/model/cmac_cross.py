@@ -28,6 +28,7 @@ NO_CPL = 0xFF
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", default="amber", choices=sorted(SEEDS))
+    parser.add_argument("--unit", type=int, default=0, choices=(0, 1), help="CMAC0 or CMAC1")
     args = parser.parse_args()
 
     for needed in (LIBRARY, GENERATOR / "gen_case.py"):
@@ -69,7 +70,7 @@ def main():
             desc = (ctypes.c_uint32 * 8)(*w[3:11])
             param = (ctypes.c_uint32 * 4)(w[1], 0, 0, 0)
             result = (ctypes.c_uint32 * 2)()
-            status = lib.ak_model_run_job(0, w[0], w[2], desc, param, result)
+            status = lib.ak_model_run_job(args.unit, w[0], w[2], desc, param, result)
             checked += 1
             if (status, result[0], result[1]) != (w[15], w[16], w[17]):
                 print(f"FAIL {path.stem} job {index} op {w[0]}: model status {status} results "

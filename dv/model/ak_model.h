@@ -373,6 +373,15 @@ class Model {
   void  force_owner(int bank, Owner owner) { banks_[bank].owner = owner; }
   Owner owner_final(int bank) const;
 
+  // standalone runs without a design
+  int  pick_ready() const;
+  int  complete_next();
+  bool jobs_outstanding() const { return !jobs_.empty(); }
+  void leave(int ctx, const Step &step);
+  void wake_resource_waiters();
+  std::vector<int> take_abort_requests();
+  int  deadline_missed() const;
+
   // capture
   void sample_cycle(uint32_t valid, const int *i_value, const int *q_value);
   const Channel &channel(int c) const { return chan_[c]; }
@@ -446,6 +455,7 @@ class Model {
   uint32_t                        resumed_      = 0;
   uint32_t                        parked_       = 0;
   uint32_t                        aborting_     = 0;
+  uint32_t                        resource_wait_ = 0;
   std::array<int, kGroups>        abort_cause_{};
   int                             next_job_id_ = 0;
 

@@ -7,6 +7,7 @@
 #include <cstring>
 #include <fstream>
 #include <iterator>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -84,10 +85,10 @@ bool load_elf(const char *path, ak::Model &model, Program &program) {
 // Commit log in the format of Spike's --log-commits
 // =============================================================================
 
-void print_commit(const ak::Step &step) {
+void print_commit(const ak::Step &step, int ctx = 0) {
   const ak::Retire &r = step.rec;
-  if (step.length == 2) std::printf("core   0: 3 0x%08x (0x%04x)", r.pc, r.insn & 0xffff);
-  else std::printf("core   0: 3 0x%08x (0x%08x)", r.pc, r.insn);
+  if (step.length == 2) std::printf("core %3d: 3 0x%08x (0x%04x)", ctx, r.pc, r.insn & 0xffff);
+  else std::printf("core %3d: 3 0x%08x (0x%08x)", ctx, r.pc, r.insn);
   if (r.rd_we) std::printf(" x%-2d 0x%08x", r.rd, r.rd_value);
   if (step.is_load) std::printf(" mem 0x%08x", step.mem_addr);
   if (r.mem_we) {
@@ -99,6 +100,155 @@ void print_commit(const ak::Step &step) {
   std::printf("\n");
 }
 
+// =============================================================================
+// System run: set-up file, samples, every context, jobs completed at issue
+// =============================================================================
+
+uint32_t number(const std::string &text) { return static_cast<uint32_t>(std::strtoul(text.c_str(), nullptr, 0)); }
+
+struct SampleLine {
+  uint32_t cycle = 0;
+  uint32_t valid = 0;
+  int      i_value[5] = {};
+  int      q_value[5] = {};
+};
+
+struct Dump {
+  int bank  = 0;
+  int first = 0;
+  int count = 0;
+};
+
+bool read_setup(const char *path, ak::Model &model, bool &started) {
+  std::ifstream file(path);
+  if (!file) return false;
+  std::string line;
+  while (std::getline(file, line)) {
+    std::istringstream in(line.substr(0, line.find('#')));
+    std::string kind, a, b;
+    if (!(in >> kind)) continue;
+    in >> a >> b;
+    if (kind == "apb") {
+      if (model.apb_write(number(a), number(b), 0xf) != 0) {
+        std::fprintf(stderr, "setup: APB write %s %s refused\n", a.c_str(), b.c_str());
+        return false;
+      }
+      const uint32_t addr = number(a);
+      started |= addr >= 0x20100 && addr < 0x20300 && (addr - 0x20100) % 0x40 == 0 && (number(b) & 1);
+    } else if (kind == "word") {
+      model.write_word(number(a), number(b));
+    } else if (kind == "units") {
+      model.set_option("units_built", static_cast<int>(number(a)));
+    } else {
+      std::fprintf(stderr, "setup: unknown line '%s'\n", line.c_str());
+      return false;
+    }
+  }
+  return true;
+}
+
+bool read_samples(const char *path, std::vector<SampleLine> &lines) {
+  std::ifstream file(path);
+  if (!file) return false;
+  std::string line;
+  while (std::getline(file, line)) {
+    std::istringstream in(line.substr(0, line.find('#')));
+    SampleLine s;
+    std::string cycle, valid;
+    if (!(in >> cycle)) continue;
+    if (!(in >> valid)) return false;
+    s.cycle = number(cycle);
+    s.valid = number(valid);
+    for (int p = 0; p < 5; ++p) {
+      if (!(in >> s.i_value[p] >> s.q_value[p])) return false;
+    }
+    lines.push_back(s);
+  }
+  return true;
+}
+
+void print_dumps(const ak::Model &model, const std::vector<Dump> &dumps) {
+  for (const Dump &d : dumps) {
+    for (int w = 0; w < d.count; ++w) {
+      std::printf("bank %2d %4d 0x%08x\n", d.bank, d.first + w, model.bank_word(d.bank, d.first + w));
+    }
+  }
+  for (int k = 0; k < ak::kContexts; ++k) {
+    const ak::Context &c = model.context(k);
+    for (int s = 0; s < ak::kSlots; ++s) {
+      if (!(c.slot[s].status >> 31)) continue;
+      std::printf("slot %d %d 0x%08x 0x%08x 0x%08x\n", k, s, c.slot[s].status, c.slot[s].result[0],
+                  c.slot[s].result[1]);
+    }
+  }
+}
+
+int run_system(ak::Model &model, const Program &program, long max_cycles, const std::vector<SampleLine> &samples,
+               const std::vector<Dump> &dumps) {
+  size_t next_sample = 0;
+  int running = -1;
+  for (long n = 0; n < max_cycles; ++n) {
+    model.set_time(static_cast<uint32_t>(n));
+    while (next_sample < samples.size() && samples[next_sample].cycle <= static_cast<uint32_t>(n)) {
+      const SampleLine &s = samples[next_sample++];
+      model.sample_cycle(s.valid, s.i_value, s.q_value);
+    }
+    const int missed = model.deadline_missed();
+    if (missed >= 0) {
+      std::printf("cycle %ld: deadline miss of group %d\n", n, missed);
+      model.abort_seen(missed, ak::kCauseMiss);
+      model.abort_end(missed);
+    }
+
+    if (running < 0 || model.context(running).state != ak::kRunning) running = model.pick_ready();
+    if (running < 0) {
+      if (next_sample < samples.size()) continue;
+      std::fprintf(stderr, "cycle %ld: no context can run\n", n);
+      print_dumps(model, dumps);
+      return 3;
+    }
+    model.context_mut(running).state = ak::kRunning;
+
+    const ak::Step step = model.execute(running, true, nullptr);
+    int cause = ak::kCauseSw;
+    if (step.kind == ak::Step::kRetired) print_commit(step, running);
+    if (step.kind == ak::Step::kFaulted) {
+      std::printf("cycle %ld: context %d fault cause %d value 0x%08x\n", n, running, step.fault, step.fault_value);
+      cause = ak::kCauseFault;
+    }
+    if (step.kind != ak::Step::kRetired || step.yield || step.stop) {
+      model.leave(running, step);
+      running = -1;
+    }
+    if (program.has_tohost && step.rec.mem_we && (step.mem_addr & ~3u) == program.tohost) {
+      print_dumps(model, dumps);
+      return 0;
+    }
+
+    // jobs complete as soon as they are issued
+    while (model.jobs_outstanding()) {
+      if (model.complete_next() < 0) {
+        std::fprintf(stderr, "cycle %ld: a job of a unit without a model was issued\n", n);
+        return 1;
+      }
+      for (int g : model.take_abort_requests()) {
+        model.abort_seen(g, ak::kCauseBounds);
+        model.abort_end(g);
+      }
+    }
+    model.wake_resource_waiters();
+    for (int g : model.take_abort_requests()) {
+      std::printf("cycle %ld: abort of group %d\n", n, g);
+      model.abort_seen(g, cause);
+      model.abort_end(g);
+      if (running >= 0 && model.context(running).group == g) running = -1;
+    }
+  }
+  std::fprintf(stderr, "no tohost store within %ld cycles\n", max_cycles);
+  print_dumps(model, dumps);
+  return 1;
+}
+
 }  // namespace
 
 // =============================================================================
@@ -108,12 +258,32 @@ void print_commit(const ak::Step &step) {
 int main(int argc, char **argv) {
   long max_steps = 1000000;
   const char *path = nullptr;
+  const char *setup = nullptr;
+  const char *sample_path = nullptr;
+  bool system = false;
+  std::vector<Dump> dumps;
   for (int i = 1; i < argc; ++i) {
-    if (std::strcmp(argv[i], "--max") == 0 && i + 1 < argc) max_steps = std::strtol(argv[++i], nullptr, 0);
-    else path = argv[i];
+    const std::string arg = argv[i];
+    if (arg == "--max" && i + 1 < argc) max_steps = std::strtol(argv[++i], nullptr, 0);
+    else if (arg == "--system") system = true;
+    else if (arg == "--setup" && i + 1 < argc) setup = argv[++i];
+    else if (arg == "--samples" && i + 1 < argc) sample_path = argv[++i];
+    else if (arg == "--dump" && i + 1 < argc) {
+      Dump d;
+      if (std::sscanf(argv[++i], "%d:%d:%d", &d.bank, &d.first, &d.count) != 3) {
+        std::fprintf(stderr, "--dump takes BANK:FIRST:COUNT\n");
+        return 2;
+      }
+      dumps.push_back(d);
+    } else {
+      path = argv[i];
+    }
   }
   if (!path) {
-    std::fprintf(stderr, "usage: %s [--max N] PROGRAM.elf\n", argv[0]);
+    std::fprintf(stderr,
+                 "usage: %s [--max N] PROGRAM.elf\n"
+                 "       %s --system [--setup FILE] [--samples FILE] [--dump BANK:FIRST:COUNT] [--max N] PROGRAM.elf\n",
+                 argv[0], argv[0]);
     return 2;
   }
 
@@ -124,6 +294,24 @@ int main(int argc, char **argv) {
     return 2;
   }
 
+  if (system) {
+    bool started = false;
+    if (setup && !read_setup(setup, model, started)) {
+      std::fprintf(stderr, "cannot read set-up file %s\n", setup);
+      return 2;
+    }
+    std::vector<SampleLine> samples;
+    if (sample_path && !read_samples(sample_path, samples)) {
+      std::fprintf(stderr, "cannot read sample file %s\n", sample_path);
+      return 2;
+    }
+    if (!started) {
+      ak::Context &first = model.context_mut(0);
+      first.start_pc = program.entry;
+      model.start_context(0);
+    }
+    return run_system(model, program, max_steps, samples, dumps);
+  }
   ak::Context &c = model.context_mut(0);
   c.start_pc = program.entry;
   c.start_sp = 0;

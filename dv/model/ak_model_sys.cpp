@@ -39,6 +39,7 @@ void Model::reset() {
   resumed_ = 0;
   parked_ = 0;
   aborting_ = 0;
+  resource_wait_ = 0;
   div_pending_.fill(false);
   last_yield_ = false;
   last_stop_ = false;

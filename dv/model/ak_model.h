@@ -431,7 +431,7 @@ class Model {
   int  cfg_kind(uint32_t offset) const;
   int  cfg_access(uint32_t offset, bool write) const;
   bool breakpoint_hit(int ctx) const;
-  void settle_fault(int ctx);
+  void settle_context(int ctx);
   uint32_t timer_period(int k) const;
   void timer_due(uint32_t now);
   void push_ticket(int bank, const Ticket &ticket);

@@ -102,12 +102,20 @@ int Model::cfg_access(uint32_t offset, bool write) const {
 // A context that stopped retiring a while ago at a faulting instruction or an
 // ebreak, with no other context retiring since, has not been seen to leave.
 // The fault is applied before its registers are read.
-void Model::settle_fault(int ctx) {
+void Model::settle_context(int ctx) {
   Context &c = ctx_[ctx];
   if (running_ != ctx || c.state != kRunning || now_ - c.retired_at < kFaultSettle) return;
   const Step step = execute(ctx, false, nullptr);
-  if (step.kind != Step::kFaulted) return;
-  apply_fault(ctx, step);
+  if (step.kind == Step::kFaulted) {
+    apply_fault(ctx, step);
+  } else if (step.kind == Step::kRetry) {
+    // a wait, vwait or retry with no later record has left the controller
+    c.state = kWaiting;
+    c.wait_mask = step.wait_mask;
+    c.wait_units = step.wait_units;
+  } else {
+    return;
+  }
   running_ = -1;
 }
 
@@ -131,7 +139,7 @@ uint32_t Model::cfg_read(uint32_t offset, bool &is_volatile) {
   // contexts
   if (offset < kBpBase) {
     const int n = (offset - kCtxBase) / 0x40;
-    settle_fault(n);
+    settle_context(n);
     const Context &c = ctx_[n];
     switch ((offset - kCtxBase) % 0x40) {
       case kCtxStatus: {
@@ -220,6 +228,7 @@ void Model::cfg_write(uint32_t offset, uint32_t value) {
     Context &c = ctx_[n];
     switch ((offset - kCtxBase) % 0x40) {
       case kCtxCtrl:
+        settle_context(n);
         if (value & 1) {
           const bool was_halted = c.state == kHalted;
           start_context(n);

@@ -381,6 +381,20 @@ void test_fault_abort() {
   uint32_t cause = 0;
   check(e.model.apb_read(0x20120, cause) == 0 && cause == ak::kFaultEbreak, "ebreak: CTX_FAULT_CAUSE reads 7");
   check(e.model.context(0).state == ak::kHalted, "ebreak: context HALTED");
+
+  // a context that left at a wait with nothing pending is halted and
+  // restarted by CTX_CTRL without a later record
+  Bench w;
+  w.place(0, 2, 0x100, {addi(a0, zero, 1), wait(zero, zero)});
+  check(w.retire_next(0) == 0, "halt at wait: instruction before it");
+  w.model.set_time(100);
+  w.model.apb_write(0x20100, 2, 0xf);
+  check(w.model.context(0).state == ak::kHalted, "halt at wait: HALT takes a waiting context at once");
+  w.model.apb_write(0x20108, 0x100, 0xf);
+  w.model.apb_write(0x20100, 1, 0xf);
+  check(w.model.context(0).state == ak::kReady && w.model.context(0).pc == 0x100,
+        "halt at wait: START restarts it at CTX_PC");
+  check(w.retire_next(0) == 0, "halt at wait: first record after START: " + w.model.error());
 }
 
 void test_capture() {

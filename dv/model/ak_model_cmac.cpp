@@ -128,6 +128,7 @@ Complex twiddle(int e, bool inverse) {
 JobResult Model::run_job(const Job &job) {
   if (job.unit == 0 || job.unit == 1) return run_cmac(job);
   if (job.unit == 2) return run_calu(job);
+  if (job.unit == 3) return run_vit(job);
   JobResult result;
   result.modelled = false;
   return result;

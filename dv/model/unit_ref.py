@@ -104,33 +104,34 @@ class Trellis:
         traceback."""
         n = len(self.generators)
         soft = np.asarray(soft, dtype=np.float64).reshape(count, n)
-        metric = np.full(self.states, -np.inf)
-        if start_state is None:
-            metric[:] = 0.0
-        else:
+        # predecessors of every state: (state, bit) pairs that lead to it
+        sources = [[] for _ in range(self.states)]
+        for s in range(self.states):
+            for b in range(2):
+                sources[int(self.next[s, b])].append((s, b))
+        pred = np.array([[p for p, _ in sources[s]] for s in range(self.states)])
+        pbit = np.array([[b for _, b in sources[s]] for s in range(self.states)])
+        sign = (2.0 * self.outputs - 1.0)[pred, pbit]          # states x 2 x n
+        metric = np.zeros(self.states) if start_state is None else np.full(self.states, -np.inf)
+        if start_state is not None:
             metric[start_state] = 0.0
-        sign = 2.0 * self.outputs - 1.0
-        history = np.zeros((count, self.states), dtype=np.int64)
-        bit_of = np.zeros((count, self.states), dtype=np.int64)
+        choice = np.zeros((count, self.states), dtype=np.int64)
         for t in range(count):
-            new = np.full(self.states, -np.inf)
-            for s in range(self.states):
-                if metric[s] == -np.inf:
-                    continue
-                for b in range(2):
-                    nxt = self.next[s, b]
-                    value = metric[s] + float(np.dot(sign[s, b], soft[t]))
-                    if value > new[nxt]:
-                        new[nxt] = value
-                        history[t, nxt] = s
-                        bit_of[t, nxt] = b
-            metric = new
+            candidate = metric[pred] + sign @ soft[t]
+            pick = np.argmax(candidate, axis=1)
+            choice[t] = pick
+            metric = candidate[np.arange(self.states), pick]
         state = int(np.argmax(metric)) if end_state is None else end_state
         bits = np.zeros(count, dtype=np.int64)
         for t in range(count - 1, -1, -1):
-            bits[t] = bit_of[t, state]
-            state = int(history[t, state])
+            k = choice[t, state]
+            bits[t] = self.input_of(int(pred[state, k]), state)
+            state = int(pred[state, k])
         return bits
+
+    def input_of(self, state, following):
+        """Input bit of the branch from state to following."""
+        return 0 if self.next[state, 0] == following else 1
 
 
 def puncture(coded, pattern, n=2):

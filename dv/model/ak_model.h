@@ -414,6 +414,7 @@ class Model {
   JobResult run_cmac(const Job &job);
   JobResult run_calu(const Job &job);
   JobResult run_vit(const Job &job);
+  JobResult run_bit(const Job &job);
   void capture_rearm(int group);
   void abort_start(uint32_t groups, const int *causes);
   bool abort_check_cause(int group, int cause);

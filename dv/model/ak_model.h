@@ -9,6 +9,8 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -223,6 +225,7 @@ struct JobResult {
   int      status    = kCplDone;
   uint32_t result[2] = {0, 0};
   bool     modelled  = true;
+  bool     abort_request = false;
 };
 
 // Capture channel of the front end
@@ -382,6 +385,14 @@ class Model {
   std::vector<int> take_abort_requests();
   int  deadline_missed() const;
 
+  // system memory behind the DMA unit; with no region declared every
+  // address answers OKAY
+  void     sysmem_region(uint32_t base, uint32_t bytes) { sysmem_regions_.push_back({base, bytes}); }
+  void     sysmem_error(uint32_t addr) { sysmem_errors_.insert(addr & ~15u); }
+  void     sysmem_clear();
+  void     sysmem_write(uint32_t addr, uint32_t value) { sysmem_[addr & ~3u] = value; }
+  uint32_t sysmem_read(uint32_t addr) const;
+
   // capture
   void sample_cycle(uint32_t valid, const int *i_value, const int *q_value);
   const Channel &channel(int c) const { return chan_[c]; }
@@ -415,6 +426,8 @@ class Model {
   JobResult run_calu(const Job &job);
   JobResult run_vit(const Job &job);
   JobResult run_bit(const Job &job);
+  JobResult run_dma(const Job &job);
+  bool sysmem_ok(uint32_t beat) const;
   void capture_rearm(int group);
   void abort_start(uint32_t groups, const int *causes);
   bool abort_check_cause(int group, int cause);
@@ -445,6 +458,9 @@ class Model {
   std::array<Context, kContexts>  ctx_;
   std::array<Group, kGroups>      grp_;
   std::deque<Job>                 jobs_;
+  std::map<uint32_t, uint32_t>    sysmem_;
+  std::vector<std::pair<uint32_t, uint32_t>> sysmem_regions_;
+  std::set<uint32_t>              sysmem_errors_;
   std::array<Channel, kChannels>  chan_;
   uint32_t                        gain_ = 0;
   std::array<uint32_t, 1024>      cfg_regs_{};

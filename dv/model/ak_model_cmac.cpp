@@ -130,6 +130,7 @@ JobResult Model::run_job(const Job &job) {
   if (job.unit == 2) return run_calu(job);
   if (job.unit == 3) return run_vit(job);
   if (job.unit == 4) return run_bit(job);
+  if (job.unit == 5) return run_dma(job);
   JobResult result;
   result.modelled = false;
   return result;

@@ -133,7 +133,9 @@ int ak_model_job_image(int unit, int op, uint32_t desc_mask, const uint32_t *des
                        uint32_t *banks, uint32_t *result) {
   static ak::Model scratch;
   for (int b = 0; b < ak::kBanks; ++b) {
-    for (int w = 0; w < ak::kBankWords; ++w) scratch.write_word(ak::kBankBase + ak::kBankBytes * b + 4 * w, banks[b * ak::kBankWords + w]);
+    for (int w = 0; w < ak::kBankWords; ++w) {
+      scratch.write_word(ak::kBankBase + ak::kBankBytes * b + 4 * w, banks[b * ak::kBankWords + w]);
+    }
   }
   ak::Job job;
   job.unit = unit;
@@ -152,6 +154,53 @@ int ak_model_job_image(int unit, int op, uint32_t desc_mask, const uint32_t *des
   result[1] = r.result[1];
   return r.modelled ? r.status : -1;
 }
+
+// One DMA descriptor on a bank image and a system memory image of `bytes`
+// bytes at byte address `base`; addresses outside it answer DECERR
+int ak_model_dma_image(int op, uint32_t desc_mask, const uint32_t *desc, const uint32_t *param, uint32_t *banks,
+                       uint8_t *memory, uint32_t base, uint32_t bytes, uint32_t *result) {
+  static ak::Model scratch;
+  scratch.sysmem_clear();
+  scratch.sysmem_region(base, bytes);
+  for (uint32_t b = 0; b + 4 <= bytes; b += 4) {
+    scratch.sysmem_write(base + b, memory[b] | memory[b + 1] << 8 | memory[b + 2] << 16 |
+                                       static_cast<uint32_t>(memory[b + 3]) << 24);
+  }
+  for (int b = 0; b < ak::kBanks; ++b) {
+    for (int w = 0; w < ak::kBankWords; ++w) {
+      scratch.write_word(ak::kBankBase + ak::kBankBytes * b + 4 * w, banks[b * ak::kBankWords + w]);
+    }
+  }
+  ak::Job job;
+  job.unit = 5;
+  job.op = op;
+  job.desc_mask = desc_mask;
+  for (int d = 0; d < ak::kDescs; ++d) {
+    job.desc[d][0] = desc[2 * d];
+    job.desc[d][1] = desc[2 * d + 1];
+  }
+  for (int p = 0; p < ak::kParams; ++p) job.param[p] = param[p];
+  const ak::JobResult r = scratch.run_job(job);
+  for (int b = 0; b < ak::kBanks; ++b) {
+    for (int w = 0; w < ak::kBankWords; ++w) banks[b * ak::kBankWords + w] = scratch.bank_word(b, w);
+  }
+  for (uint32_t b = 0; b + 4 <= bytes; b += 4) {
+    const uint32_t word = scratch.sysmem_read(base + b);
+    for (int k = 0; k < 4; ++k) memory[b + k] = static_cast<uint8_t>(word >> (8 * k));
+  }
+  result[0] = r.result[0];
+  result[1] = r.result[1];
+  return r.status;
+}
+
+// System memory of the testbench's AXI subordinate, mirrored in the model
+void ak_model_sysmem_region(uint32_t base, uint32_t bytes) { model().sysmem_region(base, bytes); }
+
+void ak_model_sysmem_error(uint32_t addr) { model().sysmem_error(addr); }
+
+void ak_model_sysmem_write(uint32_t addr, uint32_t data) { model().sysmem_write(addr, data); }
+
+uint32_t ak_model_sysmem_read(uint32_t addr) { return model().sysmem_read(addr); }
 
 int ak_model_agen(uint32_t word0, uint32_t word1, uint32_t *addr) {
   std::vector<uint32_t> seq;

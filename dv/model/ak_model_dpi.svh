@@ -144,6 +144,20 @@ import "DPI-C" function int ak_model_run_job(
   output int unsigned result[2]
 );
 
+// System memory of the AXI subordinate, mirrored for DMA descriptors: the
+// regions that answer OKAY (all, when none is declared), a 16-byte beat
+// that answers SLVERR, and word writes and reads
+import "DPI-C" function void ak_model_sysmem_region(
+  input int unsigned base,
+  input int unsigned bytes
+);
+import "DPI-C" function void ak_model_sysmem_error(input int unsigned addr);
+import "DPI-C" function void ak_model_sysmem_write(
+  input int unsigned addr,
+  input int unsigned data
+);
+import "DPI-C" function int unsigned ak_model_sysmem_read(input int unsigned addr);
+
 // Address sequence of one descriptor, read against the model banks; returns
 // the count, or -(n+1) when element n is the first bounds fault
 import "DPI-C" function int ak_model_agen(

@@ -114,9 +114,10 @@ struct SampleLine {
 };
 
 struct Dump {
-  int bank  = 0;
-  int first = 0;
-  int count = 0;
+  int      bank  = -1;
+  int      first = 0;
+  int      count = 0;
+  uint32_t addr  = 0;
 };
 
 bool read_setup(const char *path, ak::Model &model, bool &started) {
@@ -137,6 +138,10 @@ bool read_setup(const char *path, ak::Model &model, bool &started) {
       started |= addr >= 0x20100 && addr < 0x20300 && (addr - 0x20100) % 0x40 == 0 && (number(b) & 1);
     } else if (kind == "word") {
       model.write_word(number(a), number(b));
+    } else if (kind == "region") {
+      model.sysmem_region(number(a), number(b));
+    } else if (kind == "mem") {
+      model.sysmem_write(number(a), number(b));
     } else if (kind == "units") {
       model.set_option("units_built", static_cast<int>(number(a)));
     } else {
@@ -170,7 +175,12 @@ bool read_samples(const char *path, std::vector<SampleLine> &lines) {
 void print_dumps(const ak::Model &model, const std::vector<Dump> &dumps) {
   for (const Dump &d : dumps) {
     for (int w = 0; w < d.count; ++w) {
-      std::printf("bank %2d %4d 0x%08x\n", d.bank, d.first + w, model.bank_word(d.bank, d.first + w));
+      if (d.bank < 0) {
+        const uint32_t addr = d.addr + 4 * static_cast<uint32_t>(w);
+        std::printf("mem 0x%08x 0x%08x\n", addr, model.sysmem_read(addr));
+      } else {
+        std::printf("bank %2d %4d 0x%08x\n", d.bank, d.first + w, model.bank_word(d.bank, d.first + w));
+      }
     }
   }
   for (int k = 0; k < ak::kContexts; ++k) {
@@ -275,6 +285,13 @@ int main(int argc, char **argv) {
         return 2;
       }
       dumps.push_back(d);
+    } else if (arg == "--dump-mem" && i + 1 < argc) {
+      Dump d;
+      if (std::sscanf(argv[++i], "%x:%d", &d.addr, &d.count) != 2) {
+        std::fprintf(stderr, "--dump-mem takes ADDR:COUNT (hex address, word count)\n");
+        return 2;
+      }
+      dumps.push_back(d);
     } else {
       path = argv[i];
     }
@@ -282,7 +299,8 @@ int main(int argc, char **argv) {
   if (!path) {
     std::fprintf(stderr,
                  "usage: %s [--max N] PROGRAM.elf\n"
-                 "       %s --system [--setup FILE] [--samples FILE] [--dump BANK:FIRST:COUNT] [--max N] PROGRAM.elf\n",
+                 "       %s --system [--setup FILE] [--samples FILE] [--dump BANK:FIRST:COUNT] [--dump-mem ADDR:COUNT]\n"
+                 "          [--max N] PROGRAM.elf\n",
                  argv[0], argv[0]);
     return 2;
   }

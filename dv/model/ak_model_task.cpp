@@ -382,12 +382,13 @@ int Model::complete(int unit, int ctx, int slot, int status, uint32_t r0, uint32
   target.result[1] = result.result[1];
   if (c.outstanding[unit] > 0) c.outstanding[unit]--;
   post_context(ctx, kEvJob);
+  if (unit == 5) post_context(ctx, kEvDma);
   if (c.state == kWaiting && c.wait_units) {
     bool idle = true;
     for (int u = 0; u < kUnits; ++u) idle &= !((c.wait_units >> u & 1) && c.outstanding[u] > 0);
     if (idle) make_ready(ctx);
   }
-  if (result.status == kCplBounds) expected_aborts_.push_back(job.group);
+  if (result.status == kCplBounds || result.abort_request) expected_aborts_.push_back(job.group);
 
   finish_job(job.id);
   return verdict;

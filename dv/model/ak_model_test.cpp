@@ -610,6 +610,38 @@ void test_two_units() {
   check(((slot.status >> 4) & 7) == 4 && (slot.status & 7) == 3, "status word: refused status field is 3 bits");
 }
 
+void test_dma() {
+  // a MOVE into bank 4 completes with JOB and DMA; a second MOVE meets an
+  // error response and its group's abort is expected with cause DMA
+  Bench b;
+  b.model.set_option("units_built", 0x21);
+  b.model.sysmem_region(0x40000000, 0x1000);
+  for (int k = 0; k < 8; ++k) b.model.sysmem_write(0x40000000 + 4 * k, 0x1000u + k);
+  std::vector<uint32_t> code;
+  code.push_back(addi(a0, zero, 4));
+  code.push_back(claim(a0));
+  li(code, a0, desc0(0, 0, 8));
+  li(code, a1, desc1(0, 1023, 4, 0, 1));
+  code.push_back(setdesc(0, a0, a1));
+  li(code, a2, 0x40000000);
+  code.push_back(setparam(0, a2));
+  code.push_back(issue(5, 0, 1, 1));
+  li(code, a2, 0x40000ff0);
+  code.push_back(setparam(0, a2));
+  code.push_back(issue(5, 0, 2, 1));
+  code.push_back(wait(zero, zero));
+  b.place(0, 6, 0x100, code);
+  b.run(0);
+  check(b.model.complete(5, 0, 1, ak::kCplDone, 8, 0) == 0, "dma: MOVE completes with N: " + b.model.error());
+  check(b.model.read_word(0x84000 + 4 * 7) == 0x1007u, "dma: system memory word 7 reaches bank 4");
+  const uint32_t events = b.model.context(0).pending;
+  check((events >> ak::kEvJob & 1) && (events >> ak::kEvDma & 1), "dma: completion posts JOB and DMA");
+  const int second = b.model.complete(5, 0, 2, ak::kCplAborted, 0, 0);
+  check(second == 0, "dma: a transfer past the region answers an error: " + b.model.error());
+  check(b.model.abort_seen(6, ak::kCauseDma) == 0 && b.model.abort_end(6) == 0,
+        "dma: the abort of its group is expected: " + b.model.error());
+}
+
 int main() {
   test_loops();
   test_ownership();
@@ -621,6 +653,7 @@ int main() {
   test_fault_abort();
   test_abort_set();
   test_two_units();
+  test_dma();
   test_capture();
   test_held_trigger();
   test_agen();

@@ -105,6 +105,22 @@ int ak_model_abort_set(uint32_t groups, const int *causes) {
 
 int ak_model_abort_end(int group) { return verdict(model().abort_end(group & 31)); }
 
+// Restart of every group of a set, in group order; the texts of all
+// mismatches are kept
+int ak_model_abort_end_set(uint32_t groups) {
+  int result = 0;
+  std::string text;
+  for (int g = 0; g < ak::kGroups; ++g) {
+    if (!(groups >> g & 1)) continue;
+    if (model().abort_end(g)) {
+      result = 1;
+      text += (text.empty() ? "" : "; ") + model().error();
+    }
+  }
+  error_text() = text;
+  return result;
+}
+
 // -----------------------------------------------------------------------------
 // Jobs, banks and capture
 // -----------------------------------------------------------------------------

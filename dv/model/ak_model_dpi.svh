@@ -125,8 +125,10 @@ import "DPI-C" function int ak_model_abort_set(
   input int causes[32]
 );
 
-// Restart of the group's contexts, after that cycle's retire records
+// Restart of the group's contexts, after that cycle's retire records, for
+// one group or for the set of groups of the sequence
 import "DPI-C" function int ak_model_abort_end(input int group);
+import "DPI-C" function int ak_model_abort_end_set(input int unsigned groups);
 
 // -----------------------------------------------------------------------------
 // Jobs, banks and capture

@@ -12,6 +12,7 @@ module ak_model_dpi_tb;
   int unsigned addr       [2048];
   int          i_value    [   5];
   int          q_value    [   5];
+  int          causes     [  32];
   int unsigned data;
   int          errors = 0;
   int          verdict;
@@ -73,6 +74,14 @@ module ak_model_dpi_tb;
     // an abort that nobody requested is reported at the restart
     check(ak_model_abort(3, 0) == 0, "abort start");
     check(ak_model_abort_end(3) == 1, "unrequested abort reported");
+
+    // a set of two groups, one with an unarmed deadline miss, and a second
+    // sequence naming a group whose first one still runs
+    causes = '{default: 0};
+    causes[5] = 1;
+    check(ak_model_abort_set(32'h0000_0060, causes) == 1, "miss of an unarmed group in a set reported");
+    check(ak_model_abort_set(32'h0000_0040, causes) == 1, "group in a running sequence reported");
+    check(ak_model_abort_end_set(32'h0000_0060) == 1, "unrequested software abort of group 6 reported");
 
     // capture of one strobed cycle does nothing while disabled
     i_value = '{1, 2, 3, 4, 5};

@@ -64,8 +64,8 @@ const int *sine_table() {
   return table;
 }
 
-constexpr int64_t kAlpha[16] = {131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
-                                652,    326,   163,   81,    41,    20,    10,   5};
+constexpr int64_t kAlpha[16] = {524288, 309505, 163534, 83012, 41667, 20854, 10430, 5215,
+                                2608,   1304,   652,    326,   163,   81,    41,    20};
 
 }  // namespace
 
@@ -200,19 +200,19 @@ JobResult Model::run_calu(const Job &job) {
 
     case kCordic:
       for (int e = 0; e < n; ++e) {
-        int64_t x = 4 * re_of(va[e]);
-        int64_t y = 4 * im_of(va[e]);
+        int64_t x = 256 * re_of(va[e]);
+        int64_t y = 256 * im_of(va[e]);
         int64_t z = 0;
         if (x < 0 && y >= 0) {
           const int64_t t = x;
           x = y;
           y = -t;
-          z = 1 << 18;
+          z = 1 << 20;
         } else if (x < 0 && y < 0) {
           const int64_t t = x;
           x = -y;
           y = t;
-          z = -(1 << 18);
+          z = -(1 << 20);
         }
         for (int i = 0; i < 16; ++i) {
           const int64_t xs = x >> i;
@@ -227,8 +227,8 @@ JobResult Model::run_calu(const Job &job) {
             z -= kAlpha[i];
           }
         }
-        const int64_t magnitude = clamp.sat(rnd(x * 19898, 17), 0, 32767);
-        const int64_t angle = static_cast<int16_t>(static_cast<uint16_t>(rnd(z, 4) & 0xffff));
+        const int64_t magnitude = clamp.sat(rnd(x * 19898, 23), 0, 32767);
+        const int64_t angle = static_cast<int16_t>(static_cast<uint16_t>(rnd(z, 6) & 0xffff));
         out.push_back(pack(magnitude, angle));
       }
       break;

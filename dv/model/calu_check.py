@@ -191,23 +191,23 @@ def check_rot_spur(rng):
     print(f"calu_check: rot spur {level:.1f} dBc over 8 chained jobs")
 
 
-ALPHA = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5]
+ALPHA = [round(2 ** 21 * np.arctan(2.0 ** -i) / np.pi) for i in range(16)]
 
 
 def cordic_exact(re, im):
-    x, y, z = 4 * int(re), 4 * int(im), 0
+    x, y, z = 256 * int(re), 256 * int(im), 0
     if x < 0 and y >= 0:
-        x, y, z = y, -x, 1 << 18
+        x, y, z = y, -x, 1 << 20
     elif x < 0 and y < 0:
-        x, y, z = -y, x, -(1 << 18)
+        x, y, z = -y, x, -(1 << 20)
     for i in range(16):
         xs, ys = x >> i, y >> i
         if y >= 0:
             x, y, z = x + ys, y - xs, z + ALPHA[i]
         else:
             x, y, z = x - ys, y + xs, z - ALPHA[i]
-    raw = (x * 19898 + (1 << 16)) >> 17
-    angle = ((z + 8) >> 4) & 0xFFFF
+    raw = (x * 19898 + (1 << 22)) >> 23
+    angle = ((z + 32) >> 6) & 0xFFFF
     return min(max(raw, 0), 32767), angle - 65536 if angle >= 32768 else angle, raw > 32767
 
 
@@ -215,6 +215,9 @@ def check_cordic(rng, threshold):
     n = 1024
     banks = np.zeros((16, 1024), np.uint32)
     words = random_words(rng, n, full_scale=bool(rng.integers(0, 2)))
+    small = rng.uniform(32, 600, 256)
+    turn = rng.uniform(-np.pi, np.pi, 256)
+    words[4:260] = pack(np.round(small * np.cos(turn)), np.round(small * np.sin(turn)))
     words[:4] = pack([-32768, 32767, -32768, 0], [-32768, -32768, 0, 0])
     banks[A_BANK] = words
     image, status, results = job(7, banks, n, [])
@@ -222,15 +225,16 @@ def check_cordic(rng, threshold):
     magnitude, angle = unpack(image[D_BANK])
     ideal_mag = np.hypot(re, im)
     ideal_angle = np.arctan2(im, re) / np.pi * 32768
-    fine = ideal_mag < 32767 - 3
-    if np.any(np.abs(magnitude[fine] - ideal_mag[fine]) > 3):
-        fail(f"cordic: magnitude error {np.abs(magnitude[fine] - ideal_mag[fine]).max():.2f} LSB above 3")
-    big = ideal_mag >= threshold
+    fine = ideal_mag < 32767 - 2
+    if np.any(np.abs(magnitude[fine] - ideal_mag[fine]) > 2):
+        fail(f"cordic: magnitude error {np.abs(magnitude[fine] - ideal_mag[fine]).max():.2f} LSB above 2")
     diff = (angle - ideal_angle + 32768) % 65536 - 32768
-    if np.any(np.abs(diff[big]) > 4):
-        worst = int(np.argmax(np.where(big, np.abs(diff), 0)))
-        fail(f"cordic: angle error {abs(diff[worst]):.2f} LSB above 4 for |A| = {ideal_mag[worst]:.0f} "
-             f"(bound applied from |A| >= {threshold})")
+    for least, bound in ((threshold, 2), (threshold // 4, 4)):
+        big = ideal_mag >= least
+        if np.any(np.abs(diff[big]) > bound):
+            worst = int(np.argmax(np.where(big, np.abs(diff), 0)))
+            fail(f"cordic: angle error {abs(diff[worst]):.2f} LSB above {bound} for |A| = {ideal_mag[worst]:.0f} "
+                 f"(bound applied from |A| >= {least})")
     exact = [cordic_exact(r, i) for r, i in zip(re, im)]
     events = sum(e[2] for e in exact)
     expect = pack([e[0] for e in exact], [e[1] for e in exact]).astype(np.uint32)
@@ -316,7 +320,10 @@ def check_demap(rng, mod, weight):
                     if error > 0.5:
                         fail(f"demap mod {mod} symbol {e} llr {axis * m + j}: model {got}, max-log {lam:.2f}")
                         return
-                elif np.sign(got) != np.sign(lam) or abs(got) < min(31, g * 2 * spacing / 2 ** k) - 0.5:
+                # ak_calu.rst 5.7: "same sign" read as "not the opposite sign", since a
+                # Lambda below 0.5 in magnitude rounds to 0
+                elif got * lam < 0 or (got == 0 and abs(lam) >= 0.5) or \
+                        abs(got) < min(31, g * 2 * spacing / 2 ** k) - 0.5:
                     fail(f"demap mod {mod} symbol {e} llr {axis * m + j}: model {got}, max-log {lam:.2f} "
                          "outside the folded region")
                     return
@@ -373,8 +380,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", default="amber")
     parser.add_argument("--rounds", type=int, default=4)
-    parser.add_argument("--cordic-angle-from", type=int, default=4096,
-                        help="smallest |A| at which the 4 LSB angle bound is checked")
+    parser.add_argument("--cordic-angle-from", type=int, default=256,
+                        help="smallest |A| at which the 2 LSB angle bound is checked (4 LSB from a quarter of it)")
     args = parser.parse_args()
     rng = np.random.default_rng(zlib.crc32(args.seed.encode()))
 

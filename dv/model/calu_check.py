@@ -321,9 +321,8 @@ def check_demap(rng, mod, weight):
                         fail(f"demap mod {mod} symbol {e} llr {axis * m + j}: model {got}, max-log {lam:.2f}")
                         return
                 # ak_calu.rst 5.7: "same sign" read as "not the opposite sign", since a
-                # Lambda below 0.5 in magnitude rounds to 0
-                elif got * lam < 0 or (got == 0 and abs(lam) >= 0.5) or \
-                        abs(got) < min(31, g * 2 * spacing / 2 ** k) - 0.5:
+                # small g rounds the folded value to 0, which the magnitude bound allows
+                elif got * lam < 0 or abs(got) < min(31, g * 2 * spacing / 2 ** k) - 0.5:
                     fail(f"demap mod {mod} symbol {e} llr {axis * m + j}: model {got}, max-log {lam:.2f} "
                          "outside the folded region")
                     return

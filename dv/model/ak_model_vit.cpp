@@ -140,7 +140,8 @@ JobResult Model::run_vit(const Job &job) {
   const int64_t words_out = (bits_out + 31) / 32;
   if (words_out > n1) return error();
 
-  // soft input stream, read as far as the job needs it
+  // soft input stream, read as far as the job needs it. ak_vit.rst 3.5 leaves
+  // a fault past the last consumed word open, and the model raises none.
   std::vector<int> in_addr;
   const int in_fault = address_stream(in, in_addr);
   const int64_t values = 4 * static_cast<int64_t>(in.count);

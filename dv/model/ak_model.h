@@ -144,6 +144,8 @@ struct Context {
   Slot        slot_before[kSlots];
   uint32_t    slot_time[kSlots] = {};
   uint32_t    pending = 0;
+  uint32_t    repost_at[16] = {};
+  uint32_t    repost_mask = 0;
   uint32_t    wait_mask = 0;
   uint32_t    wait_units = 0;
   uint32_t    ready_since = 0;
@@ -450,6 +452,7 @@ class Model {
   void settle_context(int ctx);
   uint32_t timer_period(int k) const;
   void timer_due(uint32_t now);
+  void take_events(int ctx, uint32_t taken);
   void push_ticket(int bank, const Ticket &ticket);
 
   std::vector<uint8_t>            itcm_;
@@ -467,6 +470,7 @@ class Model {
   std::array<int, kBanks>         ticket_next_{};
   std::array<uint32_t, 4>         bp_pc_{};
   std::array<uint32_t, 4>         timer_due_{};
+  std::vector<std::array<uint32_t, 3>> timer_posts_;
   std::array<uint32_t, 4>         bp_ctrl_{};
   uint32_t                        dma_stop_     = 0;
   uint32_t                        halt_pending_ = 0;

@@ -109,10 +109,16 @@ void Model::settle_context(int ctx) {
   if (step.kind == Step::kFaulted) {
     apply_fault(ctx, step);
   } else if (step.kind == Step::kRetry) {
-    // a wait, vwait or retry with no later record has left the controller
+    // a wait, vwait or retry with no later record has left the controller,
+    // and a pending halt takes it as it leaves
     c.state = kWaiting;
     c.wait_mask = step.wait_mask;
     c.wait_units = step.wait_units;
+    if (halt_pending_ >> ctx & 1) {
+      halt_pending_ &= ~(1u << ctx);
+      c.state = kHalted;
+      irq_status_ |= kIrqDebug;
+    }
   } else {
     return;
   }
@@ -315,12 +321,13 @@ uint32_t Model::timer_period(int k) const {
   return period ? period : 1;
 }
 
-// Expiries up to now post TIMERk to the timer's group
+// Expiries up to now post TIMERk to the timer's group, pending two cycles
+// after the expiry
 void Model::timer_due(uint32_t now) {
   for (int k = 0; k < 4; ++k) {
     uint32_t &ctrl = cfg_regs_[((kTmrBase + 0x10 * k) >> 2) & 1023];
     while ((ctrl & 1) && static_cast<int32_t>(now - timer_due_[k]) >= 0) {
-      post_group(static_cast<int>((ctrl >> 8) & 31), kEvTimer0 + k);
+      timer_posts_.push_back({timer_due_[k] + 2, (ctrl >> 8) & 31, static_cast<uint32_t>(k)});
       if (ctrl & 2) {
         timer_due_[k] += timer_period(k);
       } else {
@@ -328,6 +335,15 @@ void Model::timer_due(uint32_t now) {
       }
     }
   }
+  std::vector<std::array<uint32_t, 3>> later;
+  for (const auto &post : timer_posts_) {
+    if (static_cast<int32_t>(now - post[0]) >= 0) {
+      post_group(static_cast<int>(post[1]), kEvTimer0 + static_cast<int>(post[2]));
+    } else {
+      later.push_back(post);
+    }
+  }
+  timer_posts_.swap(later);
 }
 
 }  // namespace ak

@@ -119,6 +119,33 @@ Complex twiddle(int e, bool inverse) {
   return w;
 }
 
+// Rules of the configuration check, one op at a time
+bool cmac_config_ok(const Job &job, const Descriptor &a, const Descriptor &b, const Descriptor &d) {
+  const uint32_t param = job.param[0];
+  switch (job.op) {
+    case 0x01: {
+      const int stages = (param & 3) + 2;
+      const int n = 1 << (2 * stages);
+      const bool scan = (param >> 3) & 1;
+      const bool a_mode = scan ? a.mode == kModeLinear : (a.mode == kModeFft && a.step == (stages | 1 << 6));
+      return job.desc_mask == 0x3 && a.dir == 0 && a.count == n && a.base % n == 0 && a_mode && b.dir == 1 &&
+             b.mode == kModeFft && b.step == stages && b.count == n && b.base % n == 0;
+    }
+    case 0x02:
+      return job.desc_mask == 0x3 && a.dir == 0 && b.dir == 0 && b.count >= a.count;
+    case 0x03:
+      return job.desc_mask == 0x7 && a.dir == 0 && a.mode == kModeLinear && b.dir == 0 && d.dir == 1 &&
+             a.count == b.count;
+    case 0x04:
+      return job.desc_mask == 0x7 && a.dir == 0 && b.dir == 0 && d.dir == 1 && b.count >= a.count &&
+             d.count == a.count;
+    case 0x05:
+      return job.desc_mask == 0x7 && a.dir == 0 && b.dir == 0 && d.dir == 1 && b.count == 16 && d.count == a.count;
+    default:
+      return false;
+  }
+}
+
 }  // namespace
 
 // =============================================================================
@@ -156,6 +183,12 @@ JobResult Model::run_cmac(const Job &job) {
     result.result[1] = 0;
     return result;
   };
+
+  // configuration check
+  if (!cmac_config_ok(job, issued_a, issued_b, issued_d)) {
+    result.status = kCplRefused;
+    return result;
+  }
 
   // Elements of a read stream, zero past its count
   auto read = [this](const Descriptor &d, std::vector<uint32_t> &data) {
@@ -360,7 +393,7 @@ JobResult Model::run_cmac(const Job &job) {
     }
 
     default:
-      result.status = kCplAborted;
+      result.status = kCplRefused;
       return result;
   }
 

@@ -45,6 +45,7 @@ void Model::reset_registers() {
   cfg_regs_.fill(0);
   bp_pc_.fill(0);
   timer_due_.fill(0);
+  timer_posts_.clear();
   bp_ctrl_.fill(0);
   dma_stop_ = 0;
   halt_pending_ = 0;

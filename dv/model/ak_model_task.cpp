@@ -65,7 +65,7 @@ bool Model::custom_task(int ctx, uint32_t insn, Step &s, bool &write_rd, uint32_
         }
         write_rd = true;
         rd_value = taken;
-        effects.push_back([&c, taken] { c.pending &= ~taken; });
+        effects.push_back([this, ctx, taken] { take_events(ctx, taken); });
         return true;
       }
 
@@ -177,8 +177,8 @@ bool Model::custom_task(int ctx, uint32_t insn, Step &s, bool &write_rd, uint32_
 // Job issue (custom-3)
 // =============================================================================
 
-// Descriptor slots that have a stream port; a ticket of any other slot is
-// skipped as soon as it is served
+// Descriptor slots that have a stream port; an issue that names any other
+// slot is an illegal instruction
 bool Model::slot_has_port(int unit, int slot) const {
   switch (unit) {
     case 0: case 1: case 2: return slot <= 2;
@@ -209,6 +209,9 @@ bool Model::custom_issue(int ctx, uint32_t insn, Step &s, Effects &effects) {
   if (unit >= kUnits || !(units_built_ >> unit & 1)) return fault(kFaultIllegal, s.rec.insn);
 
   const unsigned mask = rs1 & 15;
+  for (int d = 0; d < kDescs; ++d) {
+    if ((mask >> d & 1) && !slot_has_port(unit, d)) return fault(kFaultIllegal, s.rec.insn);
+  }
   const Owner mine{kOwnGroup, c.group};
   unsigned seen_banks = 0;
   for (int d = 0; d < kDescs; ++d) {
@@ -247,7 +250,6 @@ bool Model::custom_issue(int ctx, uint32_t insn, Step &s, Effects &effects) {
       ticket.is_job = true;
       ticket.job_id = job.id;
       ticket.group = job.group;
-      ticket.dropped = !slot_has_port(job.unit, d);
       push_ticket(field(job.desc[d][1], 23, 20), ticket);
       serve_bank(field(job.desc[d][1], 23, 20));
     }
@@ -308,8 +310,25 @@ void Model::serve_banks() {
 // Events
 // =============================================================================
 
+// A wait clears the events it takes. An event posted again onto a pending
+// bit within the last few cycles may have come after the design's wait read
+// its events, so that bit stays pending; a later wait may then take it or not.
+void Model::take_events(int ctx, uint32_t taken) {
+  Context &c = ctx_[ctx];
+  uint32_t keep = 0;
+  for (int ev = 0; ev < 16; ++ev) {
+    if ((taken >> ev & 1) && (c.repost_mask >> ev & 1) && now_ - c.repost_at[ev] <= kSlotWindow) keep |= 1u << ev;
+  }
+  c.pending &= ~(taken & ~keep);
+  c.repost_mask &= ~taken;
+}
+
 void Model::post_context(int ctx, int ev) {
   Context &c = ctx_[ctx];
+  if (c.pending >> ev & 1) {
+    c.repost_mask |= 1u << ev;
+    c.repost_at[ev] = now_;
+  }
   c.pending |= 1u << ev;
   if (c.state == kWaiting && (c.pending & c.wait_mask)) make_ready(ctx);
 }

@@ -233,6 +233,19 @@ void test_job() {
   step = d.run(0);
   check(step.kind == ak::Step::kFaulted && step.fault == ak::kFaultBankTwice && step.fault_value == 6,
         "job: one bank in two descriptors is BANK_TWICE");
+
+  // a slot without a stream port is an illegal instruction at issue
+  const int portless[][2] = {{0, 8}, {2, 8}, {3, 4}, {4, 8}, {5, 2}};
+  for (const auto &unit_slot : portless) {
+    Bench e;
+    e.model.set_option("units_built", 0x3f);
+    const uint32_t bad = issue(unit_slot[0], 1, 0, unit_slot[1]);
+    e.place(0, 4, 0x100, {bad});
+    step = e.run(0);
+    check(step.kind == ak::Step::kFaulted && step.fault == ak::kFaultIllegal && step.fault_value == bad,
+          "job: unit " + std::to_string(unit_slot[0]) + " mask " + std::to_string(unit_slot[1]) +
+              " names a slot without a port and is ILLEGAL");
+  }
 }
 
 void test_retire_checks() {
@@ -304,14 +317,30 @@ void test_timers() {
   b.model.set_time(59);
   check(!(b.model.context(0).pending >> (ak::kEvTimer0 + 1) & 1), "timer: not yet expired");
   b.model.set_time(60);
-  check(b.model.context(0).pending >> (ak::kEvTimer0 + 1) & 1, "timer: TIMER1 posted to the group");
   uint32_t ctrl = 0;
   b.model.apb_read(0x20810, ctrl);
-  check(ctrl == 0x0300, "timer: one-shot clears ENABLE");
+  check(ctrl == 0x0300, "timer: one-shot clears ENABLE at its expiry");
+  b.model.set_time(61);
+  check(!(b.model.context(0).pending >> (ak::kEvTimer0 + 1) & 1), "timer: event not pending one cycle after expiry");
+  b.model.set_time(62);
+  check(b.model.context(0).pending >> (ak::kEvTimer0 + 1) & 1, "timer: TIMER1 pending two cycles after expiry");
   b.model.apb_write(0x20800, 0x0303, 0xf);          // timer 0 periodic, period 0 acts as 1
   b.model.context_mut(0).pending = 0;
-  b.model.set_time(61);
+  b.model.set_time(65);
   check(b.model.context(0).pending >> ak::kEvTimer0 & 1, "timer: periodic with period one");
+
+  // a wait that takes TIMER0 while the next expiry has just posted it again
+  // leaves the bit pending, for the next wait to take or not
+  Bench w;
+  w.place(0, 3, 0x100, {addi(a0, zero, 0x100), wait(a1, a0), wait(a1, a0)});
+  check(w.retire_next(0) == 0, "timer wait: set-up");
+  w.model.apb_write(0x20804, 74, 0xf);
+  w.model.apb_write(0x20800, 0x0303, 0xf);
+  w.model.set_time(76);
+  w.model.set_time(150);
+  check(w.retire_next(0) == 0, "timer wait: first wait takes TIMER0: " + w.model.error());
+  check(w.model.context(0).pending >> ak::kEvTimer0 & 1, "timer wait: the repost of 150 stays pending");
+  check(w.retire_next(0) == 0, "timer wait: the next wait may take it at once: " + w.model.error());
 }
 
 void test_abort() {
@@ -348,7 +377,7 @@ void test_abort() {
   check(b.model.owner_final(7) == (ak::Owner{ak::kOwnGroup, 2}), "abort: final owner is the claimer");
   b.model.abort_group(2, ak::kCauseSw);
   check(b.model.owner_final(7).kind == ak::kOwnFree, "abort: the pending claim will go home");
-  check(b.model.complete(0, 0, 0, ak::kCplDone, 0, 0) == 0, "abort: group 1 job completes: " + b.model.error());
+  check(b.model.complete(0, 0, 0, ak::kCplRefused, 0, 0) == 0, "abort: group 1 job, DOT without B, is refused and completes: " + b.model.error());
   check(b.model.bank_owner(7).kind == ak::kOwnFree, "abort: bank ends FREE after release and void claim");
   const ak::Context &g = b.model.context(1);
   check(g.state == ak::kWaiting && g.pc == 0x300 && g.wait_mask == (1u << ak::kEvSw),
@@ -395,6 +424,21 @@ void test_fault_abort() {
   check(w.model.context(0).state == ak::kReady && w.model.context(0).pc == 0x100,
         "halt at wait: START restarts it at CTX_PC");
   check(w.retire_next(0) == 0, "halt at wait: first record after START: " + w.model.error());
+
+  // HALT while the model still holds the context RUNNING at a wait, then
+  // RESUME: the pending halt takes it when it is settled, and RESUME lets it
+  // re-execute the wait
+  Bench h;
+  h.place(0, 2, 0x100, {addi(a0, zero, 1 << ak::kEvSw), wait(a1, a0), addi(a2, zero, 2)});
+  check(h.retire_next(0) == 0, "halt then resume: instruction before the wait");
+  h.model.set_time(5);
+  h.model.apb_write(0x20100, 2, 0xf);
+  h.model.set_time(60);
+  h.model.apb_write(0x20100, 4, 0xf);
+  check(h.model.context(0).state == ak::kReady, "halt then resume: the context is READY again");
+  h.model.post_context(0, ak::kEvSw);
+  const int resumed = h.retire_next(0);
+  check(resumed == 0, "halt then resume: the wait retires: " + h.model.error());
 }
 
 void test_capture() {
@@ -534,7 +578,7 @@ void test_abort_set() {
         "abort set: epochs of the set advance together");
   check(b.model.abort_seen(2, ak::kCauseSw) == 1, "abort set: a group already in a sequence is reported");
   check(b.model.complete(0, 0, 0, ak::kCplDone, 0, 0) == 1, "abort set: a completion of a dropped job is reported");
-  const int group3 = b.model.complete(0, 2, 0, ak::kCplDone, 0, 0);
+  const int group3 = b.model.complete(0, 2, 0, ak::kCplRefused, 0, 0);
   check(group3 == 0, "abort set: group 3 job completes: " + b.model.error());
   b.model.abort_end(1);
   b.model.abort_end(2);

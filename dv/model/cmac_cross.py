@@ -29,20 +29,23 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", default="amber", choices=sorted(SEEDS))
     parser.add_argument("--unit", type=int, default=0, choices=(0, 1), help="CMAC0 or CMAC1")
+    parser.add_argument("--cases", type=pathlib.Path, default=CASES, help="folder of the case files")
+    parser.add_argument("--generator", type=pathlib.Path, default=GENERATOR, help="folder of gen_case.py")
     args = parser.parse_args()
+    cases_dir, generator = args.cases, args.generator
 
-    for needed in (LIBRARY, GENERATOR / "gen_case.py"):
+    for needed in (LIBRARY, generator / "gen_case.py"):
         if not needed.exists():
             print(f"cmac_cross: {needed} missing", file=sys.stderr)
             return 2
     sys.dont_write_bytecode = True
-    sys.path.insert(0, str(GENERATOR))
+    sys.path.insert(0, str(generator))
     import gen_case  # noqa: E402
 
     lib = ctypes.CDLL(str(LIBRARY))
     lib.ak_model_read_word.restype = ctypes.c_uint32
     failures = 0
-    cases = sorted(CASES.glob("*.json"))
+    cases = sorted(cases_dir.glob("*.json"))
     if not cases:
         print("cmac_cross: no cases found", file=sys.stderr)
         return 2

@@ -162,9 +162,33 @@ def main():
     status, r0, r1 = run(2, [descriptor(1020, 8, 9, 0), descriptor(0, 8, 9, 0)], 0)
     check(status == 2 and r0 == 0 and r1 == 0, "DOT past the bank end is a bounds fault")
 
-    # an undefined op completes ABORTED
-    status, _, _ = run(9, [descriptor(0, 8, 9, 0)], 0)
-    check(status == 1, "undefined op is ABORTED")
+    # configuration check (ak_cmac.rst 3.4): refused jobs complete with
+    # status 4, zero results and no write
+    before = [lib.ak_model_read_word(0x80000 + 0x1000 * 11 + 4 * k) for k in range(16)]
+    cases = [
+        ("undefined op", 9, [descriptor(0, 8, 9, 0)], 0),
+        ("DOT with B shorter than A", 2, [descriptor(0, 8, 9, 0), descriptor(0, 7, 10, 0)], 0),
+        ("VMUL with D longer than A", 4, [descriptor(0, 8, 9, 0), descriptor(0, 8, 10, 0),
+                                          descriptor(0, 9, 11, 1)], 0),
+        ("MATVEC with B of 15 words", 5, [descriptor(0, 8, 9, 0), descriptor(0, 15, 10, 0),
+                                          descriptor(0, 8, 11, 1)], 0),
+        ("CORR with A strided", 3, [descriptor(0, 8, 9, 0, mode=1, step=1), descriptor(0, 8, 10, 0),
+                                    descriptor(0, 4, 11, 1)], 0),
+        ("FFT of 64 with A of 16 words", 1, [descriptor(0, 16, 9, 0, mode=6, step=3 | 64),
+                                             descriptor(0, 64, 10, 1, mode=6, step=3)], 1),
+        ("FFT with A base not a multiple of N", 1, [descriptor(16, 64, 9, 0, mode=6, step=3 | 64),
+                                                    descriptor(0, 64, 10, 1, mode=6, step=3)], 1),
+        ("FFT with D named", 1, [descriptor(0, 64, 9, 0, mode=6, step=3 | 64),
+                                 descriptor(0, 64, 10, 1, mode=6, step=3), descriptor(0, 64, 11, 1)], 1),
+        ("VMUL with D read", 4, [descriptor(0, 8, 9, 0), descriptor(0, 8, 10, 0), descriptor(0, 8, 11, 0)], 0),
+    ]
+    for name, op, descs, param in cases:
+        status, r0, r1 = run(op, descs, param)
+        check(status == 4 and r0 == 0 and r1 == 0, f"{name} is refused")
+    after = [lib.ak_model_read_word(0x80000 + 0x1000 * 11 + 4 * k) for k in range(16)]
+    check(before == after, "refused jobs write nothing")
+    status, _, _ = run(1, [descriptor(0, 64, 9, 0, mode=6, step=3 | 64), descriptor(0, 64, 10, 1, mode=6, step=3)], 1)
+    check(status in (0, 3), "FFT of 64 with the stage-0 steps is taken")
 
     print(f"kernel_check: {failures} failure(s)")
     return 1 if failures else 0

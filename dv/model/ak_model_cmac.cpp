@@ -119,7 +119,8 @@ Complex twiddle(int e, bool inverse) {
   return w;
 }
 
-// Rules of the configuration check, one op at a time
+// Rules of the configuration check, one op at a time. ak_cmac.rst 3.4 names
+// the FFT steps by p and r only; the S field is taken as the job's own S.
 bool cmac_config_ok(const Job &job, const Descriptor &a, const Descriptor &b, const Descriptor &d) {
   const uint32_t param = job.param[0];
   switch (job.op) {

@@ -253,3 +253,18 @@ review, numbered on from section 2.
      - ``a_kill_ack_bound`` in ak_cmac_ctl and ak_mem, ``a_kill_bound`` and
        ``a_release_bound`` in ak_sched_abort, in every test;
        ``top_give_under_job_abort`` fails on the earlier acknowledge
+   * - DR-20
+     - An FFT whose B descriptor reads instead of writing, or a VMUL whose D
+       count exceeds its A count, waits for ever for a stream that never
+       comes. CMAC0 is held until the deadline watchdog aborts the group, and
+       the other stream's jobs on the cluster wait behind it.
+     - high
+     - Every unit checks its job's configuration when the job starts and
+       completes a bad one at once with status 4 (refused), writing nothing.
+       The controller refuses at issue what it can decide alone: a unit not
+       built and a descriptor slot without a port (illegal instruction).
+     - ``cmac_bad_config_seed_amber`` (every rule of the cluster's check,
+       each followed at once by the other group's job),
+       ``top_bad_job_other_stream`` (eight refused jobs and a slot-3 issue,
+       each followed by the other stream's VMUL, which takes exactly as long
+       as on an idle cluster)

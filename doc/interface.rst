@@ -486,7 +486,10 @@ with ``.insn r`` and ``.insn i``.
        descriptor mask (bits 3:0), the rs2 field must be zero
 
 Any other encoding in the custom opcodes, including a nonzero funct7 bit that
-the table does not use, is an illegal instruction.
+the table does not use, is an illegal instruction. So is an ``issue`` to a
+unit that is not built, or whose descriptor mask names a slot for which the
+unit has no stream port (slot 3 on CMAC0, CMAC1, CALU and BIT, slots 2 and 3
+on VIT, slots 1 to 3 on DMA).
 
 6.2 Task instructions
 ---------------------
@@ -582,6 +585,13 @@ The issue checks, in this order: a bank named twice (BANK_TWICE fault), a
 bank whose owner after pending operations is not the context's group
 (BANK_OWNER fault), a full unit queue or a bank with four outstanding tickets
 (retry). It increments the context's outstanding-job count of that unit.
+
+Everything else about a job's configuration (its operation, which
+descriptors it names, their counts, directions and modes, and its parameter
+fields) is checked by the unit when the job starts, against the rules of the
+unit document. A job that fails the check completes at once with status 4
+(refused) and writes nothing, and the unit goes on with its next job. A
+refused job is not a fault and does not abort its group.
 
 6.5 Ownership operations
 ------------------------

@@ -179,8 +179,11 @@ result words are zero unless a job says otherwise.
    * - Status
      - Condition
    * - ``CST_ABORTED``
-     - The job was stopped by a kill (section 3.5), or its op code is not
-       defined. The result words are zero.
+     - The job was stopped by a kill (section 3.5). The result words are
+       zero.
+   * - ``CST_ERROR``
+     - The job failed the configuration check (section 3.4). The result
+       words are zero.
    * - ``CST_BOUNDS``
      - A port of the job reported ``fault``. The job stops as for a kill
        (no further writes, ports dropped). The result words are zero.
@@ -201,12 +204,48 @@ The common result word layout is shown below. Each job may add fields.
      - sat_count
      - Number of saturation events of the job, saturating at 0xFFFF
 
-3.4 Undefined operations
-------------------------
+3.4 Configuration check
+-----------------------
 
-A job whose op code is not in section 5 starts like any other job, with its
-ports loaded, then drops them in the next cycle and completes with
-``CST_ABORTED``.
+Every job is checked when it starts. The following table gives the rules,
+where ``|X|`` is the count of descriptor X with 0 read as 1,024, and N the
+FFT size. A job that breaks one of them would wait for a stream that never
+delivers, or leave a written port short of or past its count, so it is
+refused instead. It starts like any other job, with its ports loaded, reads
+and writes nothing, drops its ports two cycles later (in the next cycle for
+an op code not in section 5) and completes with ``CST_ERROR`` (4). The next
+job starts in the cycle after the record is taken.
+
+.. list-table:: Configuration rules
+   :header-rows: 1
+
+   * - Op
+     - Descriptor mask
+     - Rules
+   * - FFT
+     - A, B
+     - A read, ``|A| = N``, ``A.base`` a multiple of N, A linear with
+       ``scan`` = 1 or mode 6 with the stage-0 step (p = 0, r = 1) with
+       ``scan`` = 0. B write, mode 6, stage-0 step (p = 0, r = 0),
+       ``|B| = N``, ``B.base`` a multiple of N.
+   * - DOT
+     - A, B
+     - A and B read, ``|B| >= |A|``
+   * - CORR
+     - A, B, D
+     - A linear read, B read, D write, ``|A| = |B|``
+   * - VMUL
+     - A, B, D
+     - A and B read, D write, ``|B| >= |A|``, ``|D| = |A|``
+   * - MATVEC
+     - A, B, D
+     - A and B read, D write, ``|B| = 16``, ``|D| = |A|``
+   * - other
+     -
+     - always refused
+
+The controller already refuses at issue a job that names descriptor slot 3,
+for which the cluster has no port (illegal instruction fault).
 
 3.5 Kill
 --------
@@ -534,7 +573,8 @@ lags.
 --------
 
 A and B are read together for the length of A, and D is written with one
-beat per read beat. ``B.count`` and ``D.count`` must be at least ``A.count``. Lane ``m`` of the written beat is
+beat per read beat. ``B.count`` must be at least ``A.count`` and ``D.count``
+must equal it. Lane ``m`` of the written beat is
 ``sat16(rnd(A_m * B_m, shift))``, with B conjugated when ``conj`` is set, and
 its mask is the mask of the read beat of A.
 
@@ -615,7 +655,11 @@ and cover every FFT size forward and inverse, FFTs without the headroom pass
 and with saturation, back-to-back FFTs with both exponents checked, every
 other job with partial beats and saturation, deadline order and fast start,
 kill of a running and of a queued job, bounds faults, reset in mid-job,
-random job mixes on fixed seeds and random initial state. The bank model
+random job mixes on fixed seeds and random initial state.
+``cmac_bad_config_seed_amber`` issues a job that breaks each rule of section
+3.4 in turn, each followed at once by a VMUL of another group, and checks that
+the refused job completes with ``CST_ERROR`` and writes nothing and that the
+VMUL takes no more than 8 cycles longer than it does on an idle cluster. The bank model
 leaves the data of masked read lanes unknown, as the memory unit does. A
 further test (``cmac_with_mem_seed_amber``) runs FFTs of every size and each
 other job through the memory unit's RTL, loading and checking the banks

@@ -121,6 +121,7 @@ module ak_cmac_ctl
   logic                             idle_r;
   logic                             kill_ack_r;
   logic                             pass_start_r;
+  logic                             cfg_err_r;
 
   // Job parameters
   logic        [               1:0] fft_size;
@@ -157,7 +158,7 @@ module ak_cmac_ctl
     end
   end
 
-  assign stop = running && ((i_kill.valid && i_kill.groups[job_r.group]) || fault);
+  assign stop = running && ((i_kill.valid && i_kill.groups[job_r.group]) || fault || cfg_err_r);
 
   assign go = (state_r == ST_PASS) && !stop && !i_mat_busy && (res_count_r < ($clog2(
       OQ_DEPTH
@@ -258,6 +259,68 @@ module ak_cmac_ctl
                      && i_queue_empty && !(i_kill.valid && i_kill.groups[i_job.group]);
   assign start_queued = (state_r == ST_IDLE) && i_pick_valid && !start_fast;
   assign start_job = start_fast ? i_job : i_pick_job;
+
+  // Configuration check at the start of a job. A job that fails it would
+  // wait for a stream that never comes, or leave a written port short of its
+  // count, so it completes at once with CST_ERROR instead.
+  sdesc_t               cfg_a;
+  sdesc_t               cfg_b;
+  sdesc_t               cfg_d;
+  logic   [COUNT_W-1:0] count_a;
+  logic   [COUNT_W-1:0] count_b;
+  logic   [COUNT_W-1:0] count_d;
+  logic   [COUNT_W-1:0] points;
+  logic   [ STEP_W-1:0] step_a;
+  logic   [ STEP_W-1:0] step_b;
+  logic                 start_ok;
+
+  always_comb begin
+    cfg_a   = start_job.desc[CPORT_A];
+    cfg_b   = start_job.desc[CPORT_B];
+    cfg_d   = start_job.desc[CPORT_D];
+    count_a = full_count(cfg_a.count);
+    count_b = full_count(cfg_b.count);
+    count_d = full_count(cfg_d.count);
+    points  = 11'd16 << (2 * start_job.param[0][1:0]);
+    step_a  = {4'd0, 1'b1, 3'd0, 3'(start_job.param[0][1:0] + 2'd2)};
+    step_b  = {4'd0, 1'b0, 3'd0, 3'(start_job.param[0][1:0] + 2'd2)};
+
+    case (start_job.op)
+      CMAC_OP_FFT: begin
+        start_ok = (start_job.desc_valid == 4'b0011) && (cfg_a.dir == DIR_READ)
+          && (cfg_b.dir == DIR_WRITE) && (count_a == points) && (count_b == points)
+          && (cfg_b.mode == AM_FFT) && (cfg_b.step == step_b)
+          && ((cfg_a.base & (points[WORD_AW-1:0] - 1'b1)) == '0)
+          && ((cfg_b.base & (points[WORD_AW-1:0] - 1'b1)) == '0)
+          && (start_job.param[0][3] ? (cfg_a.mode == AM_LINEAR)
+                                    : ((cfg_a.mode == AM_FFT) && (cfg_a.step == step_a)));
+      end
+      CMAC_OP_DOT: begin
+        start_ok = (start_job.desc_valid == 4'b0011) && (cfg_a.dir == DIR_READ)
+          && (cfg_b.dir == DIR_READ) && (count_b >= count_a);
+      end
+      CMAC_OP_CORR: begin
+        start_ok = (start_job.desc_valid == 4'b0111) && (cfg_a.dir == DIR_READ)
+          && (cfg_b.dir == DIR_READ) && (cfg_d.dir == DIR_WRITE) && (cfg_a.mode == AM_LINEAR)
+          && (count_a == count_b);
+      end
+      CMAC_OP_VMUL: begin
+        start_ok = (start_job.desc_valid == 4'b0111) && (cfg_a.dir == DIR_READ)
+          && (cfg_b.dir == DIR_READ) && (cfg_d.dir == DIR_WRITE) && (count_b >= count_a)
+          && (count_d == count_a);
+      end
+      CMAC_OP_MATVEC: begin
+        start_ok = (start_job.desc_valid == 4'b0111) && (cfg_a.dir == DIR_READ)
+          && (cfg_b.dir == DIR_READ) && (cfg_d.dir == DIR_WRITE) && (count_b == 11'd16)
+          && (count_d == count_a);
+      end
+      default: start_ok = 1'b0;
+    endcase
+  end
+
+  // Bank and window fields belong to ak_mem
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_a.bank, cfg_a.hi, cfg_a.lo, cfg_b.bank, cfg_b.hi, cfg_b.lo, cfg_d};
   assign o_start = start_queued;
   assign o_bypass = start_fast;
 
@@ -396,7 +459,7 @@ module ak_cmac_ctl
             end
             default: begin
               state_nxt  = ST_END;
-              status_nxt = CST_ABORTED;
+              status_nxt = CST_ERROR;
             end
           endcase
         end
@@ -405,7 +468,7 @@ module ak_cmac_ctl
       ST_PASS, ST_DRAIN: begin
         if (stop) begin
           state_nxt  = ST_END;
-          status_nxt = fault ? CST_BOUNDS : CST_ABORTED;
+          status_nxt = cfg_err_r ? CST_ERROR : (fault ? CST_BOUNDS : CST_ABORTED);
         end else if (state_r == ST_PASS) begin
           // Lags of a correlation follow each other without a drain,
           // because no lag reads what another one writes.
@@ -530,6 +593,7 @@ module ak_cmac_ctl
       idle_r       <= 1'b0;
       kill_ack_r   <= 1'b0;
       pass_start_r <= 1'b0;
+      cfg_err_r    <= 1'b0;
       job_r        <= '0;
     end else begin
       state_r      <= state_nxt;
@@ -544,6 +608,8 @@ module ak_cmac_ctl
       status_r     <= status_nxt;
       ctl_r        <= ctl_nxt;
       pass_start_r <= new_pass;
+      if (state_r == ST_IDLE) cfg_err_r <= !start_ok;
+      else if (state_r == ST_END) cfg_err_r <= 1'b0;
 
       if (new_pass) begin
         beat_r <= '0;

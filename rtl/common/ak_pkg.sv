@@ -100,6 +100,17 @@ package ak_pkg;
     PORT_DMA_FROM = 4'd15
   } port_e;
 
+  // Descriptor slots for which a unit has a stream port. A job that names
+  // another slot is refused at issue.
+  function automatic logic [3:0] unit_slots(input unit_e unit);
+    case (unit)
+      UNIT_CMAC0, UNIT_CMAC1, UNIT_CALU, UNIT_BIT: return 4'b0111;
+      UNIT_VIT:                                    return 4'b0011;
+      UNIT_DMA:                                    return 4'b0001;
+      default:                                     return 4'b0000;
+    endcase
+  endfunction
+
   // ===========================================================================
   // Ownership
   // ===========================================================================

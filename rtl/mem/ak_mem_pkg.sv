@@ -136,34 +136,28 @@ package ak_mem_pkg;
                                               input logic dir);
     logic              ok;
     logic [PORT_W-1:0] p;
-    ok = 1'b1;
+    ok = unit_slots(unit) [slot[1:0]];
     p  = '0;
     case (unit)
       UNIT_CMAC0: begin
-        ok = (slot < 3);
-        p  = PORT_W'(PORT_CMAC0_A + slot);
+        p = PORT_W'(PORT_CMAC0_A + slot);
       end
       UNIT_CMAC1: begin
-        ok = (slot < 3);
-        p  = PORT_W'(PORT_CMAC1_A + slot);
+        p = PORT_W'(PORT_CMAC1_A + slot);
       end
       UNIT_CALU: begin
-        ok = (slot < 3);
-        p  = PORT_W'(PORT_CALU_A + slot);
+        p = PORT_W'(PORT_CALU_A + slot);
       end
       UNIT_VIT: begin
-        ok = (slot < 2);
-        p  = PORT_W'(PORT_VIT_IN + slot);
+        p = PORT_W'(PORT_VIT_IN + slot);
       end
       UNIT_BIT: begin
-        ok = (slot < 3);
-        p  = PORT_W'(PORT_BIT_IN + slot);
+        p = PORT_W'(PORT_BIT_IN + slot);
       end
       UNIT_DMA: begin
-        ok = (slot == 0);
-        p  = (dir == DIR_WRITE) ? PORT_DMA_TO : PORT_DMA_FROM;
+        p = (dir == DIR_WRITE) ? PORT_DMA_TO : PORT_DMA_FROM;
       end
-      default: ok = 1'b0;
+      default: ;
     endcase
     return {ok, p};
   endfunction

@@ -23,6 +23,7 @@ CST_DONE = 0
 CST_ABORTED = 1
 CST_BOUNDS = 2
 CST_SATURATED = 3
+CST_ERROR = 4
 
 # =============================================================================
 # Helpers
@@ -298,7 +299,7 @@ def run_job(banks, op, desc, param0):
             banks[d["bank"], d["base"] + 4 * v:d["base"] + 4 * v + 4] = y
         r0 = 0
     else:
-        return CST_ABORTED, 0, 0
+        return CST_ERROR, 0, 0
 
     events = min(counter.events, 0xFFFF)
     status = CST_SATURATED if counter.events else CST_DONE

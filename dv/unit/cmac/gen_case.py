@@ -201,6 +201,9 @@ def build(case, seed):
             else:
                 descs.append(desc_words(a_bank, a_base, n, AM_FFT, digits | (1 << 6)))
             descs.append(desc_words(b_bank, b_base, n, AM_FFT, digits, DIR_WRITE))
+            if "d" in job:
+                d_bank, d_base = job["d"]
+                descs.append(desc_words(d_bank, d_base, n, direction=DIR_WRITE))
         else:
             param0 = job.get("shift", 0) | (job.get("conj", 0) << 5)
             param0 |= (job.get("rows", 4) - 1) << 8 | (job.get("cols", 4) - 1) << 10
@@ -224,6 +227,21 @@ def build(case, seed):
                 if job["op"] in ("vmul", "bad"):
                     d_bank, d_base = job["d"]
                     descs.append(desc_words(d_bank, d_base, count, direction=DIR_WRITE))
+        # Deliberately wrong configurations: a descriptor field changed, a
+        # different descriptor mask or an undefined op code
+        for slot, field, value in job.get("corrupt", []):
+            info = dict(descs[slot][2])
+            w1 = descs[slot][1]
+            direction = (w1 >> 27) & 1
+            if field == "dir":
+                direction = value
+            else:
+                info[field] = value
+            lo, hi = w1 & 0x3FF, (w1 >> 10) & 0x3FF
+            descs[slot] = desc_words(info["bank"], info["base"], info["count"], info["mode"],
+                                     info["step"], direction, lo, hi)
+        if "op_code" in job:
+            op = job["op_code"]
         for slot, d in enumerate(descs):
             model_desc[slot] = d[2]
         if index in preload_at:
@@ -233,7 +251,9 @@ def build(case, seed):
         kill = job.get("kill", 0)
         queued_kill = job.get("queued_kill", 0)
         fault = job.get("fault", None)
-        if kill or queued_kill or fault or job.get("lost", 0):
+        if job.get("error", 0):
+            status, r0, r1 = model.CST_ERROR, 0, 0
+        elif kill or queued_kill or fault or job.get("lost", 0):
             if fault:
                 status = model.CST_BOUNDS
             elif kill:
@@ -249,7 +269,7 @@ def build(case, seed):
         w = [0] * JOB_WORDS
         w[0] = op
         w[1] = param0
-        w[2] = (1 << len(descs)) - 1
+        w[2] = job.get("mask", (1 << len(descs)) - 1)
         for slot, d in enumerate(descs):
             w[3 + 2 * slot] = d[0]
             w[4 + 2 * slot] = d[1]
@@ -273,6 +293,7 @@ def build(case, seed):
             w[27] = fault[0] + 1
             w[28] = fault[1]
         w[29] = job.get("after_reset", 0)
+        w[30] = job.get("max_cycles", 0)
         words += w
 
     header = [0] * HEADER_WORDS

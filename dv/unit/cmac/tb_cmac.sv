@@ -498,7 +498,7 @@ module tb;
               errors++;
             end else if (cpl.status != cpl_status_e'(job_word(
                     i, 15
-                ) [1:0]) || cpl.result[0] != job_word(
+                ) [2:0]) || cpl.result[0] != job_word(
                     i, 16
                 ) || cpl.result[1] != job_word(
                     i, 17
@@ -508,6 +508,11 @@ module tb;
               $error("job %0d: completion status %0d %08x %08x, expected %0d %08x %08x", i,
                      cpl.status, cpl.result[0], cpl.result[1], job_word(i, 15), job_word(i, 16),
                      job_word(i, 17));
+              errors++;
+            end
+            if (job_word(i, 30) != 0 && cycle - issue_cycle[i] > job_word(i, 30)) begin
+              $error("job %0d: completed after %0d cycles, limit %0d", i, cycle - issue_cycle[i],
+                     job_word(i, 30));
               errors++;
             end
             break;

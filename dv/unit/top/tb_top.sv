@@ -1064,6 +1064,191 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // Test: refused jobs on CMAC0 followed at once by the other stream's job
+  // ===========================================================================
+
+  // Context 0 (group 1) issues a job with a bad configuration and posts
+  // context 1 (group 2), which issues a 64-word VMUL at once. The VMUL must
+  // take no more than 8 cycles longer than it does alone (round 0), the bad
+  // job must complete within 8 cycles with status 4, and no group is aborted,
+  // except by the last round, whose descriptor slot 3 is refused at issue.
+  int unsigned good_issue_cycle;
+  int unsigned good_cpl_cycle;
+  int unsigned bad_issue_cycle;
+  int unsigned bad_cpl_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.job_valid[UNIT_CMAC0] && dut.job_ready[UNIT_CMAC0]) begin
+        if (dut.job.ctx == 3'd1) good_issue_cycle = cycle;
+        else bad_issue_cycle = cycle;
+      end
+      if (dut.cpl_trace.valid && dut.cpl_trace.rec.ctx == 3'd1) good_cpl_cycle = cycle;
+      if (dut.cpl_trace.valid && dut.cpl_trace.rec.ctx == 3'd0) bad_cpl_cycle = cycle;
+    end
+  end
+
+  task automatic test_bad_job();
+    localparam int ROUNDS = 10;
+    int          kind[ROUNDS] = '{0, 1, 1, 1, 2, 2, 3, 4, 5, 6};
+    string       name[ROUNDS] = '{"none (reference)", "FFT A count", "FFT B read", "FFT B base",
+                                  "VMUL D count", "VMUL D read", "undefined op", "FFT without B",
+                                  "DOT B short", "descriptor slot 3"};
+    logic [31:0] words[ROUNDS][7];
+    int          reference = 0;
+    logic [31:0] data;
+
+    // FFT descriptors: 256 points (S = 4) in round 1, 64 points (S = 3) after
+    words[0] = '{0, 0, 0, 0, 0, 0, 0};
+    words[1] = '{desc_w0(0, 0, 128), desc_w1(0, int'(AM_LINEAR), 0), desc_w0(0, 4, 256),
+                 desc_w1(1, int'(AM_FFT), 1), 0, 0, 32'h0A};
+    words[2] = '{desc_w0(0, 0, 64), desc_w1(0, int'(AM_LINEAR), 0), desc_w0(0, 3, 64),
+                 desc_w1(1, int'(AM_FFT), 0), 0, 0, 32'h09};
+    words[3] = '{desc_w0(0, 0, 64), desc_w1(0, int'(AM_LINEAR), 0), desc_w0(32, 3, 64),
+                 desc_w1(1, int'(AM_FFT), 1), 0, 0, 32'h09};
+    words[4] = '{desc_w0(0, 0, 64), desc_w1(0, int'(AM_LINEAR), 0), desc_w0(0, 0, 64),
+                 desc_w1(1, int'(AM_LINEAR), 0), desc_w0(0, 0, 128), desc_w1(2, int'(AM_LINEAR), 1), 14};
+    words[5] = '{desc_w0(0, 0, 64), desc_w1(0, int'(AM_LINEAR), 0), desc_w0(0, 0, 64),
+                 desc_w1(1, int'(AM_LINEAR), 0), desc_w0(0, 0, 64), desc_w1(2, int'(AM_LINEAR), 0), 14};
+    words[6] = '{desc_w0(0, 0, 64), desc_w1(0, int'(AM_LINEAR), 0), desc_w0(0, 0, 64),
+                 desc_w1(1, int'(AM_LINEAR), 0), desc_w0(0, 0, 64), desc_w1(2, int'(AM_LINEAR), 1), 14};
+    words[7] = '{desc_w0(0, 0, 64), desc_w1(0, int'(AM_LINEAR), 0), desc_w0(0, 3, 64),
+                 desc_w1(1, int'(AM_FFT), 1), 0, 0, 32'h09};
+    words[8] = '{desc_w0(0, 0, 64), desc_w1(0, int'(AM_LINEAR), 0), desc_w0(0, 0, 32),
+                 desc_w1(1, int'(AM_LINEAR), 0), 0, 0, 14};
+    words[9] = words[7];
+
+    grp_setup(1, 32'h0, 1, 0);
+    grp_setup(2, 32'h0, 1, 0);
+    ctx_setup(0, 1, 16'(1 << EV_SW));
+    ctx_setup(1, 2, 16'(1 << EV_SW));
+    fill_bank(10, 64);
+    fill_bank(11, 64, 1);
+    cfg_write(8, desc_w0(0, 0, 64));
+    cfg_write(9, desc_w1(10, int'(AM_LINEAR), 0));
+    cfg_write(10, desc_w0(0, 0, 64));
+    cfg_write(11, desc_w1(11, int'(AM_LINEAR), 0));
+    cfg_write(12, desc_w0(0, 0, 64));
+    cfg_write(13, desc_w1(12, int'(AM_LINEAR), 1));
+    cfg_write(14, 32'd14);
+    ctx_start(0);
+    ctx_start(1);
+    wait_cycles(100);
+    post_sw(1);
+    wait_mbox(2, 1);
+    wait_cycles(50);
+
+    for (int r = 0; r < ROUNDS; r++) begin
+      int good_time;
+      for (int k = 0; k < 7; k++) cfg_write(k, words[r][k]);
+      cfg_write(7, 32'(kind[r]));
+      if (r == 0) begin
+        post_sw(1);
+      end else begin
+        post_sw(0);
+      end
+      if (kind[r] == 6) begin
+        while (!dut.kill.valid) @(posedge clk);
+        post_sw(1);
+      end
+      wait_mbox(2, 32'(r + 2));
+      wait_cycles(20);
+      good_time = int'(good_cpl_cycle - good_issue_cycle);
+      if (r == 0) reference = good_time;
+      $display("round %0d (%s): other stream's VMUL %0d cycles (alone %0d), issued %0d cycles after the refused job, which took %0d cycles, status word %08h",
+               r, name[r], good_time, reference, int'(good_issue_cycle - bad_issue_cycle),
+               (kind[r] != 0 && kind[r] != 6) ? int'(bad_cpl_cycle - bad_issue_cycle) : 0, mbox[0]);
+      if (mbox[1][6:4] != 3'd0) fail($sformatf("round %0d: other stream's job status %0d", r, mbox[1][6:4]));
+      if (good_time > reference + 8) fail($sformatf("round %0d (%s): other stream's job took %0d cycles, alone %0d", r,
+                                                     name[r], good_time, reference));
+      if (kind[r] != 0 && kind[r] != 6) begin
+        if (mbox[0][6:4] != 3'd4 || !mbox[0][31]) fail($sformatf("round %0d (%s): status word %08h, expected refused", r,
+                                                                  name[r], mbox[0]));
+        if (bad_cpl_cycle - bad_issue_cycle > 8) fail($sformatf("round %0d (%s): refused job took %0d cycles", r, name[r],
+                                                                 bad_cpl_cycle - bad_issue_cycle));
+        expect_reg(grp_reg(1, GRP_ABORTS), 32'hFFFF, 32'd0, $sformatf("round %0d: aborts of group 1", r));
+      end
+    end
+    expect_reg(ctx_reg(0, CTX_FAULT), 32'hF, 32'(FC_ILLEGAL), "fault of the slot 3 issue");
+    expect_reg(grp_reg(1, GRP_ABORTS), 32'hFFFF, 32'd1, "aborts of group 1 after the slot 3 issue");
+    expect_reg(grp_reg(2, GRP_ABORTS), 32'hFFFF, 32'd0, "aborts of group 2");
+    expect_reg(ctx_reg(1, CTX_FAULT), 32'hF, 32'h0, "fault cause of context 1");
+    for (int b = 0; b < 3; b++) expect_owner(b, OWN_FREE, 0, "bank of the aborted group");
+    for (int k = 0; k < 64; k++) begin
+      bank_read(12, k, data);
+      if (data !== pattern(10, k)) begin
+        fail($sformatf("VMUL output word %0d reads %08h, expected %08h", k, data, pattern(10, k)));
+        break;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Test: owed return after a converted give (protocol model counterexample)
+  // ===========================================================================
+
+  // Group 1 holds the ring after a trigger and gives it to group 2, which
+  // gives it back behind a long VMUL, and group 1 queues two jobs on the ring
+  // behind that. Group 1 is aborted while the VMUL runs, so the give back is
+  // served as a release and the return of group 1's ring is still owed. A
+  // trigger held meanwhile must hand the ring to the restarted group 1 once,
+  // and the owed return must never take it away again.
+  task automatic test_owed_return();
+    int unsigned handed_at;
+    owner_t      fresh_owner;
+
+    grp_setup(1, 32'h0010_0000, 1, 1);
+    grp_setup(2, 32'h0010_0000, 1, 1);
+    ctx_setup(0, 1, 16'(1 << EV_DETECT0));
+    ctx_setup(1, 2, 16'(1 << EV_SW));
+    cfg_write('h3c / 4, 0);
+    fill_bank(5, 1024, 1);
+    cap_setup(0, 0, RING_BANK, 1, 16, 0);
+    ctx_start(0);
+    ctx_start(1);
+    sample_gap = 1;
+    stream_on  = 1'b1;
+    wait_cycles(300);
+
+    apb_write(cap_reg(0, CAP_TRIG), 32'h1);
+    wait_mbox(3, 1);
+    wait_mbox(1, 1);
+    if (dut.bank_stat[RING_BANK].owner != '{kind: OWN_GROUP, id: 5'd2})
+      fail($sformatf("ring owned by %s while the VMUL runs", owner_text(dut.bank_stat[RING_BANK].owner)));
+    if (dut.bank_stat[RING_BANK].owner_final != '{kind: OWN_GROUP, id: 5'd1})
+      fail("ring not given back behind the VMUL");
+
+    abort_group(1);
+    wait_kill_end();
+    apb_write(cap_reg(0, CAP_TRIG), 32'h1);
+    if (!dut.u_mem.port_conn[PORT_CMAC0_A]) fail("the VMUL ended before the abort finished");
+
+    // The VMUL ends, the give back is served as a release, the held trigger
+    // hands the ring to the fresh packet group
+    fresh_owner = '{kind: OWN_GROUP, id: 5'd1};
+    handed_at = 0;
+    for (int n = 0; n < 3000 && handed_at == 0; n++) begin
+      @(posedge clk);
+      if (dut.bank_stat[RING_BANK].owner == fresh_owner) handed_at = cycle;
+    end
+    if (handed_at == 0) fail("the held trigger never handed the ring to the restarted group");
+    wait_mbox(2, 1);
+    for (int n = 0; n < 300; n++) begin
+      @(posedge clk);
+      if (dut.bank_stat[RING_BANK].owner != fresh_owner) begin
+        fail($sformatf("ring taken from the fresh packet group by %s", owner_text(dut.bank_stat[RING_BANK].owner)));
+        break;
+      end
+    end
+    if (dut.bank_stat[RING_BANK].ticket_next != dut.bank_stat[RING_BANK].ticket_serve)
+      fail("ring tickets outstanding after the hand-over");
+    expect_reg(grp_reg(1, GRP_ABORTS), 32'hFFFF, 32'h1, "aborts of the packet group");
+    expect_reg(grp_reg(2, GRP_ABORTS), 32'hFFFF, 32'h0, "aborts of the other group");
+    stream_on = 1'b0;
+    $display("ring handed to the restarted packet group at cycle %0d and kept", handed_at);
+  endtask
+
+  // ===========================================================================
   // Test DR-07: release behind a long job, claim and job of an aborted group
   // ===========================================================================
 
@@ -1897,6 +2082,8 @@ module tb_top;
       "fftkill": test_fft_kill();
       "divyield": test_div_yield();
       "abortall": test_abort_all();
+      "badjob":  test_bad_job();
+      "owedreturn": test_owed_return();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

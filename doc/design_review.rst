@@ -268,3 +268,23 @@ review, numbered on from section 2.
        ``top_bad_job_other_stream`` (eight refused jobs and a slot-3 issue,
        each followed by the other stream's VMUL, which takes exactly as long
        as on an idle cluster)
+   * - DR-21
+     - Group 1 holds the ring after a trigger and gives it to group 2, which
+       gives it back behind a long job, and group 1 queues jobs behind that.
+       Group 1 is aborted: the give back is served as a release, the ring is
+       the channel's while the return of group 1's ring is still owed, and a
+       held trigger hands it over in the very cycle in which the return
+       comes due. Only the order of two statements in ak_mem kept the return
+       from taking the ring from the fresh packet, and a hand-over one cycle
+       earlier would have been dropped, leaving the channel waiting for ever
+       (the protocol model's counterexample).
+     - high
+     - A return is owed only for a bank the group holds at the kill and
+       takes effect only if the owner has not changed since. A give toward a
+       group under kill is ticketed as a release. ak_dfe hands a ring over
+       only when ak_mem reports it back with nothing outstanding and no
+       return owed, which ``a_hand_quiet`` asserts.
+     - ``top_owed_return_after_convert`` (the counterexample; fails on the
+       earlier design with ``a_hand_quiet``), ``make model`` (ownership, with
+       the failing variants ``HAND_QUIET`` and ``RETURN_CHECK`` false),
+       ``fv_mem_sva_*``

@@ -344,6 +344,8 @@ module ak_fv_mem
           entry.kind   = shadow_kind_e'(2'(i_op_kind) + 2'd1);
           entry.group  = i_op_group;
           entry.target = i_op_target;
+          // a give toward the group under kill is served as a release
+          entry.to_home = (i_op_kind == 2'(BOP_GIVE)) && kill_r && (i_op_target == kill_group_r);
           slot_r[b][next_r[b][1:0]] <= entry;
           next_r[b] <= next_r[b] + 1'b1;
         end
@@ -443,6 +445,11 @@ module ak_fv_mem
     // ring and BANK_CTRL changes never in an issue cycle
     if (i_cap_own_valid != '0 || i_reg_valid) assume (!i_op_valid && !(i_job_valid && i_job_ready));
 `endif
+
+    // the front end hands a ring over only once the channel has it back
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (i_cap_own_valid[c] && i_cap_own_op[c] == 2'(COP_HAND)) assume (chan_home[c]);
+    end
 
     // kill is a level with a fixed group, held until acknowledged, then low
     // for two cycles
@@ -560,6 +567,10 @@ module ak_fv_mem
   assume property ($fell(i_kill_valid) |-> ack_seen_r);
   m_kill_gap :
   assume property ($fell(i_kill_valid) |-> !i_kill_valid ##1 !i_kill_valid);
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_hand
+    m_hand_home :
+    assume property (i_cap_own_valid[c] && i_cap_own_op[c] == 2'(COP_HAND) |-> chan_home[c]);
+  end
 
   for (genvar b = 0; b < NB; b++) begin : g_sva
     owner_t               owner;

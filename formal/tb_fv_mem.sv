@@ -248,9 +248,10 @@ module tb_fv_mem;
           load[k]     = 1'b1;
           ctl_bank[k] = 2'(b);
           claimed[k]  = 1'b1;
-        end else if (dut.current[b].started && chance(
-                20
-            ) && (!dut.u_mem.bank_conn[b] || dut.u_mem.bank_port[b] == PORT_W'(PORT_OF[k]))) begin
+        end else if (dut.current[b].started &&
+                     // a unit drops a killed job within its acknowledge bound
+                     (chance(20) || (kill_valid && dut.current[b].group == kill_group)) &&
+                     (!dut.u_mem.bank_conn[b] || dut.u_mem.bank_port[b] == PORT_W'(PORT_OF[k]))) begin
           drop[k]     = 1'b1;
           ctl_bank[k] = 2'(b);
           claimed[k]  = 1'b1;
@@ -302,6 +303,8 @@ module tb_fv_mem;
       c                = $urandom % NUM_CHAN;
       cap_own_valid[c] = 1'b1;
       cap_own_op[c]    = 2'($urandom % 3);
+      // the front end hands a ring over only once the channel has it back
+      if (cap_own_op[c] == 2'(COP_HAND) && !dut.chan_home[c]) cap_own_valid[c] = 1'b0;
       cap_own_banks[c] = 4'($urandom);
       cap_own_group[c] = 2'($urandom);
     end else if (!ring_quiet && chance(3)) begin

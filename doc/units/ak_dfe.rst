@@ -76,6 +76,11 @@ The unit's ports are listed below. Types are those of the shared package.
      - in
      - ``bank_stat_t [16]``
      - Bank status from ak_mem (only ``owner`` is used)
+   * - ``i_chan_home``
+     - in
+     - 2
+     - Per channel: every bank bound to it is back with no ticket
+       outstanding and no return owed (from ak_mem)
    * - ``o_ev_post``
      - out
      - ``ev_post_t [4]``
@@ -168,7 +173,9 @@ A channel is always in one of the states below. ``CAP_STAT.STATE`` reads it.
    * - 4
      - TRIGGERED
      - flow
-     - the ring has come back (to HANDING if a trigger is held, else to
+     - the ring has come back, which means every ring bank is owned by the
+       channel and ak_mem reports no ticket outstanding and no return owed
+       on them (``i_chan_home``) (to HANDING if a trigger is held, else to
        ARMED)
 
 Clearing ``CAP_CTRL.ENABLE`` goes to DISABLED from every state.

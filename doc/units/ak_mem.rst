@@ -90,6 +90,7 @@ stream port (``port_e``), bank, unit, sample port or capture channel.
      - out
      - logic
      - Every bank whose home is the channel is owned by it with no ticket
+       outstanding and no return owed
    * - ``i_ctl_scalar_req``, ``o_ctl_scalar_rsp``
      - in, out
      - ``scalar_req_t``, ``scalar_rsp_t``
@@ -482,9 +483,19 @@ ignored, and in that first cycle ak_mem does the following:
 * every port connected for a job of g is disconnected, its generator is
   stopped and its writes not yet in the RAM are squashed,
 * every outstanding claim by g and give to g becomes a release to home,
-* every bank whose final owner is g gets final owner = home, and its current
-  owner returns home when the tickets issued before the kill have been
-  served.
+* every bank whose final owner is g gets final owner = home,
+* every bank that g owns, a give to g served in that cycle included, owes a
+  return, which takes effect when the tickets issued before the kill have
+  been served. The return sends the bank home only if its owner has not
+  changed since the kill, which is the owner tag of g in its old epoch.
+  ak_mem keeps no epochs, and no ticket served after the kill can give the
+  bank back to g, so an unchanged owner stands for the old epoch.
+
+While the kill is high, a give toward g that another group issues is ticketed
+as a release to home. A capture hand-over is taken only for a ring with no
+ticket outstanding and no return owed (``o_chan_home``), which
+``a_hand_quiet`` asserts, and ak_dfe waits for ``o_chan_home`` before it
+hands the ring over.
 
 Gives and releases that g issued before the kill keep their tickets and take
 effect in ticket order, so a bank that g gave to h before the kill reaches h

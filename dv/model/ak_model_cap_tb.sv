@@ -91,6 +91,7 @@ module ak_model_cap_tb;
       .o_cap_chan    (cap_chan),
       .o_cap_own     (cap_own),
       .i_bank_stat   (bank_stat),
+      .i_chan_home   (chan_home),
       .o_ev_post     (dfe_ev),
       .i_kill        ('0),
       .i_rearm_valid (1'b0),

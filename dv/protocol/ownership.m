@@ -21,9 +21,20 @@ const
   FIX_ABORT_ORDER : true;
 
   -- Serve a claim or give toward an aborted group as a release to home, and
-  -- serve gives, releases and returns of an aborted group without the owner
-  -- check. False keeps the owner tag with its old epoch instead.
-  CONVERT_STALE : false;
+  -- serve gives and releases of an aborted group without the owner check.
+  -- False keeps the owner tag with its old epoch instead.
+  CONVERT_STALE : true;
+
+  -- The return of a bank that the victim owns at the first step of its abort
+  -- takes the bank's next ticket in that step, and when served sends the
+  -- bank home only if the victim still owns it under its old epoch. False
+  -- returns it whatever the owner is by then.
+  RETURN_CHECK : true;
+
+  -- A trigger hands the ring over only when the channel owns it with no
+  -- ticket outstanding, a return owed included, and is held otherwise.
+  -- False hands it over whenever the channel owns it.
+  HAND_QUIET : true;
 
 -- -----------------------------------------------------------------------------
 -- Types
@@ -404,8 +415,17 @@ ruleset g : group_t; h : group_t; b : bank_t do
     o.epoch := grp[g].epoch;
     o.target := h;
     o.tepoch := grp[h].epoch;
-    take_ticket(b, o);
-    set_group(bank[b].pending, h, grp[h].epoch);
+    if CONVERT_STALE & step != A_IDLE & victim = h then
+      -- A give toward a group under kill is served as a release, as if it
+      -- had been served just before the kill
+      cover "give toward a group under kill" true;
+      o.tepoch := grp[h].epoch - 1;
+      take_ticket(b, o);
+      set_home(bank[b].pending, bank[b].home);
+    else
+      take_ticket(b, o);
+      set_group(bank[b].pending, h, grp[h].epoch);
+    end;
   end;
 end;
 
@@ -551,11 +571,17 @@ ruleset b : bank_t do
         "release served by a group that does not own the bank";
       set_home(bank[b].owner, bank[b].home);
     elsif o.kind = OP_RETURN then
-      assert owns(bank[b].owner, o.group, o.epoch)
-             | (CONVERT_STALE & bank[b].owner.kind != T_GROUP)
-        "abort return meets another owner";
-      cover "abort return served" true;
-      set_home(bank[b].owner, bank[b].home);
+      if owns(bank[b].owner, o.group, o.epoch) then
+        cover "abort return served" true;
+        set_home(bank[b].owner, bank[b].home);
+      else
+        cover "abort return skipped, the owner moved on" true;
+        assert RETURN_CHECK | bank[b].owner.kind != T_GROUP
+          "abort return takes a bank from another group";
+        if !RETURN_CHECK then
+          set_home(bank[b].owner, bank[b].home);
+        end;
+      end;
     end;
     serve_next(b);
   end;
@@ -565,11 +591,16 @@ end;
 -- Capture channel
 -- -----------------------------------------------------------------------------
 
+function ring_back() : boolean;
+begin
+  return bank[ring()].owner.kind = T_CAP & (!HAND_QUIET | bank[ring()].count = 0);
+end;
+
 rule "trigger"
   !draining & capture.armed & !capture.held
 ==>
 begin
-  if bank[ring()].owner.kind = T_CAP then
+  if ring_back() then
     hand_ring();
   else
     capture.held := true;
@@ -577,7 +608,7 @@ begin
 end;
 
 rule "held trigger posted"
-  capture.armed & capture.held & bank[ring()].owner.kind = T_CAP
+  capture.armed & capture.held & ring_back()
 ==>
 begin
   cover "held trigger posted" true;
@@ -618,7 +649,26 @@ ruleset g : group_t do
   rule "abort accepted"
     step = A_IDLE & request[g].valid & request[g].epoch = grp[g].epoch
   ==>
+  var o : op_t;
   begin
+    -- Design rule: a bank that g owns now owes a return behind the tickets
+    -- already issued, and every operation toward g will be served as a
+    -- release, so no bank's pending owner stays g
+    if FIX_ABORT_ORDER & CONVERT_STALE then
+      for b : bank_t do
+        if is_group(bank[b].owner, g) & bank[b].owner.epoch = grp[g].epoch then
+          clear_op(o);
+          o.kind := OP_RETURN;
+          o.void := false;
+          o.group := g;
+          o.epoch := grp[g].epoch;
+          take_ticket(b, o);
+        end;
+        if is_group(bank[b].pending, g) then
+          set_home(bank[b].pending, bank[b].home);
+        end;
+      end;
+    end;
     request[g].valid := false;
     undefine request[g].epoch;
     victim := g;
@@ -642,7 +692,9 @@ var o : op_t;
 begin
   step := A_RETURN;
   for b : bank_t do
-    if FIX_ABORT_ORDER then
+    if FIX_ABORT_ORDER & CONVERT_STALE then
+      -- Returns were ticketed in the first step
+    elsif FIX_ABORT_ORDER then
       -- Operations already ticketed keep their order, and a bank whose final
       -- pending owner is the old epoch of the victim gets a return after
       -- them. A give toward the victim issued during the abort carries the

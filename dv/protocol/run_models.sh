@@ -23,13 +23,19 @@ run() {
   local name=$model
   local source=dv/protocol/$model.m
 
-  # A setting NAME=VALUE builds a variant with that constant changed
+  # Settings NAME=VALUE, comma separated, build a variant with those
+  # constants changed
   if [[ $setting != none ]]; then
-    local switch=${setting%%=*} value=${setting#*=}
-    name=$model.$switch
-    grep -Eq "^  $switch : (true|false);" "$source" ||
-      { echo "FAIL $name: switch $switch not found"; failed=1; return; }
-    sed -E "s/^  $switch : (true|false);/  $switch : $value;/" "$source" >"$out/$name.m"
+    local pair switch value
+    cp "$source" "$out/$model.variant.m"
+    for pair in ${setting//,/ }; do
+      switch=${pair%%=*} value=${pair#*=}
+      name=$name.$switch
+      grep -Eq "^  $switch : (true|false);" "$source" ||
+        { echo "FAIL $name: switch $switch not found"; failed=1; return; }
+      sed -Ei "s/^  $switch : (true|false);/  $switch : $value;/" "$out/$model.variant.m"
+    done
+    mv "$out/$model.variant.m" "$out/$name.m"
     source=$out/$name.m
   fi
 
@@ -72,9 +78,10 @@ run() {
   fi
 }
 
-run ownership      none                  pass
-run ownership      FIX_ABORT_ORDER=false fail
-run ownership      CONVERT_STALE=true    fail
+run ownership      none                                     pass
+run ownership      FIX_ABORT_ORDER=false,CONVERT_STALE=false fail
+run ownership      HAND_QUIET=false                         fail
+run ownership      RETURN_CHECK=false                       fail
 run issue_pipeline none                  pass
 run issue_pipeline FIX_FAST_START=false  fail
 

@@ -23,6 +23,7 @@ module ak_dfe
     output logic       [NUM_SPORT-1:0][CHAN_W-1:0] o_cap_chan,
     output cap_own_t   [ NUM_CHAN-1:0]             o_cap_own,
     input  bank_stat_t [ NUM_BANK-1:0]             i_bank_stat,
+    input  logic       [ NUM_CHAN-1:0]             i_chan_home,
 
     // Scheduler
     output ev_post_t [2*NUM_CHAN-1:0] o_ev_post,
@@ -370,6 +371,7 @@ module ak_dfe
         .i_stat_clear  (stat_clear_r[c]),
         .i_port_valid  (s0_valid_r),
         .i_bank_stat   (i_bank_stat),
+        .i_chan_home   (i_chan_home[c]),
         .i_kill        (i_kill),
         .i_rearm_valid (i_rearm_valid),
         .i_rearm_groups(i_rearm_groups),

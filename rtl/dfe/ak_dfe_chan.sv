@@ -23,6 +23,7 @@ module ak_dfe_chan
 
     // Bank owners and abort
     input bank_stat_t [ NUM_BANK-1:0] i_bank_stat,
+    input logic                       i_chan_home,
     input kill_t                      i_kill,
     input logic                       i_rearm_valid,
     input logic       [NUM_GROUP-1:0] i_rearm_groups,
@@ -191,7 +192,9 @@ module ak_dfe_chan
   always_comb begin
     flow_state = (state_r == CH_HANDING) || (state_r == CH_TRIGGERED);
     writing = (state_r == CH_ARMED) || flow_state;
-    ring_ready = (state_r == CH_TRIGGERED) && ring_home_r && !abort_wait_r;
+    // The ring is back only when nothing is outstanding on it and no return
+    // is owed, so the next hand-over is always taken
+    ring_ready = (state_r == CH_TRIGGERED) && ring_home_r && i_chan_home && !abort_wait_r;
 
     // Trigger handling
     held_apply = held_r && (((state_r == CH_ARMED) && !kill_group) || ring_ready);

@@ -57,6 +57,7 @@ module ak_mem_own
   ticket_t  [NUM_BANK-1:0][MAX_TICKETS-1:0] tk_r;
   logic     [NUM_BANK-1:0]                  ret_r;
   logic     [NUM_BANK-1:0][   TICKET_W-1:0] ret_tk_r;
+  logic     [NUM_BANK-1:0]                  ret_moved_r;
   logic     [NUM_BANK-1:0]                  conn_r;
   logic     [NUM_BANK-1:0][     PORT_W-1:0] cport_r;
   logic     [NUM_BANK-1:0][    GROUP_W-1:0] cgroup_r;
@@ -75,6 +76,8 @@ module ak_mem_own
   ticket_t  [NUM_BANK-1:0][MAX_TICKETS-1:0] tk_n;
   logic     [NUM_BANK-1:0]                  ret_n;
   logic     [NUM_BANK-1:0][   TICKET_W-1:0] ret_tk_n;
+  logic     [NUM_BANK-1:0]                  ret_moved_n;
+  logic     [NUM_BANK-1:0]                  ret_record;
   logic     [NUM_BANK-1:0]                  conn_n;
   logic     [NUM_BANK-1:0][     PORT_W-1:0] cport_n;
   logic     [NUM_BANK-1:0][    GROUP_W-1:0] cgroup_n;
@@ -92,11 +95,11 @@ module ak_mem_own
     for (int b = 0; b < NUM_BANK; b++) used[b] = next_r[b] - serve_r[b];
   end
 
-  logic                          kill_first;
+  logic                           kill_first;
   logic [NUM_GROUP-1:0]           kill_set;
-  logic                          job_take;
-  logic                          op_take;
-  logic [NUM_DESC-1:0][PORT_W:0] job_port;
+  logic                           job_take;
+  logic                           op_take;
+  logic [ NUM_DESC-1:0][PORT_W:0] job_port;
 
   assign kill_first = i_kill.valid && !kill_seen_r;
   assign kill_set = i_kill.valid ? i_kill.groups : '0;
@@ -114,21 +117,22 @@ module ak_mem_own
   // ===========================================================================
 
   always_comb begin
-    owner_n  = owner_r;
-    final_n  = final_r;
-    home_n   = home_r;
-    next_n   = next_r;
-    serve_n  = serve_r;
-    tk_n     = tk_r;
-    ret_n    = ret_r;
-    ret_tk_n = ret_tk_r;
-    conn_n   = conn_r;
-    cport_n  = cport_r;
-    cgroup_n = cgroup_r;
-    ev_n     = '0;
-    o_cmd    = '0;
-    reg_ok   = '0;
-    ctl_miss = 1'b0;
+    owner_n    = owner_r;
+    final_n    = final_r;
+    home_n     = home_r;
+    next_n     = next_r;
+    serve_n    = serve_r;
+    tk_n       = tk_r;
+    ret_n      = ret_r;
+    ret_tk_n   = ret_tk_r;
+    ret_record = '0;
+    conn_n     = conn_r;
+    cport_n    = cport_r;
+    cgroup_n   = cgroup_r;
+    ev_n       = '0;
+    o_cmd      = '0;
+    reg_ok     = '0;
+    ctl_miss   = 1'b0;
 
     for (int b = 0; b < NUM_BANK; b++) begin
       logic          outstanding;
@@ -182,10 +186,12 @@ module ak_mem_own
         end
       end
 
-      // Serve the current ticket
+      // Serve the current ticket. An owed return takes the bank home only
+      // while the aborted group still holds it under its old epoch, which is
+      // the owner tag it had at the kill, unchanged since.
       if (ret_r[b] && (serve_r[b] == ret_tk_r[b])) begin
-        owner_n[b] = home_r[b];
-        ret_n[b]   = 1'b0;
+        if (!ret_moved_r[b]) owner_n[b] = home_r[b];
+        ret_n[b] = 1'b0;
       end else if (outstanding) begin
         case (cur.kind)
           TK_JOB: begin
@@ -241,8 +247,11 @@ module ak_mem_own
             final_n[b] = group_owner(i_own_op.group);
           end
           BOP_GIVE: begin
-            entry.kind = TK_GIVE;
-            final_n[b] = group_owner(i_own_op.target);
+            // A give toward a group under kill is served as a release, as if
+            // it had been served just before the kill
+            entry.kind    = TK_GIVE;
+            entry.to_home = kill_set[i_own_op.target];
+            final_n[b]    = kill_set[i_own_op.target] ? home_r[b] : group_owner(i_own_op.target);
           end
           default: begin
             entry.kind = TK_RELEASE;
@@ -269,11 +278,16 @@ module ak_mem_own
           end
         end
         if ((final_r[b].kind == OWN_GROUP) && kill_set[final_r[b].id]) begin
-          // An older return point already covers this bank, because the
-          // owner after it can only have come from tickets now made void
-          if (!ret_n[b]) ret_tk_n[b] = next_r[b];
           final_n[b] = home_r[b];
-          ret_n[b]   = 1'b1;
+        end
+        // A return is owed only for a bank that the group holds now, a
+        // give to it served in this cycle included. A pending return of an
+        // earlier kill that still holds keeps its earlier point.
+        if ((owner_n[b].kind == OWN_GROUP) && kill_set[owner_n[b].id] &&
+            !(ret_n[b] && !ret_moved_r[b])) begin
+          ret_tk_n[b]   = next_r[b];
+          ret_n[b]      = 1'b1;
+          ret_record[b] = 1'b1;
         end
         if (conn_r[b] && kill_set[cgroup_r[b]]) begin
           conn_n[b]      = 1'b0;
@@ -348,6 +362,17 @@ module ak_mem_own
 
   assign o_reg_ok = |reg_ok;
 
+  // The owner tag of a bank with a return owed has moved on once it changes
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (ret_record[b]) begin
+        ret_moved_n[b] = 1'b0;
+      end else begin
+        ret_moved_n[b] = ret_moved_r[b] || (owner_n[b] != owner_r[b]);
+      end
+    end
+  end
+
   // Fields that other units act on
   logic unused_issue;
   assign unused_issue = ^{i_job.op, i_job.ctx, i_job.epoch, i_job.slot, i_job.armed, i_job.deadline,
@@ -381,6 +406,7 @@ module ak_mem_own
       tk_r        <= '0;
       ret_r       <= '0;
       ret_tk_r    <= '0;
+      ret_moved_r <= '0;
       conn_r      <= '0;
       cport_r     <= '0;
       cgroup_r    <= '0;
@@ -397,6 +423,7 @@ module ak_mem_own
       tk_r        <= tk_n;
       ret_r       <= ret_n;
       ret_tk_r    <= ret_tk_n;
+      ret_moved_r <= ret_moved_n;
       conn_r      <= conn_n;
       cport_r     <= cport_n;
       cgroup_r    <= cgroup_n;
@@ -441,7 +468,7 @@ module ak_mem_own
                 owner_r[b], chan
             ) && owner_eq(
                 final_r[b], chan
-            ) && (next_r[b] == serve_r[b]))) begin
+            ) && (next_r[b] == serve_r[b]) && !ret_r[b])) begin
           chan_home_n[c] = 1'b0;
         end
       end
@@ -560,6 +587,29 @@ module ak_mem_own
       end
     end
   end
+
+  // A ring is handed to its packet group only while the channel holds each
+  // of its banks with nothing outstanding and no return owed
+  logic hand_busy;
+
+  always_comb begin
+    hand_busy = 1'b0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int b = 0; b < NUM_BANK; b++) begin
+        if (i_cap_own[c].valid && (i_cap_own[c].op == COP_HAND) && i_cap_own[c].banks[b] &&
+            owner_eq(
+                home_r[b], '{kind: OWN_CHAN, id: GROUP_W'(c)}
+            ) && !(owner_eq(
+                owner_r[b], '{kind: OWN_CHAN, id: GROUP_W'(c)}
+            ) && (next_r[b] == serve_r[b]) && !ret_r[b])) begin
+          hand_busy = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_hand_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !hand_busy);
 
   // A bank is connected to at most one port, and a port to one bank except
   // the DMA to-bank port

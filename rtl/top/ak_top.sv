@@ -434,7 +434,7 @@ module ak_top
 
   // The traces are read by testbenches only
   logic unused_trace;
-  assign unused_trace = ^{chan_home, retire_trace, cpl_trace, abort_trace};
+  assign unused_trace = ^{retire_trace, cpl_trace, abort_trace};
 
   // ===========================================================================
   // Front end
@@ -452,6 +452,7 @@ module ak_top
       .o_cap_chan    (cap_chan),
       .o_cap_own     (cap_own),
       .i_bank_stat   (bank_stat),
+      .i_chan_home   (chan_home),
       .o_ev_post     (dfe_ev),
       .i_kill        (kill),
       .i_rearm_valid (rearm_valid),

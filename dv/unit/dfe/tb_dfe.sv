@@ -44,6 +44,7 @@ module tb;
   logic       [ NUM_SPORT-1:0][CHAN_W-1:0] cap_chan;
   cap_own_t   [  NUM_CHAN-1:0]             cap_own;
   bank_stat_t [  NUM_BANK-1:0]             bank_stat;
+  logic       [  NUM_CHAN-1:0]             chan_home;
   ev_post_t   [2*NUM_CHAN-1:0]             ev_post;
   kill_t                                   kill;
   logic                                    rearm_valid;
@@ -64,6 +65,7 @@ module tb;
       .o_cap_chan    (cap_chan),
       .o_cap_own     (cap_own),
       .i_bank_stat   (bank_stat),
+      .i_chan_home   (chan_home),
       .o_ev_post     (ev_post),
       .i_kill        (kill),
       .i_rearm_valid (rearm_valid),
@@ -243,6 +245,15 @@ module tb;
       bank_stat[b]       <= '0;
       bank_stat[b].owner <= owner[b];
       bank_stat[b].home  <= home[b];
+    end
+
+    // Every bank bound to the channel is back with it (nothing is ticketed here)
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      automatic bit back = 1'b1;
+      for (int b = 0; b < NUM_BANK; b++) begin
+        if (home[b] == mk_owner(OWN_CHAN, c) && owner[b] != mk_owner(OWN_CHAN, c)) back = 1'b0;
+      end
+      chan_home[c] <= back;
     end
   end
 

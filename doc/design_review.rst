@@ -288,3 +288,13 @@ review, numbered on from section 2.
        earlier design with ``a_hand_quiet``), ``make model`` (ownership, with
        the failing variants ``HAND_QUIET`` and ``RETURN_CHECK`` false),
        ``fv_mem_sva_*``
+   * - DR-22
+     - A long packet at high power raises the noise-floor estimate of its
+       channel. After the packet the power gate sits near the packet's power
+       until the estimate has decayed, so a following packet at a lower
+       level can be missed.
+     - medium
+     - The estimate holds for samples that enter the detector while the
+       channel is HANDING or TRIGGERED.
+     - ``dfe_nf_during_packet``, and every other ``dfe_*`` test through the
+       testbench model's NF

@@ -510,9 +510,11 @@ sample:
 
 ``NF[n] = NF[n-1] - floor(NF[n-1] / 2^S) + floor(P[n] / 2^S)``
 
-where S is ``DET_CFG.NF_SHIFT`` (0 to 15). The estimate is not frozen during
-a packet in this release, so GATE must allow for the rise of NF over a long
-packet. ``DET_NF`` reads NF.
+where S is ``DET_CFG.NF_SHIFT`` (0 to 15). A sample that enters the detector
+while its channel is HANDING or TRIGGERED leaves NF unchanged, so the
+estimate holds the noise level from before the packet however long the
+packet is, and the power gate of the next detection is not raised by it.
+``DET_NF`` reads NF.
 
 8.4 Decision
 ------------
@@ -665,6 +667,9 @@ ends a run after 400,000 cycles. The tests, listed in
    * - detect
      - Noise, then a periodic preamble and data, with one detection per
        packet, and a second packet held while the group owns the ring
+   * - nf_packet
+     - NF unchanged over a long packet at high power, moving again once the
+       ring is back, and a second packet detected at the same gate
    * - detrandom
      - Random detector shapes, thresholds and signal kinds on both channels,
        with random triggers, releases and returns

@@ -391,6 +391,7 @@ module ak_dfe
         .i_rst_n     (i_rst_n),
         .i_run       (stat[c].state != CH_DISABLED),
         .i_armed     (stat[c].state == CH_ARMED),
+        .i_capture   ((stat[c].state == CH_HANDING) || (stat[c].state == CH_TRIGGERED)),
         .i_cfg       (det_cfg_r[c]),
         .i_agc       (agc_cfg_r[c]),
         .i_gain      (gain_r),

@@ -12,6 +12,7 @@ module ak_dfe_det
     // Settings and channel state
     input logic                                i_run,
     input logic                                i_armed,
+    input logic                                i_capture,
     input det_cfg_t                            i_cfg,
     input agc_cfg_t                            i_agc,
     input logic     [NUM_GAIN-1:0][GAIN_W-1:0] i_gain,
@@ -239,6 +240,16 @@ module ak_dfe_det
 
   assign e_p = sum_p_r[POW_W-1:0];
 
+  // Capture flag of each sample, taken when the sample enters stage A and
+  // carried to the update
+  localparam int unsigned CAP_DEPTH = 5;
+  logic [CAP_DEPTH-1:0] cap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) cap_r <= '0;
+    else cap_r <= {cap_r[CAP_DEPTH-2:0], i_capture};
+  end
+
   // The update is a three-input add, kept in one stage so that each sample
   // sees the estimate left by the one before it.
   always_ff @(posedge i_clk) begin
@@ -248,10 +259,12 @@ module ak_dfe_det
       f_nf_prev_r <= '0;
     end else begin
       f_valid_r <= e_valid_r;
-      if (e_valid_r) begin
-        nf_r        <= nf_r - (nf_r >> i_cfg.nf_shift) + (e_p >> i_cfg.nf_shift);
-        f_nf_prev_r <= nf_r;
+      // frozen while the channel's packet is captured, so that a long packet
+      // does not raise the gate for the next detection
+      if (e_valid_r && !cap_r[CAP_DEPTH-1]) begin
+        nf_r <= nf_r - (nf_r >> i_cfg.nf_shift) + (e_p >> i_cfg.nf_shift);
       end
+      if (e_valid_r) f_nf_prev_r <= nf_r;
     end
   end
 

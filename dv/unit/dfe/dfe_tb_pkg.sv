@@ -286,7 +286,7 @@ package dfe_tb_pkg;
     endfunction
 
     // Returns 1 when the detector fires; steps gain[] when the AGC changes it
-    function bit step(int si, int sq, bit armed, ref int gain[4]);
+    function bit step(int si, int sq, bit armed, bit capture, ref int gain[4]);
       int     d;
       int     w;
       int     di;
@@ -346,7 +346,7 @@ package dfe_tb_pkg;
       hi = (sum_p > 0) && (256 * m >= th_hi * sum_p);
       lo = (sum_p > 0) && (256 * m >= th_lo * sum_p);
       gt = (16 * sum_p > gate * nf);
-      nf = nf - (nf >> nf_shift) + (sum_p >> nf_shift);
+      if (!capture) nf = nf - (nf >> nf_shift) + (sum_p >> nf_shift);
 
       fire = 0;
       if (settle > 0) begin

@@ -83,6 +83,7 @@ module tb;
   bit            bus_trig       [2];
   int unsigned   fire_due       [2]                 [$];
   int unsigned   det_start      [2];
+  bit            capture_late   [2];
   int unsigned   edge_count = 0;
   int            gain           [4] = '{0, 0, 0, 0};
   dfe_det_model  det            [2];
@@ -415,6 +416,7 @@ module tb;
     logic [31:0] data    [5];
     bit          strobe  [2];
     bit          dropped;
+    bit          capturing [2];
 
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (rel_pending[c]) begin
@@ -462,6 +464,13 @@ module tb;
     end
     sample_valid = valid;
 
+    // the noise floor holds for samples taken while the channel captures a
+    // packet, judged by the state before this sample
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      capturing[c]    = capture_late[c];
+      capture_late[c] = (model[c].mode == dfe_chan_model::M_FLOW);
+    end
+
     dropped = 0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (model[c].sample(valid, data, expq)) dropped = 1;
@@ -481,6 +490,7 @@ module tb;
                     sample_q[p]
                 )),
                 model[c].mode == dfe_chan_model::M_ARMED,
+                capturing[c],
                 gain
             )) begin
           fire_due[c].push_back(edge_count + 10);
@@ -1095,6 +1105,53 @@ module tb;
   endtask
 
   // Random detector shapes and signals against the model
+  // The noise floor holds through a long packet at high power, moves again
+  // once the ring is back, and a second packet at the same gate is detected
+  task automatic t_nf_packet();
+    logic [31:0] nf_start;
+    logic [31:0] nf_end;
+    logic [31:0] nf_after;
+    setup_chan(0, 5'b00011, 8, banks_a, 100, 0);
+    setup_det(0, 0, 16, 32, 6, 160, 110, 48, 12);
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    wave[1]     = W_NOISE;
+    wave_amp[1] = 40;
+    density     = '{100, 0};
+    enable_chan(0);
+    ticks(1500);
+    check_regs(0, "noise");
+    wave[0]     = W_PREAMBLE;
+    wave_amp[0] = 900;
+    ticks(200);
+    if (detects[0] != 1) fail($sformatf("%0d DETECT posts, expected 1", detects[0]));
+    wave[0]     = W_DATA;
+    wave_amp[0] = 700;
+    ticks(20);
+    rd(CH_BASE[0] + 20'h38, nf_start);
+    release_to(0, model[0].wr);
+    ticks(900);
+    release_to(0, model[0].wr);
+    ticks(900);
+    rd(CH_BASE[0] + 20'h38, nf_end);
+    check_regs(0, "long packet");
+    if (nf_end != nf_start) fail($sformatf("noise floor moved from %0d to %0d during the packet", nf_start, nf_end));
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    give_back(0);
+    ticks(600);
+    rd(CH_BASE[0] + 20'h38, nf_after);
+    check_regs(0, "noise after the packet");
+    if (nf_after == nf_end) fail("noise floor did not move again after the ring came back");
+    wave[0]     = W_PREAMBLE;
+    wave_amp[0] = 900;
+    ticks(200);
+    wave[0] = W_NOISE;
+    ticks(100);
+    if (detects[0] != 2) fail($sformatf("second packet: %0d DETECT posts, expected 2", detects[0]));
+    check_regs(0, "second packet");
+  endtask
+
   task automatic t_det_random();
     int hi[2];
     for (int c = 0; c < 2; c++) hi[c] = $urandom_range(40, 230);
@@ -1251,6 +1308,7 @@ module tb;
       "regs":      t_regs();
       "random":    t_random();
       "detect":    t_detect();
+      "nf_packet": t_nf_packet();
       "detrandom": t_det_random();
       "agc":       t_agc();
       default:     fail({"unknown test ", name});

@@ -253,3 +253,48 @@ review, numbered on from section 2.
      - ``a_kill_ack_bound`` in ak_cmac_ctl and ak_mem, ``a_kill_bound`` and
        ``a_release_bound`` in ak_sched_abort, in every test;
        ``top_give_under_job_abort`` fails on the earlier acknowledge
+   * - DR-20
+     - An FFT whose B descriptor reads instead of writing, or a VMUL whose D
+       count exceeds its A count, waits for ever for a stream that never
+       comes. CMAC0 is held until the deadline watchdog aborts the group, and
+       the other stream's jobs on the cluster wait behind it.
+     - high
+     - Every unit checks its job's configuration when the job starts and
+       completes a bad one at once with status 4 (refused), writing nothing.
+       The controller refuses at issue what it can decide alone: a unit not
+       built and a descriptor slot without a port (illegal instruction).
+     - ``cmac_bad_config_seed_amber`` (every rule of the cluster's check,
+       each followed at once by the other group's job),
+       ``top_bad_job_other_stream`` (eight refused jobs and a slot-3 issue,
+       each followed by the other stream's VMUL, which takes exactly as long
+       as on an idle cluster)
+   * - DR-21
+     - Group 1 holds the ring after a trigger and gives it to group 2, which
+       gives it back behind a long job, and group 1 queues jobs behind that.
+       Group 1 is aborted: the give back is served as a release, the ring is
+       the channel's while the return of group 1's ring is still owed, and a
+       held trigger hands it over in the very cycle in which the return
+       comes due. Only the order of two statements in ak_mem kept the return
+       from taking the ring from the fresh packet, and a hand-over one cycle
+       earlier would have been dropped, leaving the channel waiting for ever
+       (the protocol model's counterexample).
+     - high
+     - A return is owed only for a bank the group holds at the kill and
+       takes effect only if the owner has not changed since. A give toward a
+       group under kill is ticketed as a release. ak_dfe hands a ring over
+       only when ak_mem reports it back with nothing outstanding and no
+       return owed, which ``a_hand_quiet`` asserts.
+     - ``top_owed_return_after_convert`` (the counterexample; fails on the
+       earlier design with ``a_hand_quiet``), ``make model`` (ownership, with
+       the failing variants ``HAND_QUIET`` and ``RETURN_CHECK`` false),
+       ``fv_mem_sva_*``
+   * - DR-22
+     - A long packet at high power raises the noise-floor estimate of its
+       channel. After the packet the power gate sits near the packet's power
+       until the estimate has decayed, so a following packet at a lower
+       level can be missed.
+     - medium
+     - The estimate holds for samples that enter the detector while the
+       channel is HANDING or TRIGGERED.
+     - ``dfe_nf_during_packet``, and every other ``dfe_*`` test through the
+       testbench model's NF

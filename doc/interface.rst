@@ -486,7 +486,10 @@ with ``.insn r`` and ``.insn i``.
        descriptor mask (bits 3:0), the rs2 field must be zero
 
 Any other encoding in the custom opcodes, including a nonzero funct7 bit that
-the table does not use, is an illegal instruction.
+the table does not use, is an illegal instruction. So is an ``issue`` to a
+unit that is not built, or whose descriptor mask names a slot for which the
+unit has no stream port (slot 3 on CMAC0, CMAC1, CALU and BIT, slots 2 and 3
+on VIT, slots 1 to 3 on DMA).
 
 6.2 Task instructions
 ---------------------
@@ -582,6 +585,13 @@ The issue checks, in this order: a bank named twice (BANK_TWICE fault), a
 bank whose owner after pending operations is not the context's group
 (BANK_OWNER fault), a full unit queue or a bank with four outstanding tickets
 (retry). It increments the context's outstanding-job count of that unit.
+
+Everything else about a job's configuration (its operation, which
+descriptors it names, their counts, directions and modes, and its parameter
+fields) is checked by the unit when the job starts, against the rules of the
+unit document. A job that fails the check completes at once with status 4
+(refused) and writes nothing, and the unit goes on with its next job. A
+refused job is not a fault and does not abort its group.
 
 6.5 Ownership operations
 ------------------------
@@ -726,7 +736,13 @@ groups that fail at once. A sequence aborts its set G as follows:
 * every DMA descriptor of G is dropped,
 * every bank whose owner after pending operations is in G is returned to its
   home, and ownership operations that G ticketed before the abort take effect
-  in ticket order,
+  in ticket order. A claim or give toward a group of G that still waits for
+  its ticket, and a give toward it that another group issues while the kill
+  is up, are served as a release to home, as if they had been served just
+  before the kill. A return owed to a group names the owner tag that the
+  group held at the kill (the group in its old epoch) and is dropped if the
+  bank has had another owner since, so it never takes a bank that has been
+  handed to a fresh packet group,
 * the contexts of G are restarted at ``CTX_PC`` in WAITING with wait mask
   ``CTX_WAKE``, with x2 reloaded and their loops, descriptors, parameters,
   result slots and outstanding counts cleared,

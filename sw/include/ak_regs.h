@@ -197,6 +197,8 @@
 /* LLR n of a DEMAP output is byte n % 4 of word n / 4, sign-extended 6 bits */
 #define AK_CALU_LLR(word, n)    ((int)(signed char)(((word) >> (8u * ((n) & 3u))) & 0xFFu))
 #define AK_CALU_LLR_MAX         31
+
+/* ----------------------------------------------------------------------------
  * Viterbi decoder jobs (doc/units/ak_vit.rst)
  * ------------------------------------------------------------------------- */
 

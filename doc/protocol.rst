@@ -147,27 +147,29 @@ specification.
    go home. The pending owner of such a bank becomes its home at once, so
    other groups can claim it behind the return. The return may take one
    ticket past the bound of four, which a 3-bit count still holds.
-2. **Owner tag with epoch.** A bank's owner tag holds the group and the
-   group's epoch at the hand-over. A claim or give toward an aborted group
-   takes effect under the old epoch, which none of the group's agents hold,
-   and the return follows it. A stream or scalar access needs the group and
-   its current epoch. This replaces the rule that such an operation becomes a
-   release to home when served. That rule lets the ring reach its channel
-   while the return of g's banks is still owed on it, so a new trigger can
-   hand the ring to the restarted g and the owed return then takes it away
-   (section 5).
-3. **Give toward a group under abort.** A give toward g issued after the
-   first cycle of g's abort carries g's new epoch and stands, so the bank is
-   not returned.
-4. **Return waits for the drain.** The return step starts only when no job of
-   g is queued or running. A stopped job's completion still advances the
-   serving counts, and a completion of an old epoch leaves the outstanding
-   count alone.
-5. **Ring hand-over.** A trigger hands the ring over only when the channel is
-   its owner, and at that moment the ring has no outstanding ticket. Any
-   other trigger is held and posted when the ring is back and the channel is
-   armed. The channel is disarmed from the first cycle of its packet group's
-   abort until the last.
+2. **Stale operations become releases.** A claim or give toward an aborted
+   group that is still waiting for its ticket is served as a release to home,
+   and so is a give toward a group that another group issues while the
+   group's kill is up, as if it had been served just before the kill
+   (``CONVERT_STALE``). This is the design's rule. The alternative that keeps
+   the owner tag with its old epoch also passes the model, but the design
+   does not implement it.
+3. **Returns check the owner.** In the first step of the abort of g, every
+   bank that g owns receives a return that takes the bank's next ticket.
+   When served, the return sends the bank home only if g still owns it under
+   its old epoch, and otherwise it is skipped (``RETURN_CHECK``). The
+   pending owner of every bank whose pending owner is g becomes its home at
+   once, because every operation toward g will be served as a release.
+4. **Return behind the victim's tickets.** The return is ticketed behind
+   every ticket that g already holds, so it is served only after g's stopped
+   jobs have completed and its void tickets have been skipped. A stopped
+   job's completion still advances the serving counts, and a completion of
+   an old epoch leaves the outstanding count alone.
+5. **Ring hand-over when quiet.** A trigger hands the ring over only when
+   the channel owns it with no ticket outstanding, an owed return included
+   (``HAND_QUIET``). Any other trigger is held and posted when the ring is
+   back in that state and the channel is armed. The channel is disarmed from
+   the first cycle of its packet group's abort until the last.
 6. **Fast start blocked by EX.** Fast start is blocked when the instruction
    in EX in the same cycle, which the registered flags do not show yet, is a
    job naming the same unit, or a job or ownership operation naming the same
@@ -190,8 +192,8 @@ failing. The traces are test cases in the verification plan.
    * - Switch
      - Trace
      - Failure
-   * - ``FIX_ABORT_ORDER`` false (banks owned by g go home at the return
-       step, and operations toward g become releases)
+   * - ``FIX_ABORT_ORDER`` and ``CONVERT_STALE`` false (banks owned by g go
+       home at the return step, and operations toward g become releases)
      - Two traces were found in different runs. In the first, group 0 claims
        bank 0 and then releases it, both ticketed, the claim is served, group
        0 is aborted, the return step sends bank 0 home at once, and the
@@ -206,25 +208,34 @@ failing. The traces are test cases in the verification plan.
        second is in ID in that same cycle, reads the same flags and also
        starts in EX.
      - The unit starts a second job while the first runs.
-   * - ``CONVERT_STALE`` true (a claim or give toward an aborted group is
-       served as a release to home)
+   * - ``HAND_QUIET`` false (a trigger hands the ring over whenever the
+       channel owns it)
      - Group 0 holds the ring after a trigger and gives it to group 1, and
        group 1 gives it back, both ticketed. The first give is served. Group
        0 is aborted, and the second give, now toward an aborted group, is
        served as a release, so the ring is back with its channel while the
-       return of group 0's banks is still owed on it. The abort ends, the
+       return of group 0's ring is still owed on it. The abort ends, the
        channel is re-armed and a new trigger hands the ring to group 0.
      - Ring handed over with a ticket outstanding. The owed return would
        then take the ring from the new packet.
+   * - ``RETURN_CHECK`` false (a return sends the bank home whoever owns it)
+     - Group 0 owns a bank and gives it to group 1, ticketed behind a job.
+       Group 0 is aborted, so the bank owes a return behind the give. The
+       give is served and the return then takes the bank from group 1.
+     - Abort return takes a bank from another group.
+
+The first of these traces is also the directed test
+``top_owed_return_after_convert``.
 
 6 Results
 =========
 
-The following table gives the last run of ``make model`` on an 8-core machine
-that was shared with other work, where the whole target took 2.5 minutes.
-Under heavier load the ownership model took up to 210 s. The
-checker runs several threads, so a counterexample found first is short but
-not always the shortest, and its length can change between runs.
+The following table gives the last runs of the models on an 8-core machine
+that was shared with other work at a load average of about 50. The ownership
+model was run alone for its figure (161 s), and in ``make model`` under the
+same load it ran past the five-minute limit, so that target failed; section 7
+says what would cut it down. The checker runs several threads, so a
+counterexample found first is short but not always the shortest.
 
 .. list-table:: Model results (``make model``)
    :header-rows: 1
@@ -235,36 +246,44 @@ not always the shortest, and its length can change between runs.
      - Time
    * - ``ownership``
      - no error, every cover point hit
-     - 2,518,181
-     - 48 s
-   * - ``ownership`` with ``FIX_ABORT_ORDER`` false
-     - counterexample
-     - 
-     - under 1 s
-   * - ``ownership`` with ``CONVERT_STALE`` true
-     - counterexample
-     - 
-     - under 1 s
+     - 4,525,041
+     - 161 s alone, past 300 s in ``make model``
+   * - ``ownership`` with ``FIX_ABORT_ORDER`` and ``CONVERT_STALE`` false
+     - counterexample (release served by a group that does not own the bank)
+     -
+     -
+   * - ``ownership`` with ``HAND_QUIET`` false
+     - counterexample (ring handed over with tickets outstanding)
+     -
+     -
+   * - ``ownership`` with ``RETURN_CHECK`` false
+     - counterexample (abort return takes a bank from another group)
+     -
+     -
    * - ``issue_pipeline``
      - no error, every cover point hit
      - 235,838
-     - 34 s
+     - 123 s
    * - ``issue_pipeline`` with ``FIX_FAST_START`` false
      - counterexample
-     - 
-     - under 1 s
+     -
+     -
 
 7 Limits
 ========
 
-Both models are cut down to finish within five minutes. The message model
-leaves out the following.
+Both models are cut down to finish within five minutes, which the ownership
+model met when run alone but not in ``make model`` on the loaded machine
+(section 6). Reducing the ticket bound to two, or letting only one unit run
+jobs of the aborted group, would cut it further. The message model leaves out
+the following.
 
 * Only group 0 is aborted, once. Groups differ only in the capture channel,
   so a give toward an aborted group is covered by group 1 giving to group 0.
-  Epochs do not wrap in the model. In the design a 4-bit epoch wraps after 16
-  aborts, and a bank owned under an old epoch whose return waits behind a long
-  job could then match the group's current epoch again.
+  Epochs do not wrap in the model. The design keeps no epoch in the owner
+  tag: a return there is tied to the owner tag that the group held at the
+  kill and is dropped once the bank has had another owner, which the model's
+  epoch comparison stands for.
 * Tickets are kept relative to the serving count, so counter wrap is not
   checked. The issue bound is three outstanding tickets, plus the return.
 * One context stands for each group. Yield, wait, events and the controller

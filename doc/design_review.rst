@@ -298,3 +298,17 @@ review, numbered on from section 2.
        channel is HANDING or TRIGGERED.
      - ``dfe_nf_during_packet``, and every other ``dfe_*`` test through the
        testbench model's NF
+   * - DR-23
+     - In the Verilator build of the class-based testbench, with every flop
+       starting at one, no APB access got PREADY after reset.
+     - medium
+     - Not reproduced in the design. A testbench that drives ``ak_top``
+       directly, built with every variable starting from
+       ``+verilator+rand+reset`` (unique initial values), leaves reset from
+       all ones, all zeros and a random state with every handshake output
+       low during reset and answers APB accesses to registers, DTCM and a
+       bank window in the first cycles after reset. The remaining cause lies
+       in the class-based testbench's own Verilator build, which was not
+       rebuilt (``tb_apb_after_reset_from_ones`` stays in the known issues).
+     - ``top_reset_init_ones``, ``top_reset_init_zeros`` (Verilator),
+       ``top_reset_init_random_amber`` (simulator, random start)

@@ -278,12 +278,11 @@ module ak_ctl_decode
       end
 
       OPC_ISSUE: begin
-        if (units_built_ext[funct3] && insn[11:9] == 3'd0 && !insn[19] && insn[24:20] == 5'd0 &&
-            (insn[18:15] & ~unit_slots(
-                unit_e'(funct3)
-            )) == '0) begin
+        if (units_built_ext[funct3] && insn[11:9] == 3'd0 && !insn[19] && insn[24:20] == 5'd0) begin
           o_dec.kind = K_ISSUE;
         end
+        // A descriptor slot for which the unit has no port
+        if ((insn[18:15] & ~unit_slots(unit_e'(funct3))) != '0) o_dec.kind = K_ILLEGAL;
       end
 
       default: ;

@@ -259,12 +259,12 @@ module ak_dfe_det
       f_nf_prev_r <= '0;
     end else begin
       f_valid_r <= e_valid_r;
-      // frozen while the channel's packet is captured, so that a long packet
-      // does not raise the gate for the next detection
-      if (e_valid_r && !cap_r[CAP_DEPTH-1]) begin
-        nf_r <= nf_r - (nf_r >> i_cfg.nf_shift) + (e_p >> i_cfg.nf_shift);
+      if (e_valid_r) begin
+        // frozen while the channel's packet is captured, so that a long
+        // packet does not raise the gate for the next detection
+        if (!cap_r[CAP_DEPTH-1]) nf_r <= nf_r - (nf_r >> i_cfg.nf_shift) + (e_p >> i_cfg.nf_shift);
+        f_nf_prev_r <= nf_r;
       end
-      if (e_valid_r) f_nf_prev_r <= nf_r;
     end
   end
 

@@ -17,6 +17,7 @@ rtl/sched/ak_sched_abort.sv
 rtl/sched/ak_sched_cpl.sv
 rtl/sched/ak_sched_timer.sv
 rtl/sched/ak_sched_pick.sv
+rtl/sched/ak_sched_ctx.sv
 rtl/sched/ak_sched.sv
 rtl/cfg/ak_cfg_pkg.sv
 rtl/cfg/ak_cfg_regs.sv

@@ -23,8 +23,10 @@ The unit is built from these modules.
    * - Module
      - Contents
    * - ``ak_sched``
-     - Time, context states, pending events, outstanding-job counts, context
-       registers, register response
+     - Time, event sources, choices masked with the abort, register response
+   * - ``ak_sched_ctx``
+     - Context states, pending events, outstanding-job counts, context
+       registers
    * - ``ak_sched_group``
      - Task-group table, deadline arming, ``done`` slack, watchdog
    * - ``ak_sched_pick``

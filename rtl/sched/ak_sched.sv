@@ -56,91 +56,79 @@ module ak_sched
   // ===========================================================================
 
   // Time and retry tick
-  logic [              TIME_W-1:0] now_r;
-  logic [$clog2(RETRY_PERIOD)-1:0] tick_r;
+  logic         [              TIME_W-1:0]                now_r;
+  logic         [$clog2(RETRY_PERIOD)-1:0]                tick_r;
 
   // Contexts
-  ctx_state_e [NUM_CTX-1:0] state_r, state_nxt;
-  logic [NUM_CTX-1:0][NUM_EVENT-1:0] wait_mask_r, wait_mask_nxt;
-  logic [NUM_CTX-1:0][NUM_UNIT-1:0] wait_units_r, wait_units_nxt;
-  logic [NUM_CTX-1:0] on_units_r, on_units_nxt;
-  logic [NUM_CTX-1:0][NUM_EVENT-1:0] pending_r, pending_nxt;
-  logic [NUM_CTX-1:0][NUM_UNIT-1:0][JOBCNT_W-1:0] jobs_r, jobs_nxt;
-  logic [NUM_CTX-1:0] halt_pend_r, halt_pend_nxt;
-  logic [NUM_CTX-1:0] step_r, step_nxt;
-  logic [NUM_CTX-1:0] restart_r, restart_nxt;
-  logic         [      NUM_CTX-1:0][  GROUP_W-1:0] group_r;
-  logic         [      NUM_CTX-1:0][     XLEN-1:0] pc_r;
-  logic         [      NUM_CTX-1:0][     XLEN-1:0] sp_r;
-  logic         [      NUM_CTX-1:0][NUM_EVENT-1:0] wake_r;
-  logic         [      NUM_CTX-1:0][     XLEN-1:0] cycles_r;
-  logic         [      NUM_CTX-1:0]                parked;
-  logic         [      NUM_CTX-1:0]                ready;
-  logic         [      NUM_CTX-1:0]                running;
-  logic         [      NUM_CTX-1:0][ NUM_UNIT-1:0] busy;
+  logic         [             NUM_CTX-1:0][NUM_EVENT-1:0] pending_r;
+  logic         [             NUM_CTX-1:0]                halt_pend_r;
+  logic         [             NUM_CTX-1:0]                step_r;
+  logic         [             NUM_CTX-1:0]                restart_r;
+  logic         [             NUM_CTX-1:0][  GROUP_W-1:0] group_r;
+  logic         [             NUM_CTX-1:0][     XLEN-1:0] pc_r;
+  logic         [             NUM_CTX-1:0][     XLEN-1:0] sp_r;
+  logic         [             NUM_CTX-1:0]                parked;
+  logic         [             NUM_CTX-1:0]                ready;
+  logic         [             NUM_CTX-1:0]                running;
+  logic         [             NUM_CTX-1:0][ NUM_UNIT-1:0] busy;
 
   // Event sources
-  logic         [      NUM_CTX-1:0][NUM_EVENT-1:0] ev_set;
-  logic         [      NUM_CTX-1:0][NUM_EVENT-1:0] ev_clear;
-  logic                                            retry_post;
+  logic         [             NUM_CTX-1:0][NUM_EVENT-1:0] ev_set;
+  logic                                                   retry_post;
 
   // Group table
-  logic         [    NUM_GROUP-1:0]                grp_armed;
-  logic         [    NUM_GROUP-1:0][   TIME_W-1:0] grp_abs;
-  logic         [    NUM_GROUP-1:0][  EPOCH_W-1:0] grp_epoch;
-  logic         [    NUM_GROUP-1:0][          2:0] grp_class;
-  logic         [    NUM_GROUP-1:0][          2:0] grp_prio;
-  group_op_t    [   2*NUM_CHAN-1:0]                detect;
-  group_op_t                                       done_op;
-  logic         [    NUM_GROUP-1:0]                miss_set;
-  abort_req_t                                      reg_abort_req;
+  logic         [           NUM_GROUP-1:0]                grp_armed;
+  logic         [           NUM_GROUP-1:0][   TIME_W-1:0] grp_abs;
+  logic         [           NUM_GROUP-1:0][  EPOCH_W-1:0] grp_epoch;
+  logic         [           NUM_GROUP-1:0][          2:0] grp_class;
+  logic         [           NUM_GROUP-1:0][          2:0] grp_prio;
+  group_op_t    [          2*NUM_CHAN-1:0]                detect;
+  group_op_t                                              done_op;
+  logic         [           NUM_GROUP-1:0]                miss_set;
+  abort_req_t                                             reg_abort_req;
 
   // Abort sequencer
-  abort_req_t   [NUM_ABORT_SRC-1:0]                abort_req;
-  group_set_t                                      abort_first;
-  group_set_t                                      abort_park;
-  group_set_t                                      abort_restart;
-  group_set_t                                      abort_rearm;
-  abort_cause_e [    NUM_GROUP-1:0]                abort_cause;
-  logic         [    NUM_GROUP-1:0]                aborting;
-  logic         [    NUM_GROUP-1:0]                accepted;
-  logic         [      NUM_CTX-1:0]                doomed;
-  logic         [      NUM_CTX-1:0]                doomed_r;
-  logic                                            pick1_valid;
-  logic         [        CTX_W-1:0]                pick1_ctx;
-  logic                                            pick2_valid;
-  logic         [        CTX_W-1:0]                pick2_ctx;
-  logic                                            run_first;
-  logic         [      NUM_CTX-1:0][  GROUP_W-1:0] group_next;
-  kill_t                                           kill_seq;
-  logic                                            cpl_valid_seq;
-  logic                                            abort_busy;
+  abort_req_t   [       NUM_ABORT_SRC-1:0]                abort_req;
+  group_set_t                                             abort_first;
+  group_set_t                                             abort_park;
+  group_set_t                                             abort_restart;
+  group_set_t                                             abort_rearm;
+  abort_cause_e [           NUM_GROUP-1:0]                abort_cause;
+  logic         [           NUM_GROUP-1:0]                aborting;
+  logic         [           NUM_GROUP-1:0]                accepted;
+  logic         [             NUM_CTX-1:0]                doomed;
+  logic         [             NUM_CTX-1:0]                doomed_r;
+  logic                                                   pick1_valid;
+  logic         [               CTX_W-1:0]                pick1_ctx;
+  logic                                                   pick2_valid;
+  logic         [               CTX_W-1:0]                pick2_ctx;
+  logic                                                   run_first;
+  logic         [             NUM_CTX-1:0][  GROUP_W-1:0] group_next;
+  kill_t                                                  kill_seq;
+  logic                                                   cpl_valid_seq;
+  logic                                                   abort_busy;
 
   // Completions
-  logic                                            take_valid;
-  cpl_t                                            take;
-  abort_req_t                                      bounds_req;
+  logic                                                   take_valid;
+  cpl_t                                                   take;
+  abort_req_t                                             bounds_req;
 
   // Timers
-  logic         [    NUM_TIMER-1:0]                timer_fire;
-  logic         [    NUM_TIMER-1:0][  GROUP_W-1:0] timer_group;
+  logic         [           NUM_TIMER-1:0]                timer_fire;
+  logic         [           NUM_TIMER-1:0][  GROUP_W-1:0] timer_group;
 
   // Registers
-  reg_acc_t                                        acc;
-  reg_ans_t                                        ans_group;
-  reg_ans_t                                        ans_timer;
-  reg_ans_t                                        ans_ctx;
-  logic                                            ctx_hit;
-  logic         [             11:0]                ctx_off;
-  logic         [        CTX_W-1:0]                reg_ctx;
-  logic         [              5:0]                reg_off;
-  logic                                            rsp_valid_r;
-  logic                                            rsp_err_r;
-  logic         [         XLEN-1:0]                rsp_data_r;
+  reg_acc_t                                               acc;
+  reg_ans_t                                               ans_group;
+  reg_ans_t                                               ans_timer;
+  reg_ans_t                                               ans_ctx;
+  logic                                                   rsp_valid_r;
+  logic                                                   rsp_err_r;
+  logic         [                XLEN-1:0]                rsp_data_r;
 
   // Interrupt pulses
-  logic                                            irq_fault;
-  logic                                            irq_debug;
+  logic                                                   irq_fault;
+  logic                                                   irq_debug;
 
   // ===========================================================================
   // Time
@@ -168,29 +156,6 @@ module ak_sched
     acc.wdata = i_reg_req.wdata;
   end
 
-  assign ctx_off = acc.addr - REG_CTX_OFF;
-  assign ctx_hit = acc.valid && (acc.addr[11:8] == 4'h1 || acc.addr[11:8] == 4'h2);
-  assign reg_ctx = ctx_off[8:6];
-  assign reg_off = ctx_off[5:0];
-
-  logic ctrl_wr;
-  logic pc_wr;
-  logic sp_wr;
-  logic group_wr;
-  logic wake_wr;
-  logic cycles_wr;
-
-  assign ctrl_wr   = ctx_hit && acc.write && (reg_off == CTX_CTRL);
-  assign pc_wr     = ctx_hit && acc.write && (reg_off == CTX_PC);
-  assign sp_wr     = ctx_hit && acc.write && (reg_off == CTX_SP);
-  assign group_wr  = ctx_hit && acc.write && (reg_off == CTX_GROUP);
-  assign wake_wr   = ctx_hit && acc.write && (reg_off == CTX_WAKE);
-  assign cycles_wr = ctx_hit && acc.write && (reg_off == CTX_CYCLES);
-
-  always_comb begin
-    group_next = group_r;
-    if (group_wr) group_next[reg_ctx] = acc.wdata[GROUP_W-1:0];
-  end
 
   // ===========================================================================
   // Event sources
@@ -208,8 +173,7 @@ module ak_sched
   assign retry_post = (tick_r == '0) || take_valid || abort_restart.valid || mem_ev_any;
 
   always_comb begin
-    ev_set   = '0;
-    ev_clear = '0;
+    ev_set = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
       for (int d = 0; d < 2 * NUM_CHAN; d++) begin
         if (i_dfe_ev[d].valid && i_dfe_ev[d].group == group_r[c]) ev_set[c][i_dfe_ev[d].ev] = 1'b1;
@@ -227,8 +191,6 @@ module ak_sched
       if ((i_ctl.post_valid && i_ctl.post_ctx == CTX_W'(c)) || i_post_mask[c])
         ev_set[c][EV_SW] = 1'b1;
       if (retry_post) ev_set[c][EV_RETRY] = 1'b1;
-      if (i_ctl.ev_clear_valid && i_ctl.ev_clear_ctx == CTX_W'(c))
-        ev_clear[c] = i_ctl.ev_clear_mask;
     end
   end
 
@@ -243,172 +205,42 @@ module ak_sched
   end
 
   // ===========================================================================
-  // Context state
+  // Contexts
   // ===========================================================================
 
+  ak_sched_ctx u_ctx (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ctl       (i_ctl),
+      .i_reg       (acc),
+      .o_reg       (ans_ctx),
+      .i_fault     (i_fault),
+      .i_ev_set    (ev_set),
+      .i_take_valid(take_valid),
+      .i_take      (take),
+      .i_park      (abort_park),
+      .i_restart   (abort_restart),
+      .o_group     (group_r),
+      .o_group_next(group_next),
+      .o_pc        (pc_r),
+      .o_sp        (sp_r),
+      .o_pending   (pending_r),
+      .o_busy      (busy),
+      .o_parked    (parked),
+      .o_ready     (ready),
+      .o_running   (running),
+      .o_restart   (restart_r),
+      .o_halt_pend (halt_pend_r),
+      .o_step      (step_r),
+      .o_irq_fault (irq_fault),
+      .o_irq_debug (irq_debug)
+  );
+
+  // A context of a group with an accepted abort, after this cycle's
+  // CTX_GROUP write
   always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      parked[c]  = abort_park.valid && abort_park.groups[group_r[c]];
-      ready[c]   = (state_r[c] == CS_READY) && !parked[c];
-      // the group after this cycle's CTX_GROUP write
-      doomed[c]  = aborting[group_next[c]] || accepted[group_next[c]];
-      running[c] = (state_r[c] == CS_RUNNING);
-      for (int u = 0; u < NUM_UNIT; u++) busy[c][u] = (jobs_r[c][u] != '0);
-    end
-  end
-
-  always_comb begin
-    state_nxt      = state_r;
-    wait_mask_nxt  = wait_mask_r;
-    wait_units_nxt = wait_units_r;
-    on_units_nxt   = on_units_r;
-    halt_pend_nxt  = halt_pend_r;
-    step_nxt       = step_r;
-    restart_nxt    = '0;
-    irq_fault      = 1'b0;
-    irq_debug      = i_ctl.bp_hit;
-
-    for (int c = 0; c < NUM_CTX; c++) begin
-      logic [3:0] ctrl;
-      logic       to_halt;
-      ctrl    = (ctrl_wr && reg_ctx == CTX_W'(c)) ? acc.wdata[3:0] : 4'd0;
-      to_halt = 1'b0;
-
-      if (abort_restart.valid && abort_restart.groups[group_r[c]]) begin
-        // abort restart of a started context
-        if (state_r[c] != CS_IDLE) begin
-          state_nxt[c]     = CS_WAITING;
-          wait_mask_nxt[c] = wake_r[c];
-          on_units_nxt[c]  = 1'b0;
-          restart_nxt[c]   = 1'b1;
-        end
-        halt_pend_nxt[c] = 1'b0;
-        step_nxt[c]      = 1'b0;
-      end else if (parked[c]) begin
-        // parked contexts wait for the restart
-        if (state_r[c] == CS_READY || state_r[c] == CS_RUNNING || state_r[c] == CS_WAITING) begin
-          state_nxt[c]     = CS_WAITING;
-          wait_mask_nxt[c] = '0;
-          on_units_nxt[c]  = 1'b0;
-        end
-      end else begin
-        // leave from the controller
-        if (i_ctl.leave_valid && i_ctl.leave_ctx == CTX_W'(c) && state_r[c] == CS_RUNNING) begin
-          if (i_ctl.leave_kind == LV_FAULT) begin
-            state_nxt[c]     = CS_WAITING;
-            wait_mask_nxt[c] = '0;
-            on_units_nxt[c]  = 1'b0;
-            irq_fault        = 1'b1;
-          end else if (halt_pend_r[c] || step_r[c] || i_ctl.leave_kind == LV_HALT) begin
-            to_halt = 1'b1;
-          end else begin
-            case (i_ctl.leave_kind)
-              LV_YIELD: state_nxt[c] = CS_READY;
-              LV_VWAIT: begin
-                state_nxt[c]      = CS_WAITING;
-                wait_units_nxt[c] = i_ctl.leave_units;
-                on_units_nxt[c]   = 1'b1;
-              end
-              default: begin
-                state_nxt[c]     = CS_WAITING;
-                wait_mask_nxt[c] = i_ctl.leave_mask;
-                on_units_nxt[c]  = 1'b0;
-              end
-            endcase
-          end
-        end
-
-        // controller starts issuing from the context
-        if (i_ctl.run_valid && i_ctl.run_ctx == CTX_W'(c) && state_nxt[c] == CS_READY) begin
-          state_nxt[c] = CS_RUNNING;
-        end
-
-        // run control
-        if (ctrl[CTRL_START] && (state_nxt[c] == CS_IDLE || state_nxt[c] == CS_HALTED)) begin
-          state_nxt[c]   = CS_READY;
-          restart_nxt[c] = 1'b1;
-          to_halt        = 1'b0;
-        end
-        if (ctrl[CTRL_HALT]) begin
-          if (state_nxt[c] == CS_READY || state_nxt[c] == CS_WAITING) to_halt = 1'b1;
-          else if (state_nxt[c] == CS_RUNNING) halt_pend_nxt[c] = 1'b1;
-        end
-        if (to_halt) begin
-          state_nxt[c]     = CS_HALTED;
-          halt_pend_nxt[c] = 1'b0;
-          step_nxt[c]      = 1'b0;
-          irq_debug        = 1'b1;
-        end else if ((ctrl[CTRL_RESUME] || ctrl[CTRL_STEP]) && state_nxt[c] == CS_HALTED) begin
-          state_nxt[c] = CS_READY;
-          step_nxt[c]  = ctrl[CTRL_STEP];
-        end
-
-        // wake
-        if (state_r[c] == CS_WAITING && state_nxt[c] == CS_WAITING) begin
-          if (on_units_r[c] ? ((busy[c] & wait_units_r[c]) == '0)
-                            : ((pending_r[c] & wait_mask_r[c]) != '0)) begin
-            state_nxt[c] = CS_READY;
-          end
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Pending events and outstanding jobs
-  // ===========================================================================
-
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      logic wipe;
-      wipe           = restart_nxt[c] || (abort_restart.valid && abort_restart.groups[group_r[c]]);
-      pending_nxt[c] = wipe ? '0 : ((pending_r[c] & ~ev_clear[c]) | ev_set[c]);
-      for (int u = 0; u < NUM_UNIT; u++) begin
-        logic inc;
-        logic dec;
-        inc = i_ctl.issue_valid && i_ctl.issue_ctx == CTX_W'(c) && i_ctl.issue_unit == unit_e'(u);
-        dec = take_valid && take.ctx == CTX_W'(c) && take.unit == unit_e'(u);
-        if (abort_restart.valid && abort_restart.groups[group_r[c]]) jobs_nxt[c][u] = '0;
-        else jobs_nxt[c][u] = jobs_r[c][u] + JOBCNT_W'(inc) - JOBCNT_W'(dec);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r      <= {NUM_CTX{CS_IDLE}};
-      wait_mask_r  <= '0;
-      wait_units_r <= '0;
-      on_units_r   <= '0;
-      pending_r    <= '0;
-      jobs_r       <= '0;
-      halt_pend_r  <= '0;
-      step_r       <= '0;
-      restart_r    <= '0;
-      group_r      <= '0;
-      pc_r         <= '0;
-      sp_r         <= '0;
-      wake_r       <= '0;
-      cycles_r     <= '0;
-    end else begin
-      state_r      <= state_nxt;
-      wait_mask_r  <= wait_mask_nxt;
-      wait_units_r <= wait_units_nxt;
-      on_units_r   <= on_units_nxt;
-      pending_r    <= pending_nxt;
-      jobs_r       <= jobs_nxt;
-      halt_pend_r  <= halt_pend_nxt;
-      step_r       <= step_nxt;
-      restart_r    <= restart_nxt;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (running[c]) cycles_r[c] <= cycles_r[c] + 1'b1;
-      end
-      if (pc_wr) pc_r[reg_ctx] <= acc.wdata;
-      if (sp_wr) sp_r[reg_ctx] <= acc.wdata;
-      if (group_wr) group_r[reg_ctx] <= acc.wdata[GROUP_W-1:0];
-      if (wake_wr) wake_r[reg_ctx] <= acc.wdata[NUM_EVENT-1:0];
-      if (cycles_wr) cycles_r[reg_ctx] <= acc.wdata;
-    end
+    for (int c = 0; c < NUM_CTX; c++)
+    doomed[c] = aborting[group_next[c]] || accepted[group_next[c]];
   end
 
   // ===========================================================================
@@ -580,45 +412,6 @@ module ak_sched
     end
   end
 
-  // ===========================================================================
-  // Context register read
-  // ===========================================================================
-
-  always_comb begin
-    ans_ctx.hit   = ctx_hit;
-    ans_ctx.err   = 1'b0;
-    ans_ctx.rdata = '0;
-    case (reg_off)
-      CTX_CTRL: ans_ctx.rdata = '0;
-      CTX_STATUS:
-      ans_ctx.rdata = {
-        18'd0,
-        busy[reg_ctx],
-        on_units_r[reg_ctx],
-        parked[reg_ctx],
-        step_r[reg_ctx],
-        halt_pend_r[reg_ctx],
-        1'b0,
-        state_r[reg_ctx]
-      };
-      CTX_PC: ans_ctx.rdata = pc_r[reg_ctx];
-      CTX_SP: ans_ctx.rdata = sp_r[reg_ctx];
-      CTX_GROUP: ans_ctx.rdata = {27'd0, group_r[reg_ctx]};
-      CTX_WAKE: ans_ctx.rdata = {16'd0, wake_r[reg_ctx]};
-      CTX_CYCLES: ans_ctx.rdata = cycles_r[reg_ctx];
-      CTX_EVENTS: ans_ctx.rdata = {wait_mask_r[reg_ctx], pending_r[reg_ctx]};
-      CTX_FAULT_CAUSE: ans_ctx.rdata = {28'd0, i_fault[reg_ctx].cause};
-      CTX_FAULT_PC: ans_ctx.rdata = i_fault[reg_ctx].pc;
-      CTX_FAULT_VALUE: ans_ctx.rdata = i_fault[reg_ctx].value;
-      CTX_JOBS: ans_ctx.rdata = {8'd0, jobs_r[reg_ctx]};
-      default: ans_ctx.err = ctx_hit;
-    endcase
-    if (ctx_hit && acc.write &&
-        (reg_off == CTX_STATUS || reg_off == CTX_EVENTS || reg_off == CTX_FAULT_CAUSE ||
-         reg_off == CTX_FAULT_PC || reg_off == CTX_FAULT_VALUE || reg_off == CTX_JOBS)) begin
-      ans_ctx.err = 1'b1;
-    end
-  end
 
   // ===========================================================================
   // Register response, one cycle after the request
@@ -658,7 +451,7 @@ module ak_sched
   // Fields read elsewhere: the breakpoint context goes to the fault record,
   // and the completion body goes to the result slots.
   logic unused;
-  assign unused = ^{i_ctl.bp_ctx, take, ctx_off[11:9]};
+  assign unused = ^{i_ctl.bp_ctx, take};
 
   // ===========================================================================
   // Assertions
@@ -667,25 +460,5 @@ module ak_sched
 `ifndef SYNTHESIS
   a_one_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(running));
-  a_run_needs_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ctl.run_valid |-> ready[i_ctl.run_ctx]);
-  a_parked_not_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      |parked
-  ) && |parked |-> (parked & ready) == '0);
-  for (genvar gc = 0; gc < NUM_CTX; gc++) begin : g_ctx
-    for (genvar gu = 0; gu < NUM_UNIT; gu++) begin : g_unit
-      a_jobs_no_underflow :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        take_valid && take.ctx == CTX_W'(gc) && take.unit == unit_e'(gu) |-> jobs_r[gc][gu] != '0
-        || (i_ctl.issue_valid && i_ctl.issue_ctx == CTX_W'(gc) && i_ctl.issue_unit == unit_e'(gu)));
-      a_jobs_no_overflow :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        jobs_r[gc][gu] == '1 |-> !(i_ctl.issue_valid && i_ctl.issue_ctx == CTX_W'(gc) &&
-                                 i_ctl.issue_unit == unit_e'(gu)));
-    end
-  end
 `endif
-
 endmodule

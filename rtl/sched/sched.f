@@ -5,4 +5,5 @@ rtl/sched/ak_sched_abort.sv
 rtl/sched/ak_sched_cpl.sv
 rtl/sched/ak_sched_timer.sv
 rtl/sched/ak_sched_pick.sv
+rtl/sched/ak_sched_ctx.sv
 rtl/sched/ak_sched.sv

@@ -314,7 +314,7 @@ module tb_sched;
   endtask
 
   function automatic ctx_state_e state_of(int c);
-    return dut.state_r[c];
+    return dut.u_ctx.state_r[c];
   endfunction
 
   task automatic expect_state(int c, ctx_state_e st, string what);
@@ -1278,27 +1278,27 @@ module tb_sched;
 
   task automatic model_compare(string when);
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (dut.state_r[c] != r_state[c])
+      if (dut.u_ctx.state_r[c] != r_state[c])
         fail($sformatf(
              "%s: context %0d state %s, reference %s",
              when,
              c,
-             dut.state_r[c].name(),
+             dut.u_ctx.state_r[c].name(),
              r_state[c].name()
              ));
-      if (dut.pending_r[c] != r_pending[c])
+      if (dut.u_ctx.pending_r[c] != r_pending[c])
         fail($sformatf(
-             "%s: context %0d pending %h, reference %h", when, c, dut.pending_r[c], r_pending[c]));
+             "%s: context %0d pending %h, reference %h", when, c, dut.u_ctx.pending_r[c], r_pending[c]));
       if (dut.halt_pend_r[c] != r_halt[c] || dut.step_r[c] != r_step[c])
         fail($sformatf("%s: context %0d halt/step", when, c));
       for (int u = 0; u < NUM_UNIT; u++) begin
-        if (int'(dut.jobs_r[c][u]) != r_jobs[c][u])
+        if (int'(dut.u_ctx.jobs_r[c][u]) != r_jobs[c][u])
           fail($sformatf(
                "%s: context %0d unit %0d jobs %0d, reference %0d",
                when,
                c,
                u,
-               dut.jobs_r[c][u],
+               dut.u_ctx.jobs_r[c][u],
                r_jobs[c][u]
                ));
       end
@@ -1315,7 +1315,7 @@ module tb_sched;
     tick(2);
     model_clear();
     for (int c = 0; c < NUM_CTX; c++) r_state[c] = CS_READY;
-    for (int c = 0; c < NUM_CTX; c++) r_pending[c] = dut.pending_r[c];
+    for (int c = 0; c < NUM_CTX; c++) r_pending[c] = dut.u_ctx.pending_r[c];
     model_on = 1'b1;
     for (int n = 0; n < cycles; n++) begin
       int running = -1;
@@ -1339,7 +1339,7 @@ module tb_sched;
         model_clear();
         for (int c = 0; c < NUM_CTX; c++) begin
           r_state[c]   = CS_READY;
-          r_pending[c] = dut.pending_r[c];
+          r_pending[c] = dut.u_ctx.pending_r[c];
         end
         @(negedge clk);
         model_on = 1'b1;
@@ -1520,30 +1520,30 @@ module tb_sched;
       // checks of the cycle just ended
       for (int c = 0; c < NUM_CTX; c++) begin
         for (int u = 0; u < NUM_UNIT; u++) begin
-          if (int'(dut.jobs_r[c][u]) != c_jobs[c][u]) begin
+          if (int'(dut.u_ctx.jobs_r[c][u]) != c_jobs[c][u]) begin
             fail($sformatf(
                  "chaos cycle %0d: context %0d unit %0d jobs %0d, expected %0d",
                  n,
                  c,
                  u,
-                 dut.jobs_r[c][u],
+                 dut.u_ctx.jobs_r[c][u],
                  c_jobs[c][u]
                  ));
-            c_jobs[c][u] = int'(dut.jobs_r[c][u]);
+            c_jobs[c][u] = int'(dut.u_ctx.jobs_r[c][u]);
           end
         end
-        if (sched.park[c] && (sched.ready[c] || dut.state_r[c] == CS_RUNNING) &&
+        if (sched.park[c] && (sched.ready[c] || dut.u_ctx.state_r[c] == CS_RUNNING) &&
             !(dut.abort_first.valid)) begin
-          fail($sformatf("chaos cycle %0d: parked context %0d is %s", n, c, dut.state_r[c].name()));
+          fail($sformatf("chaos cycle %0d: parked context %0d is %s", n, c, dut.u_ctx.state_r[c].name()));
         end
-        if (sched.restart[c] && dut.state_r[c] == CS_WAITING) begin
-          if (dut.wait_mask_r[c] != 16'h0080 || dut.pending_r[c] != '0 || sched.busy[c] != '0) begin
+        if (sched.restart[c] && dut.u_ctx.state_r[c] == CS_WAITING) begin
+          if (dut.u_ctx.wait_mask_r[c] != 16'h0080 || dut.u_ctx.pending_r[c] != '0 || sched.busy[c] != '0) begin
             fail($sformatf(
                  "chaos cycle %0d: context %0d restarted with mask %h pending %h busy %b",
                  n,
                  c,
-                 dut.wait_mask_r[c],
-                 dut.pending_r[c],
+                 dut.u_ctx.wait_mask_r[c],
+                 dut.u_ctx.pending_r[c],
                  sched.busy[c]
                  ));
           end
@@ -1558,7 +1558,7 @@ module tb_sched;
       if (errors > 20) break;
 
       // the controller stops issuing for a parked context
-      if (running >= 0 && (dut.state_r[running] != CS_RUNNING || sched.park[running])) running = -1;
+      if (running >= 0 && (dut.u_ctx.state_r[running] != CS_RUNNING || sched.park[running])) running = -1;
       for (int c = 0; c < NUM_CTX; c++) if (sched.ready[c]) ready_list.push_back(c);
 
       if (running >= 0) begin

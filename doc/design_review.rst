@@ -312,3 +312,18 @@ review, numbered on from section 2.
        rebuilt (``tb_apb_after_reset_from_ones`` stays in the known issues).
      - ``top_reset_init_ones``, ``top_reset_init_zeros`` (Verilator),
        ``top_reset_init_random_amber`` (simulator, random start)
+   * - DR-24
+     - Review of the abort pending set (DR-18) by a member who had no part
+       in it, from interface section 8, the scheduler document section 6
+       and ak_sched_abort. Cases worked: a request in the cycle in which
+       another sequence takes its set, a stale request in the first cycle,
+       a miss for a group already pending, four sources naming one group in
+       one cycle, the kill gap between sequences, and a new request for g in
+       the last step of g's own sequence. No failing case. The last case is
+       ignored although g's epoch has already advanced, which the
+       specification's wording covers.
+     - low
+     - Section 8 now says that a request in the last step of the group's
+       own sequence is ignored.
+     - ``sched_abort_seed_amber`` (requests for a group in its own
+       sequence), review only for the last step

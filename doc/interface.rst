@@ -715,7 +715,9 @@ An abort of group g is requested by ``abort``, by a missed deadline, by an
 address-generator bounds fault of one of g's jobs, by a DMA error response
 and by a controller fault. Each request carries g's epoch at the time of the
 event that caused it. A request whose epoch is not g's current epoch, or that
-names a group already pending or being aborted, is ignored. Requests that are
+names a group already pending or being aborted, is ignored. A group counts
+as being aborted until the last step of its sequence, so a request for it in
+the cycle in which its capture channel is re-armed is ignored as well. Requests that are
 taken join a pending set of groups. An abort sequence takes the whole pending
 set at its start and aborts every group in it together, so a request taken
 while a sequence runs waits for that sequence only, whatever the number of

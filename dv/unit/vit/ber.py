@@ -87,13 +87,19 @@ def main():
     ap.add_argument("--quick", action="store_true", help="middle point of each rate only")
     args = ap.parse_args()
     rng = np.random.default_rng(args.seed)
+    if not args.quick and args.blocks * 3 > 250:
+        print("ber: at most 83 blocks per point fit one testbench run")
+        return 1
 
-    case = gen_case.Case(args.seed)
-    case.watchdog = 0
     points = []
-    bank = 0
     for name, ebn0s in POINTS.items():
+        # One testbench run per rate keeps each case within the testbench's
+        # job and preload arrays
+        case = gen_case.Case(args.seed)
+        case.watchdog = 0
         pattern = vm.PATTERNS[name]
+        bank = 0
+        rate_points = []
         for ebn0 in (ebn0s[1:2] if args.quick else ebn0s):
             sigma = math.sqrt(1.0 / (2.0 * RATE[name] * 10 ** (ebn0 / 10.0)))
             sigma_ref = math.sqrt(1.0 / (2.0 * RATE[name] * 10 ** ((ebn0 - MARGIN_DB) / 10.0)))
@@ -109,34 +115,34 @@ def main():
                 ref = float_viterbi(y_ref, pattern, STEPS)
                 ref_errors += int(np.sum(ref != np.array(bits)))
                 soft = vm.quantize(y * SCALE, 1.0)
-                in_bank = bank % 2
-                out_bank = 2 + bank % 2
+                d0 = vm.Desc(bank % 2, 0, (len(soft) + 3) // 4)
+                d1 = vm.Desc(2 + bank % 2, 0, 40, dir_write=1)
                 bank += 1
-                d0 = vm.Desc(in_bank, 0, (len(soft) + 3) // 4)
-                d1 = vm.Desc(out_bank, 0, 40, dir_write=1)
                 param = vm.make_param(*GENS, 1, 1, 0, 0, 0, STEPS, 900, pattern)
                 job = case.add_job(param, d0, d1, 1, soft=soft, wait=1)
                 jobs.append((job, bits))
-            points.append((name, ebn0, jobs, ref_errors))
+            rate_points.append((name, ebn0, jobs, ref_errors))
 
-    os.makedirs(args.out, exist_ok=True)
-    case.write(args.out)
-    log = os.path.join(args.out, "sim.log")
-    with open(log, "w") as f:
-        status = subprocess.call(["tools/sim", "-f", "dv/unit/vit/tb_vit.f", "--top", "tb",
-                                  "--seed", str(args.seed), f"+case={args.out}"],
-                                 stdout=f, stderr=subprocess.STDOUT)
-    with open(log) as f:
-        passed = any(line.startswith("PASS:") for line in f)
-    if status != 0 or not passed:
-        print(f"ber: the design's run failed, see {log}")
-        return 1
+        out = os.path.join(args.out, "rate_" + name.replace("/", "_"))
+        os.makedirs(out, exist_ok=True)
+        case.write(out)
+        log = os.path.join(out, "sim.log")
+        with open(log, "w") as f:
+            status = subprocess.call(["tools/sim", "-f", "dv/unit/vit/tb_vit.f", "--top", "tb",
+                                      "--seed", str(args.seed), f"+case={out}"],
+                                     stdout=f, stderr=subprocess.STDOUT)
+        with open(log) as f:
+            passed = any(line.startswith("PASS:") for line in f)
+        if status != 0 or not passed:
+            print(f"ber: the design's run failed, see {log}")
+            return 1
+        points += [(case,) + point for point in rate_points]
 
     # The run checked every output word against the model, so the design's
     # bits are the model's expected words of each job.
     failed = 0
     print(f"{'rate':>5} {'Eb/N0':>6} {'design':>10} {'float at -' + str(MARGIN_DB) + ' dB':>18}  bits")
-    for name, ebn0, jobs, ref_errors in points:
+    for case, name, ebn0, jobs, ref_errors in points:
         errors = 0
         for job, bits in jobs:
             words = [v for _, v in case.expect[job[18]:job[18] + job[17]]]

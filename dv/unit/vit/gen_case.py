@@ -100,6 +100,7 @@ class Case:
         return job
 
     def write(self, out):
+        assert len(self.jobs) <= 256 and len(self.preload) <= 131072, "case too large for tb_vit"
         os.makedirs(out, exist_ok=True)
         header = [len(self.jobs), self.backpressure, self.watchdog, 0, 0, 0, 0, 0]
         with open(os.path.join(out, "case.hex"), "w") as f:

@@ -491,8 +491,8 @@ module tb;
     $readmemh({case_dir, "/preload.hex"}, preload);
     $readmemh({case_dir, "/expect.hex"}, expect_list);
     num_jobs = case_words[0];
-    if ($isunknown(case_words[0]) || case_words[0] == 0) begin
-      $fatal(1, "case %s has no jobs or could not be read", case_dir);
+    if ($isunknown(case_words[0]) || case_words[0] == 0 || case_words[0] > MAX_JOBS) begin
+      $fatal(1, "case %s has no jobs, more than %0d or could not be read", case_dir, MAX_JOBS);
     end
     backpressure = case_words[1];
     watchdog     = case_words[2];

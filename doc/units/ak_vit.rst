@@ -610,10 +610,10 @@ The decoder takes one trellis step per cycle while soft inputs are
 available. A beat of VIT_IN holds 16 values, enough for eight steps at rate
 1/2 and more at higher rates, so the input port is never the limit when it
 delivers a beat per cycle. A job of ``L`` steps that restores and saves
-completes about ``L + 85`` cycles after its start with the memory unit's
-latencies, of which about 20 go to the restore before the first step, 35 to
-the save and the rest to the pipeline, the last traceback and the write
-landings. The target is that a job of 900 steps at rate 3/4 with both
+completes about ``L + 85`` cycles after its start. In the unit testbench,
+whose ports answer a load after six cycles and land a write after three, the
+first step comes 23 cycles after the start, the save reload 18 cycles after
+the last step and the completion 43 cycles after that reload. The target is that a job of 900 steps at rate 3/4 with both
 completes within 1,000 cycles of its start. The measured figure is given in
 section 8.
 

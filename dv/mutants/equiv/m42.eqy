@@ -12,3 +12,7 @@ prep -top m42_beats
 
 [strategy sat]
 use sat
+
+# One partition for the whole bus rather than one per bit
+[collect m42_beats]
+group *

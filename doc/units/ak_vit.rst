@@ -702,6 +702,35 @@ The bit-error rate margin is 0.5 dB: at each Eb/N0 point x the design must
 make no more bit errors than the floating-point decoder makes at x - 0.5 dB
 on the same blocks. Inputs are quantized at 8 per unit amplitude.
 
+The sweep of ``make vit-ber`` gave the following bit-error rates, each over
+50,000 bits. The reference column is the floating-point decoder at 0.5 dB
+less than the design's point. Every point is within the margin, and rate
+5/6 at 4.5 dB is within it by 4 %.
+
+.. list-table:: Bit-error rate, design against the reference 0.5 dB lower
+   :header-rows: 1
+
+   * - Rate
+     - Eb/N0
+     - Design
+     - Reference at Eb/N0 - 0.5 dB
+   * - 1/2
+     - 1.5, 2.0, 2.5 dB
+     - 1.6e-2, 6.3e-3, 4.8e-4
+     - 3.7e-2, 1.6e-2, 3.1e-3
+   * - 2/3
+     - 2.5, 3.0, 3.5 dB
+     - 1.1e-2, 2.8e-3, 1.8e-4
+     - 2.0e-2, 8.0e-3, 1.0e-3
+   * - 3/4
+     - 3.0, 3.5, 4.0 dB
+     - 1.0e-2, 4.5e-3, 4.4e-4
+     - 1.9e-2, 7.2e-3, 9.4e-4
+   * - 5/6
+     - 3.5, 4.0, 4.5 dB
+     - 2.0e-2, 6.0e-3, 1.6e-3
+     - 2.4e-2, 7.4e-3, 1.7e-3
+
 The following results were measured.
 
 .. list-table:: Measured results
@@ -723,6 +752,10 @@ The following results were measured.
      - 3 cycles, asserted at most 3
      - 3
      - ``vit_kill_*``
+   * - Bit-error rate against a floating-point decoder
+     - within 0.5 dB at all 12 points
+     - 0.5 dB
+     - ``make vit-ber``
    * - ak_vit alone at the slow corner, 2.78 ns
      - met, worst slack 22 ps by the synthesis estimate, 59,037 cells
      - 0 ps

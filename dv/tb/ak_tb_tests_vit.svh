@@ -10,13 +10,13 @@
 // dv/unit/vit/check_top.py, which repeats every job on the job model.
 class ak_test_vit_decode extends ak_tb_test;
 
-  localparam int                OUT_BANK   = 6;
-  localparam int                REC_BANK   = 7;
-  localparam int                NUM_JOBS   = 3;
-  localparam int                MBOX_WORDS = 17;
-  localparam int                LIMIT      = 1000;
-  localparam int                AK_EV_DETECT0_MASK = 1 << EV_DETECT0;
-  localparam bit [ADDR_W-1:0]   VIT_MBOX   = 20'h1_1F40;
+  localparam int                OUT_BANK    = 6;
+  localparam int                REC_BANK    = 7;
+  localparam int                NUM_JOBS    = 3;
+  localparam int                MBOX_WORDS  = 17;
+  localparam int                LIMIT       = 1000;
+  localparam int                DETECT_MASK = 1 << EV_DETECT0;
+  localparam bit [ADDR_W-1:0]   VIT_MBOX    = 20'h1_1F40;
 
   function new(ak_tb_env env);
     super.new(env);
@@ -81,12 +81,12 @@ endclass
 // its jobs must finish within its steps plus 100 cycles of its issue.
 class ak_test_vit_false_detect extends ak_test_vit_decode;
 
-  localparam int              NB_GROUP   = 1;
-  localparam int              PKT_CTX    = 1;
-  localparam int              PKT_GROUP  = 2;
-  localparam int              RING_BANK  = 0;
-  localparam bit [31:0]       PKT_STACK  = 32'h1_1C00;
-  localparam int              NB_STEPS[3] = '{200, 400, 300};
+  localparam int                NB_GROUP    = 1;
+  localparam int                PKT_CTX     = 1;
+  localparam int                PKT_GROUP   = 2;
+  localparam int                RING_BANK   = 0;
+  localparam bit [31:0]         PKT_STACK   = 32'h1_1C00;
+  localparam int                NB_STEPS[3] = '{200, 400, 300};
 
   function new(ak_tb_env env);
     super.new(env);
@@ -95,7 +95,7 @@ class ak_test_vit_false_detect extends ak_test_vit_decode;
   task start_packet_channel(bit [31:0] entry, output bit armed);
     bit [31:0] data;
     env.apb.poke(ak_tb_regs::grp_reg(PKT_GROUP, ak_tb_regs::GRP_DEADLINE), PACKET_DEADLINE);
-    env.apb.poke(ak_tb_regs::ctx_reg(PKT_CTX, ak_tb_regs::CTX_WAKE), 32'(AK_EV_DETECT0_MASK));
+    env.apb.poke(ak_tb_regs::ctx_reg(PKT_CTX, ak_tb_regs::CTX_WAKE), 32'(DETECT_MASK));
     env.apb.boot_ctx(PKT_CTX, entry, PKT_STACK, PKT_GROUP);
     env.apb.poke(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_CFG), 32'h1 | (32'(PKT_GROUP) << 8));
     env.apb.poke(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_BANKS), 32'(RING_BANK));

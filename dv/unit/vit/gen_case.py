@@ -324,7 +324,7 @@ def case_kill(case):
     rng = case.rng
     pattern = vm.PATTERNS["1/2"]
     _, soft_a = block_soft(case, 1200, pattern)
-    _, soft_b = block_soft(case, 500, pattern)
+    _, soft_b = block_soft(case, 700, pattern)
     a = Chain(case, 5, [0, 1], 2, 0, 800, pattern, soft=soft_a)
     b = Chain(case, 6, [4, 5], 6, 0, 800, pattern, soft=soft_b)
     a.job(300)
@@ -336,7 +336,15 @@ def case_kill(case):
     victim = Chain(case, 5, [8], 9, 0, 800, pattern, soft=soft_a)
     b.job(100, wait=1)
     victim.job(200, wait=0, kill=2)
-    b.job(50, last=True, wait=0)
+    b.job(50, wait=0)
+    # Kills in the restore and in the save of a continue job, each with a job
+    # of another group queued behind it
+    for n, delay in enumerate(rng.integers(6, 24, 2).tolist() + rng.integers(140, 175, 2).tolist()):
+        chain = Chain(case, 5, [10 + n % 2], 12 + n % 2, 0, 800, pattern, soft=soft_a)
+        chain.job(60, wait=1)
+        chain.job(100, wait=1, kill=int(delay))
+        b.job(20, wait=0)
+    b.job(30, last=True, wait=1)
 
 
 def case_throughput(case):

@@ -701,10 +701,11 @@ and run with ``make test TESTS='vit_*'``.
        match the source and the job model, each narrowband job must finish
        within its steps plus 100 cycles of its issue, and the packet group
        must show one abort.
-   * - ``make vit-ber``
+   * - ``make vit-ber``, ``vit_ber_quick``
      - Bit-error rate over AWGN for each rate at three points, 50 blocks of
        1,000 bits each, through the design, against a floating-point decoder
-       with a whole-block traceback
+       with a whole-block traceback. ``vit_ber_quick`` runs the middle point
+       of each rate with 25 blocks.
 
 The bit-error rate margin is 0.5 dB: at each Eb/N0 point x the design must
 make no more bit errors than the floating-point decoder makes at x - 0.5 dB

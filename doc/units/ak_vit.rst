@@ -688,19 +688,22 @@ and run with ``make test TESTS='vit_*'``.
    * - ``vit_random_*``, ``vit_backpressure_*``, ``vit_random_init_*``
      - Random chains, patterns, generators and modes, with heavy
        backpressure, and from a random initial state
-   * - ``vit_top_decode_amber``
+   * - ``vit_top_decode_amber``, ``vit_top_decode_model_amber``
      - Firmware ``vit_decode`` in the top-level testbench: a chained rate 3/4
        block of 1,300 steps through the real memory unit, its bits checked
        against the source by the firmware and every output and state word by
-       ``dv/unit/vit/check_top.py``
-   * - ``vit_top_false_detect_amber``
+       ``dv/unit/vit/check_top.py``. The second run also has the scoreboard
+       compare every retired instruction, the loads of the output words among
+       them, and every completion with the reference model.
+   * - ``vit_top_false_detect_amber``, ``vit_top_false_detect_model_amber``
      - Firmware ``vit_false_detect`` in the top-level testbench: a software
        trigger of capture channel 0 hands the ring to packet group 2, whose
        context queues a decode job on it while the narrowband chain of group
        1 holds the decoder and then aborts its group. The narrowband bits must
        match the source and the job model, each narrowband job must finish
        within its steps plus 100 cycles of its issue, and the packet group
-       must show one abort.
+       must show one abort. The second run compares with the reference model
+       as above.
    * - ``make vit-ber``, ``vit_ber_quick``
      - Bit-error rate over AWGN for each rate at three points, 50 blocks of
        1,000 bits each, through the design, against a floating-point decoder

@@ -151,7 +151,7 @@ class Chain:
         self.soft, self.steps = soft, steps
         self.pos, self.vpos, self.count = 0, 0, 0
 
-    def job(self, length, last=False, out_words=200, **kw):
+    def job(self, length, last=False, out_words=200, fast=None, **kw):
         first = self.count == 0
         n = values_for(self.pattern, self.pos % self.pattern[0], length)
         vals = self.soft[self.vpos:self.vpos + n]
@@ -160,7 +160,9 @@ class Chain:
         d1 = vm.Desc(self.out_bank, self.out_base, out_words, dir_write=1)
         param = vm.make_param(self.gens[0], self.gens[1], int(first), int(last), int(not first),
                               self.trunc, self.equal, length, self.state_off, self.pattern)
-        job = self.case.add_job(param, d0, d1, self.group, soft=vals, **kw)
+        if fast is None:
+            fast = int(kw.get("wait", 1) == 1 and self.case.rng.random() < 0.3)
+        job = self.case.add_job(param, d0, d1, self.group, soft=vals, fast=fast, **kw)
         self.pos += length
         self.vpos += n
         self.count += 1

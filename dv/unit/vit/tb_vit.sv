@@ -321,6 +321,22 @@ module tb;
       @(negedge clk);
       job_valid = 1'b0;
 
+      // The memory unit loads a fast job's ports in the cycle after the issue
+      if (j.fast) begin
+        for (int p = 0; p < NUM_VPORT; p++) begin
+          if (j.desc_valid[p]) begin
+            connected[p]  = 1'b1;
+            port_desc[p]  = j.desc[p];
+            fetch_elem[p] = 0;
+            write_elem[p] = 0;
+            ready_at[p]   = cycle + LOAD_LATENCY;
+            faulted[p]    = 1'b0;
+            offered[p]    = 1'b0;
+            read_queue[p].delete();
+          end
+        end
+      end
+
       if (job_word(i, 19) != 0) begin
         automatic int unsigned victim = i;
         fork

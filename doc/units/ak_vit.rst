@@ -687,7 +687,8 @@ and run with ``make test TESTS='vit_*'``.
      - Reset in mid-job and a job offered in the first cycle after it
    * - ``vit_random_*``, ``vit_backpressure_*``, ``vit_random_init_*``
      - Random chains, patterns, generators and modes, with heavy
-       backpressure, and from a random initial state
+       backpressure, and from a random initial state. In every case about a
+       third of the jobs issued to an idle unit are fast-started.
    * - ``vit_top_decode_amber``, ``vit_top_decode_model_amber``
      - Firmware ``vit_decode`` in the top-level testbench: a chained rate 3/4
        block of 1,300 steps through the real memory unit, its bits checked

@@ -20,9 +20,10 @@ The decoder advances one trellis step per cycle. Sixty-four add-compare-select
 Path metrics are 12-bit modulo numbers, never renormalized (section 5.3).
 The 64 decision bits of each step are collected eight steps at a time into
 a 512-bit word of the survivor memory, 16 words of single-port RAM behind the
-RAM wrapper, built as two halves of 16 x 256 bits that share one address. A traceback engine reads one survivor word per cycle and
-follows eight steps in that cycle, so a segment of eight decoded bits costs
-six reads against eight ACS cycles. The start state of each traceback is the
+RAM wrapper, built as two halves of 16 x 256 bits that share one address. A
+traceback engine reads one survivor word per cycle and follows eight steps in
+that cycle, so a segment of eight decoded bits costs six reads against eight
+ACS cycles. The start state of each traceback is the
 best state of the path metrics, found by a pipelined comparator tree.
 
 A code block longer than one job is decoded by a chain of jobs. A job that is
@@ -140,8 +141,8 @@ ignored. Descriptor 0 is used as issued and must be a linear read.
 3.2 Phases of a job
 -------------------
 
-A job runs the following phases. Only the first and last jobs of a chain skip
-the restore and the save.
+A job runs the following phases. A first job skips the restore and a last
+job skips the save.
 
 1. Restore (not first). VIT_OUT reads the 124-word state area (section 6).
    Decoding starts once the header, the partial survivor word and the path

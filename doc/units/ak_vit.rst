@@ -685,7 +685,8 @@ and run with ``make test TESTS='vit_*'``.
      - The 900-step continue job at rate 3/4, failing above 1,000 cycles from
        its start
    * - ``vit_reset_mid_job_*``
-     - Reset in mid-job and a job offered in the first cycle after it
+     - Reset while decoding, in the restore and in the save of a continue
+       job, each followed by a job offered in the first cycle after it
    * - ``vit_random_*``, ``vit_backpressure_*``, ``vit_random_init_*``
      - Random chains, patterns, generators and modes, with heavy
        backpressure, and from a random initial state. In every case about a

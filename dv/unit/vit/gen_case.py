@@ -367,6 +367,13 @@ def case_reset(case):
     first.job(400, last=True, reset=int(case.rng.integers(5, 300)))
     again = Chain(case, 2, [1], 3, 0, 900, pattern, soft=soft)
     again.job(400, last=True, wait=1)
+    # Reset in the restore and in the save of a continue job
+    for n, delay in enumerate((int(case.rng.integers(8, 20)), int(case.rng.integers(140, 170)))):
+        chain = Chain(case, 3, [4 + n], 6 + n, 0, 900, pattern, soft=soft)
+        chain.job(60, fast=0)
+        chain.job(100, reset=delay, fast=0)
+        after = Chain(case, 4, [8 + n], 10 + n, 0, 900, pattern, soft=soft)
+        after.job(150, last=True, wait=1)
 
 
 def case_random(case):

@@ -216,7 +216,10 @@ def build(case, seed):
             banks[bank, base:base + count] = signal(rng, count, str(job.get("data_b", kind)))
     init = banks.copy()
 
+    results = {}
     for index, job in enumerate(jobs):
+        if "phase_from" in job:
+            job = dict(job, phase=results[job["phase_from"]][0])
         op, param, descs = job_setup(job)
         mask = sum(1 << s for s in descs)
         kill = job.get("kill", 0)
@@ -244,6 +247,7 @@ def build(case, seed):
                     d = fields[2]
                     unpack_into(banks[d["bank"], d["base"]:d["base"] + len(out)], out)
 
+        results[index] = (r0, r1)
         w = [0] * JOB_WORDS
         w[0] = op
         w[1] = param[0]
@@ -273,6 +277,18 @@ def build(case, seed):
         w[30] = param[1]
         w[31] = param[2]
         words += w
+
+    # Jobs that must write what an earlier job wrote, word for word
+    for job in jobs:
+        if "same_as" in job:
+            ref = jobs[job["same_as"]]
+            d_bank, d_base = job["d"]
+            r_bank, r_base = ref["d"]
+            if "same_span" in job:
+                r_base += job["same_span"][0]
+            if not np.array_equal(banks[d_bank, d_base:d_base + job["count"]],
+                                  banks[r_bank, r_base:r_base + job["count"]]):
+                raise SystemExit(f"gen_case: {job['op']} output differs from job {job['same_as']}")
 
     header = [0] * HEADER_WORDS
     header[0] = len(jobs)

@@ -149,6 +149,18 @@ def generate(test, seed, path):
         ctx = contexts[2]
         for op in CALU_OPS * 2:
             ctx.jobs.append(calu_job(rng, ctx, op, ctx.banks[0], ctx.banks[1], ctx.banks[2]))
+
+        # Two refused jobs, each followed by a good one: a modulation out of
+        # range and an output count that does not match the input
+        bad = calu_job(rng, ctx, calu_model.OP_DEMAP, ctx.banks[0], ctx.banks[1], ctx.banks[2])
+        bad["param"][0] = (bad["param"][0] & ~7) | 6
+        bad["refused"] = 1
+        ctx.jobs.insert(3, bad)
+        bad = calu_job(rng, ctx, calu_model.OP_ROT, ctx.banks[0], ctx.banks[1], ctx.banks[2])
+        w0, w1 = bad["descs"][2]
+        bad["descs"][2] = ((w0 & ~(0x7FF << 21)) | ((((w0 >> 21) + 1) & 0x7FF) << 21), w1)
+        bad["refused"] = 1
+        ctx.jobs.insert(9, bad)
         ctx = contexts[3]
         for _ in range(16):
             unit = int(rng.integers(0, 3))
@@ -216,7 +228,7 @@ def generate(test, seed, path):
             for w in range(words):
                 lines.append(f"bank {bank} {w} {int(data[w]):x}")
         for job in ctx.jobs:
-            if job["mask"] & 4:
+            if job["mask"] & 4 and not job.get("refused"):
                 w0, w1 = job["descs"][2]
                 count = (w0 >> 21) & 0x7FF
                 lines.append(f"read {(w1 >> 20) & 0xF} {w0 & 0x3FF} {count}")
@@ -254,9 +266,15 @@ def read_results(path):
     for line in open(path):
         parts = line.split()
         if parts[0] == "dtcm":
-            dtcm[int(parts[1], 16)] = int(parts[2], 16)
+            try:
+                dtcm[int(parts[1], 16)] = int(parts[2], 16)
+            except ValueError:
+                dtcm[int(parts[1], 16)] = None
         elif parts[0] == "bank":
-            banks[(int(parts[1]), int(parts[2]))] = int(parts[3], 16)
+            try:
+                banks[(int(parts[1]), int(parts[2]))] = int(parts[3], 16)
+            except ValueError:
+                banks[(int(parts[1]), int(parts[2]))] = None
         elif parts[0] == "same":
             same = int(parts[1])
     return dtcm, banks, same
@@ -315,7 +333,8 @@ def check(case_path, result_path):
         model = lib.ak_model_read_word(BANK_BASE + 0x1000 * bank + 4 * word)
         if model != value:
             if bad_words < 10:
-                print(f"FAIL bank {bank} word {word}: {value:08x}, model {model:08x}")
+                seen = "unknown" if value is None else f"{value:08x}"
+                print(f"FAIL bank {bank} word {word}: {seen}, model {model:08x}")
             bad_words += 1
     if bad_words:
         failures += 1

@@ -54,18 +54,64 @@ module ak_calu_cordic
 
   typedef vec_t [NUM_LANE-1:0] vbeat_t;
 
-  function automatic vec_t iterate(input vec_t v, input int unsigned i);
-    vec_t next;
-    if (!v.y[CORDIC_W-1]) begin
-      next.x = v.x + (v.y >>> i);
-      next.y = v.y - (v.x >>> i);
-      next.z = v.z + $signed(ALPHA[i]);
+  // Iterations i and i + 1 of one stage. The operands of the second are
+  // written out in terms of the stage inputs, with a carry from the bits that
+  // the shifts drop, so both of its outcomes are summed while the sign of the
+  // first iteration's y resolves. Two chained adders missed the clock.
+  function automatic vec_t iterate_pair(input vec_t v, input int unsigned i);
+    int unsigned j;
+    logic p1;
+    logic s2;
+    logic [CORDIC_W-1:0] low;
+    logic signed [CORDIC_W-1:0] xi;
+    logic signed [CORDIC_W-1:0] yi;
+    logic signed [CORDIC_W-1:0] xj;
+    logic signed [CORDIC_W-1:0] yj;
+    logic signed [CORDIC_W-1:0] xij;
+    logic signed [CORDIC_W-1:0] yij;
+    logic signed [CORDIC_W-1:0] y1;
+    logic signed [CORDIC_W-1:0] cx;
+    logic signed [CORDIC_W-1:0] cy;
+    logic signed [ANGLE_W-1:0] z1;
+    vec_t pos;
+    vec_t neg;
+
+    j   = i + 1;
+    p1  = !v.y[CORDIC_W-1];
+    low = (CORDIC_W'(1) << j) - CORDIC_W'(1);
+    xi  = v.x >>> i;
+    yi  = v.y >>> i;
+    xj  = v.x >>> j;
+    yj  = v.y >>> j;
+    xij = v.x >>> (i + j);
+    yij = v.y >>> (i + j);
+
+    // First iteration y, for the second iteration's direction
+    y1  = p1 ? v.y - xi : v.y + xi;
+    s2  = !y1[CORDIC_W-1];
+
+    // Both outcomes of the second iteration
+    if (p1) begin
+      cy    = ((v.y & low) < (xi & low)) ? -CORDIC_W'(1) : '0;
+      cx    = (((v.x & low) + (yi & low)) > low) ? CORDIC_W'(1) : '0;
+      pos.x = v.x + yi + yj - xij + cy;
+      neg.x = v.x + yi - yj + xij - cy;
+      pos.y = v.y - xi - xj - yij - cx;
+      neg.y = v.y - xi + xj + yij + cx;
+      z1    = v.z + $signed(ALPHA[i]);
     end else begin
-      next.x = v.x - (v.y >>> i);
-      next.y = v.y + (v.x >>> i);
-      next.z = v.z - $signed(ALPHA[i]);
+      cy    = (((v.y & low) + (xi & low)) > low) ? CORDIC_W'(1) : '0;
+      cx    = ((v.x & low) < (yi & low)) ? -CORDIC_W'(1) : '0;
+      pos.x = v.x - yi + yj + xij + cy;
+      neg.x = v.x - yi - yj - xij - cy;
+      pos.y = v.y + xi - xj + yij - cx;
+      neg.y = v.y + xi + xj - yij + cx;
+      z1    = v.z - $signed(ALPHA[i]);
     end
-    return next;
+    pos.z = z1 + $signed(ALPHA[j]);
+    neg.z = z1 - $signed(ALPHA[j]);
+
+    return s2 ? pos : neg;
   endfunction
 
   // ===========================================================================
@@ -126,7 +172,7 @@ module ak_calu_cordic
   for (genvar s = 0; s < CORDIC_ITER / 2; s++) begin : g_stage
     always_ff @(posedge i_clk) begin
       for (int m = 0; m < NUM_LANE; m++) begin
-        vec_r[s+1][m] <= iterate(iterate(vec_r[s][m], 2 * s), 2 * s + 1);
+        vec_r[s+1][m] <= iterate_pair(vec_r[s][m], 2 * s);
       end
     end
   end

@@ -44,6 +44,7 @@ module ak_calu_demap
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef llr_t [NUM_LANE-1:0][NUM_AXIS-1:0][AXIS_BITS-1:0] llrs_t;
   typedef logic [NUM_LANE-1:0][NUM_AXIS-1:0][AXIS_BITS-1:0] flags_t;
+  typedef fold_t [NUM_LANE-1:0][AXIS_BITS-2:0] thresholds_t;
 
   // ===========================================================================
   // Job constants
@@ -77,7 +78,7 @@ module ak_calu_demap
   // Valid, mask and last chain
   // ===========================================================================
 
-  localparam int unsigned STAGES = 7;
+  localparam int unsigned STAGES = 8;
 
   logic [STAGES-1:0]               valid_r;
   logic [STAGES-1:0]               last_r;
@@ -100,44 +101,64 @@ module ak_calu_demap
   // Stage 1: scale products
   // ===========================================================================
 
-  folds_t                      fold_r          [FOLD_STAGES];
-  logic   [NUM_LANE-1:0][31:0] spacing_scaled_r[FOLD_STAGES];
+  folds_t                      fold_r           [FOLD_STAGES+1];
+  logic   [NUM_LANE-1:0][31:0] spacing_scaled_r;
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < NUM_LANE; m++) begin
       logic [15:0] gain;
       gain = i_weight ? i_weights[m].re : i_scale;
-      fold_r[0][m]           <= '0;
-      fold_r[0][m][0][0]     <= FOLD_W'(i_symbols[m].re * $signed({1'b0, gain}));
-      fold_r[0][m][1][0]     <= FOLD_W'(i_symbols[m].im * $signed({1'b0, gain}));
-      spacing_scaled_r[0][m] <= i_spacing * gain;
+      fold_r[0][m]        <= '0;
+      fold_r[0][m][0][0]  <= FOLD_W'(i_symbols[m].re * $signed({1'b0, gain}));
+      fold_r[0][m][1][0]  <= FOLD_W'(i_symbols[m].im * $signed({1'b0, gain}));
+      spacing_scaled_r[m] <= i_spacing * gain;
     end
   end
 
   // ===========================================================================
-  // Stages 2 to 4: folds L_j = d g 2^(m-j) - |L_(j-1)|
+  // Stage 2: thresholds d g 2^(m-j)
   // ===========================================================================
 
-  for (genvar j = 1; j < FOLD_STAGES; j++) begin : g_fold
-    always_ff @(posedge i_clk) begin
-      for (int m = 0; m < NUM_LANE; m++) begin
-        fold_t threshold;
-        threshold = fold_t'(spacing_scaled_r[j-1][m]) <<< (axis_bits - 3'(j));
-        fold_r[j][m] <= fold_r[j-1][m];
-        for (int a = 0; a < NUM_AXIS; a++) begin
-          if (fold_r[j-1][m][a][j-1][FOLD_W-1]) begin
-            fold_r[j][m][a][j] <= threshold + fold_r[j-1][m][a][j-1];
-          end else begin
-            fold_r[j][m][a][j] <= threshold - fold_r[j-1][m][a][j-1];
-          end
-        end
-        spacing_scaled_r[j][m] <= spacing_scaled_r[j-1][m];
+  // The thresholds get a stage of their own, so that no shift by the
+  // modulation sits in front of the fold adders.
+  thresholds_t threshold_r[FOLD_STAGES-1];
+
+  always_ff @(posedge i_clk) begin
+    fold_r[1] <= fold_r[0];
+    for (int m = 0; m < NUM_LANE; m++) begin
+      for (int j = 1; j < FOLD_STAGES; j++) begin
+        threshold_r[0][m][j-1] <= fold_t'(spacing_scaled_r[m]) <<< (axis_bits - 3'(j));
       end
     end
   end
 
   // ===========================================================================
-  // Stage 5: shift, (2L) >> k clamped to 7 bits
+  // Stages 3 to 5: folds L_j = d g 2^(m-j) - |L_(j-1)|
+  // ===========================================================================
+
+  for (genvar j = 1; j < FOLD_STAGES; j++) begin : g_fold
+    always_ff @(posedge i_clk) begin
+      for (int m = 0; m < NUM_LANE; m++) begin
+        fold_r[j+1][m] <= fold_r[j][m];
+        for (int a = 0; a < NUM_AXIS; a++) begin
+          if (fold_r[j][m][a][j-1][FOLD_W-1]) begin
+            fold_r[j+1][m][a][j] <= threshold_r[j-1][m][j-1] + fold_r[j][m][a][j-1];
+          end else begin
+            fold_r[j+1][m][a][j] <= threshold_r[j-1][m][j-1] - fold_r[j][m][a][j-1];
+          end
+        end
+      end
+    end
+
+    if (j < FOLD_STAGES - 1) begin : g_pass
+      always_ff @(posedge i_clk) begin
+        threshold_r[j] <= threshold_r[j-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 6: shift, (2L) >> k clamped to 7 bits
   // ===========================================================================
 
   logic signed [NUM_LANE-1:0][NUM_AXIS-1:0][AXIS_BITS-1:0][LLR_W:0] shifted_r;
@@ -147,7 +168,7 @@ module ak_calu_demap
       for (int a = 0; a < NUM_AXIS; a++) begin
         for (int j = 0; j < AXIS_BITS; j++) begin
           logic signed [SHIFTED_W-1:0] value;
-          value = $signed({fold_r[FOLD_STAGES-1][m][a][j], 1'b0}) >>> i_shift;
+          value = $signed({fold_r[FOLD_STAGES][m][a][j], 1'b0}) >>> i_shift;
           if (value > SHIFTED_W'(63)) begin
             shifted_r[m][a][j] <= 7'sd63;
           end else if (value < -SHIFTED_W'(64)) begin
@@ -161,7 +182,7 @@ module ak_calu_demap
   end
 
   // ===========================================================================
-  // Stage 6: round half up and clamp to +-31
+  // Stage 7: round half up and clamp to +-31
   // ===========================================================================
 
   llrs_t  llr_r;
@@ -176,7 +197,7 @@ module ak_calu_demap
           logic                    keep;
           half    = (LLR_W + 2)'($signed(shifted_r[m][a][j])) + (LLR_W + 2)'(1);
           rounded = (LLR_W + 1)'(half >>> 1);
-          keep    = mask_r[4][m] && used[a][j];
+          keep    = mask_r[5][m] && used[a][j];
           if (!keep) begin
             llr_r[m][a][j]   <= '0;
             clamp_r[m][a][j] <= 1'b0;
@@ -196,7 +217,7 @@ module ak_calu_demap
   end
 
   // ===========================================================================
-  // Stage 7: byte order of the beat
+  // Stage 8: byte order of the beat
   // ===========================================================================
 
   logic [BEAT_BYTES-1:0][7:0] bytes;
@@ -224,7 +245,7 @@ module ak_calu_demap
       end
     end
 
-    case (mask_r[5])
+    case (mask_r[6])
       4'b0001: lanes = 3'd1;
       4'b0011: lanes = 3'd2;
       4'b0111: lanes = 3'd3;
@@ -241,10 +262,10 @@ module ak_calu_demap
   always_ff @(posedge i_clk) begin
     words_r       <= bytes;
     words_count_r <= beat_words;
-    events_r      <= valid_r[5] ? clamp_r : '0;
+    events_r      <= valid_r[6] ? clamp_r : '0;
   end
 
-  assign o_events = events_r & {BEAT_BYTES{valid_r[6]}};
+  assign o_events = events_r & {BEAT_BYTES{valid_r[7]}};
 
   // ===========================================================================
   // Packer
@@ -260,7 +281,7 @@ module ak_calu_demap
   logic                               emit;
 
   always_comb begin
-    total = count_r + (valid_r[6] ? words_count_r : '0);
+    total = count_r + (valid_r[7] ? words_count_r : '0);
     for (int i = 0; i < PACK_WORDS; i++) begin
       combined[i] = buf_r[i];
       if (PACK_CW'(i) >= count_r) begin
@@ -272,7 +293,7 @@ module ak_calu_demap
         end
       end
     end
-    ending = flush_r || (valid_r[6] && last_r[6]);
+    ending = flush_r || (valid_r[7] && last_r[7]);
     emit   = (total >= PACK_CW'(NUM_LANE)) || (ending && total != '0);
   end
 
@@ -313,6 +334,6 @@ module ak_calu_demap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) total <= PACK_CW'(PACK_WORDS - 1));
 
   a_no_input_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !valid_r[6]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !valid_r[7]);
 
 endmodule

@@ -1,14 +1,11 @@
 #!/usr/bin/env python3
 # =============================================================================
-# jobs_check.py : job tables for jobs.S and their check against the model
+# jobs_check.py : job tables for calu_jobs.S, checked against the model
 # =============================================================================
 
-# gen writes the case file that tb_top loads: context groups and bank masks,
-# the job tables in data memory, bank contents and the ranges to read back.
-# check runs every job in the reference model (build/model/libak_model.so) on
-# the same bank image and compares slot records and written banks. Jobs that
-# the model does not run yet (it returns -1) fall back to the NumPy model of
-# the ALU cluster document in dv/unit/calu, and the check says so.
+# A job that the reference model does not run yet (it returns -1) is checked
+# against the NumPy model of the ALU cluster document in dv/unit/calu
+# instead, and the summary line counts such jobs apart.
 
 import argparse
 import ctypes

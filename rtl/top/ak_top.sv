@@ -77,8 +77,8 @@ module ak_top
   localparam logic CMAC0_BUILT = 1'b1;
   localparam logic CMAC1_BUILT = 1'b1;
   localparam logic CALU_BUILT = 1'b1;
-  localparam logic VIT_BUILT = 1'b0;
-  localparam logic BIT_BUILT = 1'b0;
+  localparam logic VIT_BUILT = 1'b1;
+  localparam logic BIT_BUILT = 1'b1;
   localparam logic DMA_BUILT = 1'b0;
   localparam logic [NUM_UNIT-1:0] UNITS_BUILT = {
     DMA_BUILT, BIT_BUILT, VIT_BUILT, CALU_BUILT, CMAC1_BUILT, CMAC0_BUILT
@@ -139,7 +139,7 @@ module ak_top
   bp_cfg_t                                    bp_cfg;
   ev_post_t    [  2*NUM_CHAN-1:0]             dfe_ev;
   logic                                       rearm_valid;
-  logic        [     GROUP_W-1:0]             rearm_group;
+  logic        [   NUM_GROUP-1:0]             rearm_groups;
   logic                                       dfe_overflow;
 
   // DMA
@@ -211,7 +211,7 @@ module ak_top
       .o_kill       (kill),
       .i_kill_ack   (kill_ack),
       .o_rearm_valid(rearm_valid),
-      .o_rearm_group(rearm_group),
+      .o_rearm_groups(rearm_groups),
       .i_reg_req    (sched_reg_req),
       .o_reg_rsp    (sched_reg_rsp),
       .i_post_mask  (post_mask),
@@ -372,35 +372,45 @@ module ak_top
   // Viterbi decoder
   // ===========================================================================
 
-  // Not built: the unit takes no job, completes nothing and acknowledges
-  // every kill at once, and its stream ports are idle.
-  assign job_ready[UNIT_VIT]      = 1'b0;
-  assign unit_idle[UNIT_VIT]      = 1'b0;
-  assign unit_cpl_valid[UNIT_VIT] = 1'b0;
-  assign unit_cpl[UNIT_VIT]       = '0;
-  assign kill_ack[UNIT_VIT]       = kill.valid;
-  assign strm_req[PORT_VIT_OUT:PORT_VIT_IN]  = '0;
-  assign strm_ctl[PORT_VIT_OUT:PORT_VIT_IN]  = '0;
-
-  logic unused_vit;
-  assign unused_vit = ^{unit_cpl_ready[UNIT_VIT], strm_rsp[PORT_VIT_OUT:PORT_VIT_IN]};
+  ak_vit u_vit (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_valid(job_valid[UNIT_VIT]),
+      .i_job      (job),
+      .o_job_ready(job_ready[UNIT_VIT]),
+      .o_idle     (unit_idle[UNIT_VIT]),
+      .i_bank_stat(bank_stat),
+      .o_strm_req (strm_req[PORT_VIT_OUT:PORT_VIT_IN]),
+      .i_strm_rsp (strm_rsp[PORT_VIT_OUT:PORT_VIT_IN]),
+      .o_strm_ctl (strm_ctl[PORT_VIT_OUT:PORT_VIT_IN]),
+      .o_cpl_valid(unit_cpl_valid[UNIT_VIT]),
+      .o_cpl      (unit_cpl[UNIT_VIT]),
+      .i_cpl_ready(unit_cpl_ready[UNIT_VIT]),
+      .i_kill     (kill),
+      .o_kill_ack (kill_ack[UNIT_VIT])
+  );
 
   // ===========================================================================
   // Bit accelerator
   // ===========================================================================
 
-  // Not built: the unit takes no job, completes nothing and acknowledges
-  // every kill at once, and its stream ports are idle.
-  assign job_ready[UNIT_BIT]      = 1'b0;
-  assign unit_idle[UNIT_BIT]      = 1'b0;
-  assign unit_cpl_valid[UNIT_BIT] = 1'b0;
-  assign unit_cpl[UNIT_BIT]       = '0;
-  assign kill_ack[UNIT_BIT]       = kill.valid;
-  assign strm_req[PORT_BIT_TAB:PORT_BIT_IN]  = '0;
-  assign strm_ctl[PORT_BIT_TAB:PORT_BIT_IN]  = '0;
-
-  logic unused_bit;
-  assign unused_bit = ^{unit_cpl_ready[UNIT_BIT], strm_rsp[PORT_BIT_TAB:PORT_BIT_IN]};
+  ak_bit u_bit (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_valid(job_valid[UNIT_BIT]),
+      .i_job      (job),
+      .o_job_ready(job_ready[UNIT_BIT]),
+      .o_idle     (unit_idle[UNIT_BIT]),
+      .i_bank_stat(bank_stat),
+      .o_strm_req (strm_req[PORT_BIT_TAB:PORT_BIT_IN]),
+      .i_strm_rsp (strm_rsp[PORT_BIT_TAB:PORT_BIT_IN]),
+      .o_strm_ctl (strm_ctl[PORT_BIT_TAB:PORT_BIT_IN]),
+      .o_cpl_valid(unit_cpl_valid[UNIT_BIT]),
+      .o_cpl      (unit_cpl[UNIT_BIT]),
+      .i_cpl_ready(unit_cpl_ready[UNIT_BIT]),
+      .i_kill     (kill),
+      .o_kill_ack (kill_ack[UNIT_BIT])
+  );
 
   // ===========================================================================
   // DMA
@@ -467,7 +477,7 @@ module ak_top
       .o_ev_post     (dfe_ev),
       .i_kill        (kill),
       .i_rearm_valid (rearm_valid),
-      .i_rearm_group (rearm_group),
+      .i_rearm_groups(rearm_groups),
       .i_reg_req     (dfe_reg_req),
       .o_reg_rsp     (dfe_reg_rsp),
       .o_overflow    (dfe_overflow)

@@ -197,6 +197,39 @@
 /* LLR n of a DEMAP output is byte n % 4 of word n / 4, sign-extended 6 bits */
 #define AK_CALU_LLR(word, n)    ((int)(signed char)(((word) >> (8u * ((n) & 3u))) & 0xFFu))
 #define AK_CALU_LLR_MAX         31
+ * Viterbi decoder jobs (doc/units/ak_vit.rst)
+ * ------------------------------------------------------------------------- */
+
+#define AK_VIT_OP_DECODE        0x01u
+
+/* Parameter word 0 */
+#define AK_VIT_P0_G0(g)         ((g) & 0x7Fu)
+#define AK_VIT_P0_G1(g)         (((g) & 0x7Fu) << 8)
+#define AK_VIT_P0_FIRST         (1u << 16)
+#define AK_VIT_P0_LAST          (1u << 17)
+#define AK_VIT_P0_CONT          (1u << 18)
+#define AK_VIT_P0_TRUNC         (1u << 19)
+#define AK_VIT_P0_EQUAL         (1u << 20)
+
+/* Parameter word 1 */
+#define AK_VIT_P1_LEN(n)        ((n) & 0xFFFu)
+#define AK_VIT_P1_STATE_OFF(w)  (((w) & 0x3FFu) << 16)
+
+/* Parameter word 2: pattern of period p, keep masks of c0 and c1 */
+#define AK_VIT_P2_PATTERN(p, keep0, keep1) \
+  (((keep0) & 0xFFu) | (((keep1) & 0xFFu) << 8) | ((((p) - 1u) & 0x7u) << 16))
+#define AK_VIT_RATE_1_2         AK_VIT_P2_PATTERN(1u, 0x01u, 0x01u)
+#define AK_VIT_RATE_2_3         AK_VIT_P2_PATTERN(2u, 0x03u, 0x01u)
+#define AK_VIT_RATE_3_4         AK_VIT_P2_PATTERN(3u, 0x03u, 0x05u)
+#define AK_VIT_RATE_5_6         AK_VIT_P2_PATTERN(5u, 0x0Bu, 0x15u)
+
+/* State area of a chained block, in words of the output bank */
+#define AK_VIT_STATE_WORDS      124u
+#define AK_VIT_STATE_MARKER     0x7E11u
+
+/* Result words */
+#define AK_VIT_RES1_END_STATE(v) ((v) & 0x3Fu)
+#define AK_VIT_RES1_STEPS(v)     (((v) >> 16) & 0xFFFFu)
 
 /* ----------------------------------------------------------------------------
  * Ranges owned by other units
@@ -205,5 +238,38 @@
 #define AK_CAP_REG_BASE         (AK_REG_BASE + 0x900u)
 #define AK_BANK_REG_BASE        (AK_REG_BASE + 0xA00u)
 #define AK_DMA_REG_BASE         (AK_REG_BASE + 0xB00u)
+
+/* ----------------------------------------------------------------------------
+ * Bit accelerator jobs (doc/units/ak_bit.rst)
+ * ------------------------------------------------------------------------- */
+
+#define AK_BIT_OP_DEINT_RC      0x01u
+#define AK_BIT_OP_DEINT_TAB     0x02u
+#define AK_BIT_OP_DESCRAMBLE    0x03u
+#define AK_BIT_OP_CRC           0x04u
+#define AK_BIT_OP_PACK          0x05u
+#define AK_BIT_OP_UNPACK        0x06u
+
+#define AK_BIT_RC_PARAM(rows, cols, esize_log) \
+  (((rows) & 0x7FFu) | (((cols) & 0x7FFu) << 11) | (((esize_log) & 0x3u) << 22))
+#define AK_BIT_SCRAMBLE_PARAM(bits, recover) \
+  (((bits) & 0xFFFFu) | (((recover) & 0x1u) << 16))
+#define AK_BIT_CRC_PARAM(bits, width, refin, refout) \
+  (((bits) & 0xFFFFu) | (((width) & 0x3Fu) << 16) | (((refin) & 0x1u) << 22) | \
+   (((refout) & 0x1u) << 23))
+#define AK_BIT_PACK_PARAM(count, select) \
+  (((count) & 0xFFFFu) | (((select) & 0x7u) << 16))
+#define AK_BIT_UNPACK_PARAM(bits, magnitude) \
+  (((bits) & 0xFFFFu) | (((magnitude) & 0x1Fu) << 16))
+
+/* Result word 0 of a refused job (status 4), one bit per failed check */
+#define AK_BIT_CHK_OP           (1u << 0)
+#define AK_BIT_CHK_DESC         (1u << 1)
+#define AK_BIT_CHK_DIR          (1u << 2)
+#define AK_BIT_CHK_COUNT        (1u << 3)
+#define AK_BIT_CHK_PARAM        (1u << 4)
+
+/* Result word 1 of a CRC job */
+#define AK_BIT_CRC_MATCH        (1u << 0)
 
 #endif /* AK_REGS_H */

@@ -763,6 +763,13 @@ address or resource.
        first cycle.
    * - Two completions for one context in one cycle
      - Both records are written, one per cycle, in unit-number order.
+   * - A bit accelerator job refused by its checks and the next job there
+     - The refused job takes no beat, drops its ports and completes with
+       status 4 in the fourth cycle after its start. The next job starts once
+       that completion is taken.
+   * - A bit accelerator job that names descriptor slot 3, which has no port
+     - The slot's ticket is skipped by ak_mem, the job is refused with
+       status 4 and its other banks serve their next tickets.
    * - Two aborts at once
      - Requests taken in one cycle, or while no sequence has started, are
        aborted by one sequence. A request taken during a sequence is aborted

@@ -1888,22 +1888,43 @@ module tb_top;
     end
     while ($fscanf(cases_fd, "%s", command) == 1) begin
       case (command)
-        "bank":  begin void'($fscanf(cases_fd, "%d %d %h", a, b, value)); bank_write(a, b, value); end
-        "dtcm":  begin void'($fscanf(cases_fd, "%h %h", a, value)); apb_write(20'(a), value); end
+        "bank":  begin
+          void'($fscanf(cases_fd, "%d %d %h", a, b, value));
+          bank_write(a, b, value);
+        end
+        "dtcm":  begin
+          void'($fscanf(cases_fd, "%h %h", a, value));
+          apb_write(20'(a), value);
+        end
         "ctx":   begin
           void'($fscanf(cases_fd, "%d %d", a, b));
           grp_setup(b, 32'h0, 1, 1);
           ctx_setup(a, b, 16'(1 << EV_SW));
         end
-        "post":  begin void'($fscanf(cases_fd, "%d", a)); post_sw(a); end
-        "start": begin void'($fscanf(cases_fd, "%d", a)); ctx_start(a); end
-        "wait":  begin void'($fscanf(cases_fd, "%d %h", a, value)); wait_mbox(a, value); end
-        "delay": begin void'($fscanf(cases_fd, "%d", a)); wait_cycles(a); end
+        "post":  begin
+          void'($fscanf(cases_fd, "%d", a));
+          post_sw(a);
+        end
+        "start": begin
+          void'($fscanf(cases_fd, "%d", a));
+          ctx_start(a);
+        end
+        "wait":  begin
+          void'($fscanf(cases_fd, "%d %h", a, value));
+          wait_mbox(a, value);
+        end
+        "delay": begin
+          void'($fscanf(cases_fd, "%d", a));
+          wait_cycles(a);
+        end
         "abort": begin
           // The restarted task runs its table again and sets its done word anew
           void'($fscanf(cases_fd, "%d %d", a, b));
-          $display("abort of group %0d at cycle %0d, bit accelerator in state %0d with group %0d",
-                   a, cycle, dut.u_bit.u_ctl.state_r, dut.u_bit.u_ctl.job_r.group);
+          while (!(dut.u_bit.u_ctl.state_r == 3'd3 && dut.u_bit.u_ctl.job_r.group == GROUP_W'(a))) begin
+            @(posedge clk);
+          end
+          $display("abort of group %0d at cycle %0d, in its job of op %0d on the bit accelerator",
+                   a, cycle, dut.u_bit.u_ctl.job_r.op);
           abort_group(a);
           wait_kill_end();
           mbox[b] = '0;

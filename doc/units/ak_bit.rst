@@ -322,9 +322,10 @@ different RAMs. The write phase takes one input beat (16 LLRs) per cycle for
 each column that the beat touches, and the read phase forms one output beat
 per cycle for each row that the beat touches. A block with ``R E`` and
 ``C E`` multiples of 16 therefore moves 16 LLRs per cycle each way, and one
-with ``R E`` and ``C E`` of at least 16 moves at least 8. Shorter columns or
-rows cost more cycles per beat, down to one LLR per cycle for ``R E = 1``
-or ``C E = 1``.
+with ``R E`` and ``C E`` of at least 16 moves at least 8. A beat touches at
+most ``ceil(15 / (R E)) + 1`` columns and ``ceil(15 / (C E)) + 1`` rows, so
+the rate is at least four LLRs per cycle when ``R E`` and ``C E`` are both 5
+or more, and falls to one LLR per cycle for ``R E = 1`` or ``C E = 1``.
 
 4.3 DEINT_TAB
 -------------

@@ -46,46 +46,118 @@ module ak_bit_deint
   localparam int unsigned LANE_W = 4;
   localparam int unsigned RUN_W = 5;
   localparam int unsigned POS_W = 12;
+  localparam int unsigned OFF_W = 8;
+
+  // Buffer layouts. SKEW needs columns and rows of at least SHORT LLRs. With
+  // shorter columns the block is kept in input order, with shorter rows in
+  // output order, and the other phase then strides by at most SHORT - 1.
+  typedef enum logic [1:0] {
+    LAYOUT_SKEW   = 2'd0,
+    LAYOUT_INPUT  = 2'd1,
+    LAYOUT_OUTPUT = 2'd2
+  } layout_e;
+
+  localparam int unsigned SHORT = 8;
+
+  // Offset of lane m of a strided run from its first lane, for an element
+  // offset e0 element its group of E and a stride S of at most SHORT - 1
+  function automatic logic [OFF_W-1:0] lane_offset(input logic [2:0] e0, input logic [4:0] m,
+                                                   input logic [1:0] esize_log,
+                                                   input logic [2:0] stride);
+    logic [4:0] t;
+    logic [4:0] groups;
+    logic [4:0] element;
+    t       = 5'(e0) + m;
+    groups  = t >> esize_log;
+    element = t & ((5'd1 << esize_log) - 5'd1);
+    return OFF_W'(groups) * OFF_W'(stride) + OFF_W'(element) - OFF_W'(e0);
+  endfunction
+
+  // Lanes of a strided run, from its first, whose offsets fall in distinct
+  // RAMs. This depends only on e0 and the job's shape.
+  function automatic logic [RUN_W-1:0] run_limit(input logic [2:0] e0, input logic [1:0] esize_log,
+                                                 input logic [2:0] stride);
+    logic [    RUN_W-1:0]             limit;
+    logic                             clash;
+    logic [BEAT_LLRS-1:0][LANE_W-1:0] ram;
+    limit = RUN_W'(BEAT_LLRS);
+    clash = 1'b0;
+    for (int m = 0; m < BEAT_LLRS; m++) begin
+      ram[m] = LANE_W'(lane_offset(e0, 5'(m), esize_log, stride));
+    end
+    for (int m = 1; m < BEAT_LLRS; m++) begin
+      for (int n = 0; n < m; n++) begin
+        if (!clash && ram[m] == ram[n]) begin
+          clash = 1'b1;
+          limit = RUN_W'(m);
+        end
+      end
+    end
+    return limit;
+  endfunction
 
   // ===========================================================================
   // Job shape
   // ===========================================================================
 
-  phase_e                 phase_r;
-  logic                   table_r;
-  logic   [          1:0] esize_log_r;
-  logic   [    POS_W-1:0] col_len_r;
-  logic   [    POS_W-1:0] row_len_r;
-  logic   [    POS_W-1:0] cols_r;
-  logic   [   LANE_W-1:0] esize_rot_r;
+  phase_e                  phase_r;
+  logic                    table_r;
+  logic    [          1:0] esize_log_r;
+  logic    [    POS_W-1:0] col_len_r;
+  logic    [    POS_W-1:0] row_len_r;
+  logic    [    POS_W-1:0] cols_r;
+  logic    [   LANE_W-1:0] esize_rot_r;
+  layout_e                 layout_r;
+  logic    [          2:0] stride_r;
+  logic    [          2:0] rd_shift_r;
+  logic    [          2:0] esize_mask_r;
 
   // ===========================================================================
   // Write phase
   // ===========================================================================
 
-  logic                   ib_valid_r;
-  wbeat_t                 ib_r;
-  logic   [    RUN_W-1:0] ib_llrs_r;
-  logic   [LLR_CNT_W-1:0] in_left_r;
-  logic   [LLR_CNT_W-1:0] wr_left_r;
-  logic   [   LANE_W-1:0] in_lane_r;
-  logic   [    POS_W-1:0] rho_r;
-  logic   [    POS_W-1:0] col_r;
-  logic   [    POS_W-1:0] wbase_r;
-  logic   [   LANE_W-1:0] colrot_r;
+  logic                    ib_valid_r;
+  wbeat_t                  ib_r;
+  logic    [    RUN_W-1:0] ib_llrs_r;
+  logic    [LLR_CNT_W-1:0] in_left_r;
+  logic    [LLR_CNT_W-1:0] wr_left_r;
+  logic    [   LANE_W-1:0] in_lane_r;
+  logic    [    POS_W-1:0] rho_r;
+  logic    [    POS_W-1:0] col_r;
+  logic    [    POS_W-1:0] wbase_r;
+  logic    [   LANE_W-1:0] colrot_r;
 
-  logic                   wr_fire;
-  logic   [    RUN_W-1:0] wr_len;
-  logic   [    RUN_W-1:0] wr_avail;
-  logic   [    POS_W-1:0] col_left;
-  logic                   wr_beat_done;
-  logic   [   LANE_W-1:0] wr_b0;
-  logic                   in_take;
-  logic   [    POS_W-1:0] wbase_next_block;
+  logic                    wr_fire;
+  logic    [    RUN_W-1:0] wr_len;
+  logic    [    RUN_W-1:0] wr_avail;
+  logic    [    POS_W-1:0] col_left;
+  logic                    wr_beat_done;
+  logic    [   LANE_W-1:0] wr_b0;
+  logic                    in_take;
+  logic    [    POS_W-1:0] wbase_next_block;
 
+  // Output position of the next input LLR in the OUTPUT layout
+  logic    [    POS_W-1:0] j0_r;
+  logic    [    POS_W-1:0] jcol_r;
+  logic    [          2:0] wr_e0;
+  logic    [    RUN_W-1:0] wr_limit;
+
+  assign wr_e0 = rho_r[2:0] & esize_mask_r;
+  assign wr_limit = (layout_r == LAYOUT_OUTPUT) ? run_limit(
+      wr_e0, esize_log_r, stride_r
+  ) : RUN_W'(BEAT_LLRS);
   assign wr_avail = ib_llrs_r - RUN_W'(in_lane_r);
   assign col_left = col_len_r - rho_r;
-  assign wr_len   = (POS_W'(wr_avail) < col_left) ? wr_avail : RUN_W'(col_left);
+
+  always_comb begin
+    wr_len = wr_avail;
+    if (POS_W'(wr_len) > col_left) begin
+      wr_len = RUN_W'(col_left);
+    end
+    if (wr_len > wr_limit) begin
+      wr_len = wr_limit;
+    end
+  end
   assign wr_fire  = (phase_r == PH_WRITE) && i_go && ib_valid_r;
   assign wr_beat_done = (RUN_W'(in_lane_r) + wr_len) == ib_llrs_r;
   assign wr_b0    = colrot_r + rho_r[LANE_W-1:0];
@@ -125,6 +197,17 @@ module ak_bit_deint
 
   assign lane_room = RUN_W'(BEAT_LLRS) - RUN_W'(out_lane_r);
 
+  // Input position of the next output LLR in the INPUT layout
+  logic [POS_W-1:0] k0_r;
+  logic [POS_W-1:0] krow_r;
+  logic [      2:0] rd_e0;
+  logic [RUN_W-1:0] rd_limit;
+
+  assign rd_e0 = u_r[2:0] & esize_mask_r;
+  assign rd_limit = (layout_r == LAYOUT_INPUT) ? run_limit(
+      rd_e0, esize_log_r, stride_r
+  ) : RUN_W'(BEAT_LLRS);
+
   always_comb begin
     rd_len = lane_room;
     if (POS_W'(rd_len) > row_left_r) begin
@@ -132,6 +215,9 @@ module ak_bit_deint
     end
     if (LLR_CNT_W'(rd_len) > rd_left_r) begin
       rd_len = RUN_W'(rd_left_r);
+    end
+    if (rd_len > rd_limit) begin
+      rd_len = rd_limit;
     end
     if (table_r) begin
       rd_len = RUN_W'(1);
@@ -160,13 +246,15 @@ module ak_bit_deint
   logic [   LANE_W-1:0]             p1_b0_r;
   logic [    POS_W-1:0]             p1_u_r;
   logic [    POS_W-1:0]             p1_base_r;
+  logic [    POS_W-1:0]             p1_k_r;
+  logic [          2:0]             p1_e0_r;
   logic                             p1_end_r;
   logic                             p1_final_r;
 
   logic                             p2_valid_r;
   logic [    RUN_W-1:0]             p2_adv_r;
   logic [   LANE_W-1:0]             p2_lane_r;
-  logic [   LANE_W-1:0]             p2_b0_r;
+  logic [BEAT_LLRS-1:0][LANE_W-1:0] p2_ram_r;
   logic                             p2_zero_r;
   logic                             p2_end_r;
   logic                             p2_final_r;
@@ -183,33 +271,60 @@ module ak_bit_deint
   logic [  NUM_RAM-1:0][ LLR_W-1:0] ram_wdata;
   logic [  NUM_RAM-1:0][ LLR_W-1:0] ram_rdata;
 
+  // RAM and address of each lane of the write run and of the read run
+  logic [BEAT_LLRS-1:0][LANE_W-1:0] wr_ram;
+  logic [BEAT_LLRS-1:0][RAM_AW-1:0] wr_addr;
+  logic [BEAT_LLRS-1:0][LANE_W-1:0] rd_ram;
+  logic [BEAT_LLRS-1:0][RAM_AW-1:0] rd_addr;
+
+  always_comb begin
+    for (int m = 0; m < BEAT_LLRS; m++) begin
+      logic [OFF_W-1:0] offset;
+      logic [POS_W-1:0] position;
+      offset = '0;
+
+      if (layout_r == LAYOUT_OUTPUT) begin
+        offset     = lane_offset(wr_e0, 5'(m), esize_log_r, stride_r);
+        position   = j0_r + POS_W'(offset);
+        wr_ram[m]  = position[LANE_W-1:0];
+        wr_addr[m] = RAM_AW'(position >> LANE_W);
+      end else begin
+        wr_ram[m] = wr_b0 + LANE_W'(m);
+        wr_addr[m] = ((5'(rho_r[LANE_W-1:0]) + 5'(m)) >= 5'd16)
+                   ? RAM_AW'(wbase_next_block) : RAM_AW'(wbase_r);
+      end
+
+      if (layout_r == LAYOUT_INPUT && !table_r) begin
+        offset     = lane_offset(p1_e0_r, 5'(m), esize_log_r, stride_r);
+        position   = p1_k_r + POS_W'(offset);
+        rd_ram[m]  = position[LANE_W-1:0];
+        rd_addr[m] = RAM_AW'(position >> LANE_W);
+      end else begin
+        position   = (p1_u_r + POS_W'(m)) >> rd_shift_r;
+        rd_ram[m]  = p1_b0_r + LANE_W'(m);
+        rd_addr[m] = RAM_AW'(p1_base_r + position);
+      end
+    end
+  end
+
+  // Each RAM serves the one lane of the run that falls in it
   always_comb begin
     for (int b = 0; b < NUM_RAM; b++) begin
-      logic [LANE_W-1:0] m_wr;
-      logic [LANE_W-1:0] in_lane;
-      logic [LANE_W-1:0] m_rd;
-      logic [ POS_W-1:0] column;
-      logic [RAM_AW-1:0] address;
-
-      // Write run: lane in_lane + m goes to RAM b0 + m
-      m_wr         = LANE_W'(b) - wr_b0;
-      in_lane      = in_lane_r + m_wr;
-      ram_wdata[b] = llr_of(ib_r, 32'(in_lane));
-
-      // Read run: RAM p1_b0 + m feeds output lane p1_lane + m
-      m_rd         = LANE_W'(b) - p1_b0_r;
-      column       = (p1_u_r + POS_W'(m_rd)) >> esize_log_r;
-      address      = RAM_AW'(p1_base_r + column);
-
-      if (phase_r == PH_WRITE) begin
-        ram_ce[b] = wr_fire && (RUN_W'(m_wr) < wr_len);
-        ram_we[b] = 1'b1;
-        ram_addr[b] = ((5'(rho_r[LANE_W-1:0]) + 5'(m_wr)) >= 5'd16)
-                    ? RAM_AW'(wbase_next_block) : RAM_AW'(wbase_r);
-      end else begin
-        ram_ce[b]   = p1_valid_r && (RUN_W'(m_rd) < p1_len_r);
-        ram_we[b]   = 1'b0;
-        ram_addr[b] = address;
+      ram_ce[b]    = 1'b0;
+      ram_we[b]    = phase_r == PH_WRITE;
+      ram_addr[b]  = '0;
+      ram_wdata[b] = '0;
+      for (int m = 0; m < BEAT_LLRS; m++) begin
+        if (phase_r == PH_WRITE) begin
+          if (wr_fire && (RUN_W'(m) < wr_len) && (wr_ram[m] == LANE_W'(b))) begin
+            ram_ce[b]    = 1'b1;
+            ram_addr[b]  = wr_addr[m];
+            ram_wdata[b] = llr_of(ib_r, 32'(in_lane_r + LANE_W'(m)));
+          end
+        end else if (p1_valid_r && (RUN_W'(m) < p1_len_r) && (rd_ram[m] == LANE_W'(b))) begin
+          ram_ce[b]   = 1'b1;
+          ram_addr[b] = rd_addr[m];
+        end
       end
     end
   end
@@ -241,7 +356,7 @@ module ak_bit_deint
       logic [LANE_W-1:0] m;
       logic [LANE_W-1:0] ram;
       m   = LANE_W'(lane) - p2_lane_r;
-      ram = p2_b0_r + m;
+      ram = p2_ram_r[m];
       if (p2_valid_r && (LANE_W'(lane) >= p2_lane_r) && (RUN_W'(m) < p2_adv_r)) begin
         ob_merged[lane] = p2_zero_r ? '0 : ram_rdata[ram];
       end
@@ -265,6 +380,25 @@ module ak_bit_deint
 
   logic start_deint;
   assign start_deint = i_run_start && ((i_op == BIT_OP_DEINT_RC) || (i_op == BIT_OP_DEINT_TAB));
+
+  // Layout of a row-column job, from its column and row lengths in LLRs
+  logic    [POS_W-1:0] rows_llr;
+  logic    [POS_W-1:0] cols_llr;
+  layout_e             layout;
+
+  assign rows_llr = POS_W'(i_param0[10:0]) << i_param0[23:22];
+  assign cols_llr = POS_W'(i_param0[21:11]) << i_param0[23:22];
+
+  always_comb begin
+    layout = LAYOUT_SKEW;
+    if (i_op == BIT_OP_DEINT_RC) begin
+      if (rows_llr < POS_W'(SHORT)) begin
+        layout = LAYOUT_INPUT;
+      end else if (cols_llr < POS_W'(SHORT)) begin
+        layout = LAYOUT_OUTPUT;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -314,80 +448,118 @@ module ak_bit_deint
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ib_r        <= '0;
-      ib_llrs_r   <= '0;
-      in_left_r   <= '0;
-      wr_left_r   <= '0;
-      in_lane_r   <= '0;
-      rho_r       <= '0;
-      col_r       <= '0;
-      wbase_r     <= '0;
-      colrot_r    <= '0;
-      rd_left_r   <= '0;
-      out_lane_r  <= '0;
-      row_left_r  <= '0;
-      u_r         <= '0;
-      rbase_r     <= '0;
-      rowrot_r    <= '0;
-      tb_r        <= '0;
-      tb_count_r  <= '0;
-      tb_entry_r  <= '0;
-      tab_left_r  <= '0;
-      esize_log_r <= '0;
-      col_len_r   <= '0;
-      row_len_r   <= '0;
-      cols_r      <= '0;
-      esize_rot_r <= '0;
-      p1_len_r    <= '0;
-      p1_adv_r    <= '0;
-      p1_lane_r   <= '0;
-      p1_b0_r     <= '0;
-      p1_u_r      <= '0;
-      p1_base_r   <= '0;
-      p1_end_r    <= 1'b0;
-      p1_final_r  <= 1'b0;
-      p2_adv_r    <= '0;
-      p2_lane_r   <= '0;
-      p2_b0_r     <= '0;
-      p2_zero_r   <= 1'b0;
-      p2_end_r    <= 1'b0;
-      p2_final_r  <= 1'b0;
-      ob_r        <= '0;
+      ib_r         <= '0;
+      ib_llrs_r    <= '0;
+      in_left_r    <= '0;
+      wr_left_r    <= '0;
+      in_lane_r    <= '0;
+      rho_r        <= '0;
+      col_r        <= '0;
+      wbase_r      <= '0;
+      colrot_r     <= '0;
+      rd_left_r    <= '0;
+      out_lane_r   <= '0;
+      row_left_r   <= '0;
+      u_r          <= '0;
+      rbase_r      <= '0;
+      rowrot_r     <= '0;
+      tb_r         <= '0;
+      tb_count_r   <= '0;
+      tb_entry_r   <= '0;
+      tab_left_r   <= '0;
+      esize_log_r  <= '0;
+      col_len_r    <= '0;
+      row_len_r    <= '0;
+      cols_r       <= '0;
+      esize_rot_r  <= '0;
+      layout_r     <= LAYOUT_SKEW;
+      stride_r     <= '0;
+      rd_shift_r   <= '0;
+      esize_mask_r <= '0;
+      j0_r         <= '0;
+      jcol_r       <= '0;
+      k0_r         <= '0;
+      krow_r       <= '0;
+      p1_k_r       <= '0;
+      p1_e0_r      <= '0;
+      p1_len_r     <= '0;
+      p1_adv_r     <= '0;
+      p1_lane_r    <= '0;
+      p1_b0_r      <= '0;
+      p1_u_r       <= '0;
+      p1_base_r    <= '0;
+      p1_end_r     <= 1'b0;
+      p1_final_r   <= 1'b0;
+      p2_adv_r     <= '0;
+      p2_lane_r    <= '0;
+      p2_ram_r     <= '0;
+      p2_zero_r    <= 1'b0;
+      p2_end_r     <= 1'b0;
+      p2_final_r   <= 1'b0;
+      ob_r         <= '0;
     end else begin
       if (start_deint) begin
-        // Table mode stores the block as one column of N rows
-        if (i_op == BIT_OP_DEINT_TAB) begin
-          esize_log_r <= '0;
-          col_len_r   <= i_llrs;
-          row_len_r   <= POS_W'(1);
-          cols_r      <= POS_W'(1);
-          esize_rot_r <= LANE_W'(1);
-        end else begin
-          esize_log_r <= i_param0[23:22];
-          col_len_r   <= POS_W'(i_param0[10:0]) << i_param0[23:22];
-          row_len_r   <= POS_W'(i_param0[21:11]) << i_param0[23:22];
-          cols_r      <= POS_W'(i_param0[21:11]);
-          esize_rot_r <= LANE_W'(1) << i_param0[23:22];
-        end
-        row_left_r <= (i_op == BIT_OP_DEINT_TAB) ? POS_W'(1)
-                    : POS_W'(i_param0[21:11]) << i_param0[23:22];
-        in_left_r <= i_llrs;
-        wr_left_r <= i_llrs;
-        rd_left_r <= i_llrs;
-        tab_left_r <= i_llrs;
-        in_lane_r <= '0;
-        rho_r <= '0;
-        col_r <= '0;
-        wbase_r <= '0;
-        colrot_r <= '0;
-        out_lane_r <= '0;
-        u_r <= '0;
-        rbase_r <= '0;
-        rowrot_r <= '0;
-        tb_entry_r <= '0;
-        ob_r <= '0;
-      end
+        layout_r     <= layout;
+        esize_log_r  <= '0;
+        esize_mask_r <= '0;
+        esize_rot_r  <= '0;
+        rd_shift_r   <= '0;
+        stride_r     <= '0;
+        col_len_r    <= i_llrs;
+        cols_r       <= POS_W'(1);
+        row_len_r    <= POS_W'(1);
+        row_left_r   <= POS_W'(1);
 
+        // Table mode and the INPUT layout store the block as one column of N
+        // rows. The OUTPUT layout reads it as one row of N columns.
+        if (i_op == BIT_OP_DEINT_RC) begin
+          esize_log_r  <= i_param0[23:22];
+          esize_mask_r <= 3'((4'd1 << i_param0[23:22]) - 4'd1);
+          case (layout)
+            LAYOUT_SKEW: begin
+              col_len_r   <= rows_llr;
+              cols_r      <= POS_W'(i_param0[21:11]);
+              row_len_r   <= cols_llr;
+              row_left_r  <= cols_llr;
+              esize_rot_r <= LANE_W'(1) << i_param0[23:22];
+              rd_shift_r  <= 3'(i_param0[23:22]);
+            end
+            LAYOUT_INPUT: begin
+              row_len_r  <= cols_llr;
+              row_left_r <= cols_llr;
+              stride_r   <= 3'(rows_llr);
+            end
+            default: begin
+              col_len_r  <= rows_llr;
+              cols_r     <= POS_W'(i_param0[21:11]);
+              row_len_r  <= i_llrs;
+              row_left_r <= i_llrs;
+              rd_shift_r <= 3'(LANE_W);
+              stride_r   <= 3'(cols_llr);
+            end
+          endcase
+        end
+
+        in_left_r  <= i_llrs;
+        wr_left_r  <= i_llrs;
+        rd_left_r  <= i_llrs;
+        tab_left_r <= i_llrs;
+        in_lane_r  <= '0;
+        rho_r      <= '0;
+        col_r      <= '0;
+        wbase_r    <= '0;
+        colrot_r   <= '0;
+        j0_r       <= '0;
+        jcol_r     <= '0;
+        out_lane_r <= '0;
+        u_r        <= '0;
+        rbase_r    <= '0;
+        rowrot_r   <= '0;
+        k0_r       <= '0;
+        krow_r     <= '0;
+        tb_entry_r <= '0;
+        ob_r       <= '0;
+      end
 
       // Input beat
       if (in_take) begin
@@ -405,8 +577,11 @@ module ak_bit_deint
           col_r    <= col_r + 1'b1;
           wbase_r  <= col_r + 1'b1;
           colrot_r <= colrot_r + esize_rot_r;
+          jcol_r   <= jcol_r + (POS_W'(1) << esize_log_r);
+          j0_r     <= jcol_r + (POS_W'(1) << esize_log_r);
         end else begin
           rho_r <= rho_r + POS_W'(wr_len);
+          j0_r  <= j0_r + POS_W'(lane_offset(wr_e0, wr_len, esize_log_r, stride_r));
           if ((5'(rho_r[LANE_W-1:0]) + wr_len) >= 5'd16) begin
             wbase_r <= wbase_next_block;
           end
@@ -435,12 +610,15 @@ module ak_bit_deint
             row_left_r <= row_len_r;
             u_r        <= '0;
             rowrot_r   <= rowrot_r + esize_rot_r;
+            krow_r     <= krow_r + (POS_W'(1) << esize_log_r);
+            k0_r       <= krow_r + (POS_W'(1) << esize_log_r);
             if ((5'(rowrot_r) + 5'(esize_rot_r)) >= 5'd16) begin
               rbase_r <= rbase_r + cols_r;
             end
           end else begin
             row_left_r <= row_left_r - POS_W'(rd_len);
             u_r        <= u_r + POS_W'(rd_len);
+            k0_r       <= k0_r + POS_W'(lane_offset(rd_e0, rd_len, esize_log_r, stride_r));
           end
         end
       end
@@ -460,12 +638,14 @@ module ak_bit_deint
         p1_u_r    <= u_r;
         p1_base_r <= rbase_r;
       end
+      p1_k_r <= k0_r;
+      p1_e0_r <= rd_e0;
 
-      p2_adv_r   <= p1_adv_r;
-      p2_lane_r  <= p1_lane_r;
-      p2_b0_r    <= p1_b0_r;
-      p2_zero_r  <= p1_len_r == '0;
-      p2_end_r   <= p1_end_r;
+      p2_adv_r <= p1_adv_r;
+      p2_lane_r <= p1_lane_r;
+      p2_ram_r <= rd_ram;
+      p2_zero_r <= p1_len_r == '0;
+      p2_end_r <= p1_end_r;
       p2_final_r <= p1_final_r;
 
       if (p2_valid_r) begin

@@ -41,6 +41,7 @@ class Case:
         self.backpressure = 0
         self.cpl_backpressure = 0
         self.budget = 0
+        self.rate = 0
         self.used = set()
         self.prepared = {group: 0 for group in GROUP_BANKS}
 
@@ -141,6 +142,8 @@ class Case:
                     rows, cols, esize, total = size
                 if 0 < total <= ref.MAX_LLR and ref.ceil_div(rows << esize, 16) * cols <= ref.BUFFER_ROWS:
                     break
+                if size is not None:
+                    raise ValueError(f"shape {size} is refused by the unit")
             param = [rows | (cols << 11) | (esize << 22)]
             words = ref.ceil_div(total, 4)
             slots = {0: (banks[0], self.region(banks[0], words), words, 0, 0, 1023),
@@ -222,7 +225,7 @@ class Case:
     def write(self, out):
         out.mkdir(parents=True, exist_ok=True)
         header = [len(self.jobs), self.backpressure, self.cpl_backpressure, self.budget,
-                  sum(1 << b for b in self.used), 0, 0, 0]
+                  sum(1 << b for b in self.used), self.rate, 0, 0]
         words = header + [w for job in self.jobs for w in job]
         (out / "case.hex").write_text("".join(f"{w & 0xFFFFFFFF:08x}\n" for w in words))
         (out / "bank_init.hex").write_text(
@@ -358,6 +361,23 @@ def scenario_bounds(case, rng):
         case.random_job(2, issue=ISSUE_AT_ONCE)
 
 
+def scenario_rate(case, rng, shapes=None):
+    """Deinterleaver shapes, long and short columns and rows, without stalls."""
+    case.rate = 4
+    shapes = shapes or [(75, 16, 0), (3, 16, 0), (2, 64, 0), (4, 48, 0), (1, 128, 0), (300, 1, 0),
+                        (150, 2, 0), (13, 4, 1), (5, 40, 0), (40, 5, 0), (2, 30, 2), (25, 3, 1),
+                        (1, 128, 3), (128, 1, 3), (7, 9, 2), (4, 4, 0), (7, 100, 0), (100, 7, 0),
+                        (6, 50, 0), (50, 6, 0), (3, 70, 1), (70, 3, 1)]
+    for rows, cols, esize in shapes:
+        case.random_job(rng.choice([1, 2, 3]), ref.OP_DEINT_RC,
+                        size=(rows, cols, esize, rows * cols << esize))
+
+
+def scenario_rate_stride4(case, rng):
+    """Columns or rows of four LLRs whose other side is not a multiple of four."""
+    scenario_rate(case, rng, [(4, 50, 0), (50, 4, 0), (4, 31, 0), (31, 4, 0)])
+
+
 def scenario_budget(case, rng):
     """Deinterleave 1,200 LLRs, descramble and CRC 900 bits, issued back to back."""
     case.budget = 450
@@ -368,7 +388,8 @@ def scenario_budget(case, rng):
 
 SCENARIOS = {"random": scenario_random, "ops": scenario_ops, "refuse": scenario_refuse,
              "kill": scenario_kill, "reset": scenario_reset, "bounds": scenario_bounds,
-             "budget": scenario_budget}
+             "budget": scenario_budget, "rate": scenario_rate,
+             "rate_stride4": scenario_rate_stride4}
 
 
 def main():

@@ -224,6 +224,38 @@ module tb_bit;
   end
 
   // ===========================================================================
+  // Deinterleaver rate: cycles of each phase from its first beat to its end
+  // ===========================================================================
+
+  int unsigned rate_limit;
+  int unsigned write_cycles;
+  int unsigned read_cycles;
+  bit          write_seen;
+  int unsigned rate_fails;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_ctl.o_run_start) begin
+        write_cycles = 0;
+        read_cycles  = 0;
+        write_seen   = 1'b0;
+      end
+      if (dut.u_deint.in_take) write_seen = 1'b1;
+      if (dut.u_deint.phase_r == 3'd1 && write_seen) write_cycles++;
+      if (dut.u_deint.phase_r == 3'd2) read_cycles++;
+      if (rate_limit != 0 && dut.u_deint.phase_r == 3'd3 && $past(dut.u_deint.phase_r) == 3'd2) begin
+        automatic int unsigned llrs = dut.u_deint.i_llrs;
+        $display("[%0d] deinterleave of %0d LLRs: write %0d cycles, read %0d cycles", cycle, llrs,
+                 write_cycles, read_cycles);
+        if (llrs >= 64 && (llrs < rate_limit * write_cycles || llrs < rate_limit * read_cycles)) begin
+          $error("deinterleave of %0d LLRs below %0d LLRs per cycle", llrs, rate_limit);
+          rate_fails++;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Kill and reset actions
   // ===========================================================================
 
@@ -354,6 +386,8 @@ module tb_bit;
     stall_percent     = case_words[1];
     cpl_stall_percent = case_words[2];
     budget            = case_words[3];
+    rate_limit        = case_words[5];
+    rate_fails        = 0;
 
     unit_job_valid = '0;
     job = '0;
@@ -465,6 +499,8 @@ module tb_bit;
         errors++;
       end
     end
+
+    errors += rate_fails;
 
     if (budget != 0) begin
       $display("budget: %0d cycles from the first issue to the last completion, limit %0d",

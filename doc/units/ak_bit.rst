@@ -602,9 +602,12 @@ The tests are listed in ``dv/tests/lists/bit.list`` and run with
 ``make test TESTS='bit_*'``. Expected values come from NumPy and Python
 implementations written from this document (``dv/unit/bit/bit_ref.py``)
 that run bit by bit and LLR by LLR, so they share no structure with the
-matrix engine or the banked buffer. ``bit_ref.py`` checks its CRC against
-the catalogue values of CRC-32, CRC-16/CCITT-FALSE and CRC-24/OPENPGP, and
-the period of the ``x^7 + x^4 + 1`` sequence.
+matrix engine or the banked buffer. ``bit_ref.py`` checks itself
+(``bit_ref_selfcheck``) against independent implementations: its CRC against
+the catalogue values of CRC-32, CRC-16/CCITT-FALSE and CRC-24/OPENPGP and
+against ``zlib.crc32`` on random messages, its deinterleaver against a NumPy
+reshape and transpose, and its LFSR against SciPy's maximum-length sequence
+generator at degrees 3 to 32.
 
 The unit testbench (``dv/unit/bit/tb_bit.sv``) connects ak_bit to the
 memory unit's RTL, loads and reads the banks by back door, and inserts

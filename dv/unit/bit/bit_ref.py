@@ -3,7 +3,10 @@
 # bit_ref.py : bit-serial NumPy reference of the bit accelerator jobs
 # =============================================================================
 
+import zlib
+
 import numpy as np
+from scipy import signal
 
 OP_DEINT_RC = 0x01
 OP_DEINT_TAB = 0x02
@@ -259,6 +262,37 @@ def _self_check():
     # x^7 + x^4 + 1 repeats after 127 bits
     seq = lfsr_sequence(0x48, 0x7F, 300)
     assert seq[:127] == seq[127:254]
+
+    rng = np.random.default_rng(7)
+
+    # CRC-32 against zlib on random messages
+    for length in (1, 5, 64, 113):
+        data = bytes(rng.integers(0, 256, length, dtype=np.uint8))
+        bits = [(byte >> i) & 1 for byte in data for i in range(8)]
+        value, _ = crc(bits + [0] * 32, 8 * length, 32, 0x04C11DB7, 0xFFFFFFFF, 1, 1, 0xFFFFFFFF)
+        assert value == zlib.crc32(data), (length, hex(value))
+
+    # Row-column deinterleaver against a NumPy transpose
+    for rows, cols, esize in ((75, 16, 1), (3, 7, 2), (1, 9, 8), (13, 1, 4)):
+        llrs = rng.integers(-32, 32, rows * cols * esize)
+        expect = llrs.reshape(cols, rows, esize).transpose(1, 0, 2).reshape(-1)
+        assert np.array_equal(deint_rc(llrs, rows, cols, esize), expect)
+
+    # LFSR against SciPy's maximum-length sequences, whose taps t give s[n + L] =
+    # s[n] ^ s[n + t], so tap distances L and L - t here
+    for degree in (3, 5, 7, 9, 15, 17, 23, 31, 32):
+        taps = _MLS_TAPS[degree]
+        reference, _ = signal.max_len_seq(degree, length=600, taps=taps)
+        poly = 1 << (degree - 1)
+        for t in taps:
+            poly |= 1 << (degree - t - 1)
+        seed = sum(int(reference[i]) << i for i in range(degree))
+        assert lfsr_sequence(poly, seed, 600) == [int(b) for b in reference], degree
+
+
+# Feedback taps of SciPy's maximum-length sequences, passed explicitly
+_MLS_TAPS = {3: [2], 5: [3], 7: [6], 9: [5], 15: [14], 17: [14], 23: [18], 31: [28],
+             32: [31, 30, 10]}
 
 
 if __name__ == "__main__":

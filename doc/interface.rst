@@ -625,6 +625,12 @@ The unit field of ``issue`` and the unit mask of ``vwait`` use these numbers.
      - DMA
      - bank, unused, unused, unused
 
+CMAC0 and CMAC1 are two instances of the MAC cluster, specified in
+``doc/units/ak_cmac.rst``, and run the same jobs on their own stream ports.
+CALU is the ALU cluster of ``doc/units/ak_calu.rst``. Its DEMAP job writes
+6-bit LLRs one per byte, sign-extended, four to a word, with the first LLR in
+bits 7:0, which is the soft input format of VIT and BIT.
+
 6.7 Events
 ----------
 
@@ -777,6 +783,10 @@ address or resource.
        aborted is ignored, and the cause recorded is that of the first
        request taken (in one cycle: controller, bounds, DMA, missed deadline,
        ``GRP_CMD``).
+   * - Jobs of two streams on the Viterbi decoder
+     - Run one at a time in the queue's start order. The decoded bits of a
+       chained block are those of the whole block in one job, whatever runs
+       between its jobs (``doc/units/ak_vit.rst`` section 5.6).
 
 10 Retire trace
 ===============
@@ -815,10 +825,12 @@ ak_vit keeps no decoder state between jobs, because jobs of the two streams
 alternate on it. A code block longer than one job is decoded as a chain of
 jobs marked first, continue and last. A job that is not last ends by writing
 its 64 path metrics and the survivors of its unfinished traceback window to a
-state area in a bank owned by its group, and a job that is not first starts
-by reading them back. The cycles of the save and restore count against the
-job. The decoded output of a chained block is then the same whatever runs on
-the decoder between its jobs.
+124-word state area in its output bank, which its group owns, and a job that
+is not first starts by reading them back. The cycles of the save and restore
+count against the job. The decoded output of a chained block is then the same
+whatever runs on the decoder between its jobs. The unit document
+``doc/units/ak_vit.rst`` gives the parameters, the state area layout and the
+checks that refuse a chain job.
 
 11.2 Write responses of aborted DMA transfers
 ---------------------------------------------

@@ -629,7 +629,10 @@ CMAC0 and CMAC1 are two instances of the MAC cluster, specified in
 ``doc/units/ak_cmac.rst``, and run the same jobs on their own stream ports.
 CALU is the ALU cluster of ``doc/units/ak_calu.rst``. Its DEMAP job writes
 6-bit LLRs one per byte, sign-extended, four to a word, with the first LLR in
-bits 7:0, which is the soft input format of VIT and BIT.
+bits 7:0, which is the soft input format of VIT and BIT. BIT is the bit
+accelerator of ``doc/units/ak_bit.rst``. Its bit streams hold bit ``i`` in
+bit ``i mod 32`` of word ``i div 32``, the format in which VIT writes decoded
+bits.
 
 6.7 Events
 ----------

@@ -308,8 +308,11 @@ module ak_bit_deint
   end
 
   // Each RAM serves the one lane of the run that falls in it
+  logic [NUM_RAM-1:0][RUN_W-1:0] ram_hits;
+
   always_comb begin
     for (int b = 0; b < NUM_RAM; b++) begin
+      ram_hits[b]  = '0;
       ram_ce[b]    = 1'b0;
       ram_we[b]    = phase_r == PH_WRITE;
       ram_addr[b]  = '0;
@@ -317,11 +320,13 @@ module ak_bit_deint
       for (int m = 0; m < BEAT_LLRS; m++) begin
         if (phase_r == PH_WRITE) begin
           if (wr_fire && (RUN_W'(m) < wr_len) && (wr_ram[m] == LANE_W'(b))) begin
+            ram_hits[b]  = ram_hits[b] + 1'b1;
             ram_ce[b]    = 1'b1;
             ram_addr[b]  = wr_addr[m];
             ram_wdata[b] = llr_of(ib_r, 32'(in_lane_r + LANE_W'(m)));
           end
         end else if (p1_valid_r && (RUN_W'(m) < p1_len_r) && (rd_ram[m] == LANE_W'(b))) begin
+          ram_hits[b] = ram_hits[b] + 1'b1;
           ram_ce[b]   = 1'b1;
           ram_addr[b] = rd_addr[m];
         end
@@ -660,6 +665,12 @@ module ak_bit_deint
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  // The lanes of a run fall in distinct RAMs
+  for (genvar b = 0; b < NUM_RAM; b++) begin : g_assert_ram
+    a_one_lane_per_ram :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) ram_hits[b] <= RUN_W'(1));
+  end
 
   a_write_run_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) wr_fire |-> wr_len != '0);

@@ -13,7 +13,7 @@ synth-bit:
 # Every unit scenario on every named seed
 bit-seeds:
 	@failed=0; \
-	for scenario in ops random refuse kill reset bounds budget; do \
+	for scenario in ops random refuse kill reset bounds budget rate; do \
 	  for seed in $(BIT_SEEDS); do \
 	    if dv/unit/bit/run_case.sh $$scenario $$seed >/dev/null 2>&1; then \
 	      echo "PASS bit $$scenario $$seed"; \

@@ -320,22 +320,22 @@ element (r, c) has row index ``rho = r E + e`` and is held in RAM
 ``(c E + rho) mod 16`` at address ``(rho div 16) x C + c``. These addresses
 are distinct, so a run of up to 16 consecutive LLRs of one input column, or
 of one output row, falls in 16 different RAMs. With ``R E`` below 8 the
-block is held in input order (the INPUT layout), input LLR ``k`` in RAM
-``k mod 16`` at address ``k div 16``. With ``C E`` below 8 and ``R E`` 8 or
-more it is held in output order (the OUTPUT layout) in the same way. The
-phase that runs in buffer order then takes 16 LLRs per cycle, and the other
-one strides through the buffer by ``R E`` or ``C E`` and takes, within one
-row or column, the longest run of lanes whose LLRs fall in distinct RAMs.
+block is held in input order (the INPUT layout), input LLR ``k`` at address
+``k div 16``. With ``C E`` below 8 and ``R E`` 8 or more it is held in
+output order (the OUTPUT layout) in the same way. The RAM is ``k mod 16``,
+except for a stride of 4 with E = 1, where it is ``(k + k div 16) mod 16``.
+The phase that runs in buffer order then takes 16 LLRs per cycle, and the
+other one strides through the buffer by ``R E`` or ``C E`` and takes, within
+one row or column, the longest run of lanes whose LLRs fall in distinct RAMs.
 
 In the SKEW layout the write phase takes one input beat (16 LLRs) per cycle
 for each column that the beat touches, and the read phase forms one output
 beat per cycle for each row that the beat touches, so it moves at least 5
 LLRs per cycle each way, and 16 when ``R E`` and ``C E`` are multiples of 16.
-A strided run holds 16 lanes for an odd stride, 8 for a stride of 2 or 6,
-and 4 for a stride of 4 with E = 1. A block of at least 64 LLRs therefore
-moves at least four LLRs per cycle in each phase, except with ``R E`` or
-``C E`` equal to 4 and E = 1, where a row or column of L LLRs takes
-``ceil(L / 4)`` cycles.
+A strided run holds 16 lanes for an odd stride, 15 for a stride of 4 with
+E = 1, and at least 8 otherwise. A block of at least 64 LLRs therefore moves
+at least four LLRs per cycle in each phase. ``make test TESTS=bit_rate_amber``
+and ``TESTS=bit_rate_stride4_amber`` measure 26 shapes against that limit.
 
 4.3 DEINT_TAB
 -------------

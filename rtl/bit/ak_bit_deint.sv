@@ -59,6 +59,12 @@ module ak_bit_deint
 
   localparam int unsigned SHORT = 8;
 
+  // A stride of 4 LLRs meets only four RAMs in plain order, so for it the
+  // buffer rotates each 16-LLR row by its address (RAM (p + p div 16) mod 16
+  // for buffer position p), which keeps runs of 15 lanes in distinct RAMs.
+  localparam int unsigned DIAG_STRIDE = 4;
+  localparam int unsigned DIAG_RUN = 15;
+
   // Offset of lane m of a strided run from its first lane, for an element
   // offset e0 element its group of E and a stride S of at most SHORT - 1
   function automatic logic [OFF_W-1:0] lane_offset(input logic [2:0] e0, input logic [4:0] m,
@@ -108,6 +114,7 @@ module ak_bit_deint
   logic    [    POS_W-1:0] cols_r;
   logic    [   LANE_W-1:0] esize_rot_r;
   layout_e                 layout_r;
+  logic                    diag_r;
   logic    [          2:0] stride_r;
   logic    [          2:0] rd_shift_r;
   logic    [          2:0] esize_mask_r;
@@ -143,9 +150,10 @@ module ak_bit_deint
   logic    [    RUN_W-1:0] wr_limit;
 
   assign wr_e0 = rho_r[2:0] & esize_mask_r;
-  assign wr_limit = (layout_r == LAYOUT_OUTPUT) ? run_limit(
+  assign wr_limit = (layout_r != LAYOUT_OUTPUT) ? RUN_W'(BEAT_LLRS)
+                  : diag_r ? RUN_W'(DIAG_RUN) : run_limit(
       wr_e0, esize_log_r, stride_r
-  ) : RUN_W'(BEAT_LLRS);
+  );
   assign wr_avail = ib_llrs_r - RUN_W'(in_lane_r);
   assign col_left = col_len_r - rho_r;
 
@@ -204,9 +212,10 @@ module ak_bit_deint
   logic [RUN_W-1:0] rd_limit;
 
   assign rd_e0 = u_r[2:0] & esize_mask_r;
-  assign rd_limit = (layout_r == LAYOUT_INPUT) ? run_limit(
+  assign rd_limit = (layout_r != LAYOUT_INPUT) ? RUN_W'(BEAT_LLRS)
+                  : diag_r ? RUN_W'(DIAG_RUN) : run_limit(
       rd_e0, esize_log_r, stride_r
-  ) : RUN_W'(BEAT_LLRS);
+  );
 
   always_comb begin
     rd_len = lane_room;
@@ -303,6 +312,11 @@ module ak_bit_deint
         position   = (p1_u_r + POS_W'(m)) >> rd_shift_r;
         rd_ram[m]  = p1_b0_r + LANE_W'(m);
         rd_addr[m] = RAM_AW'(p1_base_r + position);
+      end
+
+      if (diag_r) begin
+        wr_ram[m] = wr_ram[m] + wr_addr[m][LANE_W-1:0];
+        rd_ram[m] = rd_ram[m] + rd_addr[m][LANE_W-1:0];
       end
     end
   end
@@ -478,6 +492,7 @@ module ak_bit_deint
       cols_r       <= '0;
       esize_rot_r  <= '0;
       layout_r     <= LAYOUT_SKEW;
+      diag_r       <= 1'b0;
       stride_r     <= '0;
       rd_shift_r   <= '0;
       esize_mask_r <= '0;
@@ -504,16 +519,19 @@ module ak_bit_deint
       ob_r         <= '0;
     end else begin
       if (start_deint) begin
-        layout_r     <= layout;
-        esize_log_r  <= '0;
+        layout_r <= layout;
+        diag_r       <= (i_param0[23:22] == '0)
+                     && (((layout == LAYOUT_INPUT) && (rows_llr == POS_W'(DIAG_STRIDE)))
+                         || ((layout == LAYOUT_OUTPUT) && (cols_llr == POS_W'(DIAG_STRIDE))));
+        esize_log_r <= '0;
         esize_mask_r <= '0;
-        esize_rot_r  <= '0;
-        rd_shift_r   <= '0;
-        stride_r     <= '0;
-        col_len_r    <= i_llrs;
-        cols_r       <= POS_W'(1);
-        row_len_r    <= POS_W'(1);
-        row_left_r   <= POS_W'(1);
+        esize_rot_r <= '0;
+        rd_shift_r <= '0;
+        stride_r <= '0;
+        col_len_r <= i_llrs;
+        cols_r <= POS_W'(1);
+        row_len_r <= POS_W'(1);
+        row_left_r <= POS_W'(1);
 
         // Table mode and the INPUT layout store the block as one column of N
         // rows. The OUTPUT layout reads it as one row of N columns.

@@ -577,12 +577,12 @@ figures. Both tests fail above 450 cycles.
      - ``make test TESTS=bit_budget_unit_amber``
 
 Synthesis of ak_bit alone at the ASAP7 slow corner (``make synth-bit``)
-gives 92,267 cells, 17,148 of them registers, and meets the 2.78 ns clock
-with 44 ps to spare by the synthesis estimate of wires, clock tree and port
+gives 90,271 cells, 17,149 of them registers, and meets the 2.78 ns clock
+with 59 ps to spare by the synthesis estimate of wires, clock tree and port
 buffers. No layout has been run. The deinterleaver RAMs are below the
 smallest macro, so the RAM wrapper builds them from flip-flops, 12,288 bits
-of the registers. The latest path runs from the write-phase run state to
-``rd_ready`` of port IN.
+of the registers. The latest path runs from the deinterleaver's job shape
+through the write run length to ``rd_ready`` of port IN.
 
 6 Requests that meet
 ====================

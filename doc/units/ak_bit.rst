@@ -652,4 +652,9 @@ jobs each, and the abort tests abort one group at a random point and let its
 task run its table again. ``dv/unit/bit/top_case.py`` generates the tables
 and checks the result slots and output banks.
 
-The reference model has not yet been run against this unit.
+``bit_model_cross_amber`` and ``bit_model_cross_birch`` run the jobs of
+the ``ops``, ``random`` and ``refuse`` scenarios through the reference model
+(``dv/model``, written from this document) and compare status, both result
+words and every bank word with the expectations that the RTL meets in
+``tb_bit``. The top-level tests check against ``bit_ref.py``, not directly
+against the reference model.

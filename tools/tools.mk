@@ -9,6 +9,7 @@
 SIM         := tools/sim
 ELAB        := tools/elab
 SYNTH       := tools/synth.sh
+TIMING      := tools/timing.sh
 PNR         := tools/pnr.sh
 TOOLS_CHECK := tools/check
 

@@ -561,13 +561,13 @@ figures. Both tests fail above 450 cycles.
      - Cycles
      - Make target
    * - The three jobs through the top level, first issue to last completion
-     - 281
+     - 282
      - ``make test TESTS=bit_budget``
    * - The same jobs in the unit testbench, through the memory unit
-     - 282
+     - 283
      - ``make test TESTS=bit_budget_unit_amber``
    * - Of these, the deinterleave of 1,200 LLRs, issue to completion
-     - 187
+     - 188
      - ``make test TESTS=bit_budget_unit_amber``
    * - Descramble of 900 bits, after the deinterleave
      - 51

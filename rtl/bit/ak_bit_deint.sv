@@ -150,10 +150,19 @@ module ak_bit_deint
   logic    [    RUN_W-1:0] wr_limit;
 
   assign wr_e0 = rho_r[2:0] & esize_mask_r;
+
+  // Run limits by first element, built from the registered shape in the
+  // cycle after the start. No run fires before the cycle after that.
+  logic [7:0][RUN_W-1:0] limit_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < 8; e++) begin
+      limit_r[e] <= run_limit(3'(e), esize_log_r, stride_r);
+    end
+  end
+
   assign wr_limit = (layout_r != LAYOUT_OUTPUT) ? RUN_W'(BEAT_LLRS)
-                  : diag_r ? RUN_W'(DIAG_RUN) : run_limit(
-      wr_e0, esize_log_r, stride_r
-  );
+                  : diag_r ? RUN_W'(DIAG_RUN) : limit_r[wr_e0];
   assign wr_avail = ib_llrs_r - RUN_W'(in_lane_r);
   assign col_left = col_len_r - rho_r;
 
@@ -213,9 +222,7 @@ module ak_bit_deint
 
   assign rd_e0 = u_r[2:0] & esize_mask_r;
   assign rd_limit = (layout_r != LAYOUT_INPUT) ? RUN_W'(BEAT_LLRS)
-                  : diag_r ? RUN_W'(DIAG_RUN) : run_limit(
-      rd_e0, esize_log_r, stride_r
-  );
+                  : diag_r ? RUN_W'(DIAG_RUN) : limit_r[rd_e0];
 
   always_comb begin
     rd_len = lane_room;
@@ -260,6 +267,14 @@ module ak_bit_deint
   logic                             p1_end_r;
   logic                             p1_final_r;
 
+  logic                             pr_valid_r;
+  logic [    RUN_W-1:0]             pr_adv_r;
+  logic [   LANE_W-1:0]             pr_lane_r;
+  logic [BEAT_LLRS-1:0][LANE_W-1:0] pr_ram_r;
+  logic                             pr_zero_r;
+  logic                             pr_end_r;
+  logic                             pr_final_r;
+
   logic                             p2_valid_r;
   logic [    RUN_W-1:0]             p2_adv_r;
   logic [   LANE_W-1:0]             p2_lane_r;
@@ -279,6 +294,13 @@ module ak_bit_deint
   logic [  NUM_RAM-1:0][RAM_AW-1:0] ram_addr;
   logic [  NUM_RAM-1:0][ LLR_W-1:0] ram_wdata;
   logic [  NUM_RAM-1:0][ LLR_W-1:0] ram_rdata;
+
+  // Requests are registered before the RAMs, so a write lands one cycle
+  // after its run and a read is one stage deeper.
+  logic [  NUM_RAM-1:0]             ram_ce_r;
+  logic [  NUM_RAM-1:0]             ram_we_r;
+  logic [  NUM_RAM-1:0][RAM_AW-1:0] ram_addr_r;
+  logic [  NUM_RAM-1:0][ LLR_W-1:0] ram_wdata_r;
 
   // RAM and address of each lane of the write run and of the read run
   logic [BEAT_LLRS-1:0][LANE_W-1:0] wr_ram;
@@ -348,16 +370,22 @@ module ak_bit_deint
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    ram_we_r    <= ram_we;
+    ram_addr_r  <= ram_addr;
+    ram_wdata_r <= ram_wdata;
+  end
+
   for (genvar b = 0; b < NUM_RAM; b++) begin : g_ram
     ak_ram_sp #(
         .DEPTH(RAM_DEPTH),
         .WIDTH(LLR_W)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_ce   (ram_ce[b]),
-        .i_we   (ram_we[b]),
-        .i_addr (ram_addr[b]),
-        .i_wdata(ram_wdata[b]),
+        .i_ce   (ram_ce_r[b]),
+        .i_we   (ram_we_r[b]),
+        .i_addr (ram_addr_r[b]),
+        .i_wdata(ram_wdata_r[b]),
         .o_rdata(ram_rdata[b])
     );
   end
@@ -425,7 +453,9 @@ module ak_bit_deint
       ib_valid_r <= 1'b0;
       tb_valid_r <= 1'b0;
       p1_valid_r <= 1'b0;
+      pr_valid_r <= 1'b0;
       p2_valid_r <= 1'b0;
+      ram_ce_r   <= '0;
       table_r    <= 1'b0;
       misses_r   <= '0;
     end else begin
@@ -458,7 +488,9 @@ module ak_bit_deint
         misses_r <= misses_r + 1'b1;
       end
       p1_valid_r <= rd_fire;
-      p2_valid_r <= p1_valid_r;
+      pr_valid_r <= p1_valid_r;
+      p2_valid_r <= pr_valid_r;
+      ram_ce_r   <= ram_ce;
       if ((phase_r == PH_DRAIN) && p2_valid_r && p2_final_r) begin
         phase_r <= PH_DONE;
       end
@@ -510,6 +542,12 @@ module ak_bit_deint
       p1_base_r    <= '0;
       p1_end_r     <= 1'b0;
       p1_final_r   <= 1'b0;
+      pr_adv_r     <= '0;
+      pr_lane_r    <= '0;
+      pr_ram_r     <= '0;
+      pr_zero_r    <= 1'b0;
+      pr_end_r     <= 1'b0;
+      pr_final_r   <= 1'b0;
       p2_adv_r     <= '0;
       p2_lane_r    <= '0;
       p2_ram_r     <= '0;
@@ -664,12 +702,19 @@ module ak_bit_deint
       p1_k_r <= k0_r;
       p1_e0_r <= rd_e0;
 
-      p2_adv_r <= p1_adv_r;
-      p2_lane_r <= p1_lane_r;
-      p2_ram_r <= rd_ram;
-      p2_zero_r <= p1_len_r == '0;
-      p2_end_r <= p1_end_r;
-      p2_final_r <= p1_final_r;
+      pr_adv_r <= p1_adv_r;
+      pr_lane_r <= p1_lane_r;
+      pr_ram_r <= rd_ram;
+      pr_zero_r <= p1_len_r == '0;
+      pr_end_r <= p1_end_r;
+      pr_final_r <= p1_final_r;
+
+      p2_adv_r <= pr_adv_r;
+      p2_lane_r <= pr_lane_r;
+      p2_ram_r <= pr_ram_r;
+      p2_zero_r <= pr_zero_r;
+      p2_end_r <= pr_end_r;
+      p2_final_r <= pr_final_r;
 
       if (p2_valid_r) begin
         ob_r <= p2_end_r ? '0 : ob_merged;
@@ -689,6 +734,11 @@ module ak_bit_deint
     a_one_lane_per_ram :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) ram_hits[b] <= RUN_W'(1));
   end
+
+  // The run limits are one cycle behind the shape
+  a_no_run_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    start_deint |=> !wr_fire && !rd_fire);
 
   a_write_run_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) wr_fire |-> wr_len != '0);

@@ -53,7 +53,7 @@ module ak_bit_oq
     end
   end
 
-  // Three beats can be in the producers' pipelines when space is granted
+  // Four beats can be in the producers' pipelines when space is granted
   assign o_space = count_r <= (OQ_AW + 1)'(OQ_DEPTH - 4);
   assign o_empty = count_r == '0;
 

@@ -2,11 +2,12 @@
 # =============================================================================
 # synth.sh : full-design synthesis at the ASAP7 slow corner
 # =============================================================================
-# Usage: tools/synth.sh [FILELIST [TOP]]
+# Usage: tools/synth.sh [FILELIST [TOP [MARGIN_PS]]]
 set -euo pipefail
 
 filelist=${1:-rtl/ak_top.f}
 top=${2:-ak_top}
+margin=${3:-0}
 sdc=syn/ak_top.sdc
 out=build/infra/synth
 platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
@@ -17,6 +18,16 @@ for file in "$filelist" "$sdc" syn/ram/ak_ram_sp.sv; do
   [[ -f $file ]] || { echo "synth: $file not found" >&2; exit 2; }
 done
 [[ -d $libdir ]] || { echo "synth: ASAP7 platform not found at $platform" >&2; exit 2; }
+
+# A margin makes the build aim at the period less the margin, so that the
+# slack printed at the real clock shows where the margin is not reached.
+figures=()
+if ((margin > 0)); then
+  out=build/infra/synth_margin
+  period=$(awk '$1 == "set" && $2 == "clk_period" { print $3 }' "$sdc")
+  [[ -n $period ]] || { echo "synth: no clk_period in $sdc" >&2; exit 2; }
+  figures=(--figures "aim $(awk -v p="$period" -v m="$margin" 'BEGIN { printf "%.4f", (p - m) / p }')")
+fi
 mkdir -p "$out"
 
 # -----------------------------------------------------------------------------
@@ -55,6 +66,7 @@ gatesyn --top "$top" "${libs[@]}" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
   --dont-use 'SDF*' --dont-use 'ICG*' \
   --same-polarity \
+  "${figures[@]}" \
   --threads "$(nproc)" \
   --stages "$out/stages" \
   --stat "$out/$top.stat" \

@@ -11,3 +11,9 @@ timing:
 	@$(TIMING) $(TOP) $(TIMING_MARGIN)
 	@python3 syn/path_groups.py --margin $(TIMING_MARGIN) $(BUILD)/timing/$(TOP).ends \
 	  | tee $(BUILD)/timing/$(TOP).groups
+
+# Whole design built for the period less the margin; its slack at the real
+# clock falls under the margin only where the logic cannot reach it
+.PHONY: synth-margin
+synth-margin:
+	@$(SYNTH) $(TOP_F) $(TOP) $(TIMING_MARGIN)

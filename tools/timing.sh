@@ -2,14 +2,14 @@
 # =============================================================================
 # timing.sh : late paths of the synthesized netlist, slow corner
 # =============================================================================
-# Usage: tools/timing.sh [TOP [MARGIN_PS]]
+# Usage: tools/timing.sh [TOP [MARGIN_PS [NETLIST [OUT]]]]
 set -euo pipefail
 
 top=${1:-ak_top}
 margin=${2:-278}
 sdc=syn/ak_top.sdc
-netlist=build/infra/synth/$top.v
-out=build/timing
+netlist=${3:-build/infra/synth/$top.v}
+out=${4:-build/timing}
 libdir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
 
 command -v gatesyn >/dev/null || { echo "timing: gatesyn not found" >&2; exit 2; }

@@ -17,3 +17,10 @@ timing:
 .PHONY: synth-margin
 synth-margin:
 	@$(SYNTH) $(TOP_F) $(TOP) $(TIMING_MARGIN)
+
+# The same list for the netlist of make synth-margin
+.PHONY: timing-margin
+timing-margin:
+	@$(TIMING) $(TOP) $(TIMING_MARGIN) $(BUILD)/infra/synth_margin/$(TOP).v $(BUILD)/timing_margin
+	@python3 syn/path_groups.py --margin $(TIMING_MARGIN) $(BUILD)/timing_margin/$(TOP).ends \
+	  | tee $(BUILD)/timing_margin/$(TOP).groups

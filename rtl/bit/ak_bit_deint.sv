@@ -102,6 +102,19 @@ module ak_bit_deint
     return limit;
   endfunction
 
+  // Every limit as a constant table indexed by {esize_log, stride, e0}
+  localparam int unsigned LIMIT_KEYS = 256;
+
+  function automatic logic [LIMIT_KEYS-1:0][RUN_W-1:0] limit_table();
+    logic [LIMIT_KEYS-1:0][RUN_W-1:0] table_out;
+    for (int k = 0; k < LIMIT_KEYS; k++) begin
+      table_out[k] = run_limit(3'(k), 2'(k >> 6), 3'(k >> 3));
+    end
+    return table_out;
+  endfunction
+
+  localparam logic [LIMIT_KEYS-1:0][RUN_W-1:0] LIMITS = limit_table();
+
   // ===========================================================================
   // Job shape
   // ===========================================================================
@@ -151,13 +164,13 @@ module ak_bit_deint
 
   assign wr_e0 = rho_r[2:0] & esize_mask_r;
 
-  // Run limits by first element, built from the registered shape in the
-  // cycle after the start. No run fires before the cycle after that.
+  // Run limits by first element, read from the shape in the cycle after the
+  // start. No run fires before the cycle after that.
   logic [7:0][RUN_W-1:0] limit_r;
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < 8; e++) begin
-      limit_r[e] <= run_limit(3'(e), esize_log_r, stride_r);
+      limit_r[e] <= LIMITS[{esize_log_r, stride_r, 3'(e)}];
     end
   end
 

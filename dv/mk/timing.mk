@@ -24,3 +24,8 @@ timing-margin:
 	@$(TIMING) $(TOP) $(TIMING_MARGIN) $(BUILD)/infra/synth_margin/$(TOP).v $(BUILD)/timing_margin
 	@python3 syn/path_groups.py --margin $(TIMING_MARGIN) $(BUILD)/timing_margin/$(TOP).ends \
 	  | tee $(BUILD)/timing_margin/$(TOP).groups
+
+# One unit alone with the margin, as make synth-margin-vit
+synth-margin-%:
+	@[[ -f rtl/$*/ak_$*.f ]] || { echo "synth-margin: rtl/$*/ak_$*.f not found" >&2; exit 1; }
+	@$(SYNTH) rtl/$*/ak_$*.f ak_$* $(TIMING_MARGIN)

@@ -577,12 +577,17 @@ figures. Both tests fail above 450 cycles.
      - ``make test TESTS=bit_budget_unit_amber``
 
 Synthesis of ak_bit alone at the ASAP7 slow corner (``make synth-bit``)
-gives 90,271 cells, 17,149 of them registers, and meets the 2.78 ns clock
-with 59 ps to spare by the synthesis estimate of wires, clock tree and port
-buffers. No layout has been run. The deinterleaver RAMs are below the
-smallest macro, so the RAM wrapper builds them from flip-flops, 12,288 bits
-of the registers. The latest path runs from the deinterleaver's job shape
-through the write run length to ``rd_ready`` of port IN.
+gives 86,766 cells, 17,476 of them registers, and meets the 2.78 ns clock by
+the synthesis estimate of wires, clock tree and port buffers. Synthesis trades
+spare time for area up to the clock, so the unit is also built for the period
+less a tenth of it (``make synth-margin-bit``). That build meets the clock
+with 282 ps to spare, above the 278 ps margin, with 86,669 cells. No layout
+has been run. The deinterleaver RAMs are below the smallest macro, so the RAM
+wrapper builds them from flip-flops, 12,288 bits of the registers. The
+deinterleaver registers its RAM requests, and reads the run limit of each
+first element from a constant table of every job shape, one cycle after the
+start. The latest path of the margin build runs from the write run's input
+lane (``in_lane_r``) to the stream request output ``o_strm_req``.
 
 6 Requests that meet
 ====================

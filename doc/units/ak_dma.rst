@@ -1,0 +1,478 @@
+.. ============================================================================
+.. ak_dma.rst : AXI4 DMA unit specification
+.. ============================================================================
+
+==============================
+ak_dma AXI4 DMA Unit
+==============================
+
+1 Design
+========
+
+ak_dma moves data between system memory, reached through a 128-bit AXI4
+manager, and the data banks, reached through the two DMA stream ports of the
+bank crossbar. A job of the DMA unit is one descriptor. It names one bank
+through its descriptor slot 0, whose address generator produces the bank
+addresses, and one system memory byte address in its first parameter word.
+The direction is the direction of the bank: a descriptor that writes the bank
+reads system memory over AR and R, and a descriptor that reads the bank
+writes system memory over AW, W and B.
+
+Each of the eight contexts has its own descriptor queue of two entries. The
+oldest descriptor of a context, its head, is the only one of that context
+that moves data. The heads of different contexts run at the same time, with
+these limits:
+
+* a head that writes a bank connects to the DMA to-bank port, which holds any
+  number of banks at once, so every context can have one such head running,
+* a head that reads a bank connects to the DMA from-bank port, which holds
+  one bank, so one such head at a time moves data, and the others wait for
+  the port,
+* at most eight read bursts and eight write bursts of running descriptors
+  are outstanding on AXI in all.
+
+Every AXI burst carries the context number as its ID. The subordinate returns
+read data and write responses in order within an ID, so the unit matches each
+response to its context without a tag table. Beats and responses still owed
+to bursts of aborted descriptors are discarded by a count per ID.
+
+The unit is made of five modules: ``ak_dma`` (top and AXI assertions),
+``ak_dma_queue`` (descriptor queues and configuration checks),
+``ak_dma_ctx`` (head sequencing, tickets, stream control, completion, abort
+requests and kill), ``ak_dma_rd`` (AR, R and the bank write stage) and
+``ak_dma_wr`` (AW, W and B). The types are in ``ak_dma_pkg`` and the file
+list is ``rtl/dma/ak_dma.f``.
+
+2 Ports
+=======
+
+The following table lists the ports. The two stream ports are indexed
+to-bank = 0 and from-bank = 1, in ``port_e`` order. The AXI ports have the
+names of the top level (section 2.4 of the interface specification).
+
+.. list-table:: ak_dma ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - Clock and synchronous active-low reset, which also resets the AXI
+       interface
+   * - ``i_job_valid``
+     - in
+     - logic
+     - A job is offered
+   * - ``i_job``
+     - in
+     - ``job_t``
+     - The job
+   * - ``o_job_ready``
+     - out
+     - logic
+     - The queue of the context ``i_job.ctx`` has a free entry. A register
+       per context, selected by ``i_job.ctx``, low while ``i_rst_n`` is low.
+   * - ``o_idle``
+     - out
+     - logic
+     - Registered. No descriptor is queued or running in any context and no
+       completion is pending.
+   * - ``i_bank_stat[16]``
+     - in
+     - ``bank_stat_t``
+     - Bank status from ak_mem, ``ticket_serve`` used
+   * - ``o_strm_req[2]``, ``i_strm_rsp[2]``, ``o_strm_ctl[2]``
+     - out, in, out
+     - stream types
+     - To-bank and from-bank stream ports
+   * - ``o_wr_bank``
+     - out
+     - 4 bits
+     - Registered. Bank of the beat on the to-bank port, and the bank whose
+       ``wr_ready``, ``idle`` and ``fault`` the port shows
+   * - ``o_cpl_valid``, ``o_cpl``, ``i_cpl_ready``
+     - out, out, in
+     - logic, ``cpl_t``, logic
+     - Completion record, held until taken
+   * - ``i_kill``, ``o_kill_ack``
+     - in, out
+     - ``kill_t``, logic
+     - Kill of a set of groups and its registered acknowledge (section 6)
+   * - ``o_abort``
+     - out
+     - ``abort_req_t``
+     - Registered abort request for an error response (section 5.6)
+   * - ``i_stop``
+     - in
+     - logic
+     - No new AXI burst is issued while high (section 7)
+   * - ``o_axi_idle``
+     - out
+     - logic
+     - Registered. No AXI transaction is offered or outstanding (section 7).
+   * - ``o_axi_*``, ``i_axi_*``
+     - out, in
+     - AXI4
+     - AXI4 manager, 32-bit address, 128-bit data, 4-bit ID
+
+3 Jobs
+======
+
+3.1 Operation and parameters
+----------------------------
+
+The DMA unit has one operation. The op code is the funct7 field of the
+``issue`` instruction.
+
+.. list-table:: Operations
+   :header-rows: 1
+
+   * - Op
+     - Name
+     - Descriptors
+     - Description
+   * - 0x00
+     - MOVE
+     - slot 0
+     - Move N complex words between system memory at byte address A and the
+       bank of descriptor slot 0, in the direction of that descriptor
+
+The job's fields are used as shown below. Parameter words 1 to 3 and the
+descriptor slots 1 to 3 are not used.
+
+.. list-table:: Job fields
+   :header-rows: 1
+
+   * - Field
+     - Use
+   * - ``desc[0]``
+     - The bank stream, in any address mode. ``dir`` = 1 (bank written)
+       moves system memory to the bank, ``dir`` = 0 (bank read) moves the
+       bank to system memory.
+   * - ``desc[0].count``
+     - N, the number of complex words, 1 to 1,024, with 0 meaning 1,024
+   * - ``param[0]``
+     - A, the system memory byte address of the first word, a multiple of 16
+   * - ``ctx``
+     - Queue, AXI ID and result slot context
+   * - ``group``, ``epoch``
+     - Kill match, abort request and completion record
+   * - ``armed``, ``deadline``
+     - Rank of the descriptor (section 4.2)
+   * - ``slot``
+     - Result slot of the completion record
+
+3.2 Configuration checks
+------------------------
+
+A descriptor is refused when any of the following holds:
+
+* the op code is not MOVE,
+* ``desc_valid`` is not exactly 0001 (slot 0 alone),
+* A is not a multiple of 16,
+* the transfer passes the top of the address space, A + 4N > 2^32.
+
+A refused descriptor moves no data and issues no AXI burst. When
+``desc_valid[0]`` is set it waits for its bank ticket like any descriptor,
+sends ``load`` and, in the next cycle, ``drop`` on the port of its
+descriptor's direction, so the bank's serving count advances, and then
+completes with ``CST_ERROR``. Otherwise it completes with ``CST_ERROR`` as
+soon as it is the head of its queue. A refused descriptor that reads the
+bank also waits for the from-bank port.
+
+3.3 Data movement and byte order
+--------------------------------
+
+Let B = ceil(N / 4), the number of 16-byte beats. Beat k (k = 0 to B - 1)
+covers system memory bytes A + 16k to A + 16k + 15. Element e of the bank
+stream (section 3.1 of the memory unit document) is the complex word at
+system memory bytes A + 4e to A + 4e + 3, little-endian, so I is in the
+bytes at A + 4e and A + 4e + 1 and Q in the two above. Element e travels in
+beat e div 4, lane e mod 4, and lane j is bits 32j + 31 to 32j of the AXI
+data bus.
+
+For a descriptor that writes the bank, beat k is read with a full 16 bytes.
+Every lane whose element number is below N is written to the bank. Lanes of
+the last beat at or above N are dropped, and their write mask bits are
+clear.
+
+For a descriptor that reads the bank, the bank's read beats are sent in
+order as AXI write beats. WSTRB bits 4j + 3 to 4j are set exactly for the
+lanes whose ``rd_mask`` bit is set, so only the last beat can be partial,
+and bytes outside the N words are never written.
+
+3.4 Completion record
+---------------------
+
+Every descriptor that is not killed completes once, in queue order within its
+context. The record carries ``unit`` = 5 (DMA), and the job's ``ctx``,
+``group``, ``epoch`` and ``slot``. The status and result words are the
+following.
+
+.. list-table:: Completion status
+   :header-rows: 1
+
+   * - Status
+     - Condition
+     - Result word 0
+   * - ``CST_DONE``
+     - Every element reached the bank, or every write burst received an
+       OKAY or EXOKAY response
+     - N
+   * - ``CST_ERROR``
+     - Refused (section 3.2)
+     - 0
+   * - ``CST_BOUNDS``
+     - The bank port reported ``fault``
+     - 0
+   * - ``CST_ABORTED``
+     - A read beat or write response of the descriptor carried SLVERR or
+       DECERR (section 5.6)
+     - 0
+
+Result word 1 is zero. A completion posts the DMA event to the context, as
+the scheduler does for every completion of unit 5.
+
+4 Queues and start
+==================
+
+4.1 Queues
+----------
+
+A job is taken when ``i_job_valid`` and ``o_job_ready`` are both high, and
+enters the queue of its context ``ctx``. Each queue holds two descriptors in
+issue order. ``o_job_ready`` is the registered not-full flag of the queue of
+``i_job.ctx``, so a full queue of one context never blocks another. A job of a
+group named by a valid ``i_kill`` is taken and discarded.
+
+4.2 Rank
+--------
+
+Where descriptors of several contexts compete for one resource, the head
+with the earliest deadline wins. An armed head ranks before an unarmed one,
+two armed heads compare as ``deadline_a - deadline_b`` taken as a signed
+32-bit number, and a tie, or two unarmed heads, goes to the lower context
+number. The rank between heads is registered, so a new head competes with
+its rank from the cycle after it becomes the head. The resources are the AR
+channel, the from-bank port and the load pulse of the to-bank port.
+
+4.3 Start and stream control
+----------------------------
+
+A head is ready when ``i_bank_stat[desc[0].bank].ticket_serve`` equals
+``ticket[0]``. The compare is registered. A ready head that writes the bank
+sends ``load`` with its descriptor on the to-bank port. A ready head that
+reads the bank waits until no other head holds the from-bank port, and then
+sends ``load`` on that port. One ``load`` or ``drop`` is sent per port per
+cycle. Where several heads need the to-bank port in one cycle, a pending
+``drop`` goes first (lowest context), then a ``load`` by rank.
+
+A job with ``fast`` set is only offered while ``o_idle`` is high. ak_mem has
+already loaded its port, so the head sends no ``load``, and it starts in the
+cycle after it is taken.
+
+A head that writes the bank sends ``drop`` once its last element has been
+taken by the to-bank port and the port, with ``o_wr_bank`` set to its bank,
+shows ``idle``. A head that reads the bank sends ``drop`` once the port has
+delivered its last beat (``rd_last``) and shows ``idle``. The from-bank port
+is free for another head from the cycle after that drop, while the head
+still waits for its write responses.
+
+4.4 To-bank port sharing
+------------------------
+
+Read data of all contexts passes through one bank write stage. The stage
+holds one beat and ``o_wr_bank`` names that beat's bank, so the beat is
+written to the bank of its own descriptor. When the stage has taken the last
+beat of a descriptor, it keeps ``o_wr_bank`` on that bank until the port
+shows ``idle`` or ``fault``, and takes no other beat meanwhile. ``fault`` of
+a to-bank stream is seen while the stage holds a beat of that bank or waits
+for its ``idle``.
+
+5 AXI transfers
+===============
+
+5.1 Burst split
+---------------
+
+A descriptor's B beats are moved in INCR bursts with AxSIZE = 4 (16 bytes).
+Burst i starts at address a_i, with a_0 = A, and has
+
+   L_i = min(16, beats not yet requested, 256 - a_i[11:4])
+
+beats, so it never crosses a 4 KB boundary, and a_(i+1) = a_i + 16 L_i.
+AxLEN = L_i - 1, AxBURST = 1 (INCR) and AxID = ``ctx``. The bursts of one
+descriptor are issued in address order.
+
+5.2 Issue
+---------
+
+A head that writes the bank issues its read bursts on AR from the cycle after
+its ``load``. A head that holds the from-bank port issues its write bursts on
+AW from the cycle after its ``load``. A burst is offered in a register, and an
+offered burst stays unchanged until it is accepted. One AR and one AW are
+loaded per cycle at most. A read burst is issued only while all of the
+following hold:
+
+* ``i_stop`` is low,
+* fewer than eight read bursts of running descriptors have data still owed,
+* the owed read count of the context (section 5.4) is below 128,
+* the head ranks first among the heads that could issue.
+
+A write burst is issued only while ``i_stop`` is low, fewer than eight write
+bursts of running descriptors wait for their response, the owed write count
+of the context is below 8, and fewer than eight bursts have write data still
+to send. Counts are updated when a burst is loaded into the register.
+
+5.3 Read data and write data
+----------------------------
+
+``o_axi_rready`` is a register, high while the read buffer (four beats) can
+take a beat and a read beat is owed to any ID. A taken read beat with ID c is
+handled in this order: if the owed read count of c is not zero, the beat is
+discarded and the count decremented, and otherwise it is the next beat of the
+head of context c. A beat with RRESP of SLVERR or DECERR is not written.
+
+Write beats are sent in the order of the AW bursts. A burst's beats are
+offered only after its AW has been offered, and WLAST is set on beat L_i of
+each burst. Bank beats pass through a four-beat buffer. ``o_axi_wvalid`` and
+the W payload come from a register and stay unchanged until accepted.
+
+5.4 Owed counts
+---------------
+
+The unit keeps, per ID, an owed read count (beats, 8 bits) and an owed write
+count (responses, 4 bits). When a running descriptor stops early (kill,
+bank fault or error response), every beat still owed to its issued read
+bursts is added to the owed read count of its context, and every response
+still owed to its issued write bursts is added to the owed write count. A
+burst that is offered but not yet accepted counts as issued. The write bursts
+of the stopped descriptor whose AW has been offered are completed on W with
+all strobes zero, except a beat already offered on W, which stays unchanged
+until accepted. A response on an ID is matched against the owed count before
+it is matched to a running descriptor, so a late response of an aborted
+burst never completes or aborts a transfer of a later descriptor on that ID,
+whatever its response code.
+
+``o_axi_bready`` is a register, high while a write response is owed to any
+ID. A response with no running burst and no owed count on its ID is a
+protocol error of the subordinate and is flagged by an assertion.
+
+5.5 Completion
+--------------
+
+A head that writes the bank completes after its drop. A head that reads the
+bank completes after its drop, once every one of its write bursts has
+received its response.
+Completion records go through one output register, held until
+``i_cpl_ready``. Where several heads complete in the same cycle, the lowest
+context goes first. The next descriptor of a context becomes its head in the
+cycle after its head's record enters the register.
+
+5.6 Error responses
+-------------------
+
+A read beat or write response of a running descriptor with SLVERR or DECERR
+(``resp[1]`` set) stops that descriptor as in section 5.4, drops its port and
+completes it with ``CST_ABORTED``. It also requests an abort of the
+descriptor's group with ``o_abort``, cause DMA and the epoch carried by the
+descriptor, which is the epoch its bursts were issued under. Requests of
+several contexts are sent one per cycle, lowest context first. A response
+discarded by an owed count requests nothing. Descriptors of other contexts
+continue.
+
+6 Kill
+======
+
+``i_kill`` is registered, and the unit acts one cycle after it rises. While
+the registered kill names group g:
+
+* every queued descriptor of g is removed without a completion,
+* every head of g stops as in section 5.4, without a completion, and every
+  head of g that has loaded a port sends ``drop`` on it,
+* the read and write buffers discard the beats of the stopped heads.
+
+A job of a killed group offered while ``i_kill`` is high is taken and
+discarded. ``o_kill_ack`` is a register, high while ``i_kill.valid`` is high
+and, in the cycle before, the registered kill was valid and no descriptor of
+its groups was queued, running or waiting for a ``drop``. The acknowledge
+bound is 16 cycles from the rise of ``i_kill.valid``, and an assertion
+checks it. Drops on the from-bank port and on the to-bank port are sent in
+parallel, one per port per cycle, so the bound holds with every context
+holding a port.
+
+Owed counts and the zero-strobe write beats of killed bursts outlive the
+kill and do not delay the acknowledge. Descriptors of other groups continue.
+
+7 Stop, idle and reset
+======================
+
+``i_stop`` comes from ``CTRL.DMA_STOP``. While it is high no burst is loaded
+into the AR or AW register. Bursts already offered or accepted complete, with
+their write data and their responses. Descriptors are still taken, and heads
+still load their ports.
+
+``o_axi_idle`` is high when no AR or AW is offered, no write beat is still to
+be sent, no read beat and no write response is owed to any ID (running or
+owed count), and the read buffer is empty. It reaches ``STATUS.DMA_IDLE``.
+To reset the block alone without the subordinate, software sets
+``DMA_STOP``, waits for ``DMA_IDLE`` and then asserts ``i_rst_n``.
+
+``i_rst_n`` clears the queues, the heads, the owed counts and every AXI
+register. While ``i_rst_n`` is low, and in the cycle in which it is first
+sampled low, ``o_job_ready``, ``o_cpl_valid``, every ``load`` and ``drop``,
+every AXI valid, ``o_axi_rready`` and ``o_axi_bready`` are low. The
+subordinate must be reset with the block.
+
+8 Meeting requests
+==================
+
+The following table gives the outcome where two requests meet.
+
+.. list-table:: Requests that meet
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Read data of two contexts
+     - Taken in arrival order, each written to its own head's bank
+   * - A response and the kill of its descriptor in one cycle
+     - The response is taken as owed and discarded
+   * - An error response and the kill of its group
+     - No completion. The abort request, if sent, names the old epoch and
+       is ignored by the scheduler.
+   * - A write response of an aborted burst and a new write on that ID
+     - The owed count takes the first response on the ID
+   * - ``DMA_STOP`` set while a burst is offered
+     - The offered burst stays until accepted
+   * - Two descriptors on one bank, of any contexts
+     - Bank ticket order
+   * - Two error responses of different contexts in one cycle
+     - Both descriptors stop, and the two abort requests go out in
+       consecutive cycles
+
+9 Performance
+=============
+
+A head that writes the bank takes one AXI read beat per cycle while the
+subordinate delivers one and its bank accepts one. A head that reads the bank
+sends one write beat per cycle while its bank delivers one and the
+subordinate accepts one. Eight outstanding 16-beat bursts cover a read
+latency of up to 128 cycles at full rate. A read head and a write head run
+at full rate at the same time. Each descriptor that writes the bank adds a
+few cycles at its end, in which the bank write stage waits for ``idle``.
+
+10 Verification
+===============
+
+The unit testbench (``dv/unit/dma``) connects ak_dma to an AXI subordinate
+model with random latency, backpressure on every channel, responses out of
+order across IDs and in order within an ID, SLVERR and DECERR injection and
+a reset with the unit, and to a bank model with tickets, load, drop, idle,
+fault, read prefetch and write backpressure. Expected memory and bank
+contents, completion records and abort requests come from a model written
+from this document in the testbench. The tests are listed in
+``dv/tests/lists/dma.list``.

@@ -20,12 +20,25 @@ class ak_axi_mem;
 
   // Knobs
   int         ready_pct;
+  int         start_pct;
   int         latency_min;
   int         latency_max;
   int         error_pct;
   bit [31:0]  error_lo;
   bit [31:0]  error_hi;
   bit [1:0]   error_resp;
+
+  // IDs whose responses are held back, and error injection on the n-th
+  // burst of a channel counted from now (0 is the next one, -1 is off)
+  bit [15:0]  hold_ids;
+  int         error_ar_at;
+  int         error_aw_at;
+  bit [1:0]   error_at_resp;
+
+  // Accepted bursts in order, for checks of the burst split
+  axi_burst_t ar_log[$];
+  axi_burst_t aw_log[$];
+  bit         keep_log;
 
   // Counts
   int unsigned reads;
@@ -39,11 +52,13 @@ class ak_axi_mem;
   axi_burst_t r_queue[$];
   int         r_active;
   longint     now;
+  int         max_reads_open;
 
   function new(virtual ak_axi_if vif, int ready_pct, int latency_min, int latency_max,
                int error_pct);
     this.vif         = vif;
     this.ready_pct   = ready_pct;
+    this.start_pct   = 80;
     this.latency_min = latency_min;
     this.latency_max = latency_max;
     this.error_pct   = error_pct;
@@ -51,6 +66,18 @@ class ak_axi_mem;
     this.error_hi    = 32'h0;
     this.error_resp  = 2'b10;
     this.r_active    = -1;
+    this.error_ar_at = -1;
+    this.error_aw_at = -1;
+    this.error_at_resp = 2'b11;
+  endfunction
+
+  // Read bursts accepted and not yet answered in full
+  function int reads_open();
+    return r_queue.size();
+  endfunction
+
+  function int writes_open();
+    return aw_queue.size() + b_queue.size();
   endfunction
 
   // Addresses in [lo, hi] answer with resp (SLVERR 2'b10, DECERR 2'b11)
@@ -79,6 +106,21 @@ class ak_axi_mem;
     b_queue.delete();
     r_queue.delete();
     r_active = -1;
+    hold_ids = '0;
+  endfunction
+
+  // The oldest entry of a queue that is due, whose ID is not held and has no
+  // older entry in the queue, so that IDs overtake each other and never
+  // themselves
+  function int pick_due(ref axi_burst_t queue[$]);
+    for (int n = 0; n < queue.size(); n++) begin
+      bit older_same_id = 0;
+      for (int k = 0; k < n; k++) begin
+        if (queue[k].id == queue[n].id) older_same_id = 1;
+      end
+      if (!older_same_id && !hold_ids[queue[n].id] && queue[n].due <= now && chance(start_pct)) return n;
+    end
+    return -1;
   endfunction
 
   function bit [127:0] read_beat(bit [31:0] addr);
@@ -124,18 +166,21 @@ class ak_axi_mem;
     axi_burst_t burst;
     int        pick;
     bit        r_hold;
+    int        b_pick;
 
     awready_now = 0;
     wready_now  = 0;
     arready_now = 0;
     bvalid_now  = 0;
     rvalid_now  = 0;
+    b_pick      = -1;
     forever begin
       @(vif.cb);
       now++;
 
       if (!vif.cb.rst_n) begin
         flush();
+        b_pick      = -1;
         awready_now = 0;
         wready_now  = 0;
         arready_now = 0;
@@ -156,9 +201,12 @@ class ak_axi_mem;
         burst.addr = vif.cb.awaddr;
         burst.len  = vif.cb.awlen;
         burst.resp = pick_resp(vif.cb.awaddr);
+        if (error_aw_at == 0) burst.resp = error_at_resp;
+        if (error_aw_at >= 0) error_aw_at--;
         burst.beat = 0;
         burst.due  = 0;
         aw_queue.push_back(burst);
+        if (keep_log) aw_log.push_back(burst);
       end
 
       // Write data; a beat that arrives ahead of its address waits in wready
@@ -185,7 +233,9 @@ class ak_axi_mem;
 
       // Write response
       if (bvalid_now && vif.cb.bready) begin
-        burst = b_queue.pop_front();
+        burst = b_queue[b_pick];
+        b_queue.delete(b_pick);
+        b_pick = -1;
         if (burst.resp != 2'b00) error_responses++;
       end
 
@@ -195,9 +245,13 @@ class ak_axi_mem;
         burst.addr = vif.cb.araddr;
         burst.len  = vif.cb.arlen;
         burst.resp = pick_resp(vif.cb.araddr);
+        if (error_ar_at == 0) burst.resp = error_at_resp;
+        if (error_ar_at >= 0) error_ar_at--;
         burst.beat = 0;
         burst.due  = due_time();
         r_queue.push_back(burst);
+        if (keep_log) ar_log.push_back(burst);
+        if (r_queue.size() > max_reads_open) max_reads_open = r_queue.size();
         reads++;
       end
 
@@ -219,23 +273,17 @@ class ak_axi_mem;
       wready_now  = chance(ready_pct) && aw_queue.size() > 0;
       arready_now = chance(ready_pct);
 
-      bvalid_now = b_queue.size() > 0 && b_queue[0].due <= now;
+      // A response offered stays on the bus until taken
+      if (b_pick < 0) b_pick = pick_due(b_queue);
+      bvalid_now = b_pick >= 0;
       vif.cb.bvalid <= bvalid_now;
       if (bvalid_now) begin
-        vif.cb.bid   <= b_queue[0].id;
-        vif.cb.bresp <= b_queue[0].resp;
+        vif.cb.bid   <= b_queue[b_pick].id;
+        vif.cb.bresp <= b_queue[b_pick].resp;
       end
 
       // A new read burst may overtake older ones of other IDs, never its own
-      if (r_active < 0) begin
-        for (int n = 0; n < r_queue.size() && r_active < 0; n++) begin
-          bit older_same_id = 0;
-          for (int k = 0; k < n; k++) begin
-            if (r_queue[k].id == r_queue[n].id) older_same_id = 1;
-          end
-          if (!older_same_id && r_queue[n].due <= now && chance(80)) r_active = n;
-        end
-      end
+      if (r_active < 0) r_active = pick_due(r_queue);
       pick = r_active;
       rvalid_now = pick >= 0 && (r_hold || chance(ready_pct + (100 - ready_pct) / 2));
       vif.cb.rvalid <= rvalid_now;

@@ -90,6 +90,7 @@ module ak_dma_ctx
   logic        [  OWED_RD_W-1:0] owed_rd_r;
   logic        [  OWED_WR_W-1:0] owed_wr_r;
   logic                          abort_pend_r;
+  logic        [            1:0] settle_r;
   abort_req_t                    abort_r;
 
   logic                          to_bank;
@@ -152,8 +153,13 @@ module ak_dma_ctx
       end
       HS_WAIT: begin
         if (i_load_grant) begin
-          state_nxt = (status_r == CST_DONE) ? HS_RUN : HS_DROP;
+          state_nxt = (status_r == CST_DONE) ? HS_SETTLE : HS_DROP;
         end
+      end
+      // The load and the drop of the port's previous bank take effect in
+      // ak_mem two cycles later, and until then the port shows that bank
+      HS_SETTLE: begin
+        if (settle_r == '0) state_nxt = HS_RUN;
       end
       HS_RUN: begin
         if (to_bank ? i_rd_done : (bank_done_r && req_left_r == '0)) begin
@@ -185,10 +191,10 @@ module ak_dma_ctx
     // Kill frees the head, keeping only a drop that a loaded port still needs
     if (kill_head) begin
       case (state_r)
-        HS_RUN, HS_DROP: state_nxt = HS_KDROP;
-        HS_WAIT:         state_nxt = head_r.fast ? HS_KDROP : HS_EMPTY;
-        HS_KDROP:        state_nxt = i_drop_grant ? HS_EMPTY : HS_KDROP;
-        default:         state_nxt = HS_EMPTY;
+        HS_RUN, HS_DROP, HS_SETTLE: state_nxt = HS_KDROP;
+        HS_WAIT:                    state_nxt = head_r.fast ? HS_KDROP : HS_EMPTY;
+        HS_KDROP:                   state_nxt = i_drop_grant ? HS_EMPTY : HS_KDROP;
+        default:                    state_nxt = HS_EMPTY;
       endcase
     end
   end
@@ -271,6 +277,7 @@ module ak_dma_ctx
       owed_wr_r    <= '0;
       abort_pend_r <= 1'b0;
       abort_r      <= '0;
+      settle_r     <= '0;
       head_r       <= '0;
     end else begin
       slot_valid_r <= slot_valid_nxt;
@@ -284,6 +291,7 @@ module ak_dma_ctx
       wr_bursts_r <= wr_bursts_nxt;
       owed_rd_r <= owed_rd_nxt;
       owed_wr_r <= owed_wr_nxt;
+      settle_r <= (state_r == HS_SETTLE) ? settle_r - 1'b1 : 2'(SETTLE_CYCLES - 1);
 
       if (take_slot) begin
         head_r      <= slot_r;

@@ -70,13 +70,17 @@ package ak_dma_pkg;
   // Head of a context queue
   typedef enum logic [2:0] {
     HS_EMPTY = 3'd0,
-    HS_WAIT  = 3'd1,
-    HS_RUN   = 3'd2,
-    HS_DROP  = 3'd3,
-    HS_RESP  = 3'd4,
-    HS_CPL   = 3'd5,
-    HS_KDROP = 3'd6
+    HS_WAIT = 3'd1,
+    HS_RUN = 3'd2,
+    HS_DROP = 3'd3,
+    HS_RESP = 3'd4,
+    HS_CPL = 3'd5,
+    HS_KDROP = 3'd6,
+    HS_SETTLE = 3'd7
   } head_e;
+
+  // Cycles from a load grant until the port shows the new bank
+  localparam int unsigned SETTLE_CYCLES = 3;
 
   // One burst loaded into the AR or AW register
   typedef struct packed {

@@ -281,7 +281,8 @@ module ak_dma_wr
   logic unused_wr;
   assign unused_wr = ^{i_axi_bresp[0], aw_r.valid, i_strm_rsp.wr_ready, i_strm_rsp.wr_last};
 
-  assign o_busy = aw_valid_r || (wq_count_r != '0) || w_valid_r || (wb_count_r != '0);
+  // Bank beats waiting for a burst that is not yet issued are no AXI traffic
+  assign o_busy = aw_valid_r || (wq_count_r != '0) || w_valid_r;
 
   // ===========================================================================
   // Assertions

@@ -16,10 +16,10 @@ module tb_dma;
   // Clock, reset, watchdog
   // ===========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n;
+  logic   clk = 1'b0;
+  logic   rst_n;
   longint cycle = 0;
-  string test_name;
+  string  test_name;
 
   always #(HALF_PERIOD) clk = ~clk;
 
@@ -208,23 +208,23 @@ module tb_dma;
     logic [31:0] data[];
   } desc_t;
 
-  desc_t        descs[$];
-  int           pending[NUM_CTX][$];
-  int           epoch[NUM_GROUP];
-  bit           aborting[NUM_GROUP];
-  bit           owned[NUM_BANK];
-  logic  [31:0] bank_img[NUM_BANK][BANK_WORDS];
-  bit [31:0]    next_addr;
-  int           stale_cpl;
-  int           aborts_seen;
-  int           kills_done;
-  int           max_release;
-  int           max_dma_ack;
-  event         resolved;
+  desc_t           descs       [        $];
+  int              pending     [  NUM_CTX] [         $];
+  int              epoch       [NUM_GROUP];
+  bit              aborting    [NUM_GROUP];
+  bit              owned       [ NUM_BANK];
+  logic     [31:0] bank_img    [ NUM_BANK] [BANK_WORDS];
+  bit       [31:0] next_addr;
+  int              stale_cpl;
+  int              aborts_seen;
+  int              kills_done;
+  int              max_release;
+  int              max_dma_ack;
+  event            resolved;
 
-  semaphore     issue_sem;
-  semaphore     dbg_sem;
-  semaphore     kill_sem;
+  semaphore        issue_sem;
+  semaphore        dbg_sem;
+  semaphore        kill_sem;
 
   function automatic int group_of(int c);
     return c + 1;
@@ -250,7 +250,7 @@ module tb_dma;
       a = {next_addr[31:12] + 20'd1, 12'h000} - 32'(16 * $urandom_range(1, 40));
       if (a < next_addr) a = a + 32'h1000;
     end
-    next_addr = a + 32'(4 * words) + 32'(16 * $urandom_range(1, 8));
+    next_addr = a + 32'(4 * words) + 32'(16 * $urandom_range(2, 8)) + 32'd15;
     next_addr[3:0] = 4'd0;
     return a;
   endfunction
@@ -260,17 +260,18 @@ module tb_dma;
   // ===========================================================================
 
   int last_issue;
+  bit verbose;
 
   task automatic claim(int g, int b);
     issue_sem.get();
     @(negedge clk);
     while (bank_stat[b].ticket_full || bank_stat[b].owner_final.kind != OWN_FREE) @(negedge clk);
-    own_op        = '0;
-    own_op.valid  = 1'b1;
-    own_op.op     = BOP_CLAIM;
-    own_op.bank   = BANK_W'(b);
-    own_op.group  = GROUP_W'(g);
-    own_op.epoch  = EPOCH_W'(epoch[g]);
+    own_op       = '0;
+    own_op.valid = 1'b1;
+    own_op.op    = BOP_CLAIM;
+    own_op.bank  = BANK_W'(b);
+    own_op.group = GROUP_W'(g);
+    own_op.epoch = EPOCH_W'(epoch[g]);
     @(negedge clk);
     own_op = '0;
     issue_sem.put();
@@ -282,29 +283,29 @@ module tb_dma;
     job_t j;
     bit taken;
     issue_sem.get();
-    j                  = '0;
-    j.unit             = UNIT_DMA;
-    j.op               = op;
-    j.ctx              = CTX_W'(d.ctx);
-    j.group            = GROUP_W'(d.group);
-    j.slot             = SLOT_W'(d.slot);
-    j.armed            = ($urandom_range(3) != 0);
-    j.deadline         = 32'(cycle) + 32'($urandom_range(5000));
-    j.desc_valid       = dvalid;
-    j.desc[0].dir      = d.to_bank ? DIR_WRITE : DIR_READ;
-    j.desc[0].mode     = AM_LINEAR;
-    j.desc[0].bank     = BANK_W'(d.bank);
-    j.desc[0].lo       = '0;
-    j.desc[0].hi       = WORD_AW'(d.hi);
-    j.desc[0].count    = COUNT_W'(d.words);
-    j.desc[0].base     = WORD_AW'(d.base);
-    j.param[0]         = d.addr;
+    j               = '0;
+    j.unit          = UNIT_DMA;
+    j.op            = op;
+    j.ctx           = CTX_W'(d.ctx);
+    j.group         = GROUP_W'(d.group);
+    j.slot          = SLOT_W'(d.slot);
+    j.armed         = ($urandom_range(3) != 0);
+    j.deadline      = 32'(cycle) + 32'($urandom_range(5000));
+    j.desc_valid    = dvalid;
+    j.desc[0].dir   = d.to_bank ? DIR_WRITE : DIR_READ;
+    j.desc[0].mode  = AM_LINEAR;
+    j.desc[0].bank  = BANK_W'(d.bank);
+    j.desc[0].lo    = '0;
+    j.desc[0].hi    = WORD_AW'(d.hi);
+    j.desc[0].count = COUNT_W'(d.words);
+    j.desc[0].base  = WORD_AW'(d.base);
+    j.param[0]      = d.addr;
     if (dvalid[1]) begin
       j.desc[1]      = j.desc[0];
       j.desc[1].bank = BANK_W'(d.bank ^ 1);
     end
-    j.param[1]         = $urandom();
-    taken              = 1'b0;
+    j.param[1] = $urandom();
+    taken      = 1'b0;
     while (!taken) begin
       @(negedge clk);
       if (aborting[d.group]) continue;
@@ -316,18 +317,39 @@ module tb_dma;
       end
       if (dvalid[0] && bank_stat[d.bank].ticket_full) continue;
       if (dvalid[1] && bank_stat[d.bank^1].ticket_full) continue;
-      j.epoch     = EPOCH_W'(epoch[d.group]);
+      j.epoch = EPOCH_W'(epoch[d.group]);
       j.ticket[0] = bank_stat[d.bank].ticket_next;
       j.ticket[1] = bank_stat[d.bank^1].ticket_next;
       j.fast      = want_fast && dma_idle && (cycle - last_issue > 3) &&
                     (!dvalid[0] || (bank_stat[d.bank].quiet &&
                                     bank_stat[d.bank].owner_final.kind == OWN_GROUP &&
                                     bank_stat[d.bank].owner_final.id == GROUP_W'(d.group)));
-      job                 = j;
+      job = j;
       job_valid[UNIT_DMA] = 1'b1;
       @(posedge clk);
       taken = dma_job_ready;
+      // The controller never issues in the first cycle of a kill of the
+      // group, and the unit discards such a job
+      if (taken && kill.valid && kill.groups[d.group]) begin
+        descs[id].state = D_KILLED;
+        @(negedge clk);
+        job_valid = '0;
+        break;
+      end
       if (taken) begin
+        if (verbose)
+          ak_tb_log::info($sformatf(
+                          "issue %0d ctx %0d %s bank %0d base %0d words %0d hi %0d addr %08h fast %0d",
+                          id,
+                          d.ctx,
+                          d.to_bank ? "to" : "from",
+                          d.bank,
+                          d.base,
+                          d.words,
+                          d.hi,
+                          d.addr,
+                          j.fast
+                          ));
         descs[id].epoch = epoch[d.group];
         pending[d.ctx].push_back(id);
         last_issue = int'(cycle);
@@ -394,21 +416,27 @@ module tb_dma;
       return;
     end
     id = pending[r.ctx].pop_front();
-    check(int'(r.slot) == descs[id].slot, $sformatf("descriptor %0d completed into slot %0d", id,
-                                                    r.slot));
+    if (verbose) ak_tb_log::info($sformatf("complete %0d %s", id, r.status.name()));
+    check(int'(r.slot) == descs[id].slot, $sformatf(
+          "descriptor %0d completed into slot %0d", id, r.slot));
     descs[id].state   = D_DONE;
     descs[id].status  = r.status;
     descs[id].result0 = r.result[0];
     check(r.result[1] == '0, "result word 1 not zero");
     ->resolved;
-    if (r.status == CST_BOUNDS) fork kill_groups(32'd1 << r.group); join_none
+    if (r.status == CST_BOUNDS)
+      fork
+        kill_groups(32'd1 << r.group);
+      join_none
   endfunction
 
   function automatic void handle_abort(abort_req_t a);
     aborts_seen++;
     check(a.cause == AC_DMA, "abort request cause is not DMA");
     if (int'(a.epoch) == epoch[a.group] && !aborting[a.group]) begin
-      fork kill_groups(32'd1 << a.group); join_none
+      fork
+        kill_groups(32'd1 << a.group);
+      join_none
     end
   endfunction
 
@@ -442,17 +470,18 @@ module tb_dma;
     end
     kill.valid  = 1'b1;
     kill.groups = groups;
+    if (verbose) ak_tb_log::info($sformatf("kill %08h", groups));
     ->resolved;
-    start       = int'(cycle);
-    dma_cycles  = -1;
+    start      = int'(cycle);
+    dma_cycles = -1;
     do begin
       @(posedge clk);
       if (dma_ack && dma_cycles < 0) dma_cycles = int'(cycle) - start;
     end while (!(dma_ack && mem_ack));
     if (int'(cycle) - start > max_release) max_release = int'(cycle) - start;
     if (dma_cycles > max_dma_ack) max_dma_ack = dma_cycles;
-    check(int'(cycle) - start <= RELEASE_LIMIT, $sformatf("kill released after %0d cycles",
-                                                          int'(cycle) - start));
+    check(int'(cycle) - start <= RELEASE_LIMIT, $sformatf(
+          "kill released after %0d cycles", int'(cycle) - start));
     @(negedge clk);
     kill = '0;
     @(negedge clk);
@@ -480,34 +509,48 @@ module tb_dma;
     logic [31:0] v;
     if (d.state != D_DONE) return;
     if (d.refused) begin
-      check(d.status == CST_ERROR, $sformatf("refused descriptor %0d completed with %s", id,
-                                             d.status.name()));
+      check(d.status == CST_ERROR, $sformatf(
+            "refused descriptor %0d completed with %s", id, d.status.name()));
       return;
     end
     if (d.status == CST_ABORTED) begin
-      check(err_pct > 0 || injected || d.fault,
-            $sformatf("descriptor %0d aborted with no error injected", id));
+      check(err_pct > 0 || injected || d.fault, $sformatf(
+            "descriptor %0d aborted with no error injected", id));
       return;
     end
     if (d.fault) begin
-      check(d.status == CST_BOUNDS, $sformatf("descriptor %0d past its window completed with %s",
-                                              id, d.status.name()));
+      check(d.status == CST_BOUNDS, $sformatf(
+            "descriptor %0d past its window completed with %s", id, d.status.name()));
       return;
     end
     check(d.status == CST_DONE, $sformatf("descriptor %0d completed with %s", id, d.status.name()));
     if (d.status != CST_DONE) return;
-    check(d.result0 == 32'(d.words), $sformatf("descriptor %0d result %0d, expected %0d", id,
-                                               d.result0, d.words));
+    check(d.result0 == 32'(d.words), $sformatf(
+          "descriptor %0d result %0d, expected %0d", id, d.result0, d.words));
     for (int e = 0; e < d.words; e++) begin
       if (d.to_bank) begin
         dbg_access(d.bank, d.base + e, 1'b0, '0, v);
         check(v === mem_word(d.addr + 32'(4 * e)), $sformatf(
-              "descriptor %0d to bank %0d word %0d: %08h, memory %08h", id, d.bank, d.base + e, v,
-              mem_word(d.addr + 32'(4 * e))));
+              "descriptor %0d to bank %0d word %0d: %08h, memory %08h",
+              id,
+              d.bank,
+              d.base + e,
+              v,
+              mem_word(
+                  d.addr + 32'(4 * e)
+              )
+              ));
       end else begin
         check(mem_word(d.addr + 32'(4 * e)) === d.data[e], $sformatf(
-              "descriptor %0d from bank %0d word %0d: memory %08h, bank %08h", id, d.bank,
-              d.base + e, mem_word(d.addr + 32'(4 * e)), d.data[e]));
+              "descriptor %0d from bank %0d word %0d: memory %08h, bank %08h",
+              id,
+              d.bank,
+              d.base + e,
+              mem_word(
+                  d.addr + 32'(4 * e)
+              ),
+              d.data[e]
+              ));
       end
     end
     // Bytes after the last word of the last beat are never written
@@ -542,15 +585,20 @@ module tb_dma;
           begin
             void'(per_id[c].pop_front());
           end else begin
-            check(!full, $sformatf("descriptor %0d: burst at %08h of %0d beats missing", id, a, len));
+            check(!full, $sformatf("descriptor %0d: burst at %08h of %0d beats missing", id, a, len
+                  ));
             break;
           end
           a    = a + 32'(16 * len);
           left = left - len;
         end
       end
-      check(per_id[c].size() == 0, $sformatf("%0d %s bursts on ID %0d belong to no descriptor",
-                                             per_id[c].size(), reads ? "read" : "write", c));
+      check(per_id[c].size() == 0, $sformatf(
+            "%0d %s bursts on ID %0d belong to no descriptor",
+            per_id[c].size(),
+            reads ? "read" : "write",
+            c
+            ));
     end
   endtask
 
@@ -706,8 +754,8 @@ module tb_dma;
     logic [OP_W-1:0] ops[5];
     logic [NUM_DESC-1:0] dv[5];
     bit [31:0] addrs[5];
-    ops   = '{7'h01, 7'h00, 7'h00, 7'h00, 7'h00};
-    dv    = '{4'b0001, 4'b0000, 4'b0011, 4'b0001, 4'b0001};
+    ops = '{7'h01, 7'h00, 7'h00, 7'h00, 7'h00};
+    dv  = '{4'b0001, 4'b0000, 4'b0011, 4'b0001, 4'b0001};
     for (int k = 0; k < 5; k++) begin
       ensure_banks(0);
       ensure_banks(1);
@@ -747,18 +795,23 @@ module tb_dma;
     while (sub.reads_open() < 8) @(negedge clk);
     issue(b, 1'b0, DMA_OP_MOVE, 4'b0001);
     repeat (20) @(negedge clk);
-    check(sub.reads_open() >= 8, $sformatf("%0d reads in flight before the kill", sub.reads_open()));
+    check(sub.reads_open() >= 8, $sformatf("%0d reads in flight before the kill", sub.reads_open()
+          ));
     before_reads = int'(sub.reads);
     start = int'(cycle);
     kill_groups(32'd1 << group_of(0));
     check(max_release <= RELEASE_LIMIT, "release above the limit");
-    ak_tb_log::info($sformatf("kill with %0d reads in flight: DMA acknowledge %0d cycles, release %0d cycles",
-                              8, max_dma_ack, max_release));
+    ak_tb_log::info($sformatf(
+                    "kill with %0d reads in flight: DMA acknowledge %0d cycles, release %0d cycles",
+                    8,
+                    max_dma_ack,
+                    max_release
+                    ));
     repeat (64 - (int'(cycle) - start)) @(negedge clk);
     other_beats = int'(sub.reads) - before_reads;
     check(other_beats > 0, "other context issued no read within 64 cycles of the kill");
-    ak_tb_log::info($sformatf("other context issued %0d bursts in the 64 cycles after the kill",
-                              other_beats));
+    ak_tb_log::info(
+        $sformatf("other context issued %0d bursts in the 64 cycles after the kill", other_beats));
     sub.hold_ids = '0;
     wait_front(1, 0);
     check_desc(b);
@@ -858,13 +911,14 @@ module tb_dma;
         traffic(6, NUM_CTX);
       end
       begin
-        repeat ($urandom_range(3000, 1200)) @(negedge clk);
+        repeat ($urandom_range(1500, 600)) @(negedge clk);
+        while (sub.reads_open() + sub.writes_open() < 3) @(negedge clk);
       end
     join_any
     disable g_traffic;
-    check(sub.reads_open() + sub.writes_open() > 0 || 1, "");
-    ak_tb_log::info($sformatf("reset with %0d reads and %0d writes open", sub.reads_open(),
-                              sub.writes_open()));
+    check(sub.reads_open() + sub.writes_open() > 0, "no burst in flight at the reset");
+    ak_tb_log::info(
+        $sformatf("reset with %0d reads and %0d writes open", sub.reads_open(), sub.writes_open()));
     reset_all(3);
     first_cycle_job();
   endtask
@@ -876,24 +930,29 @@ module tb_dma;
         traffic(6, NUM_CTX);
       end
       begin
-        repeat ($urandom_range(3000, 1200)) @(negedge clk);
+        repeat ($urandom_range(1500, 600)) @(negedge clk);
+        while (sub.reads_open() + sub.writes_open() < 3) @(negedge clk);
       end
     join_any
+    ak_tb_log::info(
+        $sformatf("stop with %0d reads and %0d writes open", sub.reads_open(), sub.writes_open()));
     @(negedge clk);
     stop = 1'b1;
     while (!axi_idle) @(negedge clk);
     repeat (20) @(negedge clk);
     check(!axi.arvalid && !axi.awvalid && !axi.wvalid, "AXI offered a transfer while stopped");
     check(sub.reads_open() == 0 && sub.writes_open() == 0, $sformatf(
-          "subordinate still has %0d reads and %0d writes after idle", sub.reads_open(),
-          sub.writes_open()));
+          "subordinate still has %0d reads and %0d writes after idle",
+          sub.reads_open(),
+          sub.writes_open()
+          ));
     disable g_traffic;
     reset_all(3);
     first_cycle_job();
   endtask
 
   task automatic first_cycle_job();
-    int id;
+    int   id;
     job_t j;
     // A refused job with no bank offered in the first cycle after reset
     id = new_desc(7, 14, 1'b1, 4);
@@ -979,6 +1038,7 @@ module tb_dma;
     int ready_pct;
     int lat_min;
     int lat_max;
+    string seed_name;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
@@ -988,18 +1048,19 @@ module tb_dma;
     if (!$value$plusargs("fault=%d", fault_pct)) fault_pct = 0;
     if (!$value$plusargs("words=%d", max_words)) max_words = 256;
     ak_tb_log::test_name = test_name;
+    verbose              = $test$plusargs("verbose");
 
-    rst_n     = 1'b0;
-    kill      = '0;
-    job       = '0;
-    job_valid = '0;
-    own_op    = '0;
-    dbg_req   = '0;
-    stop      = 1'b0;
-    next_addr = MEM_BASE;
-    last_issue = 0;
+    rst_n                = 1'b0;
+    kill                 = '0;
+    job                  = '0;
+    job_valid            = '0;
+    own_op               = '0;
+    dbg_req              = '0;
+    stop                 = 1'b0;
+    next_addr            = MEM_BASE;
+    last_issue           = 0;
 
-    sub = new(axi, ready_pct, lat_min, lat_max, err_pct);
+    sub                  = new(axi, ready_pct, lat_min, lat_max, err_pct);
     sub.init();
     sub.keep_log = 1'b1;
     fork
@@ -1009,16 +1070,16 @@ module tb_dma;
     reset_all(4);
 
     case (test_name)
-      "random":      test_random();
-      "refused":     test_refused();
-      "abort":       test_abort_inflight();
-      "late":        test_late_response();
-      "errfirst":    test_error_first();
-      "kills":       test_kills();
-      "reset":       test_reset();
-      "quiesce":     test_quiesce();
-      "rate":        test_rate();
-      default:       ak_tb_log::error($sformatf("unknown test %s", test_name));
+      "random":   test_random();
+      "refused":  test_refused();
+      "abort":    test_abort_inflight();
+      "late":     test_late_response();
+      "errfirst": test_error_first();
+      "kills":    test_kills();
+      "reset":    test_reset();
+      "quiesce":  test_quiesce();
+      "rate":     test_rate();
+      default:    ak_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 
     // Let the unit drain before the burst check
@@ -1029,10 +1090,17 @@ module tb_dma;
     end
     check(axi_idle, "AXI not idle at the end");
     ak_tb_log::info(sub.text());
-    ak_tb_log::info($sformatf("%0d descriptors, %0d stale completions, %0d aborts, %0d kills, longest release %0d cycles, longest DMA acknowledge %0d cycles",
-                              descs.size(), stale_cpl, aborts_seen, kills_done, max_release,
-                              max_dma_ack));
-    ak_tb_log::summary($sformatf("%0d", ready_pct));
+    ak_tb_log::info($sformatf(
+                    "%0d descriptors, %0d stale completions, %0d aborts, %0d kills, longest release %0d cycles, longest DMA acknowledge %0d cycles",
+                    descs.size(),
+                    stale_cpl,
+                    aborts_seen,
+                    kills_done,
+                    max_release,
+                    max_dma_ack
+                    ));
+    if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "none";
+    ak_tb_log::summary(seed_name);
     $finish;
   end
 

@@ -38,4 +38,10 @@ rtl/dfe/ak_dfe_pkg.sv
 rtl/dfe/ak_dfe_det.sv
 rtl/dfe/ak_dfe_chan.sv
 rtl/dfe/ak_dfe.sv
+rtl/dma/ak_dma_pkg.sv
+rtl/dma/ak_dma_ctx.sv
+rtl/dma/ak_dma_arb.sv
+rtl/dma/ak_dma_rd.sv
+rtl/dma/ak_dma_wr.sv
+rtl/dma/ak_dma.sv
 rtl/top/ak_top.sv

@@ -211,7 +211,7 @@ module ak_dma_rd
       rd_ptr_r <= '0;
       wr_ptr_r <= '0;
       count_r  <= '0;
-      rready_r <= 1'b0;
+      rready_r <= 1'b1;
       rlive_r  <= '0;
     end else begin
       count_r  <= count_nxt;

@@ -259,14 +259,8 @@ module ak_dma_wr
   // Write response, matched to an owed count first
   // ===========================================================================
 
-  logic bready_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) bready_r <= 1'b0;
-    else bready_r <= 1'b1;
-  end
-
-  assign o_axi_bready = bready_r && i_rst_n;
+  // Responses need no buffer, so one is taken in every cycle out of reset
+  assign o_axi_bready = i_rst_n;
 
   always_comb begin
     o_b       = '0;

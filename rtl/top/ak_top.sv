@@ -79,7 +79,7 @@ module ak_top
   localparam logic CALU_BUILT = 1'b0;
   localparam logic VIT_BUILT = 1'b0;
   localparam logic BIT_BUILT = 1'b0;
-  localparam logic DMA_BUILT = 1'b0;
+  localparam logic DMA_BUILT = 1'b1;
   localparam logic [NUM_UNIT-1:0] UNITS_BUILT = {
     DMA_BUILT, BIT_BUILT, VIT_BUILT, CALU_BUILT, CMAC1_BUILT, CMAC0_BUILT
   };
@@ -394,43 +394,56 @@ module ak_top
   // DMA
   // ===========================================================================
 
-  // Not built: the unit takes no job, completes nothing and acknowledges
-  // every kill at once, its stream ports are idle and AXI is held idle.
-  assign job_ready[UNIT_DMA]      = 1'b0;
-  assign unit_idle[UNIT_DMA]      = 1'b0;
-  assign unit_cpl_valid[UNIT_DMA] = 1'b0;
-  assign unit_cpl[UNIT_DMA]       = '0;
-  assign kill_ack[UNIT_DMA]       = kill.valid;
-  assign strm_req[PORT_DMA_FROM:PORT_DMA_TO]  = '0;
-  assign strm_ctl[PORT_DMA_FROM:PORT_DMA_TO]  = '0;
-  assign dma_wr_bank = '0;
-  assign dma_abort   = '0;
-  assign dma_idle    = 1'b1;
-
-  assign o_axi_awvalid = 1'b0;
-  assign o_axi_awid    = '0;
-  assign o_axi_awaddr  = '0;
-  assign o_axi_awlen   = '0;
-  assign o_axi_awsize  = '0;
-  assign o_axi_awburst = '0;
-  assign o_axi_wvalid  = 1'b0;
-  assign o_axi_wdata   = '0;
-  assign o_axi_wstrb   = '0;
-  assign o_axi_wlast   = 1'b0;
-  assign o_axi_bready  = 1'b1;
-  assign o_axi_arvalid = 1'b0;
-  assign o_axi_arid    = '0;
-  assign o_axi_araddr  = '0;
-  assign o_axi_arlen   = '0;
-  assign o_axi_arsize  = '0;
-  assign o_axi_arburst = '0;
-  assign o_axi_rready  = 1'b1;
-
-  logic unused_dma;
-  assign unused_dma = ^{unit_cpl_ready[UNIT_DMA], strm_rsp[PORT_DMA_FROM:PORT_DMA_TO], dma_stop,
-                        i_axi_awready, i_axi_wready, i_axi_bvalid, i_axi_bid, i_axi_bresp,
-                        i_axi_arready, i_axi_rvalid, i_axi_rid, i_axi_rdata, i_axi_rresp,
-                        i_axi_rlast};
+  ak_dma u_dma (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_job_valid  (job_valid[UNIT_DMA]),
+      .i_job        (job),
+      .o_job_ready  (job_ready[UNIT_DMA]),
+      .o_idle       (unit_idle[UNIT_DMA]),
+      .i_bank_stat  (bank_stat),
+      .o_strm_req   (strm_req[PORT_DMA_FROM:PORT_DMA_TO]),
+      .i_strm_rsp   (strm_rsp[PORT_DMA_FROM:PORT_DMA_TO]),
+      .o_strm_ctl   (strm_ctl[PORT_DMA_FROM:PORT_DMA_TO]),
+      .o_wr_bank    (dma_wr_bank),
+      .o_cpl_valid  (unit_cpl_valid[UNIT_DMA]),
+      .o_cpl        (unit_cpl[UNIT_DMA]),
+      .i_cpl_ready  (unit_cpl_ready[UNIT_DMA]),
+      .i_kill       (kill),
+      .o_kill_ack   (kill_ack[UNIT_DMA]),
+      .o_abort      (dma_abort),
+      .i_stop       (dma_stop),
+      .o_axi_idle   (dma_idle),
+      .o_axi_awvalid(o_axi_awvalid),
+      .i_axi_awready(i_axi_awready),
+      .o_axi_awid   (o_axi_awid),
+      .o_axi_awaddr (o_axi_awaddr),
+      .o_axi_awlen  (o_axi_awlen),
+      .o_axi_awsize (o_axi_awsize),
+      .o_axi_awburst(o_axi_awburst),
+      .o_axi_wvalid (o_axi_wvalid),
+      .i_axi_wready (i_axi_wready),
+      .o_axi_wdata  (o_axi_wdata),
+      .o_axi_wstrb  (o_axi_wstrb),
+      .o_axi_wlast  (o_axi_wlast),
+      .i_axi_bvalid (i_axi_bvalid),
+      .o_axi_bready (o_axi_bready),
+      .i_axi_bid    (i_axi_bid),
+      .i_axi_bresp  (i_axi_bresp),
+      .o_axi_arvalid(o_axi_arvalid),
+      .i_axi_arready(i_axi_arready),
+      .o_axi_arid   (o_axi_arid),
+      .o_axi_araddr (o_axi_araddr),
+      .o_axi_arlen  (o_axi_arlen),
+      .o_axi_arsize (o_axi_arsize),
+      .o_axi_arburst(o_axi_arburst),
+      .i_axi_rvalid (i_axi_rvalid),
+      .o_axi_rready (o_axi_rready),
+      .i_axi_rid    (i_axi_rid),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (i_axi_rlast)
+  );
 
   // The traces are read by testbenches only
   logic unused_trace;

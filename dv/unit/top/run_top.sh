@@ -37,7 +37,8 @@ fi
 seed_number=$(python3 -c "import zlib,sys; print(zlib.crc32(sys.argv[1].encode()) % 100000)" "$seed")
 init=()
 [[ -n ${RANDOM_INIT:-} ]] && init=(--random-init "$seed_number" "$RANDOM_INIT")
-(cd "$out" && "$root/tools/sim" "${init[@]}" -f top.f "$root/dv/unit/top/tb_top.sv" --top tb_top \
+(cd "$out" && "$root/tools/sim" "${init[@]}" -f top.f +incdir+"$root/dv/unit/dma" \
+  "$root/dv/unit/dma/tb_axi_sub.sv" "$root/dv/unit/top/tb_top.sv" --top tb_top \
   --seed "$seed_number" "${plusargs[@]}" "$@") | tee "$out/sim.log"
 grep -q "^PASS" "$out/sim.log" || { echo "FAIL $name: no pass line"; exit 1; }
 

@@ -111,6 +111,17 @@ module tb_top;
   logic [          2:0]             arsize;
   logic [          1:0]             arburst;
   logic                             rready;
+  logic                             awready;
+  logic                             wready;
+  logic                             bvalid;
+  logic [          3:0]             bid;
+  logic [          1:0]             bresp;
+  logic                             arready;
+  logic                             rvalid;
+  logic [          3:0]             rid;
+  logic [        127:0]             rdata;
+  logic [          1:0]             rresp;
+  logic                             rlast;
 
   ak_top dut (
       .i_clk         (clk),
@@ -131,35 +142,73 @@ module tb_top;
       .o_apb_prdata  (prdata),
       .o_apb_pslverr (pslverr),
       .o_axi_awvalid (awvalid),
-      .i_axi_awready (1'b1),
+      .i_axi_awready (awready),
       .o_axi_awid    (awid),
       .o_axi_awaddr  (awaddr),
       .o_axi_awlen   (awlen),
       .o_axi_awsize  (awsize),
       .o_axi_awburst (awburst),
       .o_axi_wvalid  (wvalid),
-      .i_axi_wready  (1'b1),
+      .i_axi_wready  (wready),
       .o_axi_wdata   (wdata),
       .o_axi_wstrb   (wstrb),
       .o_axi_wlast   (wlast),
-      .i_axi_bvalid  (1'b0),
+      .i_axi_bvalid  (bvalid),
       .o_axi_bready  (bready),
-      .i_axi_bid     (4'd0),
-      .i_axi_bresp   (2'd0),
+      .i_axi_bid     (bid),
+      .i_axi_bresp   (bresp),
       .o_axi_arvalid (arvalid),
-      .i_axi_arready (1'b1),
+      .i_axi_arready (arready),
       .o_axi_arid    (arid),
       .o_axi_araddr  (araddr),
       .o_axi_arlen   (arlen),
       .o_axi_arsize  (arsize),
       .o_axi_arburst (arburst),
-      .i_axi_rvalid  (1'b0),
+      .i_axi_rvalid  (rvalid),
       .o_axi_rready  (rready),
-      .i_axi_rid     (4'd0),
-      .i_axi_rdata   (128'd0),
-      .i_axi_rresp   (2'd0),
-      .i_axi_rlast   (1'b0),
+      .i_axi_rid     (rid),
+      .i_axi_rdata   (rdata),
+      .i_axi_rresp   (rresp),
+      .i_axi_rlast   (rlast),
       .o_irq         (irq)
+  );
+
+  // System memory behind the AXI manager, reset with the block unless a test
+  // resets the block alone
+  logic axi_alone = 1'b0;
+
+  tb_axi_sub u_axi (
+      .clk    (clk),
+      .rst_n  (rst_n || axi_alone),
+      .awvalid(awvalid),
+      .awready(awready),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (awsize),
+      .awburst(awburst),
+      .wvalid (wvalid),
+      .wready (wready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wlast  (wlast),
+      .bvalid (bvalid),
+      .bready (bready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .arvalid(arvalid),
+      .arready(arready),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (arsize),
+      .arburst(arburst),
+      .rvalid (rvalid),
+      .rready (rready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast)
   );
 
   // ===========================================================================
@@ -505,8 +554,8 @@ module tb_top;
       end
       kill_was = dut.kill.valid;
 
-      // AXI stays idle until the DMA unit is built
-      if (awvalid || wvalid || arvalid || !bready || !rready) fail("AXI manager not idle");
+      // AXI traffic only in the DMA tests, which the subordinate model checks
+      if (test.substr(0, 2) != "dma" && (awvalid || wvalid || arvalid)) fail("AXI traffic outside a DMA test");
 
       // A connected bank belongs to a task group
       if (!dut.kill.valid) begin
@@ -1247,6 +1296,8 @@ module tb_top;
     $display("packet received with %0d cycles of slack", $signed(slack));
   endtask
 
+`include "tb_top_dma.svh"
+
   // ===========================================================================
   // Test DR-03: wait at a loop start and yield at a loop end
   // ===========================================================================
@@ -1789,6 +1840,9 @@ module tb_top;
       "fft4":    test_fft4();
       "fftkill": test_fft_kill();
       "divyield": test_div_yield();
+      "dmamove": test_dma_move();
+      "dmafalse": test_dma_false_detect();
+      "dmareset": test_dma_reset();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -154,9 +154,32 @@ channels are present with the usual signal names (``o_axi_awvalid``,
 ``o_axi_bready``, ``i_axi_bid``, ``i_axi_bresp``, ``o_axi_arvalid``,
 ``i_axi_arready``, ``o_axi_arid``, ``o_axi_araddr``, ``o_axi_arlen``,
 ``o_axi_arsize``, ``o_axi_arburst``, ``i_axi_rvalid``, ``o_axi_rready``,
-``i_axi_rid``, ``i_axi_rdata``, ``i_axi_rresp``, ``i_axi_rlast``). Bursts
-are INCR with size 16 bytes. Until the DMA unit is built, every AXI output
-is held at its idle value (valids low, ``bready`` and ``rready`` high).
+``i_axi_rid``, ``i_axi_rdata``, ``i_axi_rresp``, ``i_axi_rlast``). The
+DMA unit drives it, and its unit document gives the burst split, the issue
+rules and the timing. The following rules hold at the port:
+
+* Bursts are INCR with size 16 bytes, from 1 to 16 beats, at addresses that
+  are multiples of 16, and never cross a 4 KB boundary.
+* The ID of every burst is the number of the context that issued the job
+  (0 to 7), so ID bit 3 is always zero. The subordinate must return read
+  data and write responses in order within an ID, and may interleave IDs
+  at burst boundaries.
+* Write data follows the order of the write bursts, and a burst's first
+  beat is never offered before its write address. WSTRB covers exactly the
+  bytes of the transfer.
+* A valid, once raised, stays high with its payload unchanged until the
+  handshake. ``o_axi_rready`` is low only while the DMA read buffer is full,
+  and ``o_axi_bready`` is high in every cycle out of reset.
+* OKAY and EXOKAY are success. SLVERR and DECERR abort the issuing
+  context's group (section 8), unless the response belongs to a burst
+  whose transfer was already stopped (section 11.2).
+* At most eight read bursts and eight write bursts of running transfers are
+  outstanding. After an abort the subordinate may also hold bursts of the
+  aborted transfers, whose data and responses are discarded by ID.
+
+``CTRL.DMA_STOP`` stops the issue of new bursts and ``STATUS.DMA_IDLE``
+reports that no burst is outstanding, for a reset of the block alone
+(section 3).
 
 2.5 Interrupt
 -------------
@@ -169,10 +192,15 @@ is held at its idle value (valids low, ``bready`` and ``rready`` high).
 
 While ``i_rst_n`` is low and in the cycle in which it is sampled low, the
 block accepts no transfer. ``o_apb_pready`` is low, every AXI valid is low,
-samples are ignored, ``o_gain_strobe`` is low, the gain words are zero and
+``o_axi_rready`` and ``o_axi_bready`` are low, samples are ignored, ``o_gain_strobe`` is low, the gain words are zero and
 ``o_irq`` is low. At the first rising edge at which ``i_rst_n`` is sampled
 high the block leaves reset, and an APB access or a sample presented in that
 same cycle is accepted normally.
+
+``i_rst_n`` is also the reset of the AXI4 interface, so the subordinate must
+be reset with the block. Where the system resets the block alone, software
+first sets ``CTRL.DMA_STOP``, waits until ``STATUS.DMA_IDLE`` reads one, and
+then asserts ``i_rst_n``. No burst is then outstanding at the subordinate.
 
 After reset every context is IDLE, every bank is FREE with home FREE, every
 task group is unarmed with epoch zero, every counter is zero, every capture
@@ -756,6 +784,12 @@ address or resource.
        first cycle.
    * - Two completions for one context in one cycle
      - Both records are written, one per cycle, in unit-number order.
+   * - DMA error response and an abort of its group already under way
+     - The response's descriptor is freed by the abort and the request,
+       carrying the old epoch, is ignored. The group is aborted once.
+   * - Late response of an aborted DMA burst and a new transfer on its ID
+     - The late response is discarded (section 11.2). The new transfer
+       receives only its own data and responses.
    * - Two aborts at once
      - Served one group at a time in request order. A second request for a
        group already being aborted is ignored.
@@ -785,8 +819,9 @@ contexts are restarted.
 11 Rules for units not yet built
 ================================
 
-The Viterbi decoder and the DMA unit are not yet built. Their unit documents
-will follow these rules, which the other units already rely on.
+The Viterbi decoder is not yet built, and its unit document will follow rule
+11.1, which the other units already rely on. The DMA unit is built and
+follows rule 11.2.
 
 11.1 Viterbi blocks that span jobs
 ----------------------------------
@@ -805,8 +840,13 @@ the decoder between its jobs.
 
 An abort frees the DMA's outstanding-transfer entries of the group at once,
 but the subordinate still owes a write response for every write burst
-already sent. The DMA keeps, per AXI ID, a count of write responses owed to
-aborted bursts and discards that many responses on the ID before it matches
-a response to a new entry. A new write on that ID waits while the count is at
-its maximum. A late response, error or not, therefore never completes or
-aborts a transfer of the restarted group.
+already sent and every beat of every read burst already sent. The DMA keeps,
+per AXI ID, a count of write responses owed to aborted bursts (up to 15) and
+a count of read beats owed to them (up to 255), and discards that many
+responses and beats on the ID before it matches one to a new entry. A new
+write burst on that ID waits while its write count is 8 or more, and a new
+read burst while its read count is 128 or more. Write bursts whose address
+was already offered are completed with zero strobes. A late response, error
+or not, therefore never completes or aborts a transfer of the restarted
+group. The same counts serve a transfer stopped by a bank fault or by its
+own error response.

@@ -48,9 +48,11 @@ The space is divided into ranges, each owned by one unit.
      - Unmapped
      -
 
-The DMA range is reserved because the DMA unit is not yet built. Until it is,
-every read there returns zero and every write is ignored, both without an
-error. Once the DMA unit exists this range holds its registers.
+The DMA unit keeps no configuration in registers, because each transfer is a
+job that carries its own descriptor and address. Its range is reserved: every
+read there returns zero and every write is ignored, both without an error.
+The DMA controls that software needs for a reset of the block alone are
+``CTRL.DMA_STOP`` and ``STATUS.DMA_IDLE`` (section 2).
 
 1.1 Access rules
 ----------------
@@ -116,13 +118,17 @@ status, the time and the interrupt registers.
      - ``CTRL``
      - RW
      - 0
-     - Bit 0 ``DMA_STOP``: the DMA unit starts no new transfer while set
+     - Bit 0 ``DMA_STOP``: the DMA unit issues no new AXI burst while set.
+       Bursts already offered or accepted complete with their write data
+       and responses, and DMA jobs are still taken.
    * - 0x008
      - ``STATUS``
      - RO
      - 0x7 when quiet
-     - Bit 0 ``IDLE`` (bits 1 and 2 both set), bit 1 ``DMA_IDLE`` (the DMA
-       unit has no transfer in flight), bit 2 ``SCHED_IDLE`` (no job is
+     - Bit 0 ``IDLE`` (bits 1 and 2 both set), bit 1 ``DMA_IDLE`` (no AXI
+       burst is offered or outstanding, no write beat remains to be sent and
+       no read beat or write response is owed, to aborted bursts included),
+       bit 2 ``SCHED_IDLE`` (no job is
        outstanding for any context and no abort is queued or running)
    * - 0x00C
      - ``TIME``

@@ -36,11 +36,12 @@ read data and write responses in order within an ID, so the unit matches each
 response to its context without a tag table. Beats and responses still owed
 to bursts of aborted descriptors are discarded by a count per ID.
 
-The unit is made of five modules: ``ak_dma`` (top and AXI assertions),
-``ak_dma_queue`` (descriptor queues and configuration checks),
-``ak_dma_ctx`` (head sequencing, tickets, stream control, completion, abort
-requests and kill), ``ak_dma_rd`` (AR, R and the bank write stage) and
-``ak_dma_wr`` (AW, W and B). The types are in ``ak_dma_pkg`` and the file
+The unit is made of five modules: ``ak_dma`` (top, configuration checks,
+kill acknowledge and AXI assertions), ``ak_dma_ctx`` (the queue and head of
+one context with its tickets, burst counts and owed counts, instantiated
+eight times), ``ak_dma_arb`` (rank, port load and drop, burst issue,
+completion and abort request arbiters), ``ak_dma_rd`` (AR, R and the bank
+write stage) and ``ak_dma_wr`` (AW, W and B). The types are in ``ak_dma_pkg`` and the file
 list is ``rtl/dma/ak_dma.f``.
 
 2 Ports
@@ -112,7 +113,8 @@ names of the top level (section 2.4 of the interface specification).
    * - ``o_axi_idle``
      - out
      - logic
-     - Registered. No AXI transaction is offered or outstanding (section 7).
+     - Registered, and one after reset. No AXI transaction is offered or
+       outstanding (section 7).
    * - ``o_axi_*``, ``i_axi_*``
      - out, in
      - AXI4
@@ -256,7 +258,9 @@ with the earliest deadline wins. An armed head ranks before an unarmed one,
 two armed heads compare as ``deadline_a - deadline_b`` taken as a signed
 32-bit number, and a tie, or two unarmed heads, goes to the lower context
 number. The rank between heads is registered, so a new head competes with
-its rank from the cycle after it becomes the head. The resources are the AR
+its rank from the cycle after it becomes the head. Two armed heads exactly
+2^31 apart tie. Deadlines spread over more than 2^31 cycles can rank in a
+circle, and then the lowest context among the competitors wins. The resources are the AR
 channel, the from-bank port and the load pulse of the to-bank port.
 
 4.3 Start and stream control
@@ -271,8 +275,14 @@ cycle. Where several heads need the to-bank port in one cycle, a pending
 ``drop`` goes first (lowest context), then a ``load`` by rank.
 
 A job with ``fast`` set is only offered while ``o_idle`` is high. ak_mem has
-already loaded its port, so the head sends no ``load``, and it starts in the
-cycle after it is taken.
+already loaded its port, so the head sends no ``load``. It still takes the
+port grant, without a pulse, so that it holds the from-bank port like any
+head.
+
+ak_mem applies a ``load`` and the ``drop`` of the port's previous bank two
+cycles after the unit sends them, and until then the port shows the previous
+bank. A head therefore starts moving data, issuing bursts and reading the
+port's status three cycles after its load grant.
 
 A head that writes the bank sends ``drop`` once its last element has been
 taken by the to-bank port and the port, with ``o_wr_bank`` set to its bank,
@@ -310,9 +320,10 @@ descriptor are issued in address order.
 5.2 Issue
 ---------
 
-A head that writes the bank issues its read bursts on AR from the cycle after
-its ``load``. A head that holds the from-bank port issues its write bursts on
-AW from the cycle after its ``load``. A burst is offered in a register, and an
+A head issues its bursts from the end of the three cycles after its load
+grant (section 4.3), read bursts on AR for a head that writes the bank and
+write bursts on AW for a head that holds the from-bank port. A burst is
+offered in a register, and an
 offered burst stays unchanged until it is accepted. One AR and one AW are
 loaded per cycle at most. A read burst is issued only while all of the
 following hold:
@@ -331,7 +342,7 @@ to send. Counts are updated when a burst is loaded into the register.
 ----------------------------
 
 ``o_axi_rready`` is a register, high while the read buffer (four beats) can
-take a beat and a read beat is owed to any ID. A taken read beat with ID c is
+take a beat. A taken read beat with ID c is
 handled in this order: if the owed read count of c is not zero, the beat is
 discarded and the count decremented, and otherwise it is the next beat of the
 head of context c. A beat with RRESP of SLVERR or DECERR is not written.
@@ -357,9 +368,14 @@ it is matched to a running descriptor, so a late response of an aborted
 burst never completes or aborts a transfer of a later descriptor on that ID,
 whatever its response code.
 
-``o_axi_bready`` is a register, high while a write response is owed to any
-ID. A response with no running burst and no owed count on its ID is a
-protocol error of the subordinate and is flagged by an assertion.
+``o_axi_bready`` is high in every cycle out of reset. A response with no
+running burst and no owed count on its ID is a protocol error of the
+subordinate and is flagged by an assertion.
+
+Which elements of a descriptor that stops early reach the bank or system
+memory is not specified. Beats already in the read buffer or the bank write
+stage when the descriptor stops are discarded, and a write burst already
+offered carries real data on the beat that is on W at the stop.
 
 5.5 Completion
 --------------
@@ -415,9 +431,11 @@ into the AR or AW register. Bursts already offered or accepted complete, with
 their write data and their responses. Descriptors are still taken, and heads
 still load their ports.
 
-``o_axi_idle`` is high when no AR or AW is offered, no write beat is still to
-be sent, no read beat and no write response is owed to any ID (running or
-owed count), and the read buffer is empty. It reaches ``STATUS.DMA_IDLE``.
+``o_axi_idle`` is high when no AR or AW is offered, no write beat of an
+offered burst is still to be sent, no read beat and no write response is
+owed to any ID (running or owed count), and the read buffer and the bank
+write stage are empty. Bank beats read ahead for a write burst that is not
+yet issued do not count, because they are no AXI traffic. It reaches ``STATUS.DMA_IDLE``.
 To reset the block alone without the subordinate, software sets
 ``DMA_STOP``, waits for ``DMA_IDLE`` and then asserts ``i_rst_n``.
 
@@ -425,7 +443,9 @@ To reset the block alone without the subordinate, software sets
 register. While ``i_rst_n`` is low, and in the cycle in which it is first
 sampled low, ``o_job_ready``, ``o_cpl_valid``, every ``load`` and ``drop``,
 every AXI valid, ``o_axi_rready`` and ``o_axi_bready`` are low. The
-subordinate must be reset with the block.
+subordinate must be reset with the block. A job offered in the first cycle
+after reset is taken in the cycle after that, when ``o_job_ready`` rises,
+and ``o_axi_rready`` and ``o_axi_bready`` are high from the first cycle.
 
 8 Meeting requests
 ==================
@@ -465,14 +485,88 @@ latency of up to 128 cycles at full rate. A read head and a write head run
 at full rate at the same time. Each descriptor that writes the bank adds a
 few cycles at its end, in which the bank write stage waits for ``idle``.
 
+The following figures were measured by the tests named, through the memory
+unit's RTL.
+
+.. list-table:: Measured results
+   :header-rows: 1
+
+   * - Quantity
+     - Result
+     - Test
+   * - 1,024 words from system memory to a bank, subordinate always ready
+     - 256 read beats in 255 cycles after the first
+     - ``dma_rate_seed_amber``
+   * - 1,024 words from a bank to system memory, subordinate always ready
+     - 256 write beats in 255 cycles after the first
+     - ``dma_rate_seed_amber``
+   * - Kill to ``o_kill_ack`` with eight reads in flight
+     - 4 cycles, against the bound of 16
+     - ``dma_abort_inflight_seed_amber``
+   * - Kill to both DMA and memory unit acknowledges, eight reads in flight
+     - 7 cycles, against 64
+     - ``dma_abort_inflight_seed_amber``
+   * - Abort request to release at the top level, DMA error during a false
+       detect
+     - 8 cycles, against 64
+     - ``top_dma_dr09_false_detect_error``
+
 10 Verification
 ===============
 
-The unit testbench (``dv/unit/dma``) connects ak_dma to an AXI subordinate
-model with random latency, backpressure on every channel, responses out of
-order across IDs and in order within an ID, SLVERR and DECERR injection and
-a reset with the unit, and to a bank model with tickets, load, drop, idle,
-fault, read prefetch and write backpressure. Expected memory and bank
-contents, completion records and abort requests come from a model written
-from this document in the testbench. The tests are listed in
-``dv/tests/lists/dma.list``.
+The unit testbench (``dv/unit/dma/tb_dma.sv``) connects ak_dma to the memory
+unit's RTL and to the AXI subordinate model of the class-based testbench
+(``dv/tb/ak_tb_axi.svh``), which has random latency, backpressure on every
+channel, responses out of order across IDs and in order within an ID,
+SLVERR and DECERR injection, IDs whose responses are held back, and a reset
+with the unit. It plays the controller (tickets, claims, fast start) and the
+scheduler (abort requests, kills, epoch filter) as the interface
+specification describes them. Expected memory and bank contents, completion
+records, burst splits and abort requests come from a model in the testbench
+written from this document. The tests are listed in
+``dv/tests/lists/dma.list`` and run with ``make test TESTS='dma_*'``.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``random``
+     - Eight contexts with random descriptors of both directions, sizes up
+       to 1,024 words, addresses across 4 KB pages, random fast start,
+       backpressure and latency, optionally with error injection and bank
+       window faults, and from a random initial state
+   * - ``refused``
+     - Each refused configuration, followed at once by a good descriptor of
+       another group
+   * - ``abort``
+     - Kill with eight reads in flight while another context waits for
+       read slots, release time, the other context's progress within 64
+       cycles, and a new read of the killed context after its owed beats
+   * - ``late``
+     - Write responses of a killed write, one of them DECERR, held until
+       after the restarted context's new write on the same ID
+   * - ``errfirst``
+     - DECERR on the first of eight read bursts, with one abort request and
+       the other context's transfer done
+   * - ``kills``
+     - Random kills of groups while every context moves data
+   * - ``reset``
+     - Reset with bursts in flight, the subordinate reset with the unit, and
+       a job in the first cycle after reset
+   * - ``quiesce``
+     - Stop, idle with nothing outstanding at the subordinate, reset of the
+       unit alone, and a job in the first cycle after reset
+   * - ``rate``
+     - One beat per cycle in each direction
+
+The top-level tests (``dv/unit/top/tb_top.sv`` with
+``dv/unit/dma/tb_top_dma.svh`` and the AXI model
+``dv/unit/dma/tb_axi_sub.sv``) run firmware that issues DMA jobs:
+``top_dma_move_amber`` (a transfer each way across a 4 KB boundary and a
+refused descriptor), ``top_dma_dr09_false_detect_error`` (DECERR on eight
+read bursts during a false detect with a held real trigger, the packet
+received with its deadline armed and the group aborted once) and
+``top_dma_reset_quiesce_amber`` (reset in mid-traffic, then the stop, idle and
+reset sequence, each followed by an APB access in the first cycle after
+reset).

@@ -384,7 +384,7 @@ module ak_dma
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_r     <= 1'b0;
-      axi_idle_r <= 1'b0;
+      axi_idle_r <= 1'b1;
       kill_ack_r <= 1'b0;
     end else begin
       idle_r     <= (&empty) && (enq == '0) && !o_cpl_valid;

@@ -170,6 +170,24 @@
 #define AK_TMR_CTRL_GROUP(g)    (((g) & 0x1Fu) << 8)
 
 /* ----------------------------------------------------------------------------
+ * DMA jobs (unit 5): descriptor slot 0 names the bank, parameter 0 the
+ * system memory byte address, a multiple of 16
+ * ------------------------------------------------------------------------- */
+
+#define AK_DMA_OP_MOVE          0x00u
+#define AK_DMA_ADDR_ALIGN       16u
+#define AK_DMA_MAX_WORDS        1024u
+#define AK_DMA_DIR_TO_BANK      1u
+#define AK_DMA_DIR_FROM_BANK    0u
+
+/* Completion status in bits 6:4 of a result slot's status word */
+#define AK_CST_DONE             0u
+#define AK_CST_ABORTED          1u
+#define AK_CST_BOUNDS           2u
+#define AK_CST_SATURATED        3u
+#define AK_CST_ERROR            4u
+
+/* ----------------------------------------------------------------------------
  * Ranges owned by other units
  * ------------------------------------------------------------------------- */
 

@@ -45,6 +45,7 @@ UNIT_TEST = {
     "cmac":  "cmac_random_mix_seed_amber",
     "dfe":   "dfe_random_amber",
     "cfg":   "cfg_windows_seed_amber",
+    "dma":   "dma_kills_seed_birch",
 }
 
 # -----------------------------------------------------------------------------

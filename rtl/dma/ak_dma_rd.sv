@@ -191,7 +191,9 @@ module ak_dma_rd
 
   always_comb begin
     o_strm_req          = '0;
-    o_strm_req.wr_valid = s2_valid_r && !s2_stop && i_rst_n;
+    // A stop in this cycle comes from the AXI inputs, so it is kept off the
+    // port. The beat then still reaches the stopped descriptor's own bank.
+    o_strm_req.wr_valid = s2_valid_r && i_rst_n;
     o_strm_req.wr_mask  = s2_mask_r;
     o_strm_req.wr_data  = s2_data_r;
   end

@@ -116,8 +116,7 @@ module ak_dma_wr
 
   always_comb begin
     o_strm_req = '0;
-    o_strm_req.rd_ready = i_owner_valid && i_owner_run && !i_stop[i_owner] &&
-                          (wb_count_r < (BPTR_W + 1)'(WBUF_DEPTH));
+    o_strm_req.rd_ready = i_owner_valid && i_owner_run && (wb_count_r < (BPTR_W + 1)'(WBUF_DEPTH));
   end
 
   assign bank_take = i_strm_rsp.rd_valid && o_strm_req.rd_ready;
@@ -224,7 +223,7 @@ module ak_dma_wr
       for (int e = 0; e < WBUF_DEPTH; e++) begin
         if (i_stop[wbuf_r[e].ctx]) wb_live_r[e] <= 1'b0;
       end
-      if (buf_push) wb_live_r[wb_wr_r] <= 1'b1;
+      if (buf_push) wb_live_r[wb_wr_r] <= !i_stop[i_owner];
 
       // End of the owner's bank stream, once the port is idle
       o_bank_done <= '0;

@@ -1,0 +1,24 @@
+# =============================================================================
+# dma.mk : ak_dma synthesis alone and long random runs
+# =============================================================================
+
+DMA_BUILD := build/dma
+
+.PHONY: dma-synth dma-seeds
+
+# The synthesis script swaps the RAM wrapper and so needs it in the list,
+# although ak_dma has no RAM.
+dma-synth:
+	@mkdir -p $(DMA_BUILD)
+	@cat rtl/dma/ak_dma.f > $(DMA_BUILD)/ak_dma_synth.f
+	@echo rtl/common/ak_ram_sp.sv >> $(DMA_BUILD)/ak_dma_synth.f
+	@$(SYNTH) $(DMA_BUILD)/ak_dma_synth.f ak_dma
+
+# Many seeds of the random tests, with errors, faults and kills
+dma-seeds:
+	@for seed in $$(seq 101 140); do \
+	  tools/sim -f dv/unit/dma/tb_dma.f --top tb_dma --seed $$seed +test=random +err=3 +fault=5 \
+	    +ready=$$((30 + seed % 60)) +seed_name=s$$seed | grep 'TB RESULT' || exit 1; \
+	  tools/sim -f dv/unit/dma/tb_dma.f --top tb_dma --seed $$seed +test=kills +err=2 +fault=3 \
+	    +seed_name=s$$seed | grep 'TB RESULT' || exit 1; \
+	done

@@ -58,6 +58,7 @@ module tb_axi_sub (
   // Backing store, one entry per 16-byte beat, and counts
   bit [127:0] mem[bit [27:0]];
   int         reads = 0;
+  int         reads_by_id[16];
   int         writes = 0;
   int         err_sent = 0;
   int         protocol_errors = 0;
@@ -180,6 +181,7 @@ module tb_axi_sub (
         b.due  = now + longint'($urandom_range(lat_max, lat_min));
         r_q.push_back(b);
         reads++;
+        reads_by_id[arid]++;
       end
       if (rvalid && rready) begin
         r_q[r_pick].beat++;

@@ -240,3 +240,62 @@
     dma_traffic_check("after the quiesced reset");
     if (u_axi.protocol_errors != 0) fail("subordinate saw protocol errors");
   endtask
+
+  // ===========================================================================
+  // DR-11: abort with eight reads in flight while another context's DMA runs
+  // ===========================================================================
+
+  task automatic test_dma_abort8();
+    logic [31:0] src_a = 32'h5000_0000;
+    logic [31:0] src_b = 32'h5100_0F00;
+    logic [31:0] word;
+    int unsigned start;
+    int          issued;
+    int          in_flight;
+    int          other_bursts;
+    int          words = 1024;
+
+    for (int e = 0; e < words; e++) u_axi.set_word(src_b + 32'(4 * e), dma_pattern(src_b + 32'(4 * e)));
+    grp_setup(1, 32'h0, 0, 0);
+    grp_setup(2, 32'h0, 0, 0);
+    ctx_setup(0, 1);
+    ctx_setup(1, 2);
+    cfg_write(0, desc_w0(0, 0, 0));
+    cfg_write(1, desc_w1(3, int'(AM_LINEAR), 1));
+    cfg_write(2, desc_w0(0, 0, 0));
+    cfg_write(3, desc_w1(4, int'(AM_LINEAR), 1));
+    cfg_write('h20 / 4, src_a);
+    cfg_write('h24 / 4, src_b);
+    u_axi.hold_ids = 16'h0001;
+    ctx_start(0);
+    ctx_start(1);
+    wait_mbox(1, 1);
+    while (u_axi.reads_open() < 8) @(posedge clk);
+
+    // The other context's read waits for a slot
+    post_sw(1);
+    wait_mbox(2, 1);
+    wait_cycles(30);
+    if (u_axi.reads_by_id[1] != 0) fail("second read issued with eight reads in flight");
+
+    issued    = u_axi.reads_by_id[1];
+    in_flight = u_axi.reads_open();
+    start     = cycle;
+    abort_group(1);
+    while (cycle - start < 64) @(posedge clk);
+    other_bursts = u_axi.reads_by_id[1] - issued;
+    $display("abort with %0d reads in flight: the other context issued %0d bursts in the next 64 cycles",
+             in_flight, other_bursts);
+    if (in_flight < 8) fail($sformatf("only %0d reads in flight at the abort", in_flight));
+    if (other_bursts == 0) fail("other context issued no read within 64 cycles of the abort");
+    u_axi.hold_ids = '0;
+    wait_mbox(6, 1);
+    if (mbox[3] !== dma_status(CST_DONE)) fail($sformatf("other context's read completed %08h", mbox[3]));
+    for (int e = 0; e < words; e += 31) begin
+      bank_read(4, e, word);
+      if (word !== dma_pattern(src_b + 32'(4 * e))) fail($sformatf("bank 4 word %0d = %08h", e, word));
+    end
+    while (u_axi.reads_open() != 0) @(posedge clk);
+    expect_reg(grp_reg(1, GRP_ABORTS), 32'hFFFF, 32'h1, "aborts of the first group");
+    expect_reg(grp_reg(2, GRP_ABORTS), 32'hFFFF, 32'h0, "aborts of the other group");
+  endtask

@@ -1843,6 +1843,7 @@ module tb_top;
       "dmamove": test_dma_move();
       "dmafalse": test_dma_false_detect();
       "dmareset": test_dma_reset();
+      "dmaabort8": test_dma_abort8();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

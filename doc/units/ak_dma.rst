@@ -510,6 +510,14 @@ unit's RTL.
        detect
      - 8 cycles, against 64
      - ``top_dma_dr09_false_detect_error``
+   * - Abort request to release at the top level, eight reads in flight
+     - 11 cycles, against 64, and the other context's read issued 10
+       bursts in the 64 cycles after the request
+     - ``top_dma_dr11_abort_eight_reads``
+   * - Synthesis of ak_dma alone, slow corner, 2.78 ns
+     - met with 14 ps of slack (an estimate before layout), about 22,600
+       cells of which 4,705 are registers
+     - ``make dma-synth``
 
 10 Verification
 ===============
@@ -569,4 +577,10 @@ read bursts during a false detect with a held real trigger, the packet
 received with its deadline armed and the group aborted once) and
 ``top_dma_reset_quiesce_amber`` (reset in mid-traffic, then the stop, idle and
 reset sequence, each followed by an APB access in the first cycle after
-reset).
+reset) and ``top_dma_dr11_abort_eight_reads`` (an abort by register with
+eight reads of one context held at the subordinate, while another context's
+read waits for a slot and must issue within 64 cycles of the request).
+
+``make dma-synth`` synthesizes ak_dma alone at the slow corner against the
+top level's constraints, and ``make dma-seeds`` runs the random tests on 40
+further seeds. Neither is part of CI.

@@ -38,6 +38,13 @@ rtl/dfe/ak_dfe_pkg.sv
 rtl/dfe/ak_dfe_det.sv
 rtl/dfe/ak_dfe_chan.sv
 rtl/dfe/ak_dfe.sv
+rtl/bit/ak_bit_pkg.sv
+rtl/bit/ak_bit_ctl.sv
+rtl/bit/ak_bit_oq.sv
+rtl/bit/ak_bit_lfsr.sv
+rtl/bit/ak_bit_word.sv
+rtl/bit/ak_bit_deint.sv
+rtl/bit/ak_bit.sv
 rtl/dma/ak_dma_pkg.sv
 rtl/dma/ak_dma_ctx.sv
 rtl/dma/ak_dma_arb.sv

@@ -911,12 +911,25 @@ module tb_dma;
         traffic(6, NUM_CTX);
       end
       begin
+        int waited = 0;
         repeat ($urandom_range(1500, 600)) @(negedge clk);
+        // Best with a write burst half sent and reads outstanding
+        while (!(sub.reads_open() != 0 && sub.aw_queue.size() != 0 && sub.aw_queue[0].beat != 0) &&
+               waited < 4000) begin
+          @(negedge clk);
+          waited++;
+        end
         while (sub.reads_open() + sub.writes_open() < 3) @(negedge clk);
       end
     join_any
     disable g_traffic;
     check(sub.reads_open() + sub.writes_open() > 0, "no burst in flight at the reset");
+    if (sub.aw_queue.size() != 0)
+      ak_tb_log::info($sformatf(
+                      "write burst at beat %0d of %0d at the reset",
+                      sub.aw_queue[0].beat,
+                      sub.aw_queue[0].len + 1
+                      ));
     ak_tb_log::info(
         $sformatf("reset with %0d reads and %0d writes open", sub.reads_open(), sub.writes_open()));
     reset_all(3);

@@ -203,13 +203,27 @@
     cfg_write('h24 / 4, dst);
 
     // Reset with bursts in flight; the subordinate is reset with the block
+    // Reset with a write burst half sent and reads outstanding
     dma_loop_start();
     dma_traffic_check("before reset");
-    while (u_axi.reads_open() + u_axi.writes_open() == 0) @(posedge clk);
-    $display("reset with %0d reads and %0d writes open", u_axi.reads_open(), u_axi.writes_open());
+    u_axi.ready_pct = 30;
+    while (!(u_axi.reads_open() != 0 && u_axi.aw_q.size() != 0 && u_axi.aw_q[0].beat != 0)) begin
+      @(posedge clk);
+    end
+    $display("reset with %0d reads open and a write burst at beat %0d of %0d", u_axi.reads_open(),
+             u_axi.aw_q[0].beat, u_axi.aw_q[0].len);
     dma_reset_now();
+    u_axi.ready_pct = 80;
     dma_loop_start();
     dma_traffic_check("after reset");
+    for (int e = 0; e < words; e++) begin
+      logic [31:0] word;
+      bank_read(3, e, word);
+      if (word !== dma_pattern(src + 32'(4 * e))) begin
+        fail($sformatf("bank 3 word %0d after reset is %08h", e, word));
+        break;
+      end
+    end
     for (int e = 0; e < words; e++) begin
       if (u_axi.word_at(dst + 32'(4 * e)) !== dma_pattern(dst + 32'(4 * e))) begin
         fail($sformatf("bank 4 word %0d reached memory as %08h", e, u_axi.word_at(dst + 32'(4 * e))));

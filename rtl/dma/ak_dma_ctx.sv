@@ -191,10 +191,10 @@ module ak_dma_ctx
     // Kill frees the head, keeping only a drop that a loaded port still needs
     if (kill_head) begin
       case (state_r)
-        HS_RUN, HS_DROP, HS_SETTLE: state_nxt = HS_KDROP;
-        HS_WAIT:                    state_nxt = head_r.fast ? HS_KDROP : HS_EMPTY;
-        HS_KDROP:                   state_nxt = i_drop_grant ? HS_EMPTY : HS_KDROP;
-        default:                    state_nxt = HS_EMPTY;
+        HS_RUN, HS_SETTLE: state_nxt = HS_KDROP;
+        HS_WAIT:           state_nxt = head_r.fast ? HS_KDROP : HS_EMPTY;
+        HS_DROP, HS_KDROP: state_nxt = i_drop_grant ? HS_EMPTY : HS_KDROP;
+        default:           state_nxt = HS_EMPTY;
       endcase
     end
   end

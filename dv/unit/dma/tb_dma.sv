@@ -988,6 +988,59 @@ module tb_dma;
     ctx_run(7, 2);
   endtask
 
+  // A kill at every cycle of a descriptor's life, from its issue to past its
+  // completion, with timing made repeatable by an always-ready subordinate
+  task automatic test_kill_sweep();
+    int id;
+    longint t0;
+    int span;
+    sub.ready_pct   = 100;
+    sub.start_pct   = 100;
+    sub.latency_min = 3;
+    sub.latency_max = 3;
+    cpl_ready_pct   = 100;
+    for (int dir = 0; dir < 2; dir++) begin
+      // Length of an undisturbed run
+      ensure_banks(2);
+      id = new_desc(2, 4, dir == 0, 24);
+      prepare(id);
+      t0 = cycle;
+      issue(id, 1'b0, DMA_OP_MOVE, 4'b0001);
+      wait_front(2, 0);
+      span = int'(cycle - t0);
+      check_desc(id);
+      ak_tb_log::info($sformatf(
+                      "%s descriptor of 24 words: %0d cycles from issue to completion",
+                      dir == 0 ? "to-bank" : "from-bank",
+                      span
+                      ));
+      for (int d = 0; d <= span + 4; d++) begin
+        ensure_banks(2);
+        id = new_desc(2, 4, dir == 0, 24);
+        prepare(id);
+        fork
+          issue(id, 1'b0, DMA_OP_MOVE, 4'b0001);
+          begin
+            while (pending[2].size() == 0) @(posedge clk);
+            repeat (d) @(negedge clk);
+            kill_groups(32'd1 << group_of(2));
+          end
+        join
+        wait_front(2, 0);
+        check_desc(id);
+        // A second descriptor on the same ID after the owed counts
+        ensure_banks(2);
+        id = new_desc(2, 5, dir != 0, 16);
+        prepare(id);
+        issue(id, 1'b0, DMA_OP_MOVE, 4'b0001);
+        wait_front(2, 0);
+        check_desc(id);
+        check(descs[id].state == D_DONE && descs[id].status == CST_DONE, $sformatf(
+              "descriptor after a kill at cycle %0d did not complete", d));
+      end
+    end
+  endtask
+
   // Throughput of one read and one write of 1,024 words with a subordinate
   // that is always ready
   task automatic test_rate();
@@ -1083,16 +1136,17 @@ module tb_dma;
     reset_all(4);
 
     case (test_name)
-      "random":   test_random();
-      "refused":  test_refused();
-      "abort":    test_abort_inflight();
-      "late":     test_late_response();
-      "errfirst": test_error_first();
-      "kills":    test_kills();
-      "reset":    test_reset();
-      "quiesce":  test_quiesce();
-      "rate":     test_rate();
-      default:    ak_tb_log::error($sformatf("unknown test %s", test_name));
+      "random":    test_random();
+      "refused":   test_refused();
+      "abort":     test_abort_inflight();
+      "late":      test_late_response();
+      "errfirst":  test_error_first();
+      "kills":     test_kills();
+      "reset":     test_reset();
+      "quiesce":   test_quiesce();
+      "rate":      test_rate();
+      "killsweep": test_kill_sweep();
+      default:     ak_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 
     // Let the unit drain before the burst check

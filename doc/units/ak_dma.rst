@@ -500,6 +500,10 @@ unit's RTL.
    * - 1,024 words from a bank to system memory, subordinate always ready
      - 256 write beats in 255 cycles after the first
      - ``dma_rate_seed_amber``
+   * - Issue to completion record, 24 words, subordinate always ready with
+       a latency of 3 cycles
+     - 29 cycles to a bank, 28 cycles from a bank
+     - ``dma_kill_sweep_seed_amber``
    * - Kill to ``o_kill_ack`` with eight reads in flight
      - 4 cycles, against the bound of 16
      - ``dma_abort_inflight_seed_amber``
@@ -567,6 +571,10 @@ written from this document. The tests are listed in
        unit alone, and a job in the first cycle after reset
    * - ``rate``
      - One beat per cycle in each direction
+   * - ``killsweep``
+     - A kill in every cycle of a descriptor's life, from its issue to past
+       its completion, in each direction, each followed by a transfer on the
+       same ID
 
 The top-level tests (``dv/unit/top/tb_top.sv`` with
 ``dv/unit/dma/tb_top_dma.svh`` and the AXI model

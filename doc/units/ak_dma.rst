@@ -571,6 +571,10 @@ written from this document. The tests are listed in
        unit alone, and a job in the first cycle after reset
    * - ``rate``
      - One beat per cycle in each direction
+   * - ``rank``
+     - Every context competing for the read slots and for the from-bank
+       port with random deadlines, each grant among several requests checked
+       against the rank of section 4.2 (also checked in every other test)
    * - ``killsweep``
      - A kill in every cycle of a descriptor's life, from its issue to past
        its completion, in each direction, each followed by a transfer on the

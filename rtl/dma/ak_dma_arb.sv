@@ -276,6 +276,21 @@ module ak_dma_arb
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // An abort request waits behind lower contexts only, so at most seven cycles
+  int unsigned abort_wait[NUM_CTX];
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (!i_rst_n || !i_abort_req[c] || o_abort_grant[c]) abort_wait[c] <= 0;
+      else abort_wait[c] <= abort_wait[c] + 1;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_abort_wait
+    a_abort_sent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_wait[c] < NUM_CTX);
+  end
+
   a_one_owner_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_aw_req));
   a_aw_owner :

@@ -498,6 +498,74 @@ module tb_dma;
   endfunction
 
   // ===========================================================================
+  // Rank of competing heads (unit document section 4.2)
+  // ===========================================================================
+
+  typedef struct packed {
+    logic        armed;
+    logic [31:0] deadline;
+  } rank_t;
+
+  rank_t [NUM_CTX-1:0] rank_prev;
+  int                  rank_checks = 0;
+
+  function automatic bit ranks_before(rank_t a, int ca, rank_t b, int cb);
+    int diff;
+    if (a.armed && !b.armed) return 1'b1;
+    if (!a.armed && b.armed) return 1'b0;
+    if (a.armed) begin
+      diff = int'(a.deadline - b.deadline);
+      if (diff < 0 && a.deadline - b.deadline != 32'h8000_0000) return 1'b1;
+      if (diff > 0) return 1'b0;
+    end
+    return ca < cb;
+  endfunction
+
+  // A grant among several requests goes to the head that ranks first, when
+  // the heads were the same in the cycle before
+  task automatic check_rank(logic [NUM_CTX-1:0] req, logic [NUM_CTX-1:0] grant, string what);
+    rank_t [NUM_CTX-1:0] now_rank;
+    bit stable;
+    int winner;
+    if ($countones(req) < 2 || grant == '0) return;
+    stable = 1'b1;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      now_rank[c].armed    = u_dma.head[c].armed;
+      now_rank[c].deadline = u_dma.head[c].deadline;
+      if (req[c] && now_rank[c] != rank_prev[c]) stable = 1'b0;
+    end
+    if (!stable) return;
+    winner = -1;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (req[c] && (winner < 0 || ranks_before(now_rank[c], c, now_rank[winner], winner)))
+        winner = c;
+    end
+    // Deadlines more than half the time wrap apart can rank in a circle
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (req[c] && c != winner && ranks_before(now_rank[c], c, now_rank[winner], winner)) return;
+    end
+    rank_checks++;
+    check(grant[winner], $sformatf(
+          "%s granted %b of requests %b, rank gives context %0d", what, grant, req, winner));
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_rank(u_dma.ar_req & {NUM_CTX{u_dma.u_arb.ar_ok}}, u_dma.ar_grant, "AR");
+      check_rank(
+          u_dma.load_req & ~u_dma.u_arb.to_bank &
+                 {NUM_CTX{!u_dma.u_arb.owner_valid_r && u_dma.u_arb.drop_from == '0}},
+          u_dma.u_arb.load_from, "from-bank port");
+      check_rank(u_dma.load_req & u_dma.u_arb.to_bank & {NUM_CTX{u_dma.u_arb.drop_to == '0}},
+                 u_dma.u_arb.load_to, "to-bank load");
+      for (int c = 0; c < NUM_CTX; c++) begin
+        rank_prev[c].armed    <= u_dma.head[c].armed;
+        rank_prev[c].deadline <= u_dma.head[c].deadline;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Descriptor checks
   // ===========================================================================
 
@@ -988,6 +1056,37 @@ module tb_dma;
     ctx_run(7, 2);
   endtask
 
+  // Every context competes for the read slots and for the from-bank port,
+  // with random deadlines, and the rank check above follows each grant
+  task automatic test_rank();
+    int ids[NUM_CTX];
+    sub.latency_min = 30;
+    sub.latency_max = 60;
+    for (int round = 0; round < 3; round++) begin
+      for (int dir = 0; dir < 2; dir++) begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+          ensure_banks(c);
+          ids[c] = new_desc(c, 2 * c + dir, dir == 0, dir == 0 ? 512 : 48);
+          prepare(ids[c]);
+        end
+        fork
+          begin
+            for (int c = 0; c < NUM_CTX; c++) begin
+              automatic int cc = c;
+              fork
+                issue(ids[cc], 1'b0, DMA_OP_MOVE, 4'b0001);
+              join_none
+            end
+            wait fork;
+          end
+        join
+        for (int c = 0; c < NUM_CTX; c++) wait_front(c, 0);
+        for (int c = 0; c < NUM_CTX; c++) check_desc(ids[c]);
+      end
+    end
+    check(rank_checks > 20, $sformatf("only %0d grants among competing heads", rank_checks));
+  endtask
+
   // A kill at every cycle of a descriptor's life, from its issue to past its
   // completion, with timing made repeatable by an always-ready subordinate
   task automatic test_kill_sweep();
@@ -1146,6 +1245,7 @@ module tb_dma;
       "quiesce":   test_quiesce();
       "rate":      test_rate();
       "killsweep": test_kill_sweep();
+      "rank":      test_rank();
       default:     ak_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 
@@ -1156,6 +1256,7 @@ module tb_dma;
       check_bursts(sub.aw_log, 1'b0);
     end
     check(axi_idle, "AXI not idle at the end");
+    ak_tb_log::info($sformatf("%0d rank checks", rank_checks));
     ak_tb_log::info(sub.text());
     ak_tb_log::info($sformatf(
                     "%0d descriptors, %0d stale completions, %0d aborts, %0d kills, longest release %0d cycles, longest DMA acknowledge %0d cycles",

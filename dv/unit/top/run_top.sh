@@ -35,6 +35,10 @@ if [[ $test == fft* ]]; then
 elif [[ $test == bit* ]]; then
   python3 dv/unit/bit/top_case.py gen "$test" "$seed" "$out"
   plusargs+=(+cases=cases.txt)
+elif [[ $test == jobs* || $test == pairs* ]]; then
+  python3 dv/unit/top/jobs_check.py gen "$test" "$seed" "$out/cases.txt"
+  plusargs+=(+cases=cases.txt)
+  dv/model/build.sh >/dev/null
 fi
 
 seed_number=$(python3 -c "import zlib,sys; print(zlib.crc32(sys.argv[1].encode()) % 100000)" "$seed")
@@ -49,6 +53,8 @@ if [[ $test == fft* ]]; then
   python3 dv/unit/top/fft_check.py check "$out/cases.txt" "$out/results.txt"
 elif [[ $test == bit* ]]; then
   python3 dv/unit/bit/top_case.py check "$test" "$seed" "$out"
+elif [[ $test == jobs* || $test == pairs* ]]; then
+  python3 dv/unit/top/jobs_check.py check "$out/cases.txt" "$out/results.txt"
 elif [[ $test == adjacent ]]; then
   python3 dv/unit/top/fft_check.py pairs "$out/results.txt"
 fi

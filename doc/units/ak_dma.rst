@@ -500,6 +500,9 @@ unit's RTL.
    * - 1,024 words from a bank to system memory, subordinate always ready
      - 256 write beats in 255 cycles after the first
      - ``dma_rate_seed_amber``
+   * - A read and a write of 1,024 words at the same time
+     - 200 read beats and 200 write beats in 200 cycles
+     - ``dma_rate_seed_amber``
    * - Issue to completion record, 24 words, subordinate always ready with
        a latency of 3 cycles
      - 29 cycles to a bank, 28 cycles from a bank
@@ -571,7 +574,7 @@ written from this document. The tests are listed in
      - Stop, idle with nothing outstanding at the subordinate, reset of the
        unit alone, and a job in the first cycle after reset
    * - ``rate``
-     - One beat per cycle in each direction
+     - One beat per cycle in each direction, alone and both at once
    * - ``rank``
      - Every context competing for the read slots and for the from-bank
        port with random deadlines, each grant among several requests checked

@@ -1193,6 +1193,39 @@ module tb_dma;
     join
     wait_front(1, 0);
     check_desc(b);
+
+    // Both at once: a read into bank 1 and a write from bank 3
+    a = new_desc(0, 1, 1'b1, 1024);
+    prepare(a);
+    b = new_desc(1, 3, 1'b0, 1024);
+    prepare(b);
+    fork
+      issue(a, 1'b0, DMA_OP_MOVE, 4'b0001);
+      issue(b, 1'b0, DMA_OP_MOVE, 4'b0001);
+      begin
+        int r_beats;
+        int w_beats;
+        wait (axi.rvalid && axi.rready);
+        wait (axi.wvalid && axi.wready);
+        r_beats = 0;
+        w_beats = 0;
+        repeat (200) begin
+          @(posedge clk);
+          if (axi.rvalid && axi.rready) r_beats++;
+          if (axi.wvalid && axi.wready) w_beats++;
+        end
+        ak_tb_log::info(
+            $sformatf(
+            "read and write together: %0d read and %0d write beats in 200 cycles", r_beats, w_beats
+            ));
+        check(r_beats >= 190 && w_beats >= 190,
+              "read and write together below one beat per cycle each");
+      end
+    join
+    wait_front(0, 0);
+    wait_front(1, 0);
+    check_desc(a);
+    check_desc(b);
   endtask
 
   // ===========================================================================

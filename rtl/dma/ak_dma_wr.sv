@@ -116,7 +116,8 @@ module ak_dma_wr
 
   always_comb begin
     o_strm_req = '0;
-    o_strm_req.rd_ready = i_owner_valid && i_owner_run && (wb_count_r < (BPTR_W + 1)'(WBUF_DEPTH));
+    o_strm_req.rd_ready = i_owner_valid && i_owner_run && i_rst_n &&
+                          (wb_count_r < (BPTR_W + 1)'(WBUF_DEPTH));
   end
 
   assign bank_take = i_strm_rsp.rd_valid && o_strm_req.rd_ready;

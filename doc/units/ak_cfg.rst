@@ -82,7 +82,8 @@ level. Types are from ``ak_pkg``.
    * - ``i_dma_idle``
      - in
      - logic
-     - The DMA unit has no transfer in flight (tied high until it is built)
+     - The DMA unit has no AXI burst offered or outstanding (ak_dma
+       ``o_axi_idle``)
    * - ``o_dma_stop``
      - out
      - logic

@@ -522,8 +522,8 @@ unit's RTL.
        bursts in the 64 cycles after the request
      - ``top_dma_dr11_abort_eight_reads``
    * - Synthesis of ak_dma alone, slow corner, 2.78 ns
-     - met with 19 ps of slack (an estimate before layout) on a path from
-       the reset input under the top level's 30 % input delay, about 22,700
+     - met with 67 ps of slack (an estimate before layout) on a path from
+       ``i_axi_rid`` under the top level's 30 % input delay, about 22,700
        cells of which 4,705 are registers
      - ``make dma-synth``
 

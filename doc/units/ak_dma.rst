@@ -593,9 +593,12 @@ read bursts during a false detect with a held real trigger, the packet
 received with its deadline armed and the group aborted once) and
 ``top_dma_reset_quiesce_amber`` (reset in mid-traffic, then the stop, idle and
 reset sequence, each followed by an APB access in the first cycle after
-reset) and ``top_dma_dr11_abort_eight_reads`` (an abort by register with
+reset), ``top_dma_dr11_abort_eight_reads`` (an abort by register with
 eight reads of one context held at the subordinate, while another context's
-read waits for a slot and must issue within 64 cycles of the request).
+read waits for a slot and must issue within 64 cycles of the request) and
+``top_dma_dr16_late_write_response`` (the write responses of an aborted
+write, one of them DECERR, held until the restarted task's new write on the
+same ID has been sent, then discarded without a second abort).
 
 ``make dma-synth`` synthesizes ak_dma alone at the slow corner against the
 top level's constraints, and ``make dma-seeds`` runs the random tests on 40

@@ -313,3 +313,58 @@
     expect_reg(grp_reg(1, GRP_ABORTS), 32'hFFFF, 32'h1, "aborts of the first group");
     expect_reg(grp_reg(2, GRP_ABORTS), 32'hFFFF, 32'h0, "aborts of the other group");
   endtask
+
+  // ===========================================================================
+  // DR-16: write responses owed to an aborted burst, one of them DECERR,
+  // arrive after the restarted task's new write on the same ID
+  // ===========================================================================
+
+  task automatic test_dma_late_b();
+    logic [31:0] old_dst = 32'h7000_0000;
+    logic [31:0] new_dst = 32'h7100_0000;
+    int          words = 128;
+    int          old_writes;
+
+    for (int e = 0; e < words; e++) bank_write(3, e, dma_pattern(new_dst + 32'(4 * e)));
+    grp_setup(1, 32'h0, 0, 0);
+    ctx_setup(0, 1, 16'(1 << EV_SW));
+    cfg_write('h3c / 4, 0);
+    cfg_write(0, desc_w0(0, 0, words));
+    cfg_write(1, desc_w1(3, int'(AM_LINEAR), 0));
+    cfg_write('h20 / 4, old_dst);
+    cfg_write('h24 / 4, new_dst);
+    u_axi.err_lo   = old_dst;
+    u_axi.err_hi   = old_dst + 32'd15;
+    u_axi.hold_ids = 16'h0001;
+    ctx_start(0);
+    wait_mbox(1, 1);
+
+    // Every write burst sent, every response held
+    while (u_axi.writes < 2) @(posedge clk);
+    wait_cycles(20);
+    old_writes = u_axi.writes;
+    abort_group(1);
+    wait_kill_end();
+    post_sw(0);
+
+    // The restarted task's write is sent, its response waits behind the old
+    wait_mbox(2, 1);
+    while (u_axi.writes < old_writes + 2) @(posedge clk);
+    wait_cycles(40);
+    if (mbox[6] !== 0) fail("new write completed while the old responses were held");
+    u_axi.hold_ids = '0;
+    wait_mbox(6, 1);
+    wait_cycles(40);
+    if (mbox[3] !== dma_status(CST_DONE)) fail($sformatf("new write completed %08h", mbox[3]));
+    if (mbox[7] !== 0) fail("the aborted task continued past its wait");
+
+    for (int e = 0; e < words; e++) begin
+      if (u_axi.word_at(new_dst + 32'(4 * e)) !== dma_pattern(new_dst + 32'(4 * e))) begin
+        fail($sformatf("new write word %0d is %08h", e, u_axi.word_at(new_dst + 32'(4 * e))));
+        break;
+      end
+    end
+    if (u_axi.err_sent != 1) fail($sformatf("%0d error responses sent, expected 1", u_axi.err_sent));
+    expect_reg(grp_reg(1, GRP_ABORTS), 32'hFFFF, 32'h1, "aborts of the group");
+    $display("late responses: %0d old write bursts, the DECERR among them discarded", old_writes);
+  endtask

@@ -2154,6 +2154,7 @@ module tb_top;
       "dmafalse": test_dma_false_detect();
       "dmareset": test_dma_reset();
       "dmaabort8": test_dma_abort8();
+      "dmalateb": test_dma_late_b();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

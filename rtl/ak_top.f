@@ -53,6 +53,13 @@ rtl/bit/ak_bit_lfsr.sv
 rtl/bit/ak_bit_word.sv
 rtl/bit/ak_bit_deint.sv
 rtl/bit/ak_bit.sv
+rtl/vit/ak_vit_pkg.sv
+rtl/vit/ak_vit_bm.sv
+rtl/vit/ak_vit_acs.sv
+rtl/vit/ak_vit_best.sv
+rtl/vit/ak_vit_trace.sv
+rtl/vit/ak_vit_ctl.sv
+rtl/vit/ak_vit.sv
 rtl/dma/ak_dma_pkg.sv
 rtl/dma/ak_dma_ctx.sv
 rtl/dma/ak_dma_arb.sv

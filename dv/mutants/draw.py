@@ -33,6 +33,7 @@ FILE_TEST = {
     "ak_ctl_mem.sv":      "ctl_random_amber",
     "ak_ctl_tcm.sv":      "ctl_random_amber",
     "ak_bit_ctl.sv":      "bit_refuse_amber",
+    "ak_vit_ctl.sv":      "vit_errors_seed_amber",
 }
 
 # Files that a generator writes
@@ -48,6 +49,7 @@ UNIT_TEST = {
     "cfg":   "cfg_windows_seed_amber",
     "bit":   "bit_random_amber",
     "calu":  "calu_suite_seed_amber",
+    "vit":   "vit_random_seed_amber",
     "dma":   "dma_kills_seed_birch",
 }
 

@@ -202,6 +202,8 @@ module tb_dma;
     bit [31:0]   addr;
     bit          refused;
     bit          fault;
+    int          op;
+    int          dvalid;
     dstate_e     state;
     cpl_status_e status;
     logic [31:0] result0;
@@ -350,7 +352,9 @@ module tb_dma;
                           d.addr,
                           j.fast
                           ));
-        descs[id].epoch = epoch[d.group];
+        descs[id].epoch  = epoch[d.group];
+        descs[id].op     = int'(op);
+        descs[id].dvalid = int'(dvalid);
         pending[d.ctx].push_back(id);
         last_issue = int'(cycle);
       end
@@ -572,10 +576,52 @@ module tb_dma;
   int err_pct = 0;
   bit injected = 1'b0;
 
+  // Record of a completed descriptor for the reference model cross-check
+  int dump_fd = 0;
+
+  task automatic dump_desc(int id);
+    desc_t d = descs[id];
+    logic [31:0] v;
+    string block;
+    if (dump_fd == 0 || d.state != D_DONE) return;
+    // Threads of other contexts write too, so the block goes out in one piece
+    block = $sformatf(
+        "D %0d %0d %0d %0d %0d %0d %08h %0d %0d %0d %0d\nS",
+        id,
+        d.to_bank,
+        d.bank,
+        d.base,
+        d.words,
+        d.hi,
+        d.addr,
+        d.op,
+        d.dvalid,
+        int'(d.status),
+        d.result0
+    );
+    for (int e = 0; e < d.words; e++) begin
+      block = {block, $sformatf(" %08h", d.to_bank ? mem_word(d.addr + 32'(4 * e)) : d.data[e])};
+    end
+    if (d.status == CST_DONE) begin
+      block = {block, "\nR"};
+      if (d.to_bank) begin
+        for (int e = 0; e < d.words; e++) begin
+          dbg_access(d.bank, d.base + e, 1'b0, '0, v);
+          block = {block, $sformatf(" %08h", v)};
+        end
+      end else begin
+        for (int e = -4; e < d.words + 4; e++)
+        block = {block, $sformatf(" %08h", mem_word(d.addr + 32'(4 * e)))};
+      end
+    end
+    $fdisplay(dump_fd, "%s", block);
+  endtask
+
   task automatic check_desc(int id);
     desc_t d = descs[id];
     logic [31:0] v;
     if (d.state != D_DONE) return;
+    dump_desc(id);
     if (d.refused) begin
       check(d.status == CST_ERROR, $sformatf(
             "refused descriptor %0d completed with %s", id, d.status.name()));
@@ -1247,18 +1293,22 @@ module tb_dma;
     if (!$value$plusargs("words=%d", max_words)) max_words = 256;
     ak_tb_log::test_name = test_name;
     verbose              = $test$plusargs("verbose");
+    begin
+      string dump_name;
+      if ($value$plusargs("dump=%s", dump_name)) dump_fd = $fopen(dump_name, "w");
+    end
 
-    rst_n                = 1'b0;
-    kill                 = '0;
-    job                  = '0;
-    job_valid            = '0;
-    own_op               = '0;
-    dbg_req              = '0;
-    stop                 = 1'b0;
-    next_addr            = MEM_BASE;
-    last_issue           = 0;
+    rst_n      = 1'b0;
+    kill       = '0;
+    job        = '0;
+    job_valid  = '0;
+    own_op     = '0;
+    dbg_req    = '0;
+    stop       = 1'b0;
+    next_addr  = MEM_BASE;
+    last_issue = 0;
 
-    sub                  = new(axi, ready_pct, lat_min, lat_max, err_pct);
+    sub        = new(axi, ready_pct, lat_min, lat_max, err_pct);
     sub.init();
     sub.keep_log = 1'b1;
     fork
@@ -1301,6 +1351,7 @@ module tb_dma;
                     max_dma_ack
                     ));
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "none";
+    if (dump_fd != 0) $fclose(dump_fd);
     ak_tb_log::summary(seed_name);
     $finish;
   end

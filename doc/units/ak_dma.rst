@@ -539,8 +539,13 @@ with the unit. It plays the controller (tickets, claims, fast start) and the
 scheduler (abort requests, kills, epoch filter) as the interface
 specification describes them. Expected memory and bank contents, completion
 records, burst splits and abort requests come from a model in the testbench
-written from this document. The tests are listed in
-``dv/tests/lists/dma.list`` and run with ``make test TESTS='dma_*'``.
+written from this document. The ``dma_model_cross_*`` tests also record every
+completed descriptor and run it through the block's reference model
+(``dv/model``, with ``dv/unit/dma/dma_model_check.py``), which must give the
+same status, result words and bank or memory words. Descriptors stopped by
+an error response are left out there, because the model does not see the
+subordinate. The tests are listed in ``dv/tests/lists/dma.list`` and run with
+``make test TESTS='dma_*'``.
 
 .. list-table:: Unit tests
    :header-rows: 1

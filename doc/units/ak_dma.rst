@@ -41,8 +41,8 @@ kill acknowledge and AXI assertions), ``ak_dma_ctx`` (the queue and head of
 one context with its tickets, burst counts and owed counts, instantiated
 eight times), ``ak_dma_arb`` (rank, port load and drop, burst issue,
 completion and abort request arbiters), ``ak_dma_rd`` (AR, R and the bank
-write stage) and ``ak_dma_wr`` (AW, W and B). The types are in ``ak_dma_pkg`` and the file
-list is ``rtl/dma/ak_dma.f``.
+write stage) and ``ak_dma_wr`` (AW, W and B). The types are in
+``ak_dma_pkg`` and the file list is ``rtl/dma/ak_dma.f``.
 
 2 Ports
 =======
@@ -179,7 +179,7 @@ A descriptor is refused when any of the following holds:
 
 A refused descriptor moves no data and issues no AXI burst. When
 ``desc_valid[0]`` is set it waits for its bank ticket like any descriptor,
-sends ``load`` and, in the next cycle, ``drop`` on the port of its
+sends ``load`` and, from the next cycle on, ``drop`` on the port of its
 descriptor's direction, so the bank's serving count advances, and then
 completes with ``CST_ERROR``. Otherwise it completes with ``CST_ERROR`` as
 soon as it is the head of its queue. A refused descriptor that reads the
@@ -260,8 +260,9 @@ two armed heads compare as ``deadline_a - deadline_b`` taken as a signed
 number. The rank between heads is registered, so a new head competes with
 its rank from the cycle after it becomes the head. Two armed heads exactly
 2^31 apart tie. Deadlines spread over more than 2^31 cycles can rank in a
-circle, and then the lowest context among the competitors wins. The resources are the AR
-channel, the from-bank port and the load pulse of the to-bank port.
+circle, and then the lowest context among the competitors wins. The
+resources are the AR channel, the from-bank port and the load pulse of the
+to-bank port.
 
 4.3 Start and stream control
 ----------------------------
@@ -323,8 +324,8 @@ descriptor are issued in address order.
 A head issues its bursts from the end of the three cycles after its load
 grant (section 4.3), read bursts on AR for a head that writes the bank and
 write bursts on AW for a head that holds the from-bank port. A burst is
-offered in a register, and an
-offered burst stays unchanged until it is accepted. One AR and one AW are
+offered in a register, and an offered burst stays unchanged until it is
+accepted. One AR and one AW are
 loaded per cycle at most. A read burst is issued only while all of the
 following hold:
 
@@ -342,8 +343,7 @@ to send. Counts are updated when a burst is loaded into the register.
 ----------------------------
 
 ``o_axi_rready`` is a register, high while the read buffer (four beats) can
-take a beat. A taken read beat with ID c is
-handled in this order: if the owed read count of c is not zero, the beat is
+take a beat. A taken read beat with ID c is handled in this order: if the owed read count of c is not zero, the beat is
 discarded and the count decremented, and otherwise it is the next beat of the
 head of context c. A beat with RRESP of SLVERR or DECERR is not written.
 
@@ -374,19 +374,19 @@ subordinate and is flagged by an assertion.
 
 Which elements of a descriptor that stops early reach the bank or system
 memory is not specified. Beats already in the read buffer or the bank write
-stage when the descriptor stops are discarded, and a write burst already
-offered carries real data on the beat that is on W at the stop.
+stage when the descriptor stops are discarded, except that a beat offered to
+the bank in the cycle of the stop may still be written, and a write burst
+already offered carries real data on the beat that is on W at the stop.
 
 5.5 Completion
 --------------
 
 A head that writes the bank completes after its drop. A head that reads the
 bank completes after its drop, once every one of its write bursts has
-received its response.
-Completion records go through one output register, held until
-``i_cpl_ready``. Where several heads complete in the same cycle, the lowest
-context goes first. The next descriptor of a context becomes its head in the
-cycle after its head's record enters the register.
+received its response. Completion records go through one output register,
+held until ``i_cpl_ready``. Where several heads complete in the same cycle,
+the lowest context goes first. The next descriptor of a context becomes its
+head one cycle after its head's record appears on ``o_cpl``.
 
 5.6 Error responses
 -------------------
@@ -435,9 +435,10 @@ still load their ports.
 offered burst is still to be sent, no read beat and no write response is
 owed to any ID (running or owed count), and the read buffer and the bank
 write stage are empty. Bank beats read ahead for a write burst that is not
-yet issued do not count, because they are no AXI traffic. It reaches ``STATUS.DMA_IDLE``.
-To reset the block alone without the subordinate, software sets
-``DMA_STOP``, waits for ``DMA_IDLE`` and then asserts ``i_rst_n``.
+yet issued do not count, because they are no AXI traffic. ``o_axi_idle``
+reaches ``STATUS.DMA_IDLE``. To reset the block alone without the
+subordinate, software sets ``DMA_STOP``, waits for ``DMA_IDLE`` and then
+asserts ``i_rst_n``.
 
 ``i_rst_n`` clears the queues, the heads, the owed counts and every AXI
 register. While ``i_rst_n`` is low, and in the cycle in which it is first
@@ -460,7 +461,7 @@ The following table gives the outcome where two requests meet.
    * - Read data of two contexts
      - Taken in arrival order, each written to its own head's bank
    * - A response and the kill of its descriptor in one cycle
-     - The response is taken as owed and discarded
+     - The response is discarded with the stopped descriptor
    * - An error response and the kill of its group
      - No completion. The abort request, if sent, names the old epoch and
        is ignored by the scheduler.

@@ -76,6 +76,11 @@ The unit's ports are listed below. Types are those of the shared package.
      - in
      - ``bank_stat_t [16]``
      - Bank status from ak_mem (only ``owner`` is used)
+   * - ``i_chan_home``
+     - in
+     - 2
+     - Per channel: every bank bound to it is back with no ticket
+       outstanding and no return owed (from ak_mem)
    * - ``o_ev_post``
      - out
      - ``ev_post_t [4]``
@@ -168,7 +173,9 @@ A channel is always in one of the states below. ``CAP_STAT.STATE`` reads it.
    * - 4
      - TRIGGERED
      - flow
-     - the ring has come back (to HANDING if a trigger is held, else to
+     - the ring has come back, which means every ring bank is owned by the
+       channel and ak_mem reports no ticket outstanding and no return owed
+       on them (``i_chan_home``) (to HANDING if a trigger is held, else to
        ARMED)
 
 Clearing ``CAP_CTRL.ENABLE`` goes to DISABLED from every state.
@@ -503,9 +510,11 @@ sample:
 
 ``NF[n] = NF[n-1] - floor(NF[n-1] / 2^S) + floor(P[n] / 2^S)``
 
-where S is ``DET_CFG.NF_SHIFT`` (0 to 15). The estimate is not frozen during
-a packet in this release, so GATE must allow for the rise of NF over a long
-packet. ``DET_NF`` reads NF.
+where S is ``DET_CFG.NF_SHIFT`` (0 to 15). A sample that enters the detector
+while its channel is HANDING or TRIGGERED leaves NF unchanged, so the
+estimate holds the noise level from before the packet however long the
+packet is, and the power gate of the next detection is not raised by it.
+``DET_NF`` reads NF.
 
 8.4 Decision
 ------------
@@ -658,6 +667,9 @@ ends a run after 400,000 cycles. The tests, listed in
    * - detect
      - Noise, then a periodic preamble and data, with one detection per
        packet, and a second packet held while the group owns the ring
+   * - nf_packet
+     - NF unchanged over a long packet at high power, moving again once the
+       ring is back, and a second packet detected at the same gate
    * - detrandom
      - Random detector shapes, thresholds and signal kinds on both channels,
        with random triggers, releases and returns

@@ -162,8 +162,8 @@ rules and the timing. The following rules hold at the port:
   are multiples of 16, and never cross a 4 KB boundary.
 * The ID of every burst is the number of the context that issued the job
   (0 to 7), so ID bit 3 is always zero. The subordinate must return read
-  data and write responses in order within an ID, and may interleave IDs
-  at burst boundaries.
+  data and write responses in order within an ID, and may interleave the
+  read data of different IDs beat by beat.
 * Write data follows the order of the write bursts, and a burst's first
   beat is never offered before its write address. WSTRB covers exactly the
   bytes of the transfer.

@@ -534,7 +534,8 @@ unit's RTL.
 The unit testbench (``dv/unit/dma/tb_dma.sv``) connects ak_dma to the memory
 unit's RTL and to the AXI subordinate model of the class-based testbench
 (``dv/tb/ak_tb_axi.svh``), which has random latency, backpressure on every
-channel, responses out of order across IDs and in order within an ID,
+channel, responses out of order across IDs and in order within an ID, read
+data of different IDs interleaved beat by beat,
 SLVERR and DECERR injection, IDs whose responses are held back, and a reset
 with the unit. It plays the controller (tickets, claims, fast start) and the
 scheduler (abort requests, kills, epoch filter) as the interface

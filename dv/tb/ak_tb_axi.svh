@@ -21,6 +21,7 @@ class ak_axi_mem;
   // Knobs
   int         ready_pct;
   int         start_pct;
+  int         interleave_pct;
   int         latency_min;
   int         latency_max;
   int         error_pct;
@@ -112,13 +113,14 @@ class ak_axi_mem;
   // The oldest entry of a queue that is due, whose ID is not held and has no
   // older entry in the queue, so that IDs overtake each other and never
   // themselves
-  function int pick_due(ref axi_burst_t queue[$]);
+  function int pick_due(ref axi_burst_t queue[$], input int skip_id = -1);
     for (int n = 0; n < queue.size(); n++) begin
       bit older_same_id = 0;
       for (int k = 0; k < n; k++) begin
         if (queue[k].id == queue[n].id) older_same_id = 1;
       end
-      if (!older_same_id && !hold_ids[queue[n].id] && queue[n].due <= now && chance(start_pct)) return n;
+      if (!older_same_id && !hold_ids[queue[n].id] && queue[n].due <= now &&
+          int'(queue[n].id) != skip_id && chance(start_pct)) return n;
     end
     return -1;
   endfunction
@@ -282,7 +284,13 @@ class ak_axi_mem;
         vif.cb.bresp <= b_queue[b_pick].resp;
       end
 
-      // A new read burst may overtake older ones of other IDs, never its own
+      // A new read burst may overtake older ones of other IDs, never its own,
+      // and read data of different IDs may interleave beat by beat
+      if (r_active >= 0 && !r_hold && interleave_pct > 0 && chance(interleave_pct)) begin
+        int other;
+        other = pick_due(r_queue, int'(r_queue[r_active].id));
+        if (other >= 0) r_active = other;
+      end
       if (r_active < 0) r_active = pick_due(r_queue);
       pick = r_active;
       rvalid_now = pick >= 0 && (r_hold || chance(ready_pct + (100 - ready_pct) / 2));

@@ -501,6 +501,20 @@ module tb_dma;
     return m;
   endfunction
 
+  // Read beats of one ID that follow a beat of another ID whose burst is not
+  // finished, so interleaving is seen to happen
+  int         interleaved = 0;
+  logic [3:0] r_last_id;
+  bit         r_open = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && axi.rvalid && axi.rready) begin
+      if (r_open && axi.rid != r_last_id) interleaved++;
+      r_last_id <= axi.rid;
+      r_open    <= !axi.rlast;
+    end
+  end
+
   // ===========================================================================
   // Rank of competing heads (unit document section 4.2)
   // ===========================================================================
@@ -1022,14 +1036,17 @@ module tb_dma;
     int id;
     fork
       begin : g_traffic
-        traffic(6, NUM_CTX);
+        traffic(40, NUM_CTX);
       end
       begin
         int waited = 0;
         repeat ($urandom_range(1500, 600)) @(negedge clk);
-        // Best with a write burst half sent and reads outstanding
+        // Responses held and the subordinate slowed, so that reads stay
+        // outstanding while a write burst is half sent
+        sub.hold_ids  = '1;
+        sub.ready_pct = 20;
         while (!(sub.reads_open() != 0 && sub.aw_queue.size() != 0 && sub.aw_queue[0].beat != 0) &&
-               waited < 4000) begin
+               waited < 8000) begin
           @(negedge clk);
           waited++;
         end
@@ -1047,6 +1064,7 @@ module tb_dma;
     ak_tb_log::info(
         $sformatf("reset with %0d reads and %0d writes open", sub.reads_open(), sub.writes_open()));
     reset_all(3);
+    sub.ready_pct = 70;
     first_cycle_job();
   endtask
 
@@ -1054,7 +1072,7 @@ module tb_dma;
   task automatic test_quiesce();
     fork
       begin : g_traffic
-        traffic(6, NUM_CTX);
+        traffic(40, NUM_CTX);
       end
       begin
         repeat ($urandom_range(1500, 600)) @(negedge clk);
@@ -1311,6 +1329,7 @@ module tb_dma;
     sub        = new(axi, ready_pct, lat_min, lat_max, err_pct);
     sub.init();
     sub.keep_log = 1'b1;
+    if (!$value$plusargs("interleave=%d", sub.interleave_pct)) sub.interleave_pct = 0;
     fork
       sub.run();
     join_none
@@ -1339,7 +1358,8 @@ module tb_dma;
       check_bursts(sub.aw_log, 1'b0);
     end
     check(axi_idle, "AXI not idle at the end");
-    ak_tb_log::info($sformatf("%0d rank checks", rank_checks));
+    ak_tb_log::info($sformatf(
+                    "%0d rank checks, %0d interleaved read beats", rank_checks, interleaved));
     ak_tb_log::info(sub.text());
     ak_tb_log::info($sformatf(
                     "%0d descriptors, %0d stale completions, %0d aborts, %0d kills, longest release %0d cycles, longest DMA acknowledge %0d cycles",

@@ -867,12 +867,11 @@ and is meaningful for the groups of the set. ``restart_valid`` is high for one
 cycle in the cycle in which the contexts of the set are restarted, with the
 same set in ``restart_groups``.
 
-11 Rules for units not yet built
-================================
+11 Rules of the Viterbi and DMA units
+=====================================
 
-The Viterbi decoder is not yet built, and its unit document will follow rule
-11.1, which the other units already rely on. The DMA unit is built and
-follows rule 11.2.
+The Viterbi decoder follows rule 11.1 and the DMA unit rule 11.2. The other
+units rely on both.
 
 11.1 Viterbi blocks that span jobs
 ----------------------------------

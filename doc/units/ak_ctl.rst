@@ -27,8 +27,7 @@ The controller contains the following blocks.
      - Contents
    * - Pipeline
      - ``ak_ctl.sv``
-     - Fetch, hazards, stage registers, WB, switching, scheduler outputs,
-       trace
+     - Fetch, hazards, stage registers, WB, scheduler outputs, trace
    * - Execute
      - ``ak_ctl_ex.sv``
      - Forwarding, ALU, branches, addresses, EX checks, CSRs, results,
@@ -37,6 +36,10 @@ The controller contains the following blocks.
      - ``ak_ctl_mem.sv``
      - DTCM port, sub-word store merge, load alignment, product sum, bank
        and register window requests
+   * - Leave and switch
+     - ``ak_ctl_leave.sv``
+     - Which context leaves in a cycle and why, the next context from the
+       scheduler's choices, the fault of the cycle
    * - Issue
      - ``ak_ctl_issue.sv``
      - Job and ownership checks, job and ownership messages, fast start

@@ -10,4 +10,5 @@ rtl/ctl/ak_ctl_ctx.sv
 rtl/ctl/ak_ctl_issue.sv
 rtl/ctl/ak_ctl_ex.sv
 rtl/ctl/ak_ctl_mem.sv
+rtl/ctl/ak_ctl_leave.sv
 rtl/ctl/ak_ctl.sv

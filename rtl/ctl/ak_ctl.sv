@@ -550,15 +550,10 @@ module ak_ctl
   logic         [NUM_EVENT-1:0] leave_mask;
   logic         [ NUM_UNIT-1:0] leave_units;
   logic                         leave_bp;
-  logic                         id_act;
   logic                         id_halt_now;
-  logic                         id_yield_now;
-  logic                         id_switch;
   logic                         id_advance;
   logic                         drop_running;
   logic                         need_pick;
-  logic                         pick_ok1;
-  logic                         pick_ok2;
   logic                         start_now;
   logic         [    CTX_W-1:0] start_ctx;
   logic                         fault_now;
@@ -567,91 +562,66 @@ module ak_ctl
   logic         [     XLEN-1:0] fault_pc;
   logic         [     XLEN-1:0] fault_value;
 
-  assign drop_running = run_valid_r && gone[run_ctx_r];
-
-  // ID acts only when nothing older squashes it this cycle
-  assign id_act = i_rst_n && id_valid_r && !front_hold && !drop_running &&
-                  !ex_leave && !ex_redirect && !(ex_complete && ex_abort_own);
-
-  assign id_halt_now = id_act && id_halt_req && !id_late_risk;
-  assign id_yield_now = id_act && !id_halt_req && id_is_yield && !id_stall && !div_take;
-  assign id_switch = id_yield_now && !i_from_sched.run_first;
-  assign id_advance = id_act && !id_halt_req && !id_stall && !div_take;
-
-  always_comb begin
-    leave_now   = 1'b0;
-    leave_kind  = LV_YIELD;
-    leave_pc    = id_next_pc;
-    leave_mask  = '0;
-    leave_units = '0;
-    leave_bp    = 1'b0;
-
-    if (drop_running) begin
-      leave_now = 1'b0;
-    end else if (mem_evt) begin
-      leave_now  = 1'b1;
-      leave_kind = mem_evt_retry ? LV_RETRY : LV_FAULT;
-      leave_pc   = mem_r.pc;
-      leave_mask = mem_evt_retry ? NUM_EVENT'(1) << EV_RETRY : '0;
-    end else if (ex_leave) begin
-      leave_now = 1'b1;
-      leave_pc  = ex_r.pc;
-      if (ex_fault) begin
-        leave_kind = (ex_cause == FC_EBREAK) ? LV_HALT : LV_FAULT;
-      end else if (ex_retry) begin
-        leave_kind = LV_RETRY;
-        leave_mask = NUM_EVENT'(1) << EV_RETRY;
-      end else if (ex_wait_leave) begin
-        leave_kind = LV_WAIT;
-        leave_mask = ex_rs1[NUM_EVENT-1:0];
-      end else begin
-        leave_kind  = LV_VWAIT;
-        leave_units = ex_rs1[NUM_UNIT-1:0];
-      end
-    end else if (ex_complete && ex_abort_own) begin
-      leave_now  = 1'b1;
-      leave_kind = LV_FAULT;
-      leave_pc   = ex_link;
-    end else if (id_halt_now) begin
-      leave_now  = 1'b1;
-      leave_kind = LV_HALT;
-      leave_pc   = id_pc_r;
-      leave_bp   = bp_match && !bp_skip_r[id_ctx_r];
-    end else if (id_switch) begin
-      leave_now  = 1'b1;
-      leave_kind = LV_YIELD;
-      leave_pc   = id_next_pc;
-    end
-  end
-
-  // Next context: the registered picks masked with READY now and the leaver
-  assign need_pick = i_rst_n && (!run_valid_r || leave_now || drop_running);
-  assign pick_ok1  = i_from_sched.pick1_valid && i_from_sched.ready[i_from_sched.pick1_ctx] &&
-                     !gone[i_from_sched.pick1_ctx] &&
-                     !(run_valid_r && i_from_sched.pick1_ctx == run_ctx_r);
-  assign pick_ok2  = i_from_sched.pick2_valid && i_from_sched.ready[i_from_sched.pick2_ctx] &&
-                     !gone[i_from_sched.pick2_ctx] &&
-                     !(run_valid_r && i_from_sched.pick2_ctx == run_ctx_r);
-  assign start_now = need_pick && (pick_ok1 || pick_ok2);
-  assign start_ctx = pick_ok1 ? i_from_sched.pick1_ctx : i_from_sched.pick2_ctx;
-
-  // Faults of this cycle
-  always_comb begin
-    fault_now   = 1'b0;
-    fault_ctx   = ex_r.ctx;
-    fault_cause = ex_cause;
-    fault_pc    = ex_r.pc;
-    fault_value = ex_value;
-    if (mem_evt && !mem_evt_retry) begin
-      fault_now   = 1'b1;
-      fault_ctx   = mem_r.ctx;
-      fault_cause = mem_r.bus_reg ? FC_ACCESS : FC_SCALAR;
-      fault_pc    = mem_r.pc;
-      fault_value = XLEN'(mem_r.addr);
-    end else if (ex_go && ex_fault) begin
-      fault_now = 1'b1;
-    end
-  end
+  ak_ctl_leave u_leave (
+      .i_rst_n        (i_rst_n),
+      .i_run_valid    (run_valid_r),
+      .i_run_ctx      (run_ctx_r),
+      .i_gone         (gone),
+      .i_run_first    (i_from_sched.run_first),
+      .i_pick1_valid  (i_from_sched.pick1_valid),
+      .i_pick1_ctx    (i_from_sched.pick1_ctx),
+      .i_pick2_valid  (i_from_sched.pick2_valid),
+      .i_pick2_ctx    (i_from_sched.pick2_ctx),
+      .i_ready        (i_from_sched.ready),
+      .i_id_valid     (id_valid_r),
+      .i_id_pc        (id_pc_r),
+      .i_id_next_pc   (id_next_pc),
+      .i_id_halt_req  (id_halt_req),
+      .i_id_is_yield  (id_is_yield),
+      .i_id_stall     (id_stall),
+      .i_id_late_risk (id_late_risk),
+      .i_bp_match     (bp_match),
+      .i_bp_skip      (bp_skip_r[id_ctx_r]),
+      .i_front_hold   (front_hold),
+      .i_div_take     (div_take),
+      .i_ex_go        (ex_go),
+      .i_ex_complete  (ex_complete),
+      .i_ex_leave     (ex_leave),
+      .i_ex_redirect  (ex_redirect),
+      .i_ex_abort_own (ex_abort_own),
+      .i_ex_fault     (ex_fault),
+      .i_ex_retry     (ex_retry),
+      .i_ex_wait_leave(ex_wait_leave),
+      .i_ex_ctx       (ex_r.ctx),
+      .i_ex_pc        (ex_r.pc),
+      .i_ex_link      (ex_link),
+      .i_ex_rs1       (ex_rs1[NUM_EVENT-1:0]),
+      .i_ex_cause     (ex_cause),
+      .i_ex_value     (ex_value),
+      .i_mem_evt      (mem_evt),
+      .i_mem_evt_retry(mem_evt_retry),
+      .i_mem_ctx      (mem_r.ctx),
+      .i_mem_pc       (mem_r.pc),
+      .i_mem_bus_reg  (mem_r.bus_reg),
+      .i_mem_addr     (mem_r.addr),
+      .o_drop_running (drop_running),
+      .o_id_advance   (id_advance),
+      .o_id_halt_now  (id_halt_now),
+      .o_leave_now    (leave_now),
+      .o_leave_kind   (leave_kind),
+      .o_leave_pc     (leave_pc),
+      .o_leave_mask   (leave_mask),
+      .o_leave_units  (leave_units),
+      .o_leave_bp     (leave_bp),
+      .o_need_pick    (need_pick),
+      .o_start_now    (start_now),
+      .o_start_ctx    (start_ctx),
+      .o_fault_now    (fault_now),
+      .o_fault_ctx    (fault_ctx),
+      .o_fault_cause  (fault_cause),
+      .o_fault_pc     (fault_pc),
+      .o_fault_value  (fault_value)
+  );
 
   // ===========================================================================
   // Fetch

@@ -193,7 +193,8 @@ The assumptions of the scheduler proof are listed below.
      - Names a READY context, and only while no context is RUNNING
    * - Kill acknowledges
      - Every acknowledge is high from the 20th cycle of a kill on (ACK_MAX).
-       The ``abort`` proof makes the same assumption
+       The ``abort`` proof makes the same assumption, and its harness also
+       drives the watchdog's miss set of both groups freely
    * - READY, RUNNING, keys (``pick``)
      - At most one context RUNNING. Everything else free
    * - Everything else
@@ -282,17 +283,19 @@ the RTL that is handed to its unit and listed in the known issues.
    * - ``sched_abort``
      - ``p_abort_bound`` in ak_sched
      - abc pdr
-     - Undecided after 20 minutes (stopped), so failed
+     - Proved with the pending set in the whole scheduler, two contexts
+       (the one-group-per-sequence sequencer was undecided after 20 minutes)
    * - ``abort_bound``
      - ``p_abort_bound`` in the sequencer alone
      - abc pdr
-     - Undecided after 15 minutes, so failed
+     - Proved in 39 s on the sequencer with the pending set (the earlier
+       one-group-per-sequence sequencer was undecided after 15 minutes)
    * - ``abort_bounded``
      - ``p_abort_bound`` in the sequencer alone
      - bounded model check to depth 100
-     - No counterexample to depth 97, where the run was stopped. A bounded
-       result covers only requests accepted in the first 33 cycles after
-       reset
+     - No counterexample to depth 100 (98 s). A bounded result covers only
+       requests accepted in the first 36 cycles after reset; the task is
+       kept as a quick check beside ``abort_bound``
    * - ``mem_own_kill``
      - ``p_kill_ack``, ``p_kill_done``
      - abc pdr
@@ -330,6 +333,22 @@ the RTL that is handed to its unit and listed in the known issues.
      - ``p_quiet_final`` and ``p_op_effect`` fail here too, so neither
        depends only on a ring change in an issue cycle. The rest was
        undecided when the run was stopped after 15 minutes
+
+The ``mem_own`` and ``mem_apart`` proofs were not rerun after the last change
+of ak_mem_own (an owed return tied to the owner at the kill, a give toward a
+group under kill ticketed as a release); their simulation repeats
+(``fv_mem_sva_*``) pass on it.
+
+The 64-cycle release is proved in stages. ``abort_bound`` proves, without a
+bound on depth, that the sequencer restarts every accepted request within 64
+cycles when every acknowledge is high from the 20th cycle of a kill on. The
+scheduler document (section 6.4) shows the same sum for any acknowledge
+bound W: a request waits W + 4 cycles for a sequence in progress and W + 3 in
+its own, 2W + 7 in all, which stays within 64 for W up to 28. The other stage
+is each unit's acknowledge bound (2 cycles for ak_cmac, 20 for ak_mem), which
+is asserted in the units (``a_kill_ack_bound``) and checked in every
+simulation but not yet proved; ``mem_own_kill`` proves that the acknowledge
+comes, not its bound.
 
 The proofs were run on a shared machine with a load of 20 to 60 on 8 cores.
 There the read step of ak_mem took 1.5 to 13 minutes and each ``mem_own``

@@ -747,7 +747,10 @@ groups that fail at once. A sequence aborts its set G as follows:
 * finally any capture channel whose packet group is in G is re-armed.
 
 Every unit acknowledges the kill within a bound stated in its document, and
-the sequence waits for every acknowledge without a time-out. With those
+the sequence waits for every acknowledge without a time-out. A unit's bound,
+counted from the first kill cycle and including the drops of a stopped job,
+is at most 8 cycles (``KILL_UNIT_MAX`` in ``ak_pkg``), and ak_mem's, which
+waits for those drops, at most 24 (``KILL_ACK_MAX``). With those
 bounds every bank, unit slot and context of g is released within 64 cycles
 of the request, one sequence in progress included. Other groups' jobs,
 contexts, tickets and capture are not touched.

@@ -41,6 +41,11 @@ constexpr uint32_t kPickSlack = 40;
 // taken as done when its registers are read
 constexpr uint32_t kFaultSettle = 16;
 
+// The scheduler takes a CTX_CTRL write a few cycles before its APB transfer
+// ends, so a leave or a record that such a write explains is held this long
+// before it is reported
+constexpr uint32_t kCtrlLag = 6;
+
 constexpr uint32_t kItcmBase  = 0x00000;
 constexpr uint32_t kItcmBytes = 0x04000;
 constexpr uint32_t kDtcmBase  = 0x10000;
@@ -259,6 +264,7 @@ struct Channel {
   uint32_t trigger_time = 0;
   bool     triggered    = false;
   uint32_t last_trigger = 0;
+  uint32_t hold_since   = 0;
 
   // detector
   uint32_t det_cfg      = 0;
@@ -298,6 +304,15 @@ struct Retire {
   uint32_t mem_addr   = 0;
   uint32_t mem_strobe = 0;
   uint32_t mem_wdata  = 0;
+};
+
+// A leave or a record that a CTX_CTRL write still on its way may explain
+struct Deferred {
+  enum Kind { kLeave, kRun };
+  int         ctx  = 0;
+  Kind        kind = kLeave;
+  uint32_t    time = 0;
+  std::string text;
 };
 
 // Outcome of executing one instruction of a context
@@ -449,6 +464,9 @@ class Model {
   int  cfg_kind(uint32_t offset) const;
   int  cfg_access(uint32_t offset, bool write) const;
   bool breakpoint_hit(int ctx) const;
+  void defer(int ctx, Deferred::Kind kind, const std::string &text);
+  bool explain(int ctx, Deferred::Kind kind);
+  void report_deferred();
   void settle_context(int ctx);
   uint32_t timer_period(int k) const;
   void timer_due(uint32_t now);
@@ -494,6 +512,7 @@ class Model {
   int      check_pick_  = 1;
   uint32_t reg_error_from_ = 0;
   std::vector<int> expected_aborts_;
+  std::vector<Deferred> deferred_;
   std::string error_;
   const Retire *seen_ = nullptr;
 };

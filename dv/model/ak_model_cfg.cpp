@@ -240,6 +240,23 @@ void Model::cfg_write(uint32_t offset, uint32_t value) {
           start_context(n);
           if (was_halted) halt_pending_ &= ~(1u << n);
         }
+
+        // A leave or a record of the last few cycles that this write explains
+        // has already happened in the design.
+        if ((value & 2) && explain(n, Deferred::kLeave)) {
+          irq_status_ |= kIrqDebug;
+          break;
+        }
+        if ((value & 12) && explain(n, Deferred::kRun)) {
+          if (value & 8) {
+            explain(n, Deferred::kLeave);
+            if (running_ == n) running_ = -1;
+            c.state = kHalted;
+            irq_status_ |= kIrqDebug;
+          }
+          break;
+        }
+
         if (value & 2) {
           if (c.state == kReady || c.state == kWaiting) {
             c.state = kHalted;

@@ -78,6 +78,7 @@ void Model::capture_trigger(int c, bool held) {
   ch.base = (ch.wr - keep) & 0xffff;
   ch.fill = keep;
   ch.state = kChanHanding;
+  ch.hold_since = now_;
 
   // hand-over of every bank the channel owns with no ticket
   for (Bank &bk : banks_) {
@@ -164,7 +165,11 @@ void Model::detector_sample(int c, int i_raw, int q_raw) {
   const bool hi = power > 0 && 256 * magnitude >= th_hi * power;
   const bool lo = power > 0 && 256 * magnitude >= th_lo * power;
   const bool gate = 16 * power > gate_factor * ch.nf;
-  ch.nf = ch.nf - (ch.nf >> shift) + (power >> shift);
+  // The estimate holds while the channel owes or holds a packet. The sample
+  // strobed at the trigger edge itself still counts, as the design's
+  // detector takes it one register later (ak_dfe.rst 8.3).
+  const bool held = (ch.state == kChanHanding || ch.state == kChanTriggered) && now_ != ch.hold_since;
+  if (!held) ch.nf = ch.nf - (ch.nf >> shift) + (power >> shift);
 
   // decision
   if (ch.settle > 0) {

@@ -2,6 +2,7 @@
 // ak_model_sys.cpp : memories, retire checking and pick order
 // =============================================================================
 
+#include <algorithm>
 #include <cstdio>
 
 #include "ak_model.h"
@@ -35,6 +36,7 @@ void Model::reset() {
   jobs_.clear();
   ticket_next_.fill(0);
   expected_aborts_.clear();
+  deferred_.clear();
   running_ = -1;
   resumed_ = 0;
   parked_ = 0;
@@ -196,6 +198,7 @@ bool Model::leave_is_legal(int ctx, std::string &why) {
 
 int Model::retire(int ctx, const Retire &seen) {
   error_.clear();
+  report_deferred();
   if (ctx < 0 || ctx >= kContexts) {
     mismatch("context " + std::to_string(ctx) + " out of range");
     return 1;
@@ -214,7 +217,10 @@ int Model::retire(int ctx, const Retire &seen) {
   if (running_ != ctx) {
     if (running_ >= 0) {
       std::string why;
-      if (!leave_is_legal(running_, why)) mismatch(why);
+      if (!leave_is_legal(running_, why)) {
+        defer(running_, Deferred::kLeave, why);
+        ctx_[running_].state = kHalted;
+      }
       if (check_pick_ && last_yield_ && ctx_[running_].state != kHalted && !(parked_ >> running_ & 1) &&
           !ranks_before(ctx, running_)) {
         mismatch("context " + std::to_string(ctx) + " picked after a yield of context " + std::to_string(running_) +
@@ -222,9 +228,8 @@ int Model::retire(int ctx, const Retire &seen) {
       }
       if (ctx_[running_].state == kRunning) make_ready(running_);
     }
-    if (c.state == kIdle || c.state == kHalted) {
-      mismatch("context " + std::to_string(ctx) + " retired while " + (c.state == kIdle ? "IDLE" : "HALTED"));
-    }
+    if (c.state == kIdle) mismatch("context " + std::to_string(ctx) + " retired while IDLE");
+    if (c.state == kHalted) defer(ctx, Deferred::kRun, "context " + std::to_string(ctx) + " retired while HALTED");
     running_ = ctx;
   } else if (last_yield_ && check_pick_) {
     // the yielding context kept the controller, so no READY context that
@@ -243,7 +248,7 @@ int Model::retire(int ctx, const Retire &seen) {
   } else if (last_stop_) {
     mismatch("context " + std::to_string(ctx) + " retired after aborting its own group");
   } else if (c.state == kHalted) {
-    mismatch("context " + std::to_string(ctx) + " retired while HALTED");
+    defer(ctx, Deferred::kRun, "context " + std::to_string(ctx) + " retired while HALTED");
   }
   if (breakpoint_hit(ctx) && !(resumed_ >> ctx & 1)) {
     mismatch("context " + std::to_string(ctx) + " retired pc " + hex32(c.pc) + " at an enabled breakpoint");
@@ -316,6 +321,36 @@ void Model::compare(int ctx, const Retire &exp, const Retire &seen) {
       mismatch(text);
     }
   }
+}
+
+// =============================================================================
+// Leaves and records that a CTX_CTRL write may still explain
+// =============================================================================
+
+void Model::defer(int ctx, Deferred::Kind kind, const std::string &text) {
+  Deferred d;
+  d.ctx = ctx;
+  d.kind = kind;
+  d.time = now_;
+  d.text = text;
+  deferred_.push_back(d);
+}
+
+bool Model::explain(int ctx, Deferred::Kind kind) {
+  const auto it = std::find_if(deferred_.begin(), deferred_.end(),
+                               [&](const Deferred &d) { return d.ctx == ctx && d.kind == kind; });
+  if (it == deferred_.end()) return false;
+  deferred_.erase(it);
+  return true;
+}
+
+void Model::report_deferred() {
+  std::vector<Deferred> kept;
+  for (const Deferred &d : deferred_) {
+    if (now_ - d.time > kCtrlLag) mismatch(d.text);
+    else kept.push_back(d);
+  }
+  deferred_.swap(kept);
 }
 
 bool Model::breakpoint_hit(int ctx) const {

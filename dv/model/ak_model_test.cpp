@@ -259,8 +259,35 @@ void test_retire_checks() {
   check(b.retire_next(0, [](ak::Retire &r) { r.rd_value ^= 1; }) == 1, "retire: wrong rd value is reported");
   check(b.retire_next(0) == 0, "retire: yield matches");
   check(b.retire_next(1) == 1, "retire: switch to a lower-ranked context after a yield is reported");
-  check(b.retire_next(0) == 1, "retire: switch without a yield or wait is reported");
-  check(b.retire_next(0) == 0, "retire: context continues after the reported switch");
+  // a leave that no CTX_CTRL write explains is reported once the write's
+  // lag has passed
+  check(b.retire_next(0) == 0, "retire: switch without a yield or wait is held for a late HALT");
+  b.model.set_time(b.model.time() + ak::kCtrlLag + 1);
+  check(b.retire_next(0) == 1, "retire: switch without a yield or wait is reported after the lag");
+
+  // a STEP whose record comes before the model is told of the write, and a
+  // HALT of a running context that leaves before the write is seen
+  Bench t;
+  t.place(0, 0, 0x100, {addi(a0, zero, 1), addi(a0, zero, 2), addi(a0, zero, 3)});
+  t.place(1, 1, 0x200, {addi(a1, zero, 1), addi(a1, zero, 2), addi(a1, zero, 3), addi(a1, zero, 4)});
+  t.model.apb_write(0x20100, 2, 0xf);      // context 0 halted before it runs
+  check(t.retire_next(1) == 0, "step: context 1 runs");
+  check(t.retire_next(0) == 0, "step: the stepped record comes before the STEP write");
+  t.model.set_time(2);
+  check(t.retire_next(1) == 0, "step: context 1 runs again");
+  t.model.apb_write(0x20100, 8, 0xf);
+  check(t.model.context(0).state == ak::kHalted, "step: the late STEP leaves context 0 HALTED after one record");
+
+  Bench h;
+  h.place(0, 0, 0x100, {addi(a0, zero, 1), addi(a0, zero, 2), addi(a0, zero, 3)});
+  h.place(1, 1, 0x200, {addi(a1, zero, 1), addi(a1, zero, 2)});
+  check(h.retire_next(0) == 0 && h.retire_next(0) == 0, "halt: context 0 runs");
+  h.model.set_time(3);
+  check(h.retire_next(1) == 0, "halt: context 1 retires after context 0 left with no reason seen yet");
+  h.model.apb_write(0x20100, 2, 0xf);
+  check(h.model.context(0).state == ak::kHalted, "halt: the late HALT explains the leave");
+  h.model.set_time(20);
+  check(h.retire_next(1) == 0, "halt: nothing is left to report: " + h.model.error());
 
   // a yield that keeps the controller although a higher-ranked context has
   // long been READY

@@ -396,6 +396,7 @@ class Model {
   // standalone runs without a design
   int  pick_ready() const;
   int  complete_next();
+  int  complete_unit(int unit, int ctx = -1);
   bool jobs_outstanding() const { return !jobs_.empty(); }
   void leave(int ctx, const Step &step);
   void wake_resource_waiters();

@@ -30,6 +30,20 @@ int Model::complete_next() {
   return job.unit;
 }
 
+// Completes the oldest outstanding job of one unit, and of one context when
+// ctx is not -1, with the model's own result; returns its status or -1
+int Model::complete_unit(int unit, int ctx) {
+  const auto it = std::find_if(jobs_.begin(), jobs_.end(),
+                               [&](const Job &j) { return j.unit == unit && (ctx < 0 || j.ctx == ctx); });
+  if (it == jobs_.end()) return -1;
+  const Job job = *it;
+  Model copy = *this;
+  const JobResult r = copy.run_job(job);
+  if (!r.modelled) return -1;
+  complete(job.unit, job.ctx, job.slot, r.status, r.result[0], r.result[1]);
+  return r.status;
+}
+
 // State of a context after the step that ends its turn
 void Model::leave(int ctx, const Step &step) {
   Context &c = ctx_[ctx];

@@ -707,6 +707,9 @@ void test_dma() {
   check(b.model.read_word(0x84000 + 4 * 7) == 0x1007u, "dma: system memory word 7 reaches bank 4");
   const uint32_t events = b.model.context(0).pending;
   check((events >> ak::kEvJob & 1) && (events >> ak::kEvDma & 1), "dma: completion posts JOB and DMA");
+  ak::Model other = b.model;
+  check(other.complete_unit(5) == ak::kCplAborted && other.complete_unit(5) == -1,
+        "dma: complete_unit runs the oldest DMA job with the model's result");
   const int second = b.model.complete(5, 0, 2, ak::kCplAborted, 0, 0);
   check(second == 0, "dma: a transfer past the region answers an error: " + b.model.error());
   check(b.model.abort_seen(6, ak::kCauseDma) == 0 && b.model.abort_end(6) == 0,

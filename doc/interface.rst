@@ -486,7 +486,10 @@ with ``.insn r`` and ``.insn i``.
        descriptor mask (bits 3:0), the rs2 field must be zero
 
 Any other encoding in the custom opcodes, including a nonzero funct7 bit that
-the table does not use, is an illegal instruction.
+the table does not use, is an illegal instruction. So is an ``issue`` to a
+unit that is not built, or whose descriptor mask names a slot for which the
+unit has no stream port (slot 3 on CMAC0, CMAC1, CALU and BIT, slots 2 and 3
+on VIT, slots 1 to 3 on DMA).
 
 6.2 Task instructions
 ---------------------
@@ -583,6 +586,13 @@ bank whose owner after pending operations is not the context's group
 (BANK_OWNER fault), a full unit queue or a bank with four outstanding tickets
 (retry). It increments the context's outstanding-job count of that unit.
 
+Everything else about a job's configuration (its operation, which
+descriptors it names, their counts, directions and modes, and its parameter
+fields) is checked by the unit when the job starts, against the rules of the
+unit document. A job that fails the check completes at once with status 4
+(refused) and writes nothing, and the unit goes on with its next job. A
+refused job is not a fault and does not abort its group.
+
 6.5 Ownership operations
 ------------------------
 
@@ -624,6 +634,12 @@ The unit field of ``issue`` and the unit mask of ``vwait`` use these numbers.
    * - 5
      - DMA
      - bank, unused, unused, unused
+
+CMAC0 and CMAC1 are two instances of the MAC cluster, specified in
+``doc/units/ak_cmac.rst``, and run the same jobs on their own stream ports.
+CALU is the ALU cluster of ``doc/units/ak_calu.rst``. Its DEMAP job writes
+6-bit LLRs one per byte, sign-extended, four to a word, with the first LLR in
+bits 7:0, which is the soft input format of VIT and BIT.
 
 6.7 Events
 ----------
@@ -720,7 +736,13 @@ groups that fail at once. A sequence aborts its set G as follows:
 * every DMA descriptor of G is dropped,
 * every bank whose owner after pending operations is in G is returned to its
   home, and ownership operations that G ticketed before the abort take effect
-  in ticket order,
+  in ticket order. A claim or give toward a group of G that still waits for
+  its ticket, and a give toward it that another group issues while the kill
+  is up, are served as a release to home, as if they had been served just
+  before the kill. A return owed to a group names the owner tag that the
+  group held at the kill (the group in its old epoch) and is dropped if the
+  bank has had another owner since, so it never takes a bank that has been
+  handed to a fresh packet group,
 * the contexts of G are restarted at ``CTX_PC`` in WAITING with wait mask
   ``CTX_WAKE``, with x2 reloaded and their loops, descriptors, parameters,
   result slots and outstanding counts cleared,
@@ -770,6 +792,10 @@ address or resource.
        aborted is ignored, and the cause recorded is that of the first
        request taken (in one cycle: controller, bounds, DMA, missed deadline,
        ``GRP_CMD``).
+   * - Jobs of two streams on the Viterbi decoder
+     - Run one at a time in the queue's start order. The decoded bits of a
+       chained block are those of the whole block in one job, whatever runs
+       between its jobs (``doc/units/ak_vit.rst`` section 5.6).
 
 10 Retire trace
 ===============
@@ -808,10 +834,12 @@ ak_vit keeps no decoder state between jobs, because jobs of the two streams
 alternate on it. A code block longer than one job is decoded as a chain of
 jobs marked first, continue and last. A job that is not last ends by writing
 its 64 path metrics and the survivors of its unfinished traceback window to a
-state area in a bank owned by its group, and a job that is not first starts
-by reading them back. The cycles of the save and restore count against the
-job. The decoded output of a chained block is then the same whatever runs on
-the decoder between its jobs.
+124-word state area in its output bank, which its group owns, and a job that
+is not first starts by reading them back. The cycles of the save and restore
+count against the job. The decoded output of a chained block is then the same
+whatever runs on the decoder between its jobs. The unit document
+``doc/units/ak_vit.rst`` gives the parameters, the state area layout and the
+checks that refuse a chain job.
 
 11.2 Write responses of aborted DMA transfers
 ---------------------------------------------

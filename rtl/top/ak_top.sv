@@ -75,9 +75,9 @@ module ak_top
 
   // Units built in this release, for the controller's illegal-job check
   localparam logic CMAC0_BUILT = 1'b1;
-  localparam logic CMAC1_BUILT = 1'b0;
-  localparam logic CALU_BUILT = 1'b0;
-  localparam logic VIT_BUILT = 1'b0;
+  localparam logic CMAC1_BUILT = 1'b1;
+  localparam logic CALU_BUILT = 1'b1;
+  localparam logic VIT_BUILT = 1'b1;
   localparam logic BIT_BUILT = 1'b1;
   localparam logic DMA_BUILT = 1'b0;
   localparam logic [NUM_UNIT-1:0] UNITS_BUILT = {
@@ -326,52 +326,69 @@ module ak_top
   // MAC cluster 1
   // ===========================================================================
 
-  // Not built: the unit takes no job, completes nothing and acknowledges
-  // every kill at once, and its stream ports are idle.
-  assign job_ready[UNIT_CMAC1]      = 1'b0;
-  assign unit_idle[UNIT_CMAC1]      = 1'b0;
-  assign unit_cpl_valid[UNIT_CMAC1] = 1'b0;
-  assign unit_cpl[UNIT_CMAC1]       = '0;
-  assign kill_ack[UNIT_CMAC1]       = kill.valid;
-  assign strm_req[PORT_CMAC1_D:PORT_CMAC1_A]  = '0;
-  assign strm_ctl[PORT_CMAC1_D:PORT_CMAC1_A]  = '0;
-
-  logic unused_cmac1;
-  assign unused_cmac1 = ^{unit_cpl_ready[UNIT_CMAC1], strm_rsp[PORT_CMAC1_D:PORT_CMAC1_A]};
+  ak_cmac #(
+      .UNIT(UNIT_CMAC1)
+  ) u_cmac1 (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_valid(job_valid[UNIT_CMAC1]),
+      .i_job      (job),
+      .o_job_ready(job_ready[UNIT_CMAC1]),
+      .o_idle     (unit_idle[UNIT_CMAC1]),
+      .i_bank_stat(bank_stat),
+      .o_strm_req (strm_req[PORT_CMAC1_D:PORT_CMAC1_A]),
+      .i_strm_rsp (strm_rsp[PORT_CMAC1_D:PORT_CMAC1_A]),
+      .o_strm_ctl (strm_ctl[PORT_CMAC1_D:PORT_CMAC1_A]),
+      .o_cpl_valid(unit_cpl_valid[UNIT_CMAC1]),
+      .o_cpl      (unit_cpl[UNIT_CMAC1]),
+      .i_cpl_ready(unit_cpl_ready[UNIT_CMAC1]),
+      .i_kill     (kill),
+      .o_kill_ack (kill_ack[UNIT_CMAC1])
+  );
 
   // ===========================================================================
   // Complex ALU cluster
   // ===========================================================================
 
-  // Not built: the unit takes no job, completes nothing and acknowledges
-  // every kill at once, and its stream ports are idle.
-  assign job_ready[UNIT_CALU]      = 1'b0;
-  assign unit_idle[UNIT_CALU]      = 1'b0;
-  assign unit_cpl_valid[UNIT_CALU] = 1'b0;
-  assign unit_cpl[UNIT_CALU]       = '0;
-  assign kill_ack[UNIT_CALU]       = kill.valid;
-  assign strm_req[PORT_CALU_D:PORT_CALU_A]  = '0;
-  assign strm_ctl[PORT_CALU_D:PORT_CALU_A]  = '0;
-
-  logic unused_calu;
-  assign unused_calu = ^{unit_cpl_ready[UNIT_CALU], strm_rsp[PORT_CALU_D:PORT_CALU_A]};
+  ak_calu u_calu (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_valid(job_valid[UNIT_CALU]),
+      .i_job      (job),
+      .o_job_ready(job_ready[UNIT_CALU]),
+      .o_idle     (unit_idle[UNIT_CALU]),
+      .i_bank_stat(bank_stat),
+      .o_strm_req (strm_req[PORT_CALU_D:PORT_CALU_A]),
+      .i_strm_rsp (strm_rsp[PORT_CALU_D:PORT_CALU_A]),
+      .o_strm_ctl (strm_ctl[PORT_CALU_D:PORT_CALU_A]),
+      .o_cpl_valid(unit_cpl_valid[UNIT_CALU]),
+      .o_cpl      (unit_cpl[UNIT_CALU]),
+      .i_cpl_ready(unit_cpl_ready[UNIT_CALU]),
+      .i_kill     (kill),
+      .o_kill_ack (kill_ack[UNIT_CALU])
+  );
 
   // ===========================================================================
   // Viterbi decoder
   // ===========================================================================
 
-  // Not built: the unit takes no job, completes nothing and acknowledges
-  // every kill at once, and its stream ports are idle.
-  assign job_ready[UNIT_VIT]      = 1'b0;
-  assign unit_idle[UNIT_VIT]      = 1'b0;
-  assign unit_cpl_valid[UNIT_VIT] = 1'b0;
-  assign unit_cpl[UNIT_VIT]       = '0;
-  assign kill_ack[UNIT_VIT]       = kill.valid;
-  assign strm_req[PORT_VIT_OUT:PORT_VIT_IN]  = '0;
-  assign strm_ctl[PORT_VIT_OUT:PORT_VIT_IN]  = '0;
-
-  logic unused_vit;
-  assign unused_vit = ^{unit_cpl_ready[UNIT_VIT], strm_rsp[PORT_VIT_OUT:PORT_VIT_IN]};
+  ak_vit u_vit (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_valid(job_valid[UNIT_VIT]),
+      .i_job      (job),
+      .o_job_ready(job_ready[UNIT_VIT]),
+      .o_idle     (unit_idle[UNIT_VIT]),
+      .i_bank_stat(bank_stat),
+      .o_strm_req (strm_req[PORT_VIT_OUT:PORT_VIT_IN]),
+      .i_strm_rsp (strm_rsp[PORT_VIT_OUT:PORT_VIT_IN]),
+      .o_strm_ctl (strm_ctl[PORT_VIT_OUT:PORT_VIT_IN]),
+      .o_cpl_valid(unit_cpl_valid[UNIT_VIT]),
+      .o_cpl      (unit_cpl[UNIT_VIT]),
+      .i_cpl_ready(unit_cpl_ready[UNIT_VIT]),
+      .i_kill     (kill),
+      .o_kill_ack (kill_ack[UNIT_VIT])
+  );
 
   // ===========================================================================
   // Bit accelerator
@@ -439,7 +456,7 @@ module ak_top
 
   // The traces are read by testbenches only
   logic unused_trace;
-  assign unused_trace = ^{chan_home, retire_trace, cpl_trace, abort_trace};
+  assign unused_trace = ^{retire_trace, cpl_trace, abort_trace};
 
   // ===========================================================================
   // Front end
@@ -457,6 +474,7 @@ module ak_top
       .o_cap_chan    (cap_chan),
       .o_cap_own     (cap_own),
       .i_bank_stat   (bank_stat),
+      .i_chan_home   (chan_home),
       .o_ev_post     (dfe_ev),
       .i_kill        (kill),
       .i_rearm_valid (rearm_valid),

@@ -24,6 +24,9 @@ int main(int argc, char **argv) {
   ak::Model model;
   model.set_option("check_pick", 0);
 
+  // the controller unit testbench builds CMAC0 alone
+  model.set_option("units_built", 0x01);
+
   // image
   std::ifstream image(argv[1]);
   if (!image) {

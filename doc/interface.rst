@@ -639,7 +639,10 @@ CMAC0 and CMAC1 are two instances of the MAC cluster, specified in
 ``doc/units/ak_cmac.rst``, and run the same jobs on their own stream ports.
 CALU is the ALU cluster of ``doc/units/ak_calu.rst``. Its DEMAP job writes
 6-bit LLRs one per byte, sign-extended, four to a word, with the first LLR in
-bits 7:0, which is the soft input format of VIT and BIT.
+bits 7:0, which is the soft input format of VIT and BIT. BIT is the bit
+accelerator of ``doc/units/ak_bit.rst``. Its bit streams hold bit ``i`` in
+bit ``i mod 32`` of word ``i div 32``, the format in which VIT writes decoded
+bits.
 
 6.7 Events
 ----------
@@ -721,7 +724,9 @@ An abort of group g is requested by ``abort``, by a missed deadline, by an
 address-generator bounds fault of one of g's jobs, by a DMA error response
 and by a controller fault. Each request carries g's epoch at the time of the
 event that caused it. A request whose epoch is not g's current epoch, or that
-names a group already pending or being aborted, is ignored. Requests that are
+names a group already pending or being aborted, is ignored. A group counts
+as being aborted until the last step of its sequence, so a request for it in
+the cycle in which its capture channel is re-armed is ignored as well. Requests that are
 taken join a pending set of groups. An abort sequence takes the whole pending
 set at its start and aborts every group in it together, so a request taken
 while a sequence runs waits for that sequence only, whatever the number of
@@ -785,6 +790,13 @@ address or resource.
        first cycle.
    * - Two completions for one context in one cycle
      - Both records are written, one per cycle, in unit-number order.
+   * - A bit accelerator job refused by its checks and the next job there
+     - The refused job takes no beat, drops its ports and completes with
+       status 4 in the fourth cycle after its start. The next job starts once
+       that completion is taken.
+   * - A bit accelerator job that names descriptor slot 3, which has no port
+     - The slot's ticket is skipped by ak_mem, the job is refused with
+       status 4 and its other banks serve their next tickets.
    * - Two aborts at once
      - Requests taken in one cycle, or while no sequence has started, are
        aborted by one sequence. A request taken during a sequence is aborted

@@ -1,22 +1,23 @@
 # =============================================================================
-# abort.sby : abort service within 64 cycles, two groups
+# abort.sby : abort sequencer stage bounds and release time, two groups
 # =============================================================================
 
 [tasks]
-bound
-bounded
+kill
+queue
+release
 
 [options]
-bound: mode prove
-bounded: mode bmc
-bounded: depth 100
+mode prove
 
 [engines]
-bound: abc pdr
-bounded: smtbmc yices
+abc pdr
 
 [script]
 read_rtlil abort.il
+kill:    chformal -assert -remove c:*p_take_* c:*p_owed* c:*p_queue_* c:*p_release_* c:*p_abort_bound*
+queue:   chformal -assert -remove c:*p_kill_* c:*p_restart_* c:*p_rearm_* c:*p_release_* c:*p_abort_bound*
+release: chformal -assert -remove c:*p_kill_* c:*p_restart_* c:*p_rearm_* c:*p_take_* c:*p_owed* c:*p_queue_*
 
 [files]
 ../build/formal/abort.il

@@ -353,6 +353,17 @@ module ak_fv_mem
     end
   end
 
+  // Port of the unit's ticket for a port of the harness
+  function automatic logic [PORT_W-1:0] port_number(input logic [2:0] k);
+    case (k)
+      3'd0:    return PORT_W'(PORT_CMAC0_A);
+      3'd1:    return PORT_W'(PORT_CMAC0_B);
+      3'd2:    return PORT_W'(PORT_CMAC0_D);
+      3'd3:    return PORT_W'(PORT_DMA_TO);
+      default: return PORT_W'(PORT_DMA_FROM);
+    endcase
+  endfunction
+
   // Owner that a serving operation must leave behind
   function automatic owner_t op_result(input shadow_t s, input owner_t home);
     owner_t o;
@@ -508,6 +519,32 @@ module ak_fv_mem
       end
     end
 
+    // the shadow tickets match the unit's own, slot by slot
+    for (genvar t = 0; t < MAX_TICKETS; t++) begin : g_slot
+      logic [1:0] slot;
+      shadow_t    mine;
+      ticket_t    theirs;
+
+      assign slot   = 2'(serve[b] + TICKET_W'(t));
+      assign mine   = slot_r[b][slot];
+      assign theirs = u_mem.u_own.tk_r[b][slot];
+
+      always_comb begin
+        if (i_rst_n && rst_r && TICKET_W'(t) < used[b]) begin
+          p_shadow_kind : assert (2'(theirs.kind) == 2'(mine.kind));
+          p_shadow_group : assert (theirs.group == GROUP_W'(mine.group));
+          p_shadow_target : assert (mine.kind == SK_JOB || theirs.target == GROUP_W'(mine.target));
+          p_shadow_port :
+          assert (mine.kind != SK_JOB ||
+                  (theirs.has_port == mine.has_port &&
+                   (!mine.has_port || theirs.port == port_number(mine.port))));
+          p_shadow_marks :
+          assert (theirs.void_tk == mine.void_tk && theirs.to_home == mine.to_home &&
+                  theirs.started == mine.started);
+        end
+      end
+    end
+
     // scalar access by the controller only on a bank that its group owns
     always_comb begin
       if (i_rst_n && rst_r && u_mem.scl.valid && u_mem.scl_grant[b] && u_mem.scl_bank == BANK_W'(b) &&
@@ -616,6 +653,24 @@ module ak_fv_mem
                      !current[b].void_tk && GROUP_W'(current[b].group) == conn_group);
     s_conn_owner :
     assert property (conn |-> owner_eq(owner, group_owner(conn_group)));
+    for (genvar t = 0; t < MAX_TICKETS; t++) begin : g_slot
+      logic [1:0] slot;
+      shadow_t    mine;
+      ticket_t    theirs;
+
+      assign slot   = 2'(serve[b] + TICKET_W'(t));
+      assign mine   = slot_r[b][slot];
+      assign theirs = u_mem.u_own.tk_r[b][slot];
+
+      s_shadow :
+      assert property (TICKET_W'(t) < used[b] |->
+                       2'(theirs.kind) == 2'(mine.kind) && theirs.group == GROUP_W'(mine.group) &&
+                       (mine.kind == SK_JOB || theirs.target == GROUP_W'(mine.target)) &&
+                       (mine.kind != SK_JOB || (theirs.has_port == mine.has_port &&
+                        (!mine.has_port || theirs.port == port_number(mine.port)))) &&
+                       theirs.void_tk == mine.void_tk && theirs.to_home == mine.to_home &&
+                       theirs.started == mine.started);
+    end
     s_kill_ack :
     assert property (kill_ack |-> $past(!owner_eq(owner, group_owner(GROUP_W'(i_kill_group)))));
     s_kill_done :

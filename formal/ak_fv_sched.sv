@@ -285,6 +285,12 @@ module ak_fv_sched
       assert (!(sched.pick1_valid && cand_r == '1) || (ranks_ahead(
           key_3r[0], key_3r[1], 1'b1
       ) == !pick1[0]));
+
+      // a choice that the controller can take never names the context that
+      // is running, so a yield never names the yielding context
+      p_pick_other :
+      assert (!(sched.pick1_valid && sched.ready[pick1] && u_sched.running[pick1]) &&
+              !(sched.pick2_valid && sched.ready[pick2] && u_sched.running[pick2]));
     end
   end
 
@@ -347,6 +353,10 @@ module ak_fv_sched
   ) == '1 |-> (ranks_ahead(
       $past(key[0], 3), $past(key[1], 3), 1'b1
   ) == !pick1[0]));
+
+  s_pick_other :
+  assert property (!(sched.pick1_valid && sched.ready[pick1] && u_sched.running[pick1]) &&
+                   !(sched.pick2_valid && sched.ready[pick2] && u_sched.running[pick2]));
 
   for (genvar c = 0; c < NC; c++) begin : g_ctx
     s_parked :

@@ -3,7 +3,6 @@
 # =============================================================================
 
 [tasks]
-pick
 parked
 abort
 
@@ -15,7 +14,6 @@ abc --keep-going pdr
 
 [script]
 read_rtlil sched.il
-pick:   chformal -assert -remove c:*p_pick_order* c:*p_parked* c:*p_abort_bound*
 parked: chformal -assert -remove c:*p_pick_* c:*p_abort_bound*
 abort:  chformal -assert -remove c:*p_pick_* c:*p_parked*
 

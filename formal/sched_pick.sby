@@ -1,0 +1,19 @@
+# =============================================================================
+# sched_pick.sby : picks inside the scheduler, two contexts
+# =============================================================================
+
+[tasks]
+progress
+
+[options]
+mode prove
+
+[engines]
+abc --keep-going pdr
+
+[script]
+read_rtlil sched_pick.il
+chformal -assert -remove c:*p_pick_order* c:*p_parked* c:*p_abort_bound*
+
+[files]
+../build/formal/sched_pick.il

@@ -110,6 +110,8 @@ class ak_tb_env;
     ak_tb_log::info($sformatf("trace: %0d retired, %0d compared; %0d completions, %0d compared",
                               retire_mon.total(), sb.retire_checked, retire_mon.completions,
                               sb.completions_checked));
+    ak_tb_log::info($sformatf("invariant: %0d scalar bank accesses and %0d jobs held against their owners",
+                              sb.inv.scalar_checked, sb.inv.jobs_checked));
     ak_tb_log::summary(cfg.seed_name);
   endtask
 

@@ -13,6 +13,7 @@ package ak_tb_pkg;
 `include "ak_tb_regs.svh"
 `include "ak_tb_cfg.svh"
 `include "ak_tb_model.svh"
+`include "ak_tb_invariant.svh"
 `include "ak_tb_apb.svh"
 `include "ak_tb_axi.svh"
 `include "ak_tb_sample.svh"
@@ -21,6 +22,8 @@ package ak_tb_pkg;
 `include "ak_tb_env.svh"
 `include "ak_tb_test.svh"
 `include "ak_tb_tests_bus.svh"
+`include "ak_tb_agen.svh"
+`include "ak_tb_tests_top.svh"
 `include "ak_tb_tests_fw.svh"
 
 endpackage

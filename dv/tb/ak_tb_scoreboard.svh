@@ -13,6 +13,7 @@ typedef enum int {
 class ak_tb_scoreboard;
 
   ak_tb_model        model;
+  ak_tb_invariant    inv;
 
   // Shadow of the memories as written over APB, by byte address of the word
   bit [31:0]         shadow[bit [ADDR_W-1:0]];
@@ -32,6 +33,7 @@ class ak_tb_scoreboard;
 
   function new(ak_tb_model model);
     this.model = model;
+    inv        = new(model);
     live[RGN_ITCM] = 0;
     live[RGN_DTCM] = 0;
     live[RGN_BANK] = 0;
@@ -98,6 +100,7 @@ class ak_tb_scoreboard;
     end
     slverr = txn.status == APB_SLVERR;
     apb_checked++;
+    if (txn.write && !slverr) inv.apb_write(txn.addr, txn.wdata);
 
     // A word left uncertain by a reset reads as either value and is then
     // adopted by the shadow and the model
@@ -181,6 +184,7 @@ class ak_tb_scoreboard;
 
   function void retire(retire_t rec);
     int verdict;
+    inv.retire(rec);
     verdict = model.retire(rec);
     if (verdict < 0) return;
     retire_checked++;
@@ -199,7 +203,9 @@ class ak_tb_scoreboard;
 
   // The model answers 2 for a unit it does not model
   function void completion(cpl_t cpl);
-    int verdict = model.complete(cpl);
+    int verdict;
+    inv.completion(cpl);
+    verdict = model.complete(cpl);
     if (verdict < 0) return;
     if (verdict == 2) begin
       ak_tb_log::info($sformatf("completion: unit %0d is not in the model, not compared", cpl.unit));
@@ -224,6 +230,7 @@ class ak_tb_scoreboard;
   function void abort_first(int group, int cause);
     int verdict;
     aborts_started++;
+    inv.abort_first(group);
     verdict = model.abort(group, cause);
     if (verdict < 0) return;
     ak_tb_log::check(verdict == 0, $sformatf("abort: group %0d cause %0d not due in the model: %s",
@@ -240,6 +247,7 @@ class ak_tb_scoreboard;
   endfunction
 
   function void reset();
+    inv.reset();
     model.reset();
     model.option("check_pick", check_pick);
     if (units_built >= 0) model.option("units_built", units_built);

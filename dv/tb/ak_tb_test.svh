@@ -36,9 +36,34 @@ class ak_tb_test;
   virtual task body();
   endtask
 
-  // Lets monitors see the last cycles before the summary
+  // Lets monitors see the last cycles before the summary, then holds every
+  // bank's owner against the model once the block is quiet
   virtual task finish();
     env.wait_cycles(20);
+    check_owners();
+  endtask
+
+  // The owner is compared only when STATUS shows no job and no abort, and
+  // with the strobes held, because a trigger may move a ring at any time.
+  task check_owners();
+    bit [31:0] data;
+    int        owner;
+    if (!env.model.active || !env.sys.rst_n) return;
+    env.apb.peek(ak_tb_regs::STATUS, data);
+    if (!data[2]) begin
+      ak_tb_log::info("invariant: block not quiet at the end, final owners not compared");
+      return;
+    end
+    env.samples.pause();
+    env.wait_cycles(16);
+    for (int bank = 0; bank < NUM_BANK; bank++) begin
+      env.apb.peek(REG_BASE + 20'hA00 + ADDR_W'(8 * bank), data);
+      owner = env.model.bank_owner(bank);
+      ak_tb_log::check(data[6:0] == owner[6:0], $sformatf(
+                       "invariant: bank %0d BANK_STAT 0x%08h, model owner kind %0d id %0d", bank,
+                       data, owner[6:5], owner[4:0]));
+    end
+    env.samples.resume();
   endtask
 
   // Random word address inside a region

@@ -599,7 +599,7 @@ class ak_tb_test_list;
       end
       "fw_random":         begin fw_random = new(env); return fw_random; end
       "reg_random":        begin reg_random = new(env); return reg_random; end
-      default:             return null;
+      default:             return ak_tb_top_tests::create(name, env);
     endcase
   endfunction
 

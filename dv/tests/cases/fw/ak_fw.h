@@ -58,4 +58,30 @@
 #define AK_ST_DONE      2u
 #define AK_ST_FAIL      0xEu
 
+/* ============================================================================
+ * Job tables of jobs.c, one region per context
+ * ============================================================================ */
+
+#define AK_JOBS_REGION(ctx)   (0x10400u + 0x500u * (ctx))
+
+/* Word offsets in a region */
+#define AK_JOBS_COUNT         0
+#define AK_JOBS_BANKS         1
+#define AK_JOBS_FLAGS         2
+#define AK_JOBS_STATE         3
+#define AK_JOBS_SUM           4
+#define AK_JOBS_TABLE         8
+#define AK_JOBS_RESULT        200
+
+#define AK_JOBS_MAX           24
+#define AK_JOB_WORDS          8
+#define AK_JOBS_SUM_WORDS     256u
+
+#define AK_JOBS_FLAG_YIELD    1u
+#define AK_JOBS_FLAG_SUM      2u
+#define AK_JOBS_FLAG_SPIN     4u
+
+/* Job word 7: bits 2:0 op (6 and 7 undefined), bit 4 CMAC1 */
+#define AK_JOB_CTL_ISSUE_MASK 0x17u
+
 #endif /* AK_FW_H */

@@ -125,6 +125,7 @@ class ak_test_jobs extends ak_tb_test;
   localparam int              W_FLAGS       = 2;
   localparam int              W_STATE       = 3;
   localparam int              W_SUM         = 4;
+  localparam int              W_PASSES      = 5;
   localparam int              W_TABLE       = 8;
   localparam int              W_RESULT      = 200;
   localparam int              MAX_JOBS      = 24;
@@ -132,6 +133,7 @@ class ak_test_jobs extends ak_tb_test;
   localparam bit [31:0]       FLAG_YIELD    = 32'h1;
   localparam bit [31:0]       FLAG_SUM      = 32'h2;
   localparam bit [31:0]       FLAG_SPIN     = 32'h4;
+  localparam bit [31:0]       FLAG_REPEAT   = 32'h8;
 
   localparam int              OP_FFT        = 1;
   localparam int              OP_DOT        = 2;

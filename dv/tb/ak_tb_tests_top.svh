@@ -12,28 +12,44 @@
 class ak_test_agen extends ak_test_jobs;
 
   localparam int TABLE_FIRST = 896;
-  localparam int ONES_BANK   = 2;
+
+  // Banks bank_base + 0, 1 and 3 hold data, bank_base + 2 the ones, and
+  // bank_base + 1 the index table. With sink_only every copy writes bank
+  // bank_base + 3 and reads the other two, so a table can run any number
+  // of times with the same end state.
+  int bank_base;
+  bit sink_only;
 
   function new(ak_tb_env env);
     super.new(env);
   endfunction
 
+  function int ones_bank();
+    return bank_base + 2;
+  endfunction
+
   task fill_inputs();
     bit [31:0] words[$];
-    fill_random(0);
-    fill_random(3);
-    fill_random(1, 0, TABLE_FIRST - 1);
+    fill_random(bank_base);
+    fill_random(bank_base + 3);
+    fill_random(bank_base + 1, 0, TABLE_FIRST - 1);
     for (int n = TABLE_FIRST; n < BANK_WORDS; n++) words.push_back({16'($urandom), 16'($urandom_range(127))});
-    fill_bank(1, TABLE_FIRST, BANK_WORDS - 1, words);
-    fill_value(ONES_BANK, ONE);
-    foreach (known[b]) known[b] = b <= 3;
+    fill_bank(bank_base + 1, TABLE_FIRST, BANK_WORDS - 1, words);
+    fill_value(ones_bank(), ONE);
+    for (int b = bank_base; b <= bank_base + 3; b++) known[b] = 1;
   endtask
 
   // Source and destination for a read mode and a write mode
   function void pick_banks(int read_mode, int write_mode, output int src, output int dst);
-    int choices[$] = '{0, 1, 3};
-    src = read_mode == 3 ? 1 : choices[$urandom_range(2)];
-    dst = write_mode == 3 ? 1 : choices[$urandom_range(2)];
+    int choices[$] = '{bank_base, bank_base + 1, bank_base + 3};
+    int table_bank = bank_base + 1;
+    if (sink_only) begin
+      src = read_mode == 3 ? table_bank : bank_base + $urandom_range(1);
+      dst = bank_base + 3;
+      return;
+    end
+    src = read_mode == 3 ? table_bank : choices[$urandom_range(2)];
+    dst = write_mode == 3 ? table_bank : choices[$urandom_range(2)];
     while (dst == src) begin
       if (write_mode == 3) src = choices[$urandom_range(2)];
       else dst = choices[$urandom_range(2)];
@@ -45,23 +61,24 @@ class ak_test_agen extends ak_test_jobs;
     int src, dst;
     pick_banks(read_mode, write_mode, src, dst);
     if (!random_desc(read_mode, count, src, 0, BANK_WORDS - 1, 1, TABLE_FIRST, a0, a1)) return 0;
-    if (!random_desc(write_mode, count, dst, 1, dst == 1 ? TABLE_FIRST - 1 : BANK_WORDS - 1,
-                     dst != 1, TABLE_FIRST, d0, d1)) return 0;
-    add_copy(ctx, a0, a1, ONES_BANK, d0, d1);
+    if (!random_desc(write_mode, count, dst, 1,
+                     dst == bank_base + 1 ? TABLE_FIRST - 1 : BANK_WORDS - 1,
+                     dst != bank_base + 1, TABLE_FIRST, d0, d1)) return 0;
+    add_copy(ctx, a0, a1, ones_bank(), d0, d1);
     return 1;
   endfunction
 
   function void directed(int ctx);
     // Unaligned stride-1 copies, both ends of the bank
-    add_copy(ctx, desc0(3, 0, 13), desc1(0, 1023, 0, 0, 0), ONES_BANK,
+    add_copy(ctx, desc0(3, 0, 13), desc1(0, 1023, 0, 0, 0), ones_bank(),
              desc0(6, 0, 13), desc1(6, 18, 3, 0, 1));
-    add_copy(ctx, desc0(1017, 0, 7), desc1(1017, 1023, 3, 0, 0), ONES_BANK,
+    add_copy(ctx, desc0(1017, 0, 7), desc1(1017, 1023, 3, 0, 0), ones_bank(),
              desc0(1, 0, 7), desc1(1, 7, 0, 0, 1));
 
     // Circular windows across the bank edge, read and written
-    add_copy(ctx, desc0(1021, 1, 23), desc1(1020, 3, 0, 2, 0), ONES_BANK,
+    add_copy(ctx, desc0(1021, 1, 23), desc1(1020, 3, 0, 2, 0), ones_bank(),
              desc0(100, 0, 23), desc1(0, 1023, 3, 0, 1));
-    add_copy(ctx, desc0(200, 0, 19), desc1(0, 1023, 3, 0, 0), ONES_BANK,
+    add_copy(ctx, desc0(200, 0, 19), desc1(0, 1023, 3, 0, 0), ones_bank(),
              desc0(2, -2, 19), desc1(1016, 7, 0, 2, 1));
 
     // Each mode once on each side
@@ -108,6 +125,163 @@ class ak_test_agen extends ak_test_jobs;
 
 endclass
 
+// Group 1 (ctx 0, banks 0 to 3) runs a bounds fault of every mode and of
+// every argument check in turn, on the read side and the write side, while
+// group 2 (ctx 1, banks 4 to 7) copies on the same cluster. Each fault must
+// abort group 1 alone with cause BOUNDS and return its banks.
+class ak_test_agen_bounds extends ak_test_agen;
+
+  localparam int FAULT_WINDOW = 64;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Turns a good descriptor into one that faults, by kind
+  function bit break_desc(int kind, inout bit [31:0] word0, inout bit [31:0] word1);
+    int addr[$];
+    int low_addr  = BANK_WORDS;
+    int high_addr = -1;
+    void'(ak_tb_agen::addresses(word0, word1, image[int'(word1[23:20])], addr));
+    foreach (addr[e]) begin
+      if (addr[e] < low_addr) low_addr = addr[e];
+      if (addr[e] > high_addr) high_addr = addr[e];
+    end
+    case (kind)
+      0: begin
+        // Window one short at the top, or at the bottom
+        if (high_addr > low_addr && $urandom_range(1)) word1[19:10] = 10'(high_addr - 1);
+        else if (high_addr > low_addr) word1[9:0] = 10'(low_addr + 1);
+        else word1[19:10] = 10'(low_addr - 1);
+      end
+      1: word0[20:10] = 11'(4 * (int'(word1[19:10]) - int'(word1[9:0]) + 1));
+      2: word0[9:0] = word1[19:10] + 10'd1;
+      3: word0[19:10] = 10'(BANK_WORDS - ak_tb_agen::count_of(word0) / 2);
+      4: word0[13:10] = $urandom_range(1) ? 4'd0 : 4'd11;
+      5: word0[12:10] = $urandom_range(1) ? 3'd0 : 3'd6;
+      6: word0[15:13] = word0[12:10];
+      7: word1[26:24] = 3'd7;
+      default: ;
+    endcase
+    return ak_tb_agen::addresses(word0, word1, image[int'(word1[23:20])], addr) >= 0;
+  endfunction
+
+  virtual task body();
+    // Fault kinds with their mode: window (linear, strided, indirect,
+    // bit- and digit-reversed, FFT stage), circular step and start,
+    // indirect table end, argument checks, reserved mode
+    int        kinds[$] = '{0, 0, 0, 0, 0, 0, 1, 2, 3, 4, 5, 6, 7};
+    int        modes[$] = '{0, 1, 3, 4, 5, 6, 2, 2, 3, 4, 5, 6, 0};
+    bit        reached;
+    bit [31:0] data;
+    int        aborts = 0;
+    int        first_restart = env.sb.aborts_restarted;
+    bit [31:0] saved[NUM_BANK][BANK_WORDS];
+
+    env.sb.set_live(RGN_DTCM, 1);
+    env.sb.set_live(RGN_BANK, 1);
+    env.reset(4);
+    bank_base = 4;
+    fill_inputs();
+    bank_base = 0;
+    fill_inputs();
+
+    // Group 2 copies on banks 4 to 7 until the last fault has been seen
+    bank_base = 4;
+    sink_only = 1;
+    while (jobs_of(1) < 12) begin
+      int write_mode = $urandom_range(5);
+      void'(add_random_copy(1, $urandom_range(6), write_mode == 3 ? 6 : write_mode,
+                            100 + $urandom_range(300)));
+    end
+    sink_only = 0;
+    banks[1] = 16'h00F0;
+    flags[1] = FLAG_YIELD | FLAG_REPEAT;
+    write_table(1);
+    start_ctx(1, 2);
+    go(1);
+    bank_base = 0;
+
+    for (int k = 0; k < kinds.size(); k++) begin
+      bit [31:0] a0, a1, d0, d1;
+      bit        on_write = k % 2 == 1 && modes[k] != 3;
+      bit        broken;
+      int        src = modes[k] == 3 ? 1 : 0;
+
+      // A good copy, the faulting one, and one that must never run
+      jobs_table[0].delete();
+      void'(add_random_copy(0, 0, 0, 1 + $urandom_range(60)));
+      for (int attempt = 0; attempt < 20 && !broken; attempt++) begin
+        void'(random_desc(on_write ? 0 : modes[k], 8 + $urandom_range(56), src, 0, BANK_WORDS - 1, 1,
+                          TABLE_FIRST, a0, a1));
+        void'(random_desc(on_write ? modes[k] : 0, ak_tb_agen::count_of(a0), 3, 1, FAULT_WINDOW - 1,
+                          0, TABLE_FIRST, d0, d1));
+        if (modes[k] == 3 && on_write) continue;
+        broken = on_write ? break_desc(kinds[k], d0, d1) : break_desc(kinds[k], a0, a1);
+      end
+      ak_tb_log::check(broken, $sformatf("bounds: no faulting descriptor of kind %0d", k));
+      add_job(0, a0, a1, desc0(0, 0, ak_tb_agen::count_of(a0)), desc1(0, 1023, 2, 0, 0), d0, d1,
+              32'd14, OP_VMUL);
+      saved = image;
+      void'(add_random_copy(0, 0, 0, 16));
+      image = saved;
+      banks[0] = 16'h000F;
+      flags[0] = 0;
+      write_table(0);
+      if (k == 0) start_ctx(0, 1);
+      else env.apb.poke(ak_tb_regs::POST, 32'h1);
+      go(0);
+
+      // The abort, group 1 alone. Counters are read only once the trace
+      // shows the restart and the sequence has had 64 cycles to end.
+      aborts++;
+      reached = 0;
+      for (int n = 0; n < 500 && !reached; n++) begin
+        env.wait_cycles(16);
+        reached = env.sb.aborts_restarted >= first_restart + aborts;
+      end
+      ak_tb_log::check(reached, $sformatf("bounds: kind %0d mode %0d on the %s side did not abort group 1",
+                                          kinds[k], modes[k], on_write ? "write" : "read"));
+      if (!reached) begin
+        report_state();
+        return;
+      end
+      env.wait_cycles(64);
+      read_expect(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_ABORTS), 32'(aborts), "bounds: group 1 aborts");
+      env.apb.poll(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_STATUS), 32'h2, 32'h0, 50, reached);
+      env.apb.peek(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_STATUS), data);
+      ak_tb_log::check(data[18:16] == 3'(AC_BOUNDS), $sformatf(
+                       "bounds: GRP_STATUS 0x%08h after kind %0d, expected cause BOUNDS", data, k));
+      read_expect(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_ABORTS), 32'h0, "bounds: group 2 aborts");
+      read_results(0);
+      ak_tb_log::check(status_of(results[0][0]) == CST_DONE && results[0][0][31], $sformatf(
+                       "bounds: first job before the fault has status word 0x%08h", results[0][0]));
+      for (int bank = 0; bank <= 3; bank++) begin
+        env.apb.peek(REG_BASE + 20'hA00 + ADDR_W'(8 * bank), data);
+        ak_tb_log::check(data[6:5] == 2'(OWN_FREE) && data[14:13] == 2'(OWN_FREE), $sformatf(
+                         "bounds: bank %0d BANK_STAT 0x%08h after the abort, expected FREE", bank, data));
+      end
+
+      // Elements before the fault may or may not have been written
+      fill_random(3, 0, FAULT_WINDOW - 1);
+    end
+    for (int bank = 0; bank <= 3; bank++) compare_bank(bank);
+
+    env.apb.poke(region(1, W_FLAGS), FLAG_YIELD);
+    wait_ctx(1, ST_DONE, 4000, reached);
+    env.apb.peek(region(1, W_PASSES), data);
+    ak_tb_log::info($sformatf("bounds: group 2 ran its table %0d times", data));
+    read_results(1);
+    for (int n = 0; n < jobs_of(1); n++) begin
+      ak_tb_log::check(status_of(results[1][3 * n]) == CST_DONE && results[1][3 * n][31], $sformatf(
+                       "bounds: group 2 job %0d status word 0x%08h", n, results[1][3 * n]));
+    end
+    for (int bank = 4; bank <= 7; bank++) compare_bank(bank);
+    read_expect(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_ABORTS), 32'h0, "bounds: group 2 aborts");
+  endtask
+
+endclass
+
 // ===========================================================================
 // Test names
 // ===========================================================================
@@ -115,11 +289,13 @@ endclass
 class ak_tb_top_tests;
 
   static function ak_tb_test create(string name, ak_tb_env env);
-    ak_test_agen agen;
+    ak_test_agen        agen;
+    ak_test_agen_bounds agen_bounds;
 
     case (name)
-      "agen":  begin agen = new(env); return agen; end
-      default: return null;
+      "agen":        begin agen = new(env); return agen; end
+      "agen_bounds": begin agen_bounds = new(env); return agen_bounds; end
+      default:       return null;
     endcase
   endfunction
 

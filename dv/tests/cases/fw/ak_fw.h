@@ -70,6 +70,7 @@
 #define AK_JOBS_FLAGS         2
 #define AK_JOBS_STATE         3
 #define AK_JOBS_SUM           4
+#define AK_JOBS_PASSES        5
 #define AK_JOBS_TABLE         8
 #define AK_JOBS_RESULT        200
 
@@ -80,6 +81,7 @@
 #define AK_JOBS_FLAG_YIELD    1u
 #define AK_JOBS_FLAG_SUM      2u
 #define AK_JOBS_FLAG_SPIN     4u
+#define AK_JOBS_FLAG_REPEAT   8u
 
 /* Job word 7: bits 2:0 op (6 and 7 undefined), bit 4 CMAC1 */
 #define AK_JOB_CTL_ISSUE_MASK 0x17u

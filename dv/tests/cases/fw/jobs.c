@@ -87,20 +87,25 @@ int main(void)
   region[AK_JOBS_STATE] = AK_ST_READY;
   ak_wait(AK_EV_SW);
 
-  for (uint32_t n = 0u; n < region[AK_JOBS_COUNT]; n++) {
-    volatile uint32_t *job = table + AK_JOB_WORDS * n;
-    uint32_t control = job[7];
-    AK_SETDESC(0, job[0], job[1]);
-    AK_SETDESC(1, job[2], job[3]);
-    AK_SETDESC(2, job[4], job[5]);
-    AK_SETPARAM(0, job[6]);
-    issue(control);
-    ak_vwait(1u << ((control >> 4) & 1u));
-    result[4 * n + 0] = AK_VRES(0, 0, 0);
-    result[4 * n + 1] = AK_VRES(0, 1, 0);
-    result[4 * n + 2] = AK_VRES(0, 2, 1);
-    if (region[AK_JOBS_FLAGS] & AK_JOBS_FLAG_YIELD) ak_yield();
-  }
+  /* With REPEAT the table runs again until the testbench clears the flag */
+  uint32_t passes = 0u;
+  do {
+    for (uint32_t n = 0u; n < region[AK_JOBS_COUNT]; n++) {
+      volatile uint32_t *job = table + AK_JOB_WORDS * n;
+      uint32_t control = job[7];
+      AK_SETDESC(0, job[0], job[1]);
+      AK_SETDESC(1, job[2], job[3]);
+      AK_SETDESC(2, job[4], job[5]);
+      AK_SETPARAM(0, job[6]);
+      issue(control);
+      ak_vwait(1u << ((control >> 4) & 1u));
+      result[4 * n + 0] = AK_VRES(0, 0, 0);
+      result[4 * n + 1] = AK_VRES(0, 1, 0);
+      result[4 * n + 2] = AK_VRES(0, 2, 1);
+      if (region[AK_JOBS_FLAGS] & AK_JOBS_FLAG_YIELD) ak_yield();
+    }
+    region[AK_JOBS_PASSES] = ++passes;
+  } while (region[AK_JOBS_FLAGS] & AK_JOBS_FLAG_REPEAT);
 
   if (region[AK_JOBS_FLAGS] & AK_JOBS_FLAG_SUM) region[AK_JOBS_SUM] = checksum(banks);
   for (uint32_t bank = 0u; bank < 16u; bank++) {

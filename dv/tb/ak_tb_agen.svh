@@ -243,8 +243,8 @@ class ak_test_jobs extends ak_tb_test;
   // Contexts
   // ===========================================================================
 
-  task write_table(int ctx, int first_job = 0);
-    int count = jobs_of(ctx) - first_job;
+  task write_table(int ctx, int first_job = 0, int count = -1);
+    if (count < 0) count = jobs_of(ctx) - first_job;
     if (count > MAX_JOBS) ak_tb_log::error($sformatf("jobs: table of ctx %0d too long", ctx));
     env.apb.poke(region(ctx, W_COUNT), 32'(count));
     env.apb.poke(region(ctx, W_BANKS), 32'(banks[ctx]));

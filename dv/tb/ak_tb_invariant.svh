@@ -121,6 +121,10 @@ class ak_tb_invariant;
     end
   endfunction
 
+  function int outstanding(int ctx, int unit);
+    return jobs[ctx][unit].size();
+  endfunction
+
   // ===========================================================================
   // Helpers
   // ===========================================================================

@@ -28,6 +28,59 @@ class ak_retire_monitor;
     return sum;
   endfunction
 
+  function bit issue_goes_first(retire_t rec, cpl_trace_t cpl);
+    return rec.valid === 1'b1 && cpl.valid === 1'b1 && !$isunknown(rec) &&
+           rec.insn[6:0] == OPC_ISSUE && rec.ctx == cpl.rec.ctx &&
+           rec.insn[14:12] == cpl.rec.unit && sb.inv.outstanding(int'(rec.ctx), int'(rec.insn[14:12])) == 0;
+  endfunction
+
+  function void pass_completion(cpl_trace_t cpl);
+    if ($isunknown(cpl.valid) || (cpl.valid === 1'b1 && $isunknown(cpl))) begin
+      ak_tb_log::error("completion: completion trace has unknown bits");
+    end
+    if (cpl.valid === 1'b1) begin
+      completions++;
+      if (log_fd != 0) begin
+        $fdisplay(log_fd, "%0d cpl unit=%0d ctx=%0d slot=%0d status=%0d result=%08h %08h",
+                  since_reset, cpl.rec.unit, cpl.rec.ctx, cpl.rec.slot, cpl.rec.status,
+                  cpl.rec.result[0], cpl.rec.result[1]);
+      end
+      sb.completion(cpl.rec);
+    end
+  endfunction
+
+  function void pass_abort(abort_trace_t abt);
+    if ($isunknown({abt.first_valid, abt.restart_valid})) begin
+      ak_tb_log::error("abort: abort trace valid bits are unknown");
+    end
+    if (abt.first_valid === 1'b1) begin
+      if (log_fd != 0) begin
+        $fdisplay(log_fd, "%0d abort group=%0d cause=%0d", since_reset, abt.first_group,
+                  abt.cause);
+      end
+      sb.abort_first(int'(abt.first_group), int'(abt.cause));
+    end
+  endfunction
+
+  function void pass_retire(retire_t rec);
+    if ($isunknown(rec.valid)) begin
+      ak_tb_log::error("retire: valid bit of the retire trace is unknown");
+    end else if (rec.valid === 1'b1) begin
+      if ($isunknown(rec)) begin
+        ak_tb_log::error($sformatf(
+            "retire: ctx %0d pc 0x%05h has unknown bits (a read of unwritten memory or an unknown in the design)",
+            rec.ctx, rec.pc));
+      end
+      retired[rec.ctx]++;
+      if (log_fd != 0) begin
+        $fdisplay(log_fd, "%0d ctx=%0d pc=%05h insn=%08h rd=%0d%s%08h mem=%0d %05h %b %08h",
+                  since_reset, rec.ctx, rec.pc, rec.insn, rec.rd, rec.rd_we ? "=" : "~",
+                  rec.rd_value, rec.mem_we, rec.mem_addr, rec.mem_strobe, rec.mem_wdata);
+      end
+      sb.retire(rec);
+    end
+  endfunction
+
   task run();
     retire_t      rec;
     cpl_trace_t   cpl;
@@ -42,47 +95,20 @@ class ak_retire_monitor;
       since_reset++;
 
       cpl = vif.cb.cpl;
-      if ($isunknown(cpl.valid) || (cpl.valid === 1'b1 && $isunknown(cpl))) begin
-        ak_tb_log::error("completion: completion trace has unknown bits");
-      end
-      if (cpl.valid === 1'b1) begin
-        completions++;
-        if (log_fd != 0) begin
-          $fdisplay(log_fd, "%0d cpl unit=%0d ctx=%0d slot=%0d status=%0d result=%08h %08h",
-                    since_reset, cpl.rec.unit, cpl.rec.ctx, cpl.rec.slot, cpl.rec.status,
-                    cpl.rec.result[0], cpl.rec.result[1]);
-        end
-        sb.completion(cpl.rec);
-      end
-
       abt = vif.cb.abt;
-      if ($isunknown({abt.first_valid, abt.restart_valid})) begin
-        ak_tb_log::error("abort: abort trace valid bits are unknown");
-      end
-      if (abt.first_valid === 1'b1) begin
-        if (log_fd != 0) begin
-          $fdisplay(log_fd, "%0d abort group=%0d cause=%0d", since_reset, abt.first_group,
-                    abt.cause);
-        end
-        sb.abort_first(int'(abt.first_group), int'(abt.cause));
-      end
-
       rec = vif.cb.rec;
-      if ($isunknown(rec.valid)) begin
-        ak_tb_log::error("retire: valid bit of the retire trace is unknown");
-      end else if (rec.valid === 1'b1) begin
-        if ($isunknown(rec)) begin
-          ak_tb_log::error($sformatf(
-              "retire: ctx %0d pc 0x%05h has unknown bits (a read of unwritten memory or an unknown in the design)",
-              rec.ctx, rec.pc));
-        end
-        retired[rec.ctx]++;
-        if (log_fd != 0) begin
-          $fdisplay(log_fd, "%0d ctx=%0d pc=%05h insn=%08h rd=%0d%s%08h mem=%0d %05h %b %08h",
-                    since_reset, rec.ctx, rec.pc, rec.insn, rec.rd, rec.rd_we ? "=" : "~",
-                    rec.rd_value, rec.mem_we, rec.mem_addr, rec.mem_strobe, rec.mem_wdata);
-        end
-        sb.retire(rec);
+
+      // A job that completes at once (an undefined op code) can be written
+      // to its slot in the cycle in which its issue shows in the retire
+      // trace, so that issue goes first
+      if (issue_goes_first(rec, cpl)) begin
+        pass_retire(rec);
+        pass_completion(cpl);
+        pass_abort(abt);
+      end else begin
+        pass_completion(cpl);
+        pass_abort(abt);
+        pass_retire(rec);
       end
 
       if (abt.restart_valid === 1'b1) begin

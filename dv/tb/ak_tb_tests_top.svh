@@ -283,6 +283,150 @@ class ak_test_agen_bounds extends ak_test_agen;
 endclass
 
 // ===========================================================================
+// MAC cluster operations
+// ===========================================================================
+
+// Every operation of the MAC cluster at every size its document allows,
+// with both rounding shifts and conjugation, checked by the model on each
+// completion and on the banks. Bank 0 holds full-scale data, bank 1 small
+// data, and banks 2 and 3 take outputs and FFT work. +unit=1 runs CMAC1.
+class ak_test_cmac_ops extends ak_test_jobs;
+
+  int unit;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  function void add_fft(int size, bit inverse, bit scan, int h_in);
+    int n      = 16 << (2 * size);
+    int stages = size + 2;
+    int base   = n == BANK_WORDS ? 0 : n * $urandom_range(BANK_WORDS / n - 1);
+    int work   = n == BANK_WORDS ? 0 : n * $urandom_range(BANK_WORDS / n - 1);
+    int src    = $urandom_range(1);
+    bit [31:0] a0 = desc0(base, scan ? 0 : (stages | (1 << 6)), n);
+    bit [31:0] a1 = desc1(base, base + n - 1, src, scan ? 0 : 6, 0);
+    bit [31:0] b0 = desc0(work, stages, n);
+    bit [31:0] b1 = desc1(work, work + n - 1, 2, 6, 1);
+    add_job(0, a0, a1, b0, b1, 32'h0, 32'h0,
+            32'(size) | (32'(inverse) << 2) | (32'(scan) << 3) | (32'(h_in) << 4), OP_FFT, unit);
+  endfunction
+
+  function bit [31:0] plain_param(bit conj);
+    return 32'($urandom_range(20)) | (32'(conj) << 5);
+  endfunction
+
+  function void add_dot(int count);
+    int a_base = $urandom_range(BANK_WORDS - count);
+    int b_base = $urandom_range(BANK_WORDS - count);
+    add_job(0, desc0(a_base, 0, count), desc1(0, 1023, $urandom_range(1), 0, 0),
+            desc0(b_base, 0, count), desc1(0, 1023, 3, 0, 0), 32'h0, 32'h0,
+            plain_param($urandom_range(1)), OP_DOT, unit);
+  endfunction
+
+  // Lag n reads A from A.base + n, and a linear read does not wrap
+  function void add_corr(int taps, int lags);
+    int a_base = $urandom_range(BANK_WORDS - taps - lags);
+    int b_base = $urandom_range(BANK_WORDS - taps);
+    int d_base = $urandom_range(BANK_WORDS - lags);
+    add_job(0, desc0(a_base, 0, taps), desc1(0, 1023, 0, 0, 0),
+            desc0(b_base, 0, taps), desc1(0, 1023, 1, 0, 0),
+            desc0(d_base, 0, lags), desc1(0, 1023, 2 + $urandom_range(1), 0, 1),
+            plain_param($urandom_range(1)), OP_CORR, unit);
+  endfunction
+
+  function void add_vmul(int count);
+    int a_base = $urandom_range(BANK_WORDS - count);
+    int b_base = $urandom_range(BANK_WORDS - count);
+    int d_base = $urandom_range(BANK_WORDS - count);
+    add_job(0, desc0(a_base, 0, count), desc1(0, 1023, 1, 0, 0),
+            desc0(b_base, 0, count), desc1(0, 1023, 0, 0, 0),
+            desc0(d_base, 0, count), desc1(0, 1023, 2 + $urandom_range(1), 0, 1),
+            plain_param($urandom_range(1)), OP_VMUL, unit);
+  endfunction
+
+  function void add_matvec(int rows, int cols, int vectors);
+    int a_base = $urandom_range(BANK_WORDS - 4 * vectors);
+    int b_base = $urandom_range(BANK_WORDS - 16);
+    int d_base = $urandom_range(BANK_WORDS - 4 * vectors);
+    add_job(0, desc0(a_base, 0, 4 * vectors), desc1(0, 1023, 1, 0, 0),
+            desc0(b_base, 0, 16), desc1(0, 1023, 0, 0, 0),
+            desc0(d_base, 0, 4 * vectors), desc1(0, 1023, 2 + $urandom_range(1), 0, 1),
+            32'($urandom_range(20)) | (32'(rows - 1) << 8) | (32'(cols - 1) << 10), OP_MATVEC, unit);
+  endfunction
+
+  // Status expected of job n: ABORTED for the undefined op codes
+  function bit status_ok(int n, bit [31:0] word);
+    int op = int'(jobs_table[0][8 * n + 7][2:0]);
+    if (!word[31] || word[2:0] != 3'(unit)) return 0;
+    if (op >= 6) return status_of(word) == CST_ABORTED;
+    return status_of(word) == CST_DONE || status_of(word) == CST_SATURATED;
+  endfunction
+
+  virtual task body();
+    bit        reached;
+    bit [31:0] words[$];
+    int        jobs;
+    int        first = 0;
+    int        dot_counts[$]  = '{1, 3, 4, 5, 255, 1024};
+    int        corr_taps[$]   = '{1, 2, 4, 7, 16, 33};
+    int        vmul_counts[$] = '{1, 2, 6, 64, 513, 1024};
+
+    void'($value$plusargs("unit=%d", unit));
+    env.sb.set_live(RGN_DTCM, 1);
+    env.sb.set_live(RGN_BANK, 1);
+    env.reset(4);
+    fill_random(0);
+    for (int n = 0; n < BANK_WORDS; n++) begin
+      words.push_back({16'($signed(11'($urandom))), 16'($signed(11'($urandom)))});
+    end
+    fill_bank(1, 0, BANK_WORDS - 1, words);
+    fill_random(2);
+    fill_random(3);
+
+    for (int size = 0; size < 4; size++) begin
+      for (int inverse = 0; inverse < 2; inverse++) begin
+        add_fft(size, inverse, 1, 0);
+        add_fft(size, inverse, 0, $urandom_range(4));
+      end
+    end
+    foreach (dot_counts[k]) add_dot(dot_counts[k]);
+    foreach (corr_taps[k]) add_corr(corr_taps[k], 1 + $urandom_range(40));
+    foreach (vmul_counts[k]) add_vmul(vmul_counts[k]);
+    for (int rows = 1; rows <= 4; rows++) begin
+      for (int cols = 1; cols <= 4; cols++) add_matvec(rows, cols, 1 + $urandom_range(8));
+    end
+    add_job(0, desc0(0, 0, 8), desc1(0, 1023, 0, 0, 0), desc0(0, 0, 8), desc1(0, 1023, 1, 0, 0),
+            32'h0, 32'h0, 32'h0, 6, unit);
+    add_job(0, desc0(0, 0, 8), desc1(0, 1023, 0, 0, 0), desc0(0, 0, 8), desc1(0, 1023, 1, 0, 0),
+            32'h0, 32'h0, 32'h0, 7, unit);
+
+    // Tables of at most MAX_JOBS, each run by a fresh start of ctx 0
+    banks[0] = 16'h000F;
+    flags[0] = 0;
+    jobs     = jobs_of(0);
+    while (first < jobs) begin
+      int count = jobs - first < MAX_JOBS ? jobs - first : MAX_JOBS;
+      write_table(0, first, count);
+      start_ctx(0, 1);
+      go(0);
+      wait_ctx(0, ST_DONE, 4000, reached);
+      if (!reached) return;
+      for (int n = 0; n < count; n++) begin
+        bit [31:0] data;
+        env.apb.peek(region(0, W_RESULT + 4 * n), data);
+        ak_tb_log::check(status_ok(first + n, data), $sformatf(
+                         "cmac: job %0d (op %0d) status word 0x%08h", first + n,
+                         jobs_table[0][8 * (first + n) + 7][2:0], data));
+      end
+      first += count;
+    end
+    for (int bank = 0; bank <= 3; bank++) compare_bank(bank);
+  endtask
+
+endclass
+
+// ===========================================================================
 // Test names
 // ===========================================================================
 
@@ -291,10 +435,12 @@ class ak_tb_top_tests;
   static function ak_tb_test create(string name, ak_tb_env env);
     ak_test_agen        agen;
     ak_test_agen_bounds agen_bounds;
+    ak_test_cmac_ops    cmac_ops;
 
     case (name)
       "agen":        begin agen = new(env); return agen; end
       "agen_bounds": begin agen_bounds = new(env); return agen_bounds; end
+      "cmac_ops":    begin cmac_ops = new(env); return cmac_ops; end
       default:       return null;
     endcase
   endfunction

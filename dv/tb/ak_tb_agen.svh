@@ -126,6 +126,7 @@ class ak_test_jobs extends ak_tb_test;
   localparam int              W_STATE       = 3;
   localparam int              W_SUM         = 4;
   localparam int              W_PASSES      = 5;
+  localparam int              W_WAIT        = 6;
   localparam int              W_TABLE       = 8;
   localparam int              W_RESULT      = 200;
   localparam int              MAX_JOBS      = 24;

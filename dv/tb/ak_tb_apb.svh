@@ -44,7 +44,11 @@ class ak_apb_driver;
   int unsigned      transfers;
   int unsigned      errors_seen;
 
+  // Test threads may share the driver, one transfer at a time
+  semaphore         bus;
+
   function new(virtual ak_apb_if vif, int timeout, int gap_max);
+    bus          = new(1);
     this.vif     = vif;
     this.timeout = timeout;
     this.gap_max = gap_max;
@@ -80,6 +84,7 @@ class ak_apb_driver;
   task run(ak_apb_txn txn);
     int waited;
 
+    bus.get(1);
     repeat (txn.gap) @(vif.cb);
     vif.cb.psel    <= 1'b1;
     vif.cb.penable <= 1'b0;
@@ -93,6 +98,7 @@ class ak_apb_driver;
     if (!vif.cb.rst_n) begin
       txn.status = APB_RESET;
       idle();
+      bus.put(1);
       return;
     end
     vif.cb.penable <= 1'b1;
@@ -122,6 +128,7 @@ class ak_apb_driver;
     transfers++;
     if (txn.status == APB_SLVERR) errors_seen++;
     if (sb != null) sb.apb_done(txn);
+    bus.put(1);
   endtask
 
   // ===========================================================================

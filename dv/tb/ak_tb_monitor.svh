@@ -89,6 +89,7 @@ class ak_retire_monitor;
       @(vif.cb);
       if (!vif.cb.rst_n) begin
         since_reset = 0;
+        sb.edge_done();
         continue;
       end
       sb.tick();
@@ -115,6 +116,7 @@ class ak_retire_monitor;
         if (log_fd != 0) $fdisplay(log_fd, "%0d restart group=%0d", since_reset, abt.restart_group);
         sb.abort_restart(int'(abt.restart_group));
       end
+      sb.edge_done();
     end
   endtask
 

@@ -77,7 +77,24 @@ class ak_tb_scoreboard;
     return -1;
   endfunction
 
+  // A transfer that ends at an edge took effect after every instruction
+  // whose record shows at that edge, so it reaches the model after the
+  // retire monitor has passed that edge's records on.
+  ak_apb_txn         held[$];
+  longint            monitor_edge = -1;
+
   function void apb_done(ak_apb_txn txn);
+    if (longint'(model.sys.cb.cycle) == monitor_edge) apply_apb(txn);
+    else held.push_back(txn);
+  endfunction
+
+  function void edge_done();
+    monitor_edge = longint'(model.sys.cb.cycle);
+    foreach (held[n]) apply_apb(held[n]);
+    held.delete();
+  endfunction
+
+  function void apply_apb(ak_apb_txn txn);
     int        rule;
     int        expected;
     bit [31:0] model_data;

@@ -294,6 +294,11 @@ class ak_test_cmac_ops extends ak_test_jobs;
 
   int unit;
 
+  // Context, first of the four banks and words of each bank that jobs use
+  int job_ctx    = 0;
+  int first_bank = 0;
+  int span       = BANK_WORDS;
+
   function new(ak_tb_env env);
     super.new(env);
   endfunction
@@ -301,14 +306,14 @@ class ak_test_cmac_ops extends ak_test_jobs;
   function void add_fft(int size, bit inverse, bit scan, int h_in);
     int n      = 16 << (2 * size);
     int stages = size + 2;
-    int base   = n == BANK_WORDS ? 0 : n * $urandom_range(BANK_WORDS / n - 1);
-    int work   = n == BANK_WORDS ? 0 : n * $urandom_range(BANK_WORDS / n - 1);
+    int base   = n * $urandom_range(span / n - 1);
+    int work   = n * $urandom_range(span / n - 1);
     int src    = $urandom_range(1);
     bit [31:0] a0 = desc0(base, scan ? 0 : (stages | (1 << 6)), n);
-    bit [31:0] a1 = desc1(base, base + n - 1, src, scan ? 0 : 6, 0);
+    bit [31:0] a1 = desc1(base, base + n - 1, first_bank + src, scan ? 0 : 6, 0);
     bit [31:0] b0 = desc0(work, stages, n);
-    bit [31:0] b1 = desc1(work, work + n - 1, 2, 6, 1);
-    add_job(0, a0, a1, b0, b1, 32'h0, 32'h0,
+    bit [31:0] b1 = desc1(work, work + n - 1, first_bank + 2, 6, 1);
+    add_job(job_ctx, a0, a1, b0, b1, 32'h0, 32'h0,
             32'(size) | (32'(inverse) << 2) | (32'(scan) << 3) | (32'(h_in) << 4), OP_FFT, unit);
   endfunction
 
@@ -317,43 +322,66 @@ class ak_test_cmac_ops extends ak_test_jobs;
   endfunction
 
   function void add_dot(int count);
-    int a_base = $urandom_range(BANK_WORDS - count);
-    int b_base = $urandom_range(BANK_WORDS - count);
-    add_job(0, desc0(a_base, 0, count), desc1(0, 1023, $urandom_range(1), 0, 0),
-            desc0(b_base, 0, count), desc1(0, 1023, 3, 0, 0), 32'h0, 32'h0,
+    int a_base = $urandom_range(span - count);
+    int b_base = $urandom_range(span - count);
+    add_job(job_ctx, desc0(a_base, 0, count), desc1(0, 1023, first_bank + $urandom_range(1), 0, 0),
+            desc0(b_base, 0, count), desc1(0, 1023, first_bank + 3, 0, 0), 32'h0, 32'h0,
             plain_param($urandom_range(1)), OP_DOT, unit);
   endfunction
 
   // Lag n reads A from A.base + n, and a linear read does not wrap
   function void add_corr(int taps, int lags);
-    int a_base = $urandom_range(BANK_WORDS - taps - lags);
-    int b_base = $urandom_range(BANK_WORDS - taps);
-    int d_base = $urandom_range(BANK_WORDS - lags);
-    add_job(0, desc0(a_base, 0, taps), desc1(0, 1023, 0, 0, 0),
-            desc0(b_base, 0, taps), desc1(0, 1023, 1, 0, 0),
-            desc0(d_base, 0, lags), desc1(0, 1023, 2 + $urandom_range(1), 0, 1),
+    int a_base = $urandom_range(span - taps - lags);
+    int b_base = $urandom_range(span - taps);
+    int d_base = $urandom_range(span - lags);
+    add_job(job_ctx, desc0(a_base, 0, taps), desc1(0, 1023, first_bank + 0, 0, 0),
+            desc0(b_base, 0, taps), desc1(0, 1023, first_bank + 1, 0, 0),
+            desc0(d_base, 0, lags), desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1),
             plain_param($urandom_range(1)), OP_CORR, unit);
   endfunction
 
   function void add_vmul(int count);
-    int a_base = $urandom_range(BANK_WORDS - count);
-    int b_base = $urandom_range(BANK_WORDS - count);
-    int d_base = $urandom_range(BANK_WORDS - count);
-    add_job(0, desc0(a_base, 0, count), desc1(0, 1023, 1, 0, 0),
-            desc0(b_base, 0, count), desc1(0, 1023, 0, 0, 0),
-            desc0(d_base, 0, count), desc1(0, 1023, 2 + $urandom_range(1), 0, 1),
+    int a_base = $urandom_range(span - count);
+    int b_base = $urandom_range(span - count);
+    int d_base = $urandom_range(span - count);
+    add_job(job_ctx, desc0(a_base, 0, count), desc1(0, 1023, first_bank + 1, 0, 0),
+            desc0(b_base, 0, count), desc1(0, 1023, first_bank + 0, 0, 0),
+            desc0(d_base, 0, count), desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1),
             plain_param($urandom_range(1)), OP_VMUL, unit);
   endfunction
 
   function void add_matvec(int rows, int cols, int vectors);
-    int a_base = $urandom_range(BANK_WORDS - 4 * vectors);
-    int b_base = $urandom_range(BANK_WORDS - 16);
-    int d_base = $urandom_range(BANK_WORDS - 4 * vectors);
-    add_job(0, desc0(a_base, 0, 4 * vectors), desc1(0, 1023, 1, 0, 0),
-            desc0(b_base, 0, 16), desc1(0, 1023, 0, 0, 0),
-            desc0(d_base, 0, 4 * vectors), desc1(0, 1023, 2 + $urandom_range(1), 0, 1),
+    int a_base = $urandom_range(span - 4 * vectors);
+    int b_base = $urandom_range(span - 16);
+    int d_base = $urandom_range(span - 4 * vectors);
+    add_job(job_ctx, desc0(a_base, 0, 4 * vectors), desc1(0, 1023, first_bank + 1, 0, 0),
+            desc0(b_base, 0, 16), desc1(0, 1023, first_bank + 0, 0, 0),
+            desc0(d_base, 0, 4 * vectors), desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1),
             32'($urandom_range(20)) | (32'(rows - 1) << 8) | (32'(cols - 1) << 10), OP_MATVEC, unit);
   endfunction
+
+  function void add_random_op();
+    int sizes = span >= 1024 ? 4 : span >= 256 ? 3 : span >= 64 ? 2 : 1;
+    case ($urandom_range(4))
+      0: add_fft($urandom_range(sizes - 1), $urandom_range(1), $urandom_range(1), $urandom_range(3));
+      1: add_dot(1 + $urandom_range(span - 1));
+      2: add_corr(1 + $urandom_range(24), 1 + $urandom_range(48));
+      3: add_vmul(1 + $urandom_range(span - 1));
+      default: add_matvec(1 + $urandom_range(3), 1 + $urandom_range(3), 1 + $urandom_range(16));
+    endcase
+  endfunction
+
+  // Full-scale data in the first bank and small data in the second
+  task fill_operands();
+    bit [31:0] words[$];
+    fill_random(first_bank, 0, span - 1);
+    for (int n = 0; n < span; n++) begin
+      words.push_back({16'($signed(11'($urandom))), 16'($signed(11'($urandom)))});
+    end
+    fill_bank(first_bank + 1, 0, span - 1, words);
+    fill_random(first_bank + 2, 0, span - 1);
+    fill_random(first_bank + 3, 0, span - 1);
+  endtask
 
   // Status expected of job n: ABORTED for the undefined op codes
   function bit status_ok(int n, bit [31:0] word);
@@ -365,7 +393,6 @@ class ak_test_cmac_ops extends ak_test_jobs;
 
   virtual task body();
     bit        reached;
-    bit [31:0] words[$];
     int        jobs;
     int        first = 0;
     int        dot_counts[$]  = '{1, 3, 4, 5, 255, 1024};
@@ -376,13 +403,7 @@ class ak_test_cmac_ops extends ak_test_jobs;
     env.sb.set_live(RGN_DTCM, 1);
     env.sb.set_live(RGN_BANK, 1);
     env.reset(4);
-    fill_random(0);
-    for (int n = 0; n < BANK_WORDS; n++) begin
-      words.push_back({16'($signed(11'($urandom))), 16'($signed(11'($urandom)))});
-    end
-    fill_bank(1, 0, BANK_WORDS - 1, words);
-    fill_random(2);
-    fill_random(3);
+    fill_operands();
 
     for (int size = 0; size < 4; size++) begin
       for (int inverse = 0; inverse < 2; inverse++) begin
@@ -427,6 +448,152 @@ class ak_test_cmac_ops extends ak_test_jobs;
 endclass
 
 // ===========================================================================
+// Preemption
+// ===========================================================================
+
+// A task's output must not depend on where and how often it is preempted.
+// ctx 0 (group 1) runs one random table of MAC jobs with a scalar checksum,
+// first alone and then with the same inputs while group 2 runs MAC jobs on
+// banks 4 to 7, two timer-woken groups of higher rank take the controller at
+// each of its yields and waits, and with +halt_preempt APB halts and
+// resumes ctx 0 at random points. Banks, result words and checksum of the
+// two runs must be identical.
+class ak_test_preempt extends ak_test_cmac_ops;
+
+  bit [31:0] inputs[4][$];
+  bit [31:0] alone_banks[4][$];
+  bit [31:0] alone_results[$];
+  bit [31:0] alone_sum;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  task snapshot(ref bit [31:0] words[4][$]);
+    bit [31:0] data;
+    for (int bank = 0; bank < 4; bank++) begin
+      words[bank].delete();
+      for (int n = 0; n < span; n++) begin
+        env.apb.peek(ak_tb_regs::bank_word(bank, n), data);
+        words[bank].push_back(data);
+      end
+    end
+  endtask
+
+  task run_task(output bit finished);
+    start_ctx(0, 1);
+    go(0);
+    wait_ctx(0, ST_DONE, 6000, finished);
+  endtask
+
+  // Halts ctx 0 for a few cycles at random points until it is done
+  task halt_resume(ref bit stop);
+    bit [31:0] data;
+    while (!stop) begin
+      env.wait_cycles(20 + $urandom_range(400));
+      if (stop) break;
+      env.apb.poke(ak_tb_regs::ctx_reg(0, ak_tb_regs::CTX_CTRL), 32'h2);
+      env.wait_cycles($urandom_range(60));
+      env.apb.poke(ak_tb_regs::ctx_reg(0, ak_tb_regs::CTX_CTRL), 32'h4);
+    end
+  endtask
+
+  virtual task body();
+    bit        finished;
+    bit        stop;
+    bit [31:0] data;
+    int        differ;
+    bit [31:0] preempted_banks[4][$];
+
+    span = 512;
+    env.sb.set_live(RGN_DTCM, 1);
+    env.sb.set_live(RGN_BANK, 1);
+    env.reset(4);
+    fill_operands();
+    for (int bank = 0; bank < 4; bank++) begin
+      for (int n = 0; n < span; n++) inputs[bank].push_back(image[bank][n]);
+    end
+    while (jobs_of(0) < MAX_JOBS) add_random_op();
+    banks[0] = 16'h000F;
+    flags[0] = FLAG_SUM | FLAG_YIELD;
+    write_table(0);
+
+    // Alone
+    run_task(finished);
+    if (!finished) return;
+    snapshot(alone_banks);
+    read_results(0);
+    alone_results = results[0];
+    alone_sum     = sums[0];
+
+    // Competitors: MAC jobs of group 2, and groups 3 and 4 of a higher
+    // rank woken by periodic timers
+    job_ctx    = 1;
+    first_bank = 4;
+    fill_operands();
+    while (jobs_of(1) < 12) add_random_op();
+    banks[1] = 16'h00F0;
+    flags[1] = FLAG_YIELD | FLAG_REPEAT;
+    write_table(1);
+    env.apb.poke(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_SCHED), 32'h12);
+    env.apb.poke(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_SCHED), 32'h22);
+    env.apb.poke(ak_tb_regs::grp_reg(3, ak_tb_regs::GRP_SCHED), 32'h70);
+    env.apb.poke(ak_tb_regs::grp_reg(4, ak_tb_regs::GRP_SCHED), 32'h40);
+    for (int ctx = 2; ctx <= 3; ctx++) begin
+      int timer = ctx - 2;
+      env.apb.poke(region(ctx, W_COUNT), 32'h00FF_FFFF);
+      env.apb.poke(region(ctx, W_FLAGS), FLAG_SPIN);
+      env.apb.poke(region(ctx, W_STATE), ST_BOOT);
+      env.apb.poke(region(ctx, W_WAIT), 32'h100 << timer);
+      env.apb.poke(20'h2_0804 + ADDR_W'(16 * timer), 32'(40 + $urandom_range(200)));
+      env.apb.poke(20'h2_0800 + ADDR_W'(16 * timer), 32'h3 | (32'(ctx + 1) << 8));
+      start_ctx(ctx, ctx + 1);
+    end
+    start_ctx(1, 2);
+    go(1);
+
+    // Preempted, from the same inputs
+    for (int bank = 0; bank < 4; bank++) fill_bank(bank, 0, span - 1, inputs[bank]);
+    write_table(0);
+    stop = 0;
+    fork
+      begin
+        run_task(finished);
+        stop = 1;
+      end
+      if ($test$plusargs("halt_preempt")) halt_resume(stop);
+    join
+    if (!finished) return;
+    snapshot(preempted_banks);
+    read_results(0);
+
+    differ = 0;
+    for (int bank = 0; bank < 4; bank++) begin
+      for (int n = 0; n < span; n++) differ += preempted_banks[bank][n] != alone_banks[bank][n];
+    end
+    ak_tb_log::check(differ == 0, $sformatf("preempt: %0d bank words differ from the run alone", differ));
+    for (int n = 0; n < alone_results.size(); n++) begin
+      ak_tb_log::check(results[0][n] == alone_results[n], $sformatf(
+                       "preempt: job %0d result word %0d is 0x%08h, alone 0x%08h", n / 3, n % 3,
+                       results[0][n], alone_results[n]));
+    end
+    ak_tb_log::check(sums[0] == alone_sum, $sformatf("preempt: checksum 0x%08h, alone 0x%08h",
+                                                     sums[0], alone_sum));
+
+    // Competitors stop, then every bank against the model
+    for (int ctx = 2; ctx <= 3; ctx++) env.apb.poke(region(ctx, W_COUNT), 32'h0);
+    env.wait_cycles(600);
+    for (int timer = 0; timer < 2; timer++) env.apb.poke(20'h2_0800 + ADDR_W'(16 * timer), 32'h0);
+    env.apb.poke(region(1, W_FLAGS), FLAG_YIELD);
+    wait_ctx(1, ST_DONE, 4000, finished);
+    env.apb.peek(region(1, W_PASSES), data);
+    ak_tb_log::info($sformatf("preempt: group 2 ran its table %0d times", data));
+    for (int bank = 0; bank < 8; bank++) compare_bank(bank, 0, span - 1);
+  endtask
+
+endclass
+
+// ===========================================================================
 // Test names
 // ===========================================================================
 
@@ -436,11 +603,13 @@ class ak_tb_top_tests;
     ak_test_agen        agen;
     ak_test_agen_bounds agen_bounds;
     ak_test_cmac_ops    cmac_ops;
+    ak_test_preempt     preempt;
 
     case (name)
       "agen":        begin agen = new(env); return agen; end
       "agen_bounds": begin agen_bounds = new(env); return agen_bounds; end
       "cmac_ops":    begin cmac_ops = new(env); return cmac_ops; end
+      "preempt":     begin preempt = new(env); return preempt; end
       default:       return null;
     endcase
   endfunction

@@ -71,6 +71,7 @@
 #define AK_JOBS_STATE         3
 #define AK_JOBS_SUM           4
 #define AK_JOBS_PASSES        5
+#define AK_JOBS_WAIT          6
 #define AK_JOBS_TABLE         8
 #define AK_JOBS_RESULT        200
 

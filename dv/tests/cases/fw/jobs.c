@@ -54,8 +54,9 @@ static uint32_t checksum(uint32_t banks)
   return sum;
 }
 
-/* Yields COUNT times with scalar work between yields, for contexts that
- * only compete for the controller */
+/* Runs COUNT rounds of scalar work for contexts that only compete for the
+ * controller. A round ends with a yield, or with a wait on the events of
+ * the WAIT word when it is not zero. */
 static void spin(volatile uint32_t *region)
 {
   uint32_t sum = 0u;
@@ -64,7 +65,8 @@ static void spin(volatile uint32_t *region)
   for (uint32_t n = 0u; n < region[AK_JOBS_COUNT]; n++) {
     for (uint32_t k = 0u; k < (n & 7u); k++) sum = sum * 33u + k;
     region[AK_JOBS_SUM] = sum;
-    ak_yield();
+    if (region[AK_JOBS_WAIT]) ak_wait(region[AK_JOBS_WAIT]);
+    else ak_yield();
   }
   region[AK_JOBS_STATE] = AK_ST_DONE;
 }

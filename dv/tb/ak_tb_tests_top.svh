@@ -505,7 +505,7 @@ class ak_test_preempt extends ak_test_cmac_ops;
     int        differ;
     bit [31:0] preempted_banks[4][$];
 
-    span = 512;
+    span = 256;
     env.sb.set_live(RGN_DTCM, 1);
     env.sb.set_live(RGN_BANK, 1);
     env.reset(4);

@@ -83,9 +83,15 @@ class ak_tb_scoreboard;
   ak_apb_txn         held[$];
   longint            monitor_edge = -1;
 
+  // Callers may reuse a transfer object, so a held one is copied
   function void apb_done(ak_apb_txn txn);
-    if (longint'(model.sys.cb.cycle) == monitor_edge) apply_apb(txn);
-    else held.push_back(txn);
+    ak_apb_txn copy;
+    if (longint'(model.sys.cb.cycle) == monitor_edge) begin
+      apply_apb(txn);
+      return;
+    end
+    copy = new txn;
+    held.push_back(copy);
   endfunction
 
   function void edge_done();

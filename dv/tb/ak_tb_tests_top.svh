@@ -594,6 +594,251 @@ class ak_test_preempt extends ak_test_cmac_ops;
 endclass
 
 // ===========================================================================
+// Scheduler
+// ===========================================================================
+
+// dv/tests/cases/fw/sched.c on up to eight contexts, one group each. Phases:
+// a deadline miss that aborts its group alone, picks decided by deadline,
+// period class and priority, timer wake-ups with posts between contexts,
+// and the cycle and slack counters read over APB.
+class ak_test_sched extends ak_tb_test;
+
+  localparam bit [ADDR_W-1:0] REGION_BASE = 20'h1_0400;
+  localparam bit [ADDR_W-1:0] LOG_BASE    = 20'h1_0C00;
+  localparam int              W_COUNT     = 0;
+  localparam int              W_FLAGS     = 1;
+  localparam int              W_STATE     = 2;
+  localparam int              W_START     = 3;
+  localparam int              W_MASK      = 4;
+  localparam int              W_TARGET    = 5;
+  localparam int              W_DONE      = 6;
+  localparam int              W_STAMP     = 8;
+
+  localparam bit [31:0]       FLAG_LOG      = 32'h1;
+  localparam bit [31:0]       FLAG_POST     = 32'h2;
+  localparam bit [31:0]       FLAG_NO_YIELD = 32'h4;
+
+  localparam bit [31:0]       EV_SW_MASK    = 32'h80;
+  localparam bit [31:0]       EV_TIMER_MASK = 32'h100;
+
+  localparam int              PICK_ROUNDS   = 6;
+  localparam int              TIMER_ROUNDS  = 12;
+
+  bit loaded;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  static function bit [ADDR_W-1:0] region(int ctx, int word);
+    return REGION_BASE + ADDR_W'(ctx * 32'h100 + 4 * word);
+  endfunction
+
+  task setup(int ctx, int group, bit [31:0] count, bit [31:0] flags, bit [31:0] start_mask,
+             bit [31:0] loop_mask, int target = 0);
+    env.apb.poke(region(ctx, W_COUNT), count);
+    env.apb.poke(region(ctx, W_FLAGS), flags);
+    env.apb.poke(region(ctx, W_STATE), ST_BOOT);
+    env.apb.poke(region(ctx, W_START), start_mask);
+    env.apb.poke(region(ctx, W_MASK), loop_mask);
+    env.apb.poke(region(ctx, W_TARGET), 32'(target));
+    env.apb.poke(region(ctx, W_DONE), 32'h0);
+    env.apb.boot_ctx(ctx, 32'(ITCM_BASE), FW_STACK - 32'(ctx * 32'h100), group);
+  endtask
+
+  task group_sched(int group, int period_class, int rank);
+    env.apb.poke(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_SCHED),
+                 32'(period_class) | (32'(rank) << 4));
+  endtask
+
+  task arm(int group, bit [31:0] deadline);
+    env.apb.poke(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_DEADLINE), deadline);
+    env.apb.poke(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_CMD), 32'h1);
+  endtask
+
+  task wait_state_of(int ctx, bit [31:0] state, int max_reads, output bit reached);
+    bit [31:0] data;
+    reached = 0;
+    for (int n = 0; n < max_reads && !reached; n++) begin
+      env.apb.peek(region(ctx, W_STATE), data);
+      reached = data == state;
+      if (!reached) env.wait_cycles(32);
+    end
+    if (!reached) begin
+      ak_tb_log::error($sformatf("sched: ctx %0d did not reach state %0d", ctx, state));
+      report_state();
+    end
+  endtask
+
+  // Waits until the trace has shown count restarts since the test began
+  task wait_restarts(int count, int first, output bit seen);
+    seen = 0;
+    for (int n = 0; n < 2000 && !seen; n++) begin
+      env.wait_cycles(16);
+      seen = env.sb.aborts_restarted >= first + count;
+    end
+    env.wait_cycles(64);
+  endtask
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+
+  // Group 6 arms a short deadline and never finishes, so the watchdog must
+  // abort it alone with cause MISS
+  task deadline_miss(int first_restart);
+    bit        seen;
+    bit [31:0] data;
+    env.apb.poke(ak_tb_regs::IRQ_ENABLE, 32'h3);
+    group_sched(6, 0, 0);
+    arm(6, 32'd3000);
+    setup(5, 6, 32'h00FF_FFFF, 0, 0, 0);
+    wait_restarts(1, first_restart, seen);
+    ak_tb_log::check(seen, "sched: deadline miss of group 6 did not abort it");
+    read_expect(ak_tb_regs::grp_reg(6, ak_tb_regs::GRP_MISSES), 32'h1, "sched: group 6 misses");
+    read_expect(ak_tb_regs::grp_reg(6, ak_tb_regs::GRP_ABORTS), 32'h1, "sched: group 6 aborts");
+    env.apb.peek(ak_tb_regs::grp_reg(6, ak_tb_regs::GRP_STATUS), data);
+    ak_tb_log::check(data[18:16] == 3'(AC_MISS) && !data[0] && data[11:8] == 4'd1, $sformatf(
+                     "sched: group 6 GRP_STATUS 0x%08h, expected cause MISS, unarmed, epoch 1", data));
+    env.apb.peek(ak_tb_regs::IRQ_STATUS, data);
+    ak_tb_log::check(data[IRQ_MISS] && data[IRQ_ABORT] && env.trc_vif.irq === 1'b1, $sformatf(
+                     "sched: IRQ_STATUS 0x%08h, o_irq %b after the miss", data, env.trc_vif.irq));
+    env.apb.peek(ak_tb_regs::ctx_reg(5, ak_tb_regs::CTX_STATUS), data);
+    ak_tb_log::check(data[2:0] == 3'(CS_WAITING), $sformatf(
+                     "sched: ctx 5 CTX_STATUS 0x%08h after its abort, expected WAITING", data));
+    env.apb.poke(ak_tb_regs::IRQ_STATUS, 32'h3);
+    env.apb.peek(ak_tb_regs::IRQ_STATUS, data);
+    ak_tb_log::check(!data[IRQ_MISS] && !data[IRQ_ABORT], $sformatf(
+                     "sched: IRQ_STATUS 0x%08h after clearing MISS and ABORT", data));
+    ak_tb_log::check(env.trc_vif.irq === 1'b0, "sched: o_irq still high after the clear");
+  endtask
+
+  // Five contexts, released together by one POST write, log their turns.
+  // The yielding context competes, so each runs all its rounds before the
+  // next in rank: armed groups by deadline, then class, then priority.
+  task picks();
+    int        order[5] = '{0, 1, 4, 3, 2};
+    bit        reached;
+    bit [31:0] data;
+    bit [31:0] count;
+
+    env.apb.poke(LOG_BASE, 32'h0);
+    group_sched(1, 7, 0);
+    group_sched(2, 0, 7);
+    group_sched(3, 1, 0);
+    group_sched(4, 1, 5);
+    group_sched(5, 0, 0);
+    arm(1, 32'd200000);
+    arm(2, 32'd300000);
+    for (int ctx = 0; ctx < 5; ctx++) begin
+      setup(ctx, ctx + 1, PICK_ROUNDS, FLAG_LOG, EV_SW_MASK, 0);
+    end
+    for (int ctx = 0; ctx < 5; ctx++) wait_state_of(ctx, ST_READY, 100, reached);
+    env.wait_cycles(32);
+    env.apb.poke(ak_tb_regs::POST, 32'h1F);
+    for (int ctx = 0; ctx < 5; ctx++) wait_state_of(ctx, ST_DONE, 400, reached);
+
+    env.apb.peek(LOG_BASE, count);
+    ak_tb_log::check(count == 5 * PICK_ROUNDS, $sformatf("sched: %0d turns logged", count));
+    for (int n = 0; n < 5 * PICK_ROUNDS; n++) begin
+      env.apb.peek(LOG_BASE + ADDR_W'(4 * (n + 1)), data);
+      ak_tb_log::check(data == 32'(order[n / PICK_ROUNDS]), $sformatf(
+                       "sched: turn %0d went to ctx %0d, expected ctx %0d", n, data,
+                       order[n / PICK_ROUNDS]));
+    end
+
+    // done disarmed groups 1 and 2 with their slack recorded
+    for (int group = 1; group <= 2; group++) begin
+      bit [31:0] slack;
+      env.apb.peek(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_STATUS), data);
+      ak_tb_log::check(!data[0], $sformatf("sched: group %0d still armed after done", group));
+      env.apb.peek(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_MIN_SLACK), slack);
+      ak_tb_log::check($signed(slack) > 0 && slack < (group == 1 ? 200000 : 300000), $sformatf(
+                       "sched: group %0d GRP_MIN_SLACK %0d", group, $signed(slack)));
+    end
+    for (int group = 3; group <= 5; group++) begin
+      read_expect(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_MIN_SLACK), 32'h7FFF_FFFF,
+                  "sched: slack of an unarmed group");
+    end
+  endtask
+
+  // ctx 6 waits on periodic timer 0 and posts ctx 7 each time; the wake-ups
+  // must follow the period
+  task timers(int period);
+    bit        reached;
+    bit [31:0] stamp[2][TIMER_ROUNDS];
+    bit [31:0] data;
+
+    setup(7, 8, TIMER_ROUNDS, 0, 0, EV_SW_MASK);
+    setup(6, 7, TIMER_ROUNDS, FLAG_POST, 0, EV_TIMER_MASK, 7);
+    wait_state_of(6, ST_READY, 100, reached);
+    env.apb.poke(20'h2_0804, 32'(period));
+    env.apb.poke(20'h2_0800, 32'h3 | (32'd7 << 8));
+    wait_state_of(6, ST_DONE, 100 + TIMER_ROUNDS * period / 16, reached);
+    wait_state_of(7, ST_DONE, 100, reached);
+    env.apb.poke(20'h2_0800, 32'h0);
+    for (int ctx = 6; ctx <= 7; ctx++) begin
+      for (int n = 0; n < TIMER_ROUNDS; n++) env.apb.peek(region(ctx, W_STAMP + n), stamp[ctx - 6][n]);
+    end
+    for (int n = 1; n < TIMER_ROUNDS; n++) begin
+      int gap = int'(stamp[0][n] - stamp[0][n - 1]);
+      ak_tb_log::check(gap == period, $sformatf("sched: timer wake-up %0d after %0d cycles, period %0d",
+                                                n, gap, period));
+    end
+    for (int n = 0; n < TIMER_ROUNDS; n++) begin
+      int lag = int'(stamp[1][n] - stamp[0][n]);
+      ak_tb_log::check(lag > 0 && lag < 64, $sformatf("sched: posted ctx 7 woke %0d cycles after ctx 6",
+                                                      lag));
+    end
+
+    // One-shot: counts down, expires once and clears ENABLE
+    env.apb.poke(20'h2_0814, 32'd400);
+    env.apb.poke(20'h2_0810, 32'h1 | (32'd9 << 8));
+    env.apb.peek(20'h2_0818, data);
+    ak_tb_log::check(data > 0 && data < 400, $sformatf("sched: one-shot TMR_COUNT %0d", data));
+    env.wait_cycles(420);
+    env.apb.peek(20'h2_0810, data);
+    ak_tb_log::check(data[0] == 1'b0, $sformatf("sched: one-shot TMR_CTRL 0x%08h after expiry", data));
+  endtask
+
+  // Cycle counters: every context that ran counted, idle ones did not, and
+  // a write sets the count
+  task counters(longint elapsed);
+    bit [31:0] cycles;
+    longint    sum = 0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      env.apb.peek(ak_tb_regs::ctx_reg(ctx, ak_tb_regs::CTX_CYCLES), cycles);
+      ak_tb_log::check(cycles > 0, $sformatf("sched: ctx %0d CTX_CYCLES zero after it ran", ctx));
+      sum += cycles;
+    end
+    ak_tb_log::check(sum <= elapsed, $sformatf("sched: %0d cycles counted in %0d elapsed", sum, elapsed));
+    env.apb.poke(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CYCLES), 32'd12345);
+    read_expect(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CYCLES), 32'd12345, "sched: CTX_CYCLES written");
+  endtask
+
+  virtual task body();
+    bit        ok;
+    longint    start;
+    int        first_restart = env.sb.aborts_restarted;
+
+    env.sb.set_live(RGN_DTCM, 1);
+    env.reset(4);
+    start = longint'(env.sys.cycle);
+    env.apb.load_image(env.cfg.path(env.cfg.fw_dir, "sched.itcm.hex"),
+                       env.cfg.path(env.cfg.fw_dir, "sched.dtcm.hex"), ok);
+    if (!ok) return;
+    deadline_miss(first_restart);
+    picks();
+    timers(300 + $urandom_range(300));
+    counters(longint'(env.sys.cycle) - start);
+    for (int group = 1; group <= 5; group++) begin
+      read_expect(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_ABORTS), 32'h0, "sched: aborts");
+    end
+  endtask
+
+endclass
+
+// ===========================================================================
 // Test names
 // ===========================================================================
 
@@ -604,12 +849,14 @@ class ak_tb_top_tests;
     ak_test_agen_bounds agen_bounds;
     ak_test_cmac_ops    cmac_ops;
     ak_test_preempt     preempt;
+    ak_test_sched       sched;
 
     case (name)
       "agen":        begin agen = new(env); return agen; end
       "agen_bounds": begin agen_bounds = new(env); return agen_bounds; end
       "cmac_ops":    begin cmac_ops = new(env); return cmac_ops; end
       "preempt":     begin preempt = new(env); return preempt; end
+      "sched":       begin sched = new(env); return sched; end
       default:       return null;
     endcase
   endfunction

@@ -87,4 +87,27 @@
 /* Job word 7: bits 2:0 op (6 and 7 undefined), bit 4 CMAC1 */
 #define AK_JOB_CTL_ISSUE_MASK 0x17u
 
+/* ============================================================================
+ * Regions of sched.c, 0x100 bytes per context, and the shared pick log
+ * ============================================================================ */
+
+#define AK_SCHED_REGION(ctx)  (0x10400u + 0x100u * (ctx))
+#define AK_SCHED_LOG          0x10C00u
+
+/* Word offsets in a region */
+#define AK_SCHED_COUNT        0
+#define AK_SCHED_FLAGS        1
+#define AK_SCHED_STATE        2
+#define AK_SCHED_START        3
+#define AK_SCHED_MASK         4
+#define AK_SCHED_TARGET       5
+#define AK_SCHED_DONE         6
+#define AK_SCHED_STAMP        8
+
+#define AK_SCHED_STAMPS       56u
+
+#define AK_SCHED_FLAG_LOG      1u
+#define AK_SCHED_FLAG_POST     2u
+#define AK_SCHED_FLAG_NO_YIELD 4u
+
 #endif /* AK_FW_H */

@@ -127,7 +127,10 @@ class ak_apb_driver;
 
     transfers++;
     if (txn.status == APB_SLVERR) errors_seen++;
-    if (sb != null) sb.apb_done(txn);
+    if (sb != null) begin
+      sb.apb_done(txn);
+      wait (sb.held.size() == 0);
+    end
     bus.put(1);
   endtask
 

@@ -10,6 +10,7 @@ class ak_retire_monitor;
   ak_tb_scoreboard    sb;
   int                 log_fd;
   int unsigned        retired[NUM_CTX];
+  bit [XLEN-1:0]      last_pc[NUM_CTX];
   int unsigned        completions;
   longint             since_reset;
 
@@ -54,11 +55,13 @@ class ak_retire_monitor;
       ak_tb_log::error("abort: abort trace valid bits are unknown");
     end
     if (abt.first_valid === 1'b1) begin
-      if (log_fd != 0) begin
-        $fdisplay(log_fd, "%0d abort group=%0d cause=%0d", since_reset, abt.first_group,
-                  abt.cause);
+      for (int g = 0; g < NUM_GROUP; g++) begin
+        if (abt.first_groups[g] !== 1'b1) continue;
+        if (log_fd != 0) begin
+          $fdisplay(log_fd, "%0d abort group=%0d cause=%0d", since_reset, g, abt.cause[g]);
+        end
+        sb.abort_first(g, int'(abt.cause[g]));
       end
-      sb.abort_first(int'(abt.first_group), int'(abt.cause));
     end
   endfunction
 
@@ -72,6 +75,7 @@ class ak_retire_monitor;
             rec.ctx, rec.pc));
       end
       retired[rec.ctx]++;
+      last_pc[rec.ctx] = rec.pc;
       if (log_fd != 0) begin
         $fdisplay(log_fd, "%0d ctx=%0d pc=%05h insn=%08h rd=%0d%s%08h mem=%0d %05h %b %08h",
                   since_reset, rec.ctx, rec.pc, rec.insn, rec.rd, rec.rd_we ? "=" : "~",
@@ -113,8 +117,11 @@ class ak_retire_monitor;
       end
 
       if (abt.restart_valid === 1'b1) begin
-        if (log_fd != 0) $fdisplay(log_fd, "%0d restart group=%0d", since_reset, abt.restart_group);
-        sb.abort_restart(int'(abt.restart_group));
+        for (int g = 0; g < NUM_GROUP; g++) begin
+          if (abt.restart_groups[g] !== 1'b1) continue;
+          if (log_fd != 0) $fdisplay(log_fd, "%0d restart group=%0d", since_reset, g);
+          sb.abort_restart(g);
+        end
       end
       sb.edge_done();
     end

@@ -383,11 +383,13 @@ class ak_test_cmac_ops extends ak_test_jobs;
     fill_random(first_bank + 3, 0, span - 1);
   endtask
 
-  // Status expected of job n: ABORTED for the undefined op codes
+  // An undefined op code completes ABORTED in this release of the cluster
+  // document and refused (ERROR) in the next; the model holds the exact
+  // status on every completion
   function bit status_ok(int n, bit [31:0] word);
     int op = int'(jobs_table[0][8 * n + 7][2:0]);
     if (!word[31] || word[2:0] != 3'(unit)) return 0;
-    if (op >= 6) return status_of(word) == CST_ABORTED;
+    if (op >= 6) return status_of(word) == CST_ABORTED || status_of(word) == CST_ERROR;
     return status_of(word) == CST_DONE || status_of(word) == CST_SATURATED;
   endfunction
 
@@ -506,6 +508,7 @@ class ak_test_preempt extends ak_test_cmac_ops;
     bit [31:0] preempted_banks[4][$];
 
     span = 256;
+    void'($value$plusargs("span=%d", span));
     env.sb.set_live(RGN_DTCM, 1);
     env.sb.set_live(RGN_BANK, 1);
     env.reset(4);
@@ -839,6 +842,205 @@ class ak_test_sched extends ak_tb_test;
 endclass
 
 // ===========================================================================
+// Run control, breakpoints and interrupts
+// ===========================================================================
+
+// sched.c loops on ctx 0 and 1, each woken by its own periodic timer so
+// that neither holds the controller, while APB halts, resumes and steps
+// them, sets the four breakpoints with and without a context match, and
+// drives the interrupt registers. Breakpoint PCs are taken from the retire
+// trace of the loop.
+class ak_test_run_control extends ak_test_sched;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  task ctx_ctrl(int ctx, bit [31:0] command);
+    env.apb.poke(ak_tb_regs::ctx_reg(ctx, ak_tb_regs::CTX_CTRL), command);
+  endtask
+
+  task expect_state(int ctx, ctx_state_e state, string what);
+    bit [31:0] data;
+    env.apb.peek(ak_tb_regs::ctx_reg(ctx, ak_tb_regs::CTX_STATUS), data);
+    ak_tb_log::check(data[2:0] == 3'(state), $sformatf("run control: %s: ctx %0d CTX_STATUS 0x%08h, expected %s",
+                                                       what, ctx, data, state.name()));
+  endtask
+
+  task wait_halted(int ctx, int max_reads, output bit halted);
+    bit [31:0] data;
+    halted = 0;
+    for (int n = 0; n < max_reads && !halted; n++) begin
+      env.apb.peek(ak_tb_regs::ctx_reg(ctx, ak_tb_regs::CTX_STATUS), data);
+      halted = data[2:0] == 3'(CS_HALTED);
+      if (!halted) env.wait_cycles(8);
+    end
+  endtask
+
+  task set_bp(int k, bit [31:0] pc, bit enable, bit match = 0, int ctx = 0);
+    env.apb.poke(20'h2_0300 + ADDR_W'(16 * k), pc);
+    env.apb.poke(20'h2_0304 + ADDR_W'(16 * k), 32'(enable) | (32'(match) << 1) | (32'(ctx) << 4));
+  endtask
+
+  // HALT of a looping context while it waits with its timer far from
+  // expiry, so that the model and the design agree that it is not running.
+  // With +halt_running the HALT lands at a random point instead.
+  task halt_quiet(int ctx);
+    bit [31:0] status;
+    bit [31:0] count;
+    for (int n = 0; n < 200 && !$test$plusargs("halt_running"); n++) begin
+      env.apb.peek(ak_tb_regs::ctx_reg(ctx, ak_tb_regs::CTX_STATUS), status);
+      env.apb.peek(20'h2_0808 + ADDR_W'(16 * ctx), count);
+      if (status[2:0] == 3'(CS_WAITING) && count > 30) break;
+    end
+    ctx_ctrl(ctx, 32'h2);
+  endtask
+
+  // Halt, resume and +steps single steps (five by default) of a looping
+  // context
+  task halt_step(int ctx);
+    bit          halted;
+    int unsigned retired_before;
+    bit [31:0]   data;
+    int          steps = 5;
+
+    void'($value$plusargs("steps=%d", steps));
+    halt_quiet(ctx);
+    wait_halted(ctx, 50, halted);
+    ak_tb_log::check(halted, $sformatf("run control: ctx %0d not HALTED after HALT", ctx));
+    env.wait_cycles(64);
+    retired_before = env.retire_mon.retired[ctx];
+    env.wait_cycles(64);
+    ak_tb_log::check(env.retire_mon.retired[ctx] == retired_before, $sformatf(
+                     "run control: HALTED ctx %0d retired %0d instructions", ctx,
+                     env.retire_mon.retired[ctx] - retired_before));
+    for (int step = 0; step < steps; step++) begin
+      retired_before = env.retire_mon.retired[ctx];
+      ctx_ctrl(ctx, 32'h8);
+      wait_halted(ctx, 50, halted);
+      env.wait_cycles(16);
+      ak_tb_log::check(halted && env.retire_mon.retired[ctx] == retired_before + 1, $sformatf(
+                       "run control: step %0d of ctx %0d retired %0d instructions and left it %s",
+                       step, ctx, env.retire_mon.retired[ctx] - retired_before, halted ? "HALTED" : "running"));
+    end
+    env.apb.peek(ak_tb_regs::IRQ_STATUS, data);
+    ak_tb_log::check(data[IRQ_DEBUG], $sformatf("run control: IRQ_STATUS 0x%08h without DEBUG", data));
+    env.apb.poke(ak_tb_regs::IRQ_STATUS, 32'h1 << IRQ_DEBUG);
+    ctx_ctrl(ctx, 32'h4);
+    retired_before = env.retire_mon.retired[ctx];
+    env.wait_cycles(200);
+    ak_tb_log::check(env.retire_mon.retired[ctx] > retired_before, $sformatf(
+                     "run control: ctx %0d did not run after RESUME", ctx));
+  endtask
+
+  // Breakpoint k on a PC of the loop, with or without a context match. It
+  // is written while both contexts are halted, because the specification
+  // does not say which instructions in flight a breakpoint write still
+  // meets, and disabled before RESUME, because it does not say whether a
+  // resumed context stops again at the same PC.
+  task breakpoint(int k, bit match);
+    bit          halted[2];
+    bit [31:0]   pc = env.retire_mon.last_pc[0];
+    int unsigned retired_before;
+
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      halt_quiet(ctx);
+      wait_halted(ctx, 50, halted[ctx]);
+    end
+    set_bp(k, pc, 1, match, 1);
+    for (int ctx = 0; ctx < 2; ctx++) ctx_ctrl(ctx, 32'h4);
+    halted = '{0, 0};
+    wait_halted(1, 100, halted[1]);
+    if (!match) wait_halted(0, 100, halted[0]);
+    ak_tb_log::check(halted[1], $sformatf("run control: breakpoint %0d at 0x%05h did not halt ctx 1", k, pc));
+    if (match) begin
+      retired_before = env.retire_mon.retired[0];
+      env.wait_cycles(300);
+      ak_tb_log::check(env.retire_mon.retired[0] > retired_before, $sformatf(
+                       "run control: breakpoint %0d with a match on ctx 1 stopped ctx 0", k));
+    end else begin
+      ak_tb_log::check(halted[0], $sformatf("run control: breakpoint %0d at 0x%05h did not halt ctx 0",
+                                            k, pc));
+    end
+    set_bp(k, pc, 0);
+    ctx_ctrl(1, 32'h4);
+    if (!match) ctx_ctrl(0, 32'h4);
+  endtask
+
+  // SWIRQ through IRQ_SET, the level of o_irq with and without its enable,
+  // and the W1C clear
+  task interrupts();
+    bit [31:0] data;
+    env.apb.poke(ak_tb_regs::IRQ_ENABLE, 32'h0);
+    env.apb.poke(ak_tb_regs::IRQ_STATUS, 32'h3F);
+    env.apb.poke(ak_tb_regs::IRQ_SET, 32'h1 << IRQ_SWIRQ);
+    env.apb.peek(ak_tb_regs::IRQ_STATUS, data);
+    ak_tb_log::check(data[IRQ_SWIRQ], $sformatf("irq: IRQ_STATUS 0x%08h after IRQ_SET", data));
+    ak_tb_log::check(env.trc_vif.irq === 1'b0, "irq: o_irq high with the enable clear");
+    env.apb.poke(ak_tb_regs::IRQ_ENABLE, 32'h1 << IRQ_SWIRQ);
+    env.wait_cycles(2);
+    ak_tb_log::check(env.trc_vif.irq === 1'b1, "irq: o_irq low with SWIRQ set and enabled");
+    env.apb.poke(ak_tb_regs::IRQ_STATUS, 32'h1 << IRQ_SWIRQ);
+    env.wait_cycles(2);
+    ak_tb_log::check(env.trc_vif.irq === 1'b0, "irq: o_irq high after the W1C clear");
+    read_expect(ak_tb_regs::IRQ_SET, 32'h0, "irq: IRQ_SET reads zero");
+    env.apb.poke(ak_tb_regs::IRQ_ENABLE, 32'h1 << IRQ_DEBUG);
+  endtask
+
+  virtual task body();
+    bit        ok;
+    bit        halted;
+    bit [31:0] data;
+    int unsigned retired_before;
+
+    env.sb.set_live(RGN_DTCM, 1);
+    env.reset(4);
+    env.apb.load_image(env.cfg.path(env.cfg.fw_dir, "sched.itcm.hex"),
+                       env.cfg.path(env.cfg.fw_dir, "sched.dtcm.hex"), ok);
+    if (!ok) return;
+    interrupts();
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      setup(ctx, ctx + 1, 32'h00FF_FFFF, 0, 0, EV_TIMER_MASK << ctx);
+      env.apb.poke(20'h2_0804 + ADDR_W'(16 * ctx), ctx == 0 ? 32'd61 : 32'd67);
+      env.apb.poke(20'h2_0800 + ADDR_W'(16 * ctx), 32'h3 | (32'(ctx + 1) << 8));
+    end
+    env.wait_cycles(400);
+
+    halt_step(0);
+    halt_step(1);
+    for (int k = 0; k < 4; k++) begin
+      env.wait_cycles(100);
+      breakpoint(k, k % 2);
+    end
+    ak_tb_log::check(env.trc_vif.irq === 1'b1, "irq: o_irq low after breakpoints with DEBUG enabled");
+    env.apb.poke(ak_tb_regs::IRQ_STATUS, 32'h1 << IRQ_DEBUG);
+
+    // A waiting context halts at once, stays halted through its event, and
+    // takes the event after RESUME
+    setup(2, 3, 32'd2, 0, EV_SW_MASK, 0);
+    wait_state_of(2, ST_READY, 100, ok);
+    env.wait_cycles(100);
+    expect_state(2, CS_WAITING, "before HALT");
+    ctx_ctrl(2, 32'h2);
+    expect_state(2, CS_HALTED, "HALT while waiting");
+    env.apb.poke(ak_tb_regs::POST, 32'h4);
+    env.wait_cycles(100);
+    expect_state(2, CS_HALTED, "event posted while halted");
+    ctx_ctrl(2, 32'h4);
+    wait_state_of(2, ST_DONE, 200, ok);
+
+    // Both looping contexts stop for the final checks
+    for (int ctx = 0; ctx < 2; ctx++) halt_quiet(ctx);
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      wait_halted(ctx, 50, halted);
+      ak_tb_log::check(halted, $sformatf("run control: ctx %0d not HALTED at the end", ctx));
+      env.apb.poke(20'h2_0800 + ADDR_W'(16 * ctx), 32'h0);
+    end
+  endtask
+
+endclass
+
+// ===========================================================================
 // Test names
 // ===========================================================================
 
@@ -850,6 +1052,7 @@ class ak_tb_top_tests;
     ak_test_cmac_ops    cmac_ops;
     ak_test_preempt     preempt;
     ak_test_sched       sched;
+    ak_test_run_control run_control;
 
     case (name)
       "agen":        begin agen = new(env); return agen; end
@@ -857,6 +1060,7 @@ class ak_tb_top_tests;
       "cmac_ops":    begin cmac_ops = new(env); return cmac_ops; end
       "preempt":     begin preempt = new(env); return preempt; end
       "sched":       begin sched = new(env); return sched; end
+      "run_control": begin run_control = new(env); return run_control; end
       default:       return null;
     endcase
   endfunction

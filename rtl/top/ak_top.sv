@@ -75,10 +75,10 @@ module ak_top
 
   // Units built in this release, for the controller's illegal-job check
   localparam logic CMAC0_BUILT = 1'b1;
-  localparam logic CMAC1_BUILT = 1'b0;
-  localparam logic CALU_BUILT = 1'b0;
+  localparam logic CMAC1_BUILT = 1'b1;
+  localparam logic CALU_BUILT = 1'b1;
   localparam logic VIT_BUILT = 1'b0;
-  localparam logic BIT_BUILT = 1'b0;
+  localparam logic BIT_BUILT = 1'b1;
   localparam logic DMA_BUILT = 1'b0;
   localparam logic [NUM_UNIT-1:0] UNITS_BUILT = {
     DMA_BUILT, BIT_BUILT, VIT_BUILT, CALU_BUILT, CMAC1_BUILT, CMAC0_BUILT
@@ -139,7 +139,7 @@ module ak_top
   bp_cfg_t                                    bp_cfg;
   ev_post_t    [  2*NUM_CHAN-1:0]             dfe_ev;
   logic                                       rearm_valid;
-  logic        [     GROUP_W-1:0]             rearm_group;
+  logic        [   NUM_GROUP-1:0]             rearm_groups;
   logic                                       dfe_overflow;
 
   // DMA
@@ -211,7 +211,7 @@ module ak_top
       .o_kill       (kill),
       .i_kill_ack   (kill_ack),
       .o_rearm_valid(rearm_valid),
-      .o_rearm_group(rearm_group),
+      .o_rearm_groups(rearm_groups),
       .i_reg_req    (sched_reg_req),
       .o_reg_rsp    (sched_reg_rsp),
       .i_post_mask  (post_mask),
@@ -326,35 +326,47 @@ module ak_top
   // MAC cluster 1
   // ===========================================================================
 
-  // Not built: the unit takes no job, completes nothing and acknowledges
-  // every kill at once, and its stream ports are idle.
-  assign job_ready[UNIT_CMAC1]      = 1'b0;
-  assign unit_idle[UNIT_CMAC1]      = 1'b0;
-  assign unit_cpl_valid[UNIT_CMAC1] = 1'b0;
-  assign unit_cpl[UNIT_CMAC1]       = '0;
-  assign kill_ack[UNIT_CMAC1]       = kill.valid;
-  assign strm_req[PORT_CMAC1_D:PORT_CMAC1_A]  = '0;
-  assign strm_ctl[PORT_CMAC1_D:PORT_CMAC1_A]  = '0;
-
-  logic unused_cmac1;
-  assign unused_cmac1 = ^{unit_cpl_ready[UNIT_CMAC1], strm_rsp[PORT_CMAC1_D:PORT_CMAC1_A]};
+  ak_cmac #(
+      .UNIT(UNIT_CMAC1)
+  ) u_cmac1 (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_valid(job_valid[UNIT_CMAC1]),
+      .i_job      (job),
+      .o_job_ready(job_ready[UNIT_CMAC1]),
+      .o_idle     (unit_idle[UNIT_CMAC1]),
+      .i_bank_stat(bank_stat),
+      .o_strm_req (strm_req[PORT_CMAC1_D:PORT_CMAC1_A]),
+      .i_strm_rsp (strm_rsp[PORT_CMAC1_D:PORT_CMAC1_A]),
+      .o_strm_ctl (strm_ctl[PORT_CMAC1_D:PORT_CMAC1_A]),
+      .o_cpl_valid(unit_cpl_valid[UNIT_CMAC1]),
+      .o_cpl      (unit_cpl[UNIT_CMAC1]),
+      .i_cpl_ready(unit_cpl_ready[UNIT_CMAC1]),
+      .i_kill     (kill),
+      .o_kill_ack (kill_ack[UNIT_CMAC1])
+  );
 
   // ===========================================================================
   // Complex ALU cluster
   // ===========================================================================
 
-  // Not built: the unit takes no job, completes nothing and acknowledges
-  // every kill at once, and its stream ports are idle.
-  assign job_ready[UNIT_CALU]      = 1'b0;
-  assign unit_idle[UNIT_CALU]      = 1'b0;
-  assign unit_cpl_valid[UNIT_CALU] = 1'b0;
-  assign unit_cpl[UNIT_CALU]       = '0;
-  assign kill_ack[UNIT_CALU]       = kill.valid;
-  assign strm_req[PORT_CALU_D:PORT_CALU_A]  = '0;
-  assign strm_ctl[PORT_CALU_D:PORT_CALU_A]  = '0;
-
-  logic unused_calu;
-  assign unused_calu = ^{unit_cpl_ready[UNIT_CALU], strm_rsp[PORT_CALU_D:PORT_CALU_A]};
+  ak_calu u_calu (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_valid(job_valid[UNIT_CALU]),
+      .i_job      (job),
+      .o_job_ready(job_ready[UNIT_CALU]),
+      .o_idle     (unit_idle[UNIT_CALU]),
+      .i_bank_stat(bank_stat),
+      .o_strm_req (strm_req[PORT_CALU_D:PORT_CALU_A]),
+      .i_strm_rsp (strm_rsp[PORT_CALU_D:PORT_CALU_A]),
+      .o_strm_ctl (strm_ctl[PORT_CALU_D:PORT_CALU_A]),
+      .o_cpl_valid(unit_cpl_valid[UNIT_CALU]),
+      .o_cpl      (unit_cpl[UNIT_CALU]),
+      .i_cpl_ready(unit_cpl_ready[UNIT_CALU]),
+      .i_kill     (kill),
+      .o_kill_ack (kill_ack[UNIT_CALU])
+  );
 
   // ===========================================================================
   // Viterbi decoder
@@ -377,18 +389,23 @@ module ak_top
   // Bit accelerator
   // ===========================================================================
 
-  // Not built: the unit takes no job, completes nothing and acknowledges
-  // every kill at once, and its stream ports are idle.
-  assign job_ready[UNIT_BIT]      = 1'b0;
-  assign unit_idle[UNIT_BIT]      = 1'b0;
-  assign unit_cpl_valid[UNIT_BIT] = 1'b0;
-  assign unit_cpl[UNIT_BIT]       = '0;
-  assign kill_ack[UNIT_BIT]       = kill.valid;
-  assign strm_req[PORT_BIT_TAB:PORT_BIT_IN]  = '0;
-  assign strm_ctl[PORT_BIT_TAB:PORT_BIT_IN]  = '0;
-
-  logic unused_bit;
-  assign unused_bit = ^{unit_cpl_ready[UNIT_BIT], strm_rsp[PORT_BIT_TAB:PORT_BIT_IN]};
+  ak_bit u_bit (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_valid(job_valid[UNIT_BIT]),
+      .i_job      (job),
+      .o_job_ready(job_ready[UNIT_BIT]),
+      .o_idle     (unit_idle[UNIT_BIT]),
+      .i_bank_stat(bank_stat),
+      .o_strm_req (strm_req[PORT_BIT_TAB:PORT_BIT_IN]),
+      .i_strm_rsp (strm_rsp[PORT_BIT_TAB:PORT_BIT_IN]),
+      .o_strm_ctl (strm_ctl[PORT_BIT_TAB:PORT_BIT_IN]),
+      .o_cpl_valid(unit_cpl_valid[UNIT_BIT]),
+      .o_cpl      (unit_cpl[UNIT_BIT]),
+      .i_cpl_ready(unit_cpl_ready[UNIT_BIT]),
+      .i_kill     (kill),
+      .o_kill_ack (kill_ack[UNIT_BIT])
+  );
 
   // ===========================================================================
   // DMA
@@ -455,7 +472,7 @@ module ak_top
       .o_ev_post     (dfe_ev),
       .i_kill        (kill),
       .i_rearm_valid (rearm_valid),
-      .i_rearm_group (rearm_group),
+      .i_rearm_groups(rearm_groups),
       .i_reg_req     (dfe_reg_req),
       .o_reg_rsp     (dfe_reg_rsp),
       .o_overflow    (dfe_overflow)

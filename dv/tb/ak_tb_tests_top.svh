@@ -303,6 +303,11 @@ class ak_test_cmac_ops extends ak_test_jobs;
     super.new(env);
   endfunction
 
+  // +unit=2 spreads the jobs over both clusters
+  function int cluster();
+    return unit < 2 ? unit : $urandom_range(1);
+  endfunction
+
   function void add_fft(int size, bit inverse, bit scan, int h_in);
     int n      = 16 << (2 * size);
     int stages = size + 2;
@@ -314,7 +319,7 @@ class ak_test_cmac_ops extends ak_test_jobs;
     bit [31:0] b0 = desc0(work, stages, n);
     bit [31:0] b1 = desc1(work, work + n - 1, first_bank + 2, 6, 1);
     add_job(job_ctx, a0, a1, b0, b1, 32'h0, 32'h0,
-            32'(size) | (32'(inverse) << 2) | (32'(scan) << 3) | (32'(h_in) << 4), OP_FFT, unit);
+            32'(size) | (32'(inverse) << 2) | (32'(scan) << 3) | (32'(h_in) << 4), OP_FFT, cluster());
   endfunction
 
   function bit [31:0] plain_param(bit conj);
@@ -326,7 +331,7 @@ class ak_test_cmac_ops extends ak_test_jobs;
     int b_base = $urandom_range(span - count);
     add_job(job_ctx, desc0(a_base, 0, count), desc1(0, 1023, first_bank + $urandom_range(1), 0, 0),
             desc0(b_base, 0, count), desc1(0, 1023, first_bank + 3, 0, 0), 32'h0, 32'h0,
-            plain_param($urandom_range(1)), OP_DOT, unit);
+            plain_param($urandom_range(1)), OP_DOT, cluster());
   endfunction
 
   // Lag n reads A from A.base + n, and a linear read does not wrap
@@ -337,7 +342,7 @@ class ak_test_cmac_ops extends ak_test_jobs;
     add_job(job_ctx, desc0(a_base, 0, taps), desc1(0, 1023, first_bank + 0, 0, 0),
             desc0(b_base, 0, taps), desc1(0, 1023, first_bank + 1, 0, 0),
             desc0(d_base, 0, lags), desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1),
-            plain_param($urandom_range(1)), OP_CORR, unit);
+            plain_param($urandom_range(1)), OP_CORR, cluster());
   endfunction
 
   function void add_vmul(int count);
@@ -347,7 +352,7 @@ class ak_test_cmac_ops extends ak_test_jobs;
     add_job(job_ctx, desc0(a_base, 0, count), desc1(0, 1023, first_bank + 1, 0, 0),
             desc0(b_base, 0, count), desc1(0, 1023, first_bank + 0, 0, 0),
             desc0(d_base, 0, count), desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1),
-            plain_param($urandom_range(1)), OP_VMUL, unit);
+            plain_param($urandom_range(1)), OP_VMUL, cluster());
   endfunction
 
   function void add_matvec(int rows, int cols, int vectors);
@@ -357,7 +362,7 @@ class ak_test_cmac_ops extends ak_test_jobs;
     add_job(job_ctx, desc0(a_base, 0, 4 * vectors), desc1(0, 1023, first_bank + 1, 0, 0),
             desc0(b_base, 0, 16), desc1(0, 1023, first_bank + 0, 0, 0),
             desc0(d_base, 0, 4 * vectors), desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1),
-            32'($urandom_range(20)) | (32'(rows - 1) << 8) | (32'(cols - 1) << 10), OP_MATVEC, unit);
+            32'($urandom_range(20)) | (32'(rows - 1) << 8) | (32'(cols - 1) << 10), OP_MATVEC, cluster());
   endfunction
 
   function void add_random_op();
@@ -388,7 +393,7 @@ class ak_test_cmac_ops extends ak_test_jobs;
   // status on every completion
   function bit status_ok(int n, bit [31:0] word);
     int op = int'(jobs_table[0][8 * n + 7][2:0]);
-    if (!word[31] || word[2:0] != 3'(unit)) return 0;
+    if (!word[31] || word[2:0] != 3'(jobs_table[0][8 * n + 7][4])) return 0;
     if (op >= 6) return status_of(word) == CST_ABORTED || status_of(word) == CST_ERROR;
     return status_of(word) == CST_DONE || status_of(word) == CST_SATURATED;
   endfunction
@@ -420,9 +425,9 @@ class ak_test_cmac_ops extends ak_test_jobs;
       for (int cols = 1; cols <= 4; cols++) add_matvec(rows, cols, 1 + $urandom_range(8));
     end
     add_job(0, desc0(0, 0, 8), desc1(0, 1023, 0, 0, 0), desc0(0, 0, 8), desc1(0, 1023, 1, 0, 0),
-            32'h0, 32'h0, 32'h0, 6, unit);
+            32'h0, 32'h0, 32'h0, 6, cluster());
     add_job(0, desc0(0, 0, 8), desc1(0, 1023, 0, 0, 0), desc0(0, 0, 8), desc1(0, 1023, 1, 0, 0),
-            32'h0, 32'h0, 32'h0, 7, unit);
+            32'h0, 32'h0, 32'h0, 7, cluster());
 
     // Tables of at most MAX_JOBS, each run by a fresh start of ctx 0
     banks[0] = 16'h000F;
@@ -1041,6 +1046,423 @@ class ak_test_run_control extends ak_test_sched;
 endclass
 
 // ===========================================================================
+// Front end
+// ===========================================================================
+
+// Channel 1 captures port 4 into bank 4 for group 1 with its detector on
+// the same port, fed by noise, a burst too short to pass the dwell, a false
+// packet, and two packets that carry a marker. dv/tests/cases/fw/dfe.c
+// rejects the false detect by aborting its group, releases the first packet
+// and holds the second, which runs the ring into overflow. ctx 1 of group 3
+// keeps running throughout. The noise floor and every fire are predicted by
+// a replica of the detector written from the unit document.
+class ak_test_dfe_detect extends ak_tb_test;
+
+  localparam int PORT       = 4;
+  localparam int BANK       = 4;
+  localparam int CHANNEL    = 1;
+  localparam int DELAY      = 16;
+  localparam int WINDOW     = 16;
+  localparam int NF_SHIFT   = 9;
+  localparam int TH_HI      = 180;
+  localparam int TH_LO      = 128;
+  localparam int GATE       = 64;
+  localparam int DWELL      = 40;
+  localparam int PRE        = 100;
+  localparam int WMARK      = 400;
+  localparam int RING       = 1024;
+  localparam bit [ADDR_W-1:0] ACCEPTS    = 20'h1_1F40;
+  localparam bit [ADDR_W-1:0] REJECTS    = 20'h1_1F44;
+  localparam bit [ADDR_W-1:0] TRIGS      = 20'h1_1F48;
+  localparam bit [ADDR_W-1:0] BUSY_COUNT = 20'h1_1F80;
+  localparam bit [ADDR_W-1:0] HOLD_AFTER = 20'h1_1F84;
+
+  int        packet_start[$];
+  int        expected_fires[$];
+  longint    expected_nf;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  function void push(int i_value, int q_value);
+    env.samples.port[PORT].stim_i.push_back(12'(i_value));
+    env.samples.port[PORT].stim_q.push_back(12'(q_value));
+  endfunction
+
+  // Roughly Gaussian noise of the given spread in LSBs
+  function int noise_value(int spread);
+    int sum = 0;
+    for (int k = 0; k < 4; k++) sum += $urandom_range(2 * spread) - spread;
+    return sum / 2;
+  endfunction
+
+  function void noise(int count, int spread = 40);
+    for (int n = 0; n < count; n++) push(noise_value(spread), noise_value(spread));
+  endfunction
+
+  // A period of DELAY samples repeated, with light noise on top
+  function void preamble(int count, int pattern_i[DELAY], int pattern_q[DELAY]);
+    for (int n = 0; n < count; n++) begin
+      push(pattern_i[n % DELAY] + noise_value(8), pattern_q[n % DELAY] + noise_value(8));
+    end
+  endfunction
+
+  function void data(int count);
+    for (int n = 0; n < count; n++) push($urandom_range(2400) - 1200, $urandom_range(2400) - 1200);
+  endfunction
+
+  function void build_stimulus();
+    int pattern_i[DELAY];
+    int pattern_q[DELAY];
+    foreach (pattern_i[n]) begin
+      pattern_i[n] = $urandom_range(2400) - 1200;
+      pattern_q[n] = $urandom_range(2400) - 1200;
+    end
+    env.samples.port[PORT].clear();
+    // The burst stays correlated for at most about 28 samples, against a
+    // dwell of 40
+    noise(1500);
+    preamble(20, pattern_i, pattern_q);
+    noise(600);
+    packet_start.push_back(env.samples.port[PORT].stim_i.size());
+    preamble(80, pattern_i, pattern_q);
+    data(150);
+    for (int packet = 0; packet < 2; packet++) begin
+      noise(1200);
+      packet_start.push_back(env.samples.port[PORT].stim_i.size());
+      preamble(256, pattern_i, pattern_q);
+      push(2047, -2048);
+      data(300);
+    end
+    noise(1400);
+  endfunction
+
+  // ===========================================================================
+  // Detector replica
+  // ===========================================================================
+
+  static function longint abs64(longint value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // Runs the detector of the unit document over the samples taken and
+  // returns the noise floor after the last one; fires go to expected_fires
+  function longint replica(int count);
+    longint cr[$], ci[$], p[$];
+    longint sum_cr = 0, sum_ci = 0, sum_p = 0;
+    longint nf = 0;
+    int     state = 0;
+    int     dwell_count = 0;
+    expected_fires.delete();
+    for (int n = 0; n < count; n++) begin
+      longint xi  = longint'($signed(env.samples.port[PORT].taken_i[n]));
+      longint xq  = longint'($signed(env.samples.port[PORT].taken_q[n]));
+      longint di  = n >= DELAY ? longint'($signed(env.samples.port[PORT].taken_i[n - DELAY])) : 0;
+      longint dq  = n >= DELAY ? longint'($signed(env.samples.port[PORT].taken_q[n - DELAY])) : 0;
+      longint greater, lesser, metric, nf_before;
+      bit     hi, lo, gate;
+      cr.push_back(xi * di + xq * dq);
+      ci.push_back(xq * di - xi * dq);
+      p.push_back(di * di + dq * dq);
+      sum_cr += cr[n];
+      sum_ci += ci[n];
+      sum_p  += p[n];
+      if (n >= WINDOW) begin
+        sum_cr -= cr[n - WINDOW];
+        sum_ci -= ci[n - WINDOW];
+        sum_p  -= p[n - WINDOW];
+      end
+      greater = abs64(sum_cr) > abs64(sum_ci) ? abs64(sum_cr) : abs64(sum_ci);
+      lesser  = abs64(sum_cr) > abs64(sum_ci) ? abs64(sum_ci) : abs64(sum_cr);
+      metric = greater + lesser / 2;
+      hi     = sum_p > 0 && 256 * metric >= TH_HI * sum_p;
+      lo     = sum_p > 0 && 256 * metric >= TH_LO * sum_p;
+      gate   = 16 * sum_p > GATE * nf;
+      nf_before = nf;
+      nf     = nf - (nf >> NF_SHIFT) + (sum_p >> NF_SHIFT);
+      case (state)
+        0: if (hi && gate) begin
+          dwell_count = 1;
+          if (dwell_count >= DWELL) begin
+            expected_fires.push_back(n);
+            state = 2;
+            dwell_count = 0;
+          end else state = 1;
+        end
+        1: if (lo && gate) begin
+          dwell_count++;
+          if (dwell_count >= DWELL) begin
+            expected_fires.push_back(n);
+            state = 2;
+            dwell_count = 0;
+          end
+        end else begin
+          state = 0;
+          dwell_count = 0;
+        end
+        default: if (!lo) state = 0;
+      endcase
+    end
+    return nf;
+  endfunction
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  task cap_write(bit [7:0] offset, bit [31:0] value);
+    env.samples.pause();
+    env.apb.poke(ak_tb_regs::cap_reg(CHANNEL, offset), value);
+    env.wait_cycles(16);
+    env.samples.resume();
+  endtask
+
+  virtual task body();
+    bit        ok;
+    bit [31:0] data_word;
+    bit [31:0] wr, fill, drop, stat, base, fires, nf;
+    int        taken;
+    bit [31:0] busy_before;
+
+    env.samples.group_of[PORT] = PORT;
+    env.samples.period[PORT]   = env.cfg.sample_period;
+    env.samples.enabled        = 0;
+    env.sb.set_live(RGN_DTCM, 1);
+    env.sb.set_live(RGN_BANK, 1);
+    env.reset(4);
+    build_stimulus();
+
+    env.apb.load_image(env.cfg.path(env.cfg.fw_dir, "dfe.itcm.hex"),
+                       env.cfg.path(env.cfg.fw_dir, "dfe.dtcm.hex"), ok);
+    if (!ok) return;
+    env.apb.poke(ACCEPTS, 32'h0);
+    env.apb.poke(REJECTS, 32'h0);
+    env.apb.poke(BUSY_COUNT, 32'h0);
+    env.apb.poke(HOLD_AFTER, 32'd2);
+    env.apb.poke(ak_tb_regs::IRQ_ENABLE, 32'h1 << IRQ_OVERFLOW);
+    env.apb.poke(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_DEADLINE), PACKET_DEADLINE);
+    env.apb.poke(ak_tb_regs::ctx_reg(0, ak_tb_regs::CTX_WAKE), 32'h1 << EV_DETECT1);
+    env.apb.boot_ctx(0, 32'(ITCM_BASE), FW_STACK, 1);
+    env.apb.boot_ctx(1, 32'(ITCM_BASE), FW_STACK - 32'h100, 3);
+
+    // Channel 1, armed before the first sample
+    cap_write(ak_tb_regs::CAP_CFG, 32'h0000_0110);
+    cap_write(ak_tb_regs::CAP_BANKS, 32'(BANK) << (4 * PORT));
+    cap_write(ak_tb_regs::CAP_PRE, 32'(PRE));
+    cap_write(ak_tb_regs::CAP_WMARK, 32'(WMARK));
+    cap_write(8'h30, 32'(PORT) | 32'h10 | (32'(DELAY) << 8) | (32'(WINDOW) << 16) |
+                     (32'(NF_SHIFT) << 24));
+    cap_write(8'h34, 32'(TH_HI) | (32'(TH_LO) << 8) | (32'(GATE) << 16) | (32'(DWELL) << 24));
+    env.apb.poke(ak_tb_regs::cap_reg(CHANNEL, ak_tb_regs::CAP_CTRL), 32'h1);
+    env.apb.poll(ak_tb_regs::cap_reg(CHANNEL, ak_tb_regs::CAP_STAT), 32'h7, 32'h2, 200, ok);
+    ak_tb_log::check(ok, "dfe: channel 1 not ARMED");
+    if (!ok) return;
+    env.wait_cycles(16);
+    env.apb.peek(BUSY_COUNT, busy_before);
+    env.samples.enabled = 1;
+
+    // Every sample played, then the counts with the strobes held
+    while (env.samples.port[PORT].next < env.samples.port[PORT].stim_i.size()) env.wait_cycles(500);
+    env.wait_cycles(200);
+    env.samples.pause();
+    env.wait_cycles(16);
+    taken = env.samples.taken(PORT);
+    expected_nf = replica(taken);
+    ak_tb_log::info($sformatf("dfe: %0d samples taken, replica fires at %p, packets start at %p", taken,
+                              expected_fires, packet_start));
+
+    // Fires: none on noise or the short burst, one on each packet
+    env.apb.peek(ak_tb_regs::cap_reg(CHANNEL, 8'h3C), fires);
+    ak_tb_log::check(fires[31:16] == 16'(expected_fires.size()) && expected_fires.size() == 3,
+                     $sformatf("dfe: DET_STAT 0x%08h, replica %0d fires, expected 3", fires,
+                               expected_fires.size()));
+    for (int n = 0; n < expected_fires.size() && n < 3; n++) begin
+      ak_tb_log::check(expected_fires[n] > packet_start[n] &&
+                       expected_fires[n] < packet_start[n] + DELAY + WINDOW + DWELL + 8, $sformatf(
+                       "dfe: replica fire %0d at sample %0d, packet from %0d", n, expected_fires[n],
+                       packet_start[n]));
+      env.apb.peek(TRIGS + ADDR_W'(4 * n), data_word);
+      ak_tb_log::check(int'(data_word) > expected_fires[n] && int'(data_word) <= expected_fires[n] + 3,
+                       $sformatf("dfe: trigger %0d at index %0d, replica fired at sample %0d", n,
+                                 data_word, expected_fires[n]));
+    end
+
+    // Noise floor
+    env.apb.peek(ak_tb_regs::cap_reg(CHANNEL, 8'h38), nf);
+    ak_tb_log::check(longint'(nf) == expected_nf, $sformatf("dfe: DET_NF %0d, replica %0d", nf,
+                                                            expected_nf));
+
+    // Firmware: one false detect rejected by its abort, two packets
+    read_expect(REJECTS, 32'h1, "dfe: false detects rejected");
+    read_expect(ACCEPTS, 32'h2, "dfe: packets accepted");
+    read_expect(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_ABORTS), 32'h1, "dfe: group 1 aborts");
+    env.apb.peek(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_STATUS), data_word);
+    ak_tb_log::check(data_word[18:16] == 3'(AC_SW), $sformatf("dfe: group 1 GRP_STATUS 0x%08h", data_word));
+    read_expect(ak_tb_regs::grp_reg(3, ak_tb_regs::GRP_ABORTS), 32'h0, "dfe: group 3 aborts");
+    env.apb.peek(BUSY_COUNT, data_word);
+    ak_tb_log::check(data_word > busy_before + 100, $sformatf(
+                     "dfe: group 3 counted %0d turns while packets came", data_word - busy_before));
+
+    // The held packet ran the ring full: every sample is written or counted
+    env.apb.peek(ak_tb_regs::cap_reg(CHANNEL, ak_tb_regs::CAP_WRIDX), wr);
+    env.apb.peek(ak_tb_regs::cap_reg(CHANNEL, ak_tb_regs::CAP_FILL), fill);
+    env.apb.peek(ak_tb_regs::cap_reg(CHANNEL, ak_tb_regs::CAP_DROP), drop);
+    env.apb.peek(ak_tb_regs::cap_reg(CHANNEL, ak_tb_regs::CAP_STAT), stat);
+    env.apb.peek(ak_tb_regs::cap_reg(CHANNEL, ak_tb_regs::CAP_REL), base);
+    ak_tb_log::info($sformatf("dfe: WR %0d FILL %0d DROP %0d STAT 0x%03h BASE %0d", wr, fill, drop, stat,
+                              base));
+    ak_tb_log::check(int'(wr[15:0]) + int'(drop) == taken, $sformatf(
+                     "dfe: %0d written and %0d dropped of %0d samples taken", wr[15:0], drop, taken));
+    ak_tb_log::check(fill == RING && drop > 0 && stat[8] && stat[2:0] == 3'd4, $sformatf(
+                     "dfe: FILL %0d, DROP %0d, CAP_STAT 0x%03h after the held packet", fill, drop, stat));
+    env.apb.peek(TRIGS + 8, data_word);
+    ak_tb_log::check(base[15:0] == 16'(data_word - PRE), $sformatf(
+                     "dfe: BASE %0d, expected the held trigger %0d less %0d of history", base[15:0],
+                     data_word, PRE));
+    begin
+      int bad = 0;
+      for (int n = 0; n < RING; n++) begin
+        int index = int'(base[15:0]) + n;
+        bit [31:0] expected = {env.samples.port[PORT].taken_q[index], 4'h0,
+                               env.samples.port[PORT].taken_i[index], 4'h0};
+        env.apb.peek(ak_tb_regs::bank_word(BANK, index % RING), data_word);
+        bad += data_word != expected;
+      end
+      ak_tb_log::check(bad == 0, $sformatf(
+                       "dfe: %0d of the %0d ring words differ from the samples taken from BASE on", bad, RING));
+    end
+    env.apb.peek(ak_tb_regs::IRQ_STATUS, data_word);
+    ak_tb_log::check(data_word[IRQ_OVERFLOW] && env.trc_vif.irq === 1'b1, $sformatf(
+                     "dfe: IRQ_STATUS 0x%08h, o_irq %b after the overflow", data_word, env.trc_vif.irq));
+    env.samples.resume();
+  endtask
+
+endclass
+
+// AGC of channel 0 on port 0 with the detector decision off: loud, quiet,
+// medium and loud noise move the mapped gain words down, up, not at all and
+// down, with SETTLE samples ignored after each change. The words, the
+// number of strobes and the noise floor are predicted by a replica written
+// from the unit document.
+class ak_test_dfe_agc extends ak_test_dfe_detect;
+
+  localparam int AGC_PORT  = 0;
+  localparam int AGC_STEP  = 3;
+  localparam int SETTLE    = 20;
+  localparam int AGC_HI    = 4_000_000;
+  localparam int AGC_LO    = 2_000;
+  localparam bit [3:0] MAP = 4'b0101;
+  localparam bit [31:0] GAIN_START = 32'h1E1E_1E1E;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  function void push_agc(int spread, int count);
+    for (int n = 0; n < count; n++) begin
+      env.samples.port[AGC_PORT].stim_i.push_back(12'(noise_value(spread)));
+      env.samples.port[AGC_PORT].stim_q.push_back(12'(noise_value(spread)));
+    end
+  endfunction
+
+  // Gain words and number of changes after count samples
+  function void agc_replica(int count, output bit [31:0] words, output int changes);
+    longint p[$];
+    longint sum_p = 0;
+    int     settle = 0;
+    words   = GAIN_START;
+    changes = 0;
+    for (int n = 0; n < count; n++) begin
+      longint di = n >= DELAY ? longint'($signed(env.samples.port[AGC_PORT].taken_i[n - DELAY])) : 0;
+      longint dq = n >= DELAY ? longint'($signed(env.samples.port[AGC_PORT].taken_q[n - DELAY])) : 0;
+      bit [31:0] next = words;
+      p.push_back(di * di + dq * dq);
+      sum_p += p[n];
+      if (n >= WINDOW) sum_p -= p[n - WINDOW];
+      if (settle > 0) begin
+        settle--;
+        continue;
+      end
+      for (int k = 0; k < NUM_GAIN; k++) begin
+        int word = int'(words[8 * k +: 6]);
+        if (!MAP[k]) continue;
+        if (sum_p > AGC_HI) word = word > AGC_STEP ? word - AGC_STEP : 0;
+        else if (sum_p < AGC_LO) word = word + AGC_STEP < 63 ? word + AGC_STEP : 63;
+        next[8 * k +: 6] = 6'(word);
+      end
+      if (next != words) begin
+        words  = next;
+        settle = SETTLE;
+        changes++;
+      end
+    end
+  endfunction
+
+  virtual task body();
+    bit          ok;
+    bit [31:0]   words;
+    bit [31:0]   data_word;
+    int          changes;
+    int unsigned strobes_before;
+
+    env.samples.group_of[AGC_PORT] = AGC_PORT;
+    env.samples.period[AGC_PORT]   = env.cfg.sample_period;
+    env.samples.enabled            = 0;
+    env.sb.set_live(RGN_BANK, 1);
+    env.reset(4);
+    env.samples.port[AGC_PORT].clear();
+    push_agc(1500, 400);
+    push_agc(5, 900);
+    push_agc(300, 300);
+    push_agc(1500, 200);
+
+    env.apb.poke(ak_tb_regs::GAIN, GAIN_START);
+    env.samples.pause();
+    env.apb.poke(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_CFG), 32'h0000_0101);
+    env.apb.poke(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_BANKS), 32'h0000_0000);
+    env.apb.poke(ak_tb_regs::cap_reg(0, 8'h30), 32'(AGC_PORT) | (32'(DELAY) << 8) |
+                                                (32'(WINDOW) << 16) | (32'(NF_SHIFT) << 24));
+    env.apb.poke(20'h2_09A4, 32'(AGC_HI));
+    env.apb.poke(20'h2_09A8, 32'(AGC_LO));
+    env.apb.poke(20'h2_09A0, 32'h1 | (32'(MAP) << 4) | (32'(AGC_STEP) << 8) | (32'(SETTLE) << 16));
+    env.apb.poke(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_CTRL), 32'h1);
+    env.apb.poll(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_STAT), 32'h7, 32'h2, 200, ok);
+    ak_tb_log::check(ok, "agc: channel 0 not ARMED");
+    if (!ok) return;
+    env.wait_cycles(16);
+    strobes_before = env.gain_mon.strobes;
+    env.samples.resume();
+    env.samples.enabled = 1;
+
+    while (env.samples.port[AGC_PORT].next < env.samples.port[AGC_PORT].stim_i.size()) begin
+      env.wait_cycles(500);
+    end
+    env.wait_cycles(200);
+    env.samples.pause();
+    env.wait_cycles(16);
+
+    agc_replica(env.samples.taken(AGC_PORT), words, changes);
+    ak_tb_log::info($sformatf("agc: %0d samples, replica words 0x%08h after %0d changes",
+                              env.samples.taken(AGC_PORT), words, changes));
+    read_expect(ak_tb_regs::GAIN, words, "agc: GAIN");
+    ak_tb_log::check(env.gain_mon.strobes - strobes_before == changes, $sformatf(
+                     "agc: %0d gain strobes, replica %0d changes", env.gain_mon.strobes - strobes_before,
+                     changes));
+    ak_tb_log::check(changes > 20, $sformatf("agc: only %0d gain changes in the run", changes));
+    env.apb.peek(ak_tb_regs::cap_reg(0, 8'h3C), data_word);
+    ak_tb_log::check(data_word[31:16] == 0, $sformatf("agc: DET_STAT 0x%08h with the decision off",
+                                                      data_word));
+    env.samples.resume();
+  endtask
+
+endclass
+
+// ===========================================================================
 // Test names
 // ===========================================================================
 
@@ -1053,6 +1475,8 @@ class ak_tb_top_tests;
     ak_test_preempt     preempt;
     ak_test_sched       sched;
     ak_test_run_control run_control;
+    ak_test_dfe_detect  dfe_detect;
+    ak_test_dfe_agc     dfe_agc;
 
     case (name)
       "agen":        begin agen = new(env); return agen; end
@@ -1061,6 +1485,8 @@ class ak_tb_top_tests;
       "preempt":     begin preempt = new(env); return preempt; end
       "sched":       begin sched = new(env); return sched; end
       "run_control": begin run_control = new(env); return run_control; end
+      "dfe_detect":  begin dfe_detect = new(env); return dfe_detect; end
+      "dfe_agc":     begin dfe_agc = new(env); return dfe_agc; end
       default:       return null;
     endcase
   endfunction

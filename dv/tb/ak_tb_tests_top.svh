@@ -1463,6 +1463,48 @@ class ak_test_dfe_agc extends ak_test_dfe_detect;
 endclass
 
 // ===========================================================================
+// Corner cases
+// ===========================================================================
+
+// dv/tests/cases/fw/loops.S: ctx 0 ends an inner loop, an outer loop and a
+// pair of loops sharing their end address with a yield, each after a post
+// to ctx 1, which ranks first. Every yield must hand over and resume at the
+// loop start while the count is above one.
+class ak_test_loop_yield extends ak_tb_test;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    bit ok;
+
+    env.sb.set_live(RGN_DTCM, 1);
+    env.reset(4);
+    env.apb.load_image(env.cfg.path(env.cfg.fw_dir, "loops.itcm.hex"),
+                       env.cfg.path(env.cfg.fw_dir, "loops.dtcm.hex"), ok);
+    if (!ok) return;
+    for (int n = 0; n < 4; n++) env.apb.poke(20'h1_1F40 + ADDR_W'(4 * n), 32'h0);
+    env.apb.poke(MBOX_STATE, ST_BOOT);
+    env.apb.poke(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_SCHED), 32'h70);
+    env.apb.boot_ctx(1, 32'(ITCM_BASE), FW_STACK - 32'h100, 2);
+    env.wait_cycles(100);
+    env.apb.boot_ctx(0, 32'(ITCM_BASE), FW_STACK, 1);
+    wait_state(ST_DONE, 200, ok);
+    env.wait_cycles(100);
+    read_expect(20'h1_1F40, 32'd12, "loops: inner body passes");
+    read_expect(20'h1_1F44, 32'd4, "loops: outer body passes");
+    read_expect(20'h1_1F48, 32'd6, "loops: passes of the pair with one end");
+    read_expect(20'h1_1F4C, 32'd22, "loops: turns of ctx 1, one per yield");
+    if (env.sb.need_model("commit-by-commit comparison")) begin
+      ak_tb_log::check(env.sb.retire_checked == env.retire_mon.total(), $sformatf(
+                       "loops: %0d of %0d commits compared", env.sb.retire_checked, env.retire_mon.total()));
+    end
+  endtask
+
+endclass
+
+// ===========================================================================
 // Test names
 // ===========================================================================
 
@@ -1477,6 +1519,7 @@ class ak_tb_top_tests;
     ak_test_run_control run_control;
     ak_test_dfe_detect  dfe_detect;
     ak_test_dfe_agc     dfe_agc;
+    ak_test_loop_yield  loop_yield;
 
     case (name)
       "agen":        begin agen = new(env); return agen; end
@@ -1487,6 +1530,7 @@ class ak_tb_top_tests;
       "run_control": begin run_control = new(env); return run_control; end
       "dfe_detect":  begin dfe_detect = new(env); return dfe_detect; end
       "dfe_agc":     begin dfe_agc = new(env); return dfe_agc; end
+      "loop_yield":  begin loop_yield = new(env); return loop_yield; end
       default:       return null;
     endcase
   endfunction

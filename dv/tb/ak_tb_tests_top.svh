@@ -1504,6 +1504,70 @@ class ak_test_loop_yield extends ak_tb_test;
 
 endclass
 
+// dv/tests/cases/fw/handover.c: group 1 writes bank 7 through a circular
+// window across the bank edge and gives the bank to group 2 behind that
+// job. Group 2 has already queued a circular read of the same window and
+// reads both edge words with scalar loads, which must wait for the
+// hand-over. Every word is predicted from the memory unit document.
+class ak_test_handover_wrap extends ak_test_jobs;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    bit        ok;
+    bit [31:0] data;
+
+    env.sb.set_live(RGN_DTCM, 1);
+    env.sb.set_live(RGN_BANK, 1);
+    env.reset(4);
+    fill_random(5, 0, 511);
+    fill_value(6, ONE, 0, 511);
+    fill_random(7);
+    fill_random(8, 0, 511);
+    fill_value(9, ONE, 0, 511);
+    foreach (known[b]) known[b] = b >= 5 && b <= 9;
+
+    // Both jobs on the image, in ticket order
+    ok = copy_in_image(desc0(100, 0, 200), desc1(0, 1023, 5, 0, 0), desc0(1010, 1, 200),
+                       desc1(1000, 40, 7, 2, 1));
+    ok &= copy_in_image(desc0(1020, 1, 300), desc1(1000, 40, 7, 2, 0), desc0(0, 0, 300),
+                        desc1(0, 1023, 8, 0, 1));
+    ak_tb_log::check(ok, "handover: a job of the test faults in the address sequences");
+
+    env.apb.load_image(env.cfg.path(env.cfg.fw_dir, "handover.itcm.hex"),
+                       env.cfg.path(env.cfg.fw_dir, "handover.dtcm.hex"), ok);
+    if (!ok) return;
+    env.apb.poke(20'h1_1F50, 32'h0);
+    env.apb.boot_ctx(1, 32'(ITCM_BASE), FW_STACK - 32'h100, 2);
+    env.wait_cycles(200);
+    env.apb.boot_ctx(0, 32'(ITCM_BASE), FW_STACK, 1);
+    env.apb.poll(20'h1_1F50, 32'h1, 32'h1, 300, ok);
+    ak_tb_log::check(ok, "handover: group 2 did not finish");
+    if (!ok) begin
+      report_state();
+      return;
+    end
+    env.wait_cycles(100);
+
+    env.apb.peek(20'h1_1F40, data);
+    ak_tb_log::check(data[31] && status_of(data) == CST_DONE, $sformatf(
+                     "handover: group 1 status word 0x%08h", data));
+    env.apb.peek(20'h1_1F44, data);
+    ak_tb_log::check(data[31] && status_of(data) == CST_DONE, $sformatf(
+                     "handover: group 2 status word 0x%08h", data));
+    read_expect(20'h1_1F48, image[7][1023], "handover: scalar read of word 1023 after the hand-over");
+    read_expect(20'h1_1F4C, image[7][0], "handover: scalar read of word 0 after the hand-over");
+    env.apb.peek(REG_BASE + 20'hA00 + ADDR_W'(8 * 7), data);
+    ak_tb_log::check(data[6:5] == 2'(OWN_GROUP) && data[4:0] == 5'd2, $sformatf(
+                     "handover: bank 7 BANK_STAT 0x%08h, expected group 2", data));
+    compare_bank(7);
+    compare_bank(8, 0, 511);
+  endtask
+
+endclass
+
 // ===========================================================================
 // Test names
 // ===========================================================================
@@ -1520,6 +1584,7 @@ class ak_tb_top_tests;
     ak_test_dfe_detect  dfe_detect;
     ak_test_dfe_agc     dfe_agc;
     ak_test_loop_yield  loop_yield;
+    ak_test_handover_wrap handover_wrap;
 
     case (name)
       "agen":        begin agen = new(env); return agen; end
@@ -1531,6 +1596,7 @@ class ak_tb_top_tests;
       "dfe_detect":  begin dfe_detect = new(env); return dfe_detect; end
       "dfe_agc":     begin dfe_agc = new(env); return dfe_agc; end
       "loop_yield":  begin loop_yield = new(env); return loop_yield; end
+      "handover_wrap": begin handover_wrap = new(env); return handover_wrap; end
       default:       return null;
     endcase
   endfunction

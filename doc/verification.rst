@@ -197,6 +197,124 @@ table gives the cases.
        after the first completes.
      - ``top_adjacent_jobs_one_bank``
 
+3.4 Top-level feature tests
+---------------------------
+
+The features of the built units are also tested at the top level, through
+the class-based testbench of ``dv/tb`` and its ports only. Each test runs a
+program written for it from ``dv/tests/cases/fw``, and the scoreboard is fed
+by the reference model, which checks every retired instruction, every
+completion and every register read. Where a result can be computed from the
+unit document alone, the test computes it a second way (address sequences,
+detector, noise floor and AGC replicas). The following table lists the tests
+by feature. Every test of ``tb.list`` runs in under a minute.
+
+.. list-table:: Top-level feature tests
+   :header-rows: 1
+
+   * - Feature
+     - Tests (``tb.list``)
+     - Checks
+   * - Address generators: linear, strided, circular, indirect, bit- and
+       digit-reversed, FFT stage, on the read side and the write side
+     - ``tb_agen_*``
+     - VMUL by one copies through every mode, directed cases first
+       (unaligned stride-1 copies at both bank ends, circular windows across
+       the bank edge read and written, each mode on each side) and random
+       ones after; every bank word against the model and against the
+       address sequences of the memory document computed in the testbench
+   * - Bounds faults of every mode and argument check
+     - ``tb_agen_bounds_*``
+     - A faulting read or write of each kind aborts group 1 alone with
+       cause BOUNDS, its banks return FREE, the job ahead of it completes,
+       the job after it never runs, and group 2 copies on the same cluster
+       throughout without an abort and with every word right
+   * - MAC cluster operations
+     - ``tb_cmac_ops_*``, ``tb_cmac1_ops_*``, ``tb_cmac_both_ops_*``
+     - FFT of every size, forward and inverse, with and without the
+       headroom pass; DOT, CORR, VMUL and MATVEC at the sizes of the cluster
+       document, every matrix shape, both conjugations, random shifts, and
+       undefined op codes; on CMAC0, CMAC1 and both
+   * - Preemption invariance
+     - ``tb_preempt_*``
+     - A table of MAC jobs with a scalar checksum run alone and then with
+       MAC jobs of another group, timer-woken groups of higher rank and,
+       with ``+halt_preempt``, HALT and RESUME at random points; banks,
+       result words and checksum identical
+   * - Scheduler
+     - ``tb_sched_*``
+     - Deadline miss aborting its group alone (misses, aborts, cause,
+       epoch, MISS and ABORT interrupts and their clear), picks ordered by
+       deadline, period class and priority, periodic timer wake-ups at the
+       period, posts between contexts, a one-shot timer, slack recorded by
+       ``done``, per-context cycle counters
+   * - Run control, breakpoints and interrupts
+     - ``tb_run_control_*``
+     - HALT of a waiting and of a running context, RESUME, STEP retiring
+       exactly one instruction, the four breakpoints with and without a
+       context match, a waiting context halted through its event, DEBUG and
+       SWIRQ status, enable and clear against ``o_irq``
+   * - Front end detection and capture
+     - ``tb_dfe_detect_*``
+     - Noise and a burst shorter than the dwell do not fire, a false packet
+       fires and is rejected by the firmware aborting its group, two packets
+       fire in their preambles, trigger indexes, pre-trigger history,
+       watermark events, the held packet running the ring into overflow,
+       every ring word against the samples taken, written plus dropped equal
+       to the samples taken, OVERFLOW interrupt, the noise floor and every
+       fire against a replica of the detector, another group running
+       throughout
+   * - AGC
+     - ``tb_dfe_agc_*``
+     - Gain words and the number of gain strobes against a replica of the
+       AGC, with settling after each change
+   * - Yield as the last instruction of a hardware loop
+     - ``tb_loop_yield_*``
+     - Inner loop, outer loop and a pair sharing one end address, each
+       yield handing over to a context of higher rank and resuming at the
+       loop start
+   * - Circular window across the bank edge during a hand-over
+     - ``tb_handover_wrap_*``
+     - A circular write, a give behind it, a circular read of the receiver
+       queued before the give is served, and scalar reads of both edge
+       words that wait for the hand-over
+
+The front-end tests use their own stimulus, a preamble with a period of 16
+samples in noise. The team's OFDM short training repeats every 64 samples
+and the single-carrier preamble every 52, and the detector's delay is at
+most 32 samples, so neither framing has a preamble that the detector can
+match.
+
+3.5 Invariant monitors
+----------------------
+
+The invariants of the requirements are checked in every top-level test.
+
+.. list-table:: Invariant checks
+   :header-rows: 1
+
+   * - Invariant
+     - Check
+   * - A bank has at most one owner, and only the owner accesses it
+     - ``ak_tb_invariant`` holds every retired scalar bank access and every
+       completed job against the model's owner of its banks, taken before
+       the model is stepped with the record, with the context's group from
+       the ``CTX_GROUP`` writes. At the end of every test in which the
+       block is quiet, ``BANK_STAT`` of all 16 banks is compared with the
+       model's owner.
+   * - A task's output is bit-identical however often and wherever it is
+       preempted
+     - ``tb_preempt_*``, and the model's commit-by-commit comparison of
+       every program
+   * - No sample lost or duplicated between port and capture bank unless
+       the overflow count says so
+     - ``tb_capture_rings*`` and ``tb_dfe_detect_*``: the ring is matched
+       to the samples taken at the port, and written plus dropped samples
+       equal the samples taken
+
+Capture writes are not seen at the ports, so the owner check covers them
+only through the ring contents.
+
 4 Cover points
 ==============
 
@@ -225,7 +343,8 @@ yet.
    * - Trigger held while the packet group owns the ring, then posted
      - ``dfe_held_calm``, ``top_dr09_false_detect_held``, model cover point
    * - Yield in the last instruction of a hardware loop
-     - ``top_dr03_wait_yield_loops``
+     - ``top_dr03_wait_yield_loops``, ``tb_loop_yield_*`` (both levels and
+       a shared end)
    * - Queue full at issue, retried
      - ``top_fft4_four_antennas_amber``
    * - Divide finding the divider busy
@@ -233,7 +352,26 @@ yet.
    * - Capture write and stream access on one sub-bank
      - ``top_fft_mix_*`` (capture into the ring during its FFT)
    * - Circular address wrapping at a bank edge
-     - no directed case yet; circular mode runs in ``mem_modes_seed_*``
+     - ``tb_agen_*`` (read and write), ``tb_handover_wrap_*`` (during a
+       hand-over); circular mode runs in ``mem_modes_seed_*``
+   * - Bounds fault of each address mode and argument, aborting one group
+     - ``tb_agen_bounds_*``
+   * - Detector fire rejected by firmware and aborted
+     - ``tb_dfe_detect_*``
+   * - Burst shorter than the dwell not detected
+     - ``tb_dfe_detect_*``
+   * - Capture ring overflow with drops counted
+     - ``tb_capture_rings*``, ``tb_dfe_detect_*``
+   * - AGC step with settling
+     - ``tb_dfe_agc_*``
+   * - Undefined op code on a MAC cluster
+     - ``tb_cmac_ops_*``
+   * - Completion written in the cycle in which its issue retires
+     - ``tb_cmac_ops_*``
+   * - Breakpoint with and without a context match, single step
+     - ``tb_run_control_*``
+   * - Pick decided by deadline, by class and by priority
+     - ``tb_sched_*``
    * - Reset in mid-traffic and an access in the first cycle after
      - ``tb_reset_mid_traffic_*``, ``cmac_reset_mid_job_*``, ``ctl_reset_mid``
    * - False detect aborted while the narrowband task holds the Viterbi
@@ -241,7 +379,8 @@ yet.
      - not run; the Viterbi unit is not built
    * - Packet arriving during the longest narrowband task with the capture
        ring near full
-     - not run; the narrowband workload is not built
+     - not run; the narrowband workload is not built, and no top-level
+       directed test stands in for it yet
    * - All-maximum soft inputs across path-metric renormalization
      - not run; the Viterbi unit is not built
 

@@ -53,4 +53,11 @@ rtl/bit/ak_bit_lfsr.sv
 rtl/bit/ak_bit_word.sv
 rtl/bit/ak_bit_deint.sv
 rtl/bit/ak_bit.sv
+rtl/vit/ak_vit_pkg.sv
+rtl/vit/ak_vit_bm.sv
+rtl/vit/ak_vit_acs.sv
+rtl/vit/ak_vit_best.sv
+rtl/vit/ak_vit_trace.sv
+rtl/vit/ak_vit_ctl.sv
+rtl/vit/ak_vit.sv
 rtl/top/ak_top.sv

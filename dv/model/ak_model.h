@@ -9,6 +9,8 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -68,7 +70,7 @@ enum FaultCause {
 
 enum OwnKind { kOwnFree = 0, kOwnGroup = 1, kOwnChan = 2 };
 
-enum CplStatus { kCplDone = 0, kCplAborted = 1, kCplBounds = 2, kCplSaturated = 3 };
+enum CplStatus { kCplDone = 0, kCplAborted = 1, kCplBounds = 2, kCplSaturated = 3, kCplRefused = 4 };
 
 enum AbortCause { kCauseSw = 0, kCauseMiss = 1, kCauseBounds = 2, kCauseDma = 3, kCauseFault = 4 };
 
@@ -142,6 +144,8 @@ struct Context {
   Slot        slot_before[kSlots];
   uint32_t    slot_time[kSlots] = {};
   uint32_t    pending = 0;
+  uint32_t    repost_at[16] = {};
+  uint32_t    repost_mask = 0;
   uint32_t    wait_mask = 0;
   uint32_t    wait_units = 0;
   uint32_t    ready_since = 0;
@@ -223,6 +227,7 @@ struct JobResult {
   int      status    = kCplDone;
   uint32_t result[2] = {0, 0};
   bool     modelled  = true;
+  bool     abort_request = false;
 };
 
 // Capture channel of the front end
@@ -360,8 +365,10 @@ class Model {
   void post_context(int ctx, int ev);
   int  complete(int unit, int ctx, int slot, int status, uint32_t r0, uint32_t r1);
   int  abort_seen(int group, int cause);
+  int  abort_seen_set(uint32_t groups, const int *causes);
   int  abort_end(int group);
   void abort_group(int group, int cause);
+  uint32_t aborting() const { return aborting_; }
 
   // jobs and banks
   JobResult run_job(const Job &job);
@@ -370,6 +377,23 @@ class Model {
   Owner bank_owner(int bank) const { return banks_[bank].owner; }
   void  force_owner(int bank, Owner owner) { banks_[bank].owner = owner; }
   Owner owner_final(int bank) const;
+
+  // standalone runs without a design
+  int  pick_ready() const;
+  int  complete_next();
+  bool jobs_outstanding() const { return !jobs_.empty(); }
+  void leave(int ctx, const Step &step);
+  void wake_resource_waiters();
+  std::vector<int> take_abort_requests();
+  int  deadline_missed() const;
+
+  // system memory behind the DMA unit; with no region declared every
+  // address answers OKAY
+  void     sysmem_region(uint32_t base, uint32_t bytes) { sysmem_regions_.push_back({base, bytes}); }
+  void     sysmem_error(uint32_t addr) { sysmem_errors_.insert(addr & ~15u); }
+  void     sysmem_clear();
+  void     sysmem_write(uint32_t addr, uint32_t value) { sysmem_[addr & ~3u] = value; }
+  uint32_t sysmem_read(uint32_t addr) const;
 
   // capture
   void sample_cycle(uint32_t valid, const int *i_value, const int *q_value);
@@ -401,8 +425,14 @@ class Model {
   int  reg_access(uint32_t addr, bool write) const;
   Owner op_result(int bank, const Ticket &t) const;
   JobResult run_cmac(const Job &job);
+  JobResult run_calu(const Job &job);
+  JobResult run_vit(const Job &job);
+  JobResult run_bit(const Job &job);
+  JobResult run_dma(const Job &job);
+  bool sysmem_ok(uint32_t beat) const;
   void capture_rearm(int group);
-  void abort_start(int group, int cause);
+  void abort_start(uint32_t groups, const int *causes);
+  bool abort_check_cause(int group, int cause);
   void abort_restart(int group);
   uint32_t group_contexts(int group) const;
   void reset_registers();
@@ -419,9 +449,10 @@ class Model {
   int  cfg_kind(uint32_t offset) const;
   int  cfg_access(uint32_t offset, bool write) const;
   bool breakpoint_hit(int ctx) const;
-  void settle_fault(int ctx);
+  void settle_context(int ctx);
   uint32_t timer_period(int k) const;
   void timer_due(uint32_t now);
+  void take_events(int ctx, uint32_t taken);
   void push_ticket(int bank, const Ticket &ticket);
 
   std::vector<uint8_t>            itcm_;
@@ -430,12 +461,16 @@ class Model {
   std::array<Context, kContexts>  ctx_;
   std::array<Group, kGroups>      grp_;
   std::deque<Job>                 jobs_;
+  std::map<uint32_t, uint32_t>    sysmem_;
+  std::vector<std::pair<uint32_t, uint32_t>> sysmem_regions_;
+  std::set<uint32_t>              sysmem_errors_;
   std::array<Channel, kChannels>  chan_;
   uint32_t                        gain_ = 0;
   std::array<uint32_t, 1024>      cfg_regs_{};
   std::array<int, kBanks>         ticket_next_{};
   std::array<uint32_t, 4>         bp_pc_{};
   std::array<uint32_t, 4>         timer_due_{};
+  std::vector<std::array<uint32_t, 3>> timer_posts_;
   std::array<uint32_t, 4>         bp_ctrl_{};
   uint32_t                        dma_stop_     = 0;
   uint32_t                        halt_pending_ = 0;
@@ -443,6 +478,7 @@ class Model {
   uint32_t                        resumed_      = 0;
   uint32_t                        parked_       = 0;
   uint32_t                        aborting_     = 0;
+  uint32_t                        resource_wait_ = 0;
   std::array<int, kGroups>        abort_cause_{};
   int                             next_job_id_ = 0;
 

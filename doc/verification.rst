@@ -261,9 +261,10 @@ by feature. Every test of ``tb.list`` runs in under a minute.
        fire in their preambles, trigger indexes, pre-trigger history,
        watermark events, the held packet running the ring into overflow,
        every ring word against the samples taken, written plus dropped equal
-       to the samples taken, OVERFLOW interrupt, the noise floor and every
-       fire against a replica of the detector, another group running
-       throughout
+       to the samples taken, OVERFLOW interrupt, the noise floor before the
+       first packet and every fire against a replica of the detector,
+       another group running throughout, and with ``+nf_hold`` the
+       estimate unchanged while a packet holds the ring
    * - AGC
      - ``tb_dfe_agc_*``
      - Gain words and the number of gain strobes against a replica of the
@@ -280,7 +281,11 @@ by feature. Every test of ``tb.list`` runs in under a minute.
        words that wait for the hand-over
 
 The front-end tests use their own stimulus, a preamble with a period of 16
-samples in noise. The team's OFDM short training repeats every 64 samples
+samples in noise, and run with the power gate open (``GATE`` 0). The replica
+cannot hold the noise floor during a packet, because the ring's return is
+not seen at the ports, so with the gate closed its fires drift from the
+design's after the first packet, and the gate itself is covered only by the
+front end's own tests. The team's OFDM short training repeats every 64 samples
 and the single-carrier preamble every 52, and the detector's delay is at
 most 32 samples, so neither framing has a preamble that the detector can
 match.

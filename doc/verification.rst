@@ -67,6 +67,10 @@ The following table lists the make targets that run checks.
    * - ``make synth``
      - Synthesis of the whole design at the slow corner
      - no
+   * - ``make tb-long``
+     - The top-level feature tests of section 3.4 with more rounds, wider
+       tables and both clusters, on the seeds of ``TB_LONG_SEEDS``
+     - no
 
 A subset runs with ``make test TESTS='top_*'``.
 

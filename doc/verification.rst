@@ -278,6 +278,13 @@ by feature. Every test of ``tb.list`` runs in under a minute.
      - Inner loop, outer loop and a pair sharing one end address, each
        yield handing over to a context of higher rank and resuming at the
        loop start
+   * - Packet during the longest narrowband task, ring nearly full
+     - ``tb_dfe_narrowband_full_*``
+     - The front-end checks above while another group runs a correlation of
+       1,008 lags on CMAC0 over and over, with 1,000 samples of history at
+       each trigger that the packet task releases on DETECT; every sample
+       written or counted as dropped, the narrowband jobs checked by the
+       model and never aborted
    * - Circular window across the bank edge during a hand-over
      - ``tb_handover_wrap_*``
      - A circular write, a give behind it, a circular read of the receiver
@@ -388,8 +395,9 @@ yet.
      - not run; the Viterbi unit is not built
    * - Packet arriving during the longest narrowband task with the capture
        ring near full
-     - not run; the narrowband workload is not built, and no top-level
-       directed test stands in for it yet
+     - ``tb_dfe_narrowband_full_*`` (a correlation of 1,008 lags on CMAC0
+       as the narrowband task, 1,000 samples of history in the ring at each
+       trigger); the combined workload is not run
    * - All-maximum soft inputs across path-metric renormalization
      - not run; the Viterbi unit is not built
 

@@ -1079,6 +1079,15 @@ class ak_test_dfe_detect extends ak_tb_test;
   localparam bit [ADDR_W-1:0] TRIGS      = 20'h1_1F48;
   localparam bit [ADDR_W-1:0] BUSY_COUNT = 20'h1_1F80;
   localparam bit [ADDR_W-1:0] HOLD_AFTER = 20'h1_1F84;
+  localparam bit [ADDR_W-1:0] NARROWBAND = 20'h1_1F88;
+  localparam bit [ADDR_W-1:0] EARLY_REL  = 20'h1_1F8C;
+  localparam int              FULL_PRE   = 1000;
+
+  // With +narrowband group 3 runs its longest task, a correlation of 1,008
+  // lags on CMAC0, over and over, and every packet arrives with the ring
+  // nearly full of history (FULL_PRE), which the packet task releases up to
+  // the trigger as soon as it sees DETECT
+  bit narrowband;
 
   int        packet_start[$];
   int        expected_fires[$];
@@ -1250,6 +1259,14 @@ class ak_test_dfe_detect extends ak_tb_test;
     env.apb.poke(REJECTS, 32'h0);
     env.apb.poke(BUSY_COUNT, 32'h0);
     env.apb.poke(HOLD_AFTER, 32'd2);
+    narrowband = $test$plusargs("narrowband");
+    env.apb.poke(NARROWBAND, 32'(narrowband));
+    env.apb.poke(EARLY_REL, 32'(narrowband));
+    if (narrowband) begin
+      for (int bank = 8; bank <= 9; bank++) begin
+        for (int n = 0; n < RING; n++) env.apb.poke(ak_tb_regs::bank_word(bank, n), $urandom);
+      end
+    end
     env.apb.poke(ak_tb_regs::IRQ_ENABLE, 32'h1 << IRQ_OVERFLOW);
     env.apb.poke(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_DEADLINE), PACKET_DEADLINE);
     env.apb.poke(ak_tb_regs::ctx_reg(0, ak_tb_regs::CTX_WAKE), 32'h1 << EV_DETECT1);
@@ -1259,7 +1276,7 @@ class ak_test_dfe_detect extends ak_tb_test;
     // Channel 1, armed before the first sample
     cap_write(ak_tb_regs::CAP_CFG, 32'h0000_0110);
     cap_write(ak_tb_regs::CAP_BANKS, 32'(BANK) << (4 * PORT));
-    cap_write(ak_tb_regs::CAP_PRE, 32'(PRE));
+    cap_write(ak_tb_regs::CAP_PRE, 32'(narrowband ? FULL_PRE : PRE));
     cap_write(ak_tb_regs::CAP_WMARK, 32'(WMARK));
     cap_write(8'h30, 32'(PORT) | 32'h10 | (32'(DELAY) << 8) | (32'(WINDOW) << 16) |
                      (32'(NF_SHIFT) << 24));
@@ -1328,7 +1345,7 @@ class ak_test_dfe_detect extends ak_tb_test;
     ak_tb_log::check(data_word[18:16] == 3'(AC_SW), $sformatf("dfe: group 1 GRP_STATUS 0x%08h", data_word));
     read_expect(ak_tb_regs::grp_reg(3, ak_tb_regs::GRP_ABORTS), 32'h0, "dfe: group 3 aborts");
     env.apb.peek(BUSY_COUNT, data_word);
-    ak_tb_log::check(data_word > busy_before + 100, $sformatf(
+    ak_tb_log::check(data_word > busy_before + (narrowband ? 2 : 100), $sformatf(
                      "dfe: group 3 counted %0d turns while packets came", data_word - busy_before));
 
     // The held packet ran the ring full: every sample is written or counted
@@ -1344,9 +1361,9 @@ class ak_test_dfe_detect extends ak_tb_test;
     ak_tb_log::check(fill == RING && drop > 0 && stat[8] && stat[2:0] == 3'd4, $sformatf(
                      "dfe: FILL %0d, DROP %0d, CAP_STAT 0x%03h after the held packet", fill, drop, stat));
     env.apb.peek(TRIGS + 8, data_word);
-    ak_tb_log::check(base[15:0] == 16'(data_word - PRE), $sformatf(
+    ak_tb_log::check(base[15:0] == 16'(data_word - (narrowband ? 0 : PRE)), $sformatf(
                      "dfe: BASE %0d, expected the held trigger %0d less %0d of history", base[15:0],
-                     data_word, PRE));
+                     data_word, narrowband ? 0 : PRE));
     begin
       int bad = 0;
       for (int n = 0; n < RING; n++) begin

@@ -18,6 +18,8 @@
 #define TRIGS(n)    AK_REG(0x11F48u + 4u * (n))
 #define BUSY_COUNT  AK_REG(0x11F80u)
 #define HOLD_AFTER  AK_REG(0x11F84u)
+#define NARROWBAND  AK_REG(0x11F88u)
+#define EARLY_REL   AK_REG(0x11F8Cu)
 
 static inline uint32_t hart_id(void)
 {
@@ -34,9 +36,25 @@ static inline uint32_t group_id(void)
   return value;
 }
 
+/* The other group either yields in a loop or, with NARROWBAND set, runs
+ * its longest task over and over: a correlation of 1,008 lags */
 static void busy(void)
 {
+  if (NARROWBAND) {
+    ak_claim(8u);
+    ak_claim(9u);
+    ak_claim(10u);
+  }
   for (;;) {
+    if (NARROWBAND) {
+      AK_SETDESC(0, AK_DESC_W0(0u, 0u, 16u), AK_DESC_W1(0u, 1023u, 8u, AK_AM_LINEAR, AK_DIR_READ));
+      AK_SETDESC(1, AK_DESC_W0(0u, 0u, 16u), AK_DESC_W1(0u, 1023u, 9u, AK_AM_LINEAR, AK_DIR_READ));
+      AK_SETDESC(2, AK_DESC_W0(0u, 0u, 1008u), AK_DESC_W1(0u, 1023u, 10u, AK_AM_LINEAR, AK_DIR_WRITE));
+      AK_SETPARAM(0, 8u);
+      AK_ISSUE(AK_UNIT_CMAC0, 3, 0, 7);
+      ak_vwait(1u << AK_UNIT_CMAC0);
+      (void)AK_VRES(0, 0, 1);
+    }
     BUSY_COUNT = BUSY_COUNT + 1u;
     ak_yield();
   }
@@ -53,7 +71,14 @@ int main(void)
     ak_wait(AK_EV_DETECT1);
     uint32_t trig = AK_CAP_TRIGIDX(CHANNEL);
     TRIGS((ACCEPTS + REJECTS) & 7u) = trig;
-    ak_wait(AK_EV_WMARK1);
+    /* A ring that arrives nearly full of history is released up to the
+     * trigger at once, so the packet itself has room */
+    if (EARLY_REL) {
+      AK_CAP_REL(CHANNEL) = trig;
+      while (AK_CAP_FILL(CHANNEL) < SCAN_WORDS) ak_yield();
+    } else {
+      ak_wait(AK_EV_WMARK1);
+    }
 
     uint32_t found = 0u;
     for (uint32_t n = 0u; n < SCAN_WORDS && !found; n++) {

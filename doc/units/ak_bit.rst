@@ -314,14 +314,28 @@ The parameter check refuses R = 0, C = 0, N > 2,048, and
 ``ceil(R E / 16) x C > 128``, which is the buffer's row limit. The result
 words are zero.
 
-In the buffer, LLR ``e`` of element (r, c) has row index
-``rho = r E + e`` and is held in RAM ``(c E + rho) mod 16`` at address
-``(rho div 16) x C + c``. These addresses are distinct, so a run of up to 16
-consecutive LLRs of one input column, or of one output row, falls in 16
-different RAMs. The write phase takes one input beat (16 LLRs) per cycle for
-each column that the beat touches, and the read phase forms one output beat
-per cycle for each row that the beat touches. A block with ``R E`` and
-``C E`` multiples of 16 therefore moves 16 LLRs per cycle each way.
+The buffer layout depends on the shape, and it is not visible in the result.
+With ``R E`` and ``C E`` both 8 or more (the SKEW layout), LLR ``e`` of
+element (r, c) has row index ``rho = r E + e`` and is held in RAM
+``(c E + rho) mod 16`` at address ``(rho div 16) x C + c``. These addresses
+are distinct, so a run of up to 16 consecutive LLRs of one input column, or
+of one output row, falls in 16 different RAMs. With ``R E`` below 8 the
+block is held in input order (the INPUT layout), input LLR ``k`` at address
+``k div 16``. With ``C E`` below 8 and ``R E`` 8 or more it is held in
+output order (the OUTPUT layout) in the same way. The RAM is ``k mod 16``,
+except for a stride of 4 with E = 1, where it is ``(k + k div 16) mod 16``.
+The phase that runs in buffer order then takes 16 LLRs per cycle, and the
+other one strides through the buffer by ``R E`` or ``C E`` and takes, within
+one row or column, the longest run of lanes whose LLRs fall in distinct RAMs.
+
+In the SKEW layout the write phase takes one input beat (16 LLRs) per cycle
+for each column that the beat touches, and the read phase forms one output
+beat per cycle for each row that the beat touches, so it moves at least 5
+LLRs per cycle each way, and 16 when ``R E`` and ``C E`` are multiples of 16.
+A strided run holds 16 lanes for an odd stride, 15 for a stride of 4 with
+E = 1, and at least 8 otherwise. A block of at least 64 LLRs therefore moves
+at least four LLRs per cycle in each phase. ``make test TESTS=bit_rate_amber``
+and ``TESTS=bit_rate_stride4_amber`` measure 26 shapes against that limit.
 
 4.3 DEINT_TAB
 -------------
@@ -562,6 +576,14 @@ figures. Both tests fail above 450 cycles.
      - 44
      - ``make test TESTS=bit_budget_unit_amber``
 
+Synthesis of ak_bit alone at the ASAP7 slow corner (``make synth-bit``)
+gives 90,271 cells, 17,149 of them registers, and meets the 2.78 ns clock
+with 59 ps to spare by the synthesis estimate of wires, clock tree and port
+buffers. No layout has been run. The deinterleaver RAMs are below the
+smallest macro, so the RAM wrapper builds them from flip-flops, 12,288 bits
+of the registers. The latest path runs from the deinterleaver's job shape
+through the write run length to ``rd_ready`` of port IN.
+
 6 Requests that meet
 ====================
 
@@ -588,9 +610,12 @@ The tests are listed in ``dv/tests/lists/bit.list`` and run with
 ``make test TESTS='bit_*'``. Expected values come from NumPy and Python
 implementations written from this document (``dv/unit/bit/bit_ref.py``)
 that run bit by bit and LLR by LLR, so they share no structure with the
-matrix engine or the banked buffer. ``bit_ref.py`` checks its CRC against
-the catalogue values of CRC-32, CRC-16/CCITT-FALSE and CRC-24/OPENPGP, and
-the period of the ``x^7 + x^4 + 1`` sequence.
+matrix engine or the banked buffer. ``bit_ref.py`` checks itself
+(``bit_ref_selfcheck``) against independent implementations: its CRC against
+the catalogue values of CRC-32, CRC-16/CCITT-FALSE and CRC-24/OPENPGP and
+against ``zlib.crc32`` on random messages, its deinterleaver against a NumPy
+reshape and transpose, and its LFSR against SciPy's maximum-length sequence
+generator at degrees 3 to 32.
 
 The unit testbench (``dv/unit/bit/tb_bit.sv``) connects ak_bit to the
 memory unit's RTL, loads and reads the banks by back door, and inserts
@@ -627,4 +652,9 @@ jobs each, and the abort tests abort one group at a random point and let its
 task run its table again. ``dv/unit/bit/top_case.py`` generates the tables
 and checks the result slots and output banks.
 
-The reference model has not yet been run against this unit.
+``bit_model_cross_amber`` and ``bit_model_cross_birch`` run the jobs of
+the ``ops``, ``random`` and ``refuse`` scenarios through the reference model
+(``dv/model``, written from this document) and compare status, both result
+words and every bank word with the expectations that the RTL meets in
+``tb_bit``. The top-level tests check against ``bit_ref.py``, not directly
+against the reference model.

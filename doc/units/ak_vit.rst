@@ -20,9 +20,10 @@ The decoder advances one trellis step per cycle. Sixty-four add-compare-select
 Path metrics are 12-bit modulo numbers, never renormalized (section 5.3).
 The 64 decision bits of each step are collected eight steps at a time into
 a 512-bit word of the survivor memory, 16 words of single-port RAM behind the
-RAM wrapper, built as two halves of 16 x 256 bits that share one address. A traceback engine reads one survivor word per cycle and
-follows eight steps in that cycle, so a segment of eight decoded bits costs
-six reads against eight ACS cycles. The start state of each traceback is the
+RAM wrapper, built as two halves of 16 x 256 bits that share one address. A
+traceback engine reads one survivor word per cycle and follows eight steps in
+that cycle, so a segment of eight decoded bits costs six reads against eight
+ACS cycles. The start state of each traceback is the
 best state of the path metrics, found by a pipelined comparator tree.
 
 A code block longer than one job is decoded by a chain of jobs. A job that is
@@ -140,8 +141,8 @@ ignored. Descriptor 0 is used as issued and must be a linear read.
 3.2 Phases of a job
 -------------------
 
-A job runs the following phases. Only the first and last jobs of a chain skip
-the restore and the save.
+A job runs the following phases. A first job skips the restore and a last
+job skips the save.
 
 1. Restore (not first). VIT_OUT reads the 124-word state area (section 6).
    Decoding starts once the header, the partial survivor word and the path
@@ -609,10 +610,13 @@ never been cut.
 The decoder takes one trellis step per cycle while soft inputs are
 available. A beat of VIT_IN holds 16 values, enough for eight steps at rate
 1/2 and more at higher rates, so the input port is never the limit when it
-delivers a beat per cycle. A job of ``L`` steps completes within about
-``L + 70`` cycles of its start when it restores and saves, and the target is
-that a job of 900 steps at rate 3/4 with both completes within 1,000 cycles
-of its start. The measured figure is given in section 8.
+delivers a beat per cycle. A job of ``L`` steps that restores and saves
+completes about ``L + 85`` cycles after its start. In the unit testbench,
+whose ports answer a load after six cycles and land a write after three, the
+first step comes 23 cycles after the start, the save reload 18 cycles after
+the last step and the completion 43 cycles after that reload. The target is that a job of 900 steps at rate 3/4 with both
+completes within 1,000 cycles of its start. The measured figure is given in
+section 8.
 
 7.2 Where requests meet
 -----------------------
@@ -681,23 +685,66 @@ and run with ``make test TESTS='vit_*'``.
      - The 900-step continue job at rate 3/4, failing above 1,000 cycles from
        its start
    * - ``vit_reset_mid_job_*``
-     - Reset in mid-job and a job offered in the first cycle after it
+     - Reset while decoding, in the restore and in the save of a continue
+       job, each followed by a job offered in the first cycle after it
    * - ``vit_random_*``, ``vit_backpressure_*``, ``vit_random_init_*``
      - Random chains, patterns, generators and modes, with heavy
-       backpressure, and from a random initial state
-   * - ``vit_top_decode_amber``
+       backpressure, and from a random initial state. In every case about a
+       third of the jobs issued to an idle unit are fast-started.
+   * - ``vit_top_decode_amber``, ``vit_top_decode_model_amber``
      - Firmware ``vit_decode`` in the top-level testbench: a chained rate 3/4
        block of 1,300 steps through the real memory unit, its bits checked
        against the source by the firmware and every output and state word by
-       ``dv/unit/vit/check_top.py``
-   * - ``make vit-ber``
+       ``dv/unit/vit/check_top.py``. The second run also has the scoreboard
+       compare every retired instruction, the loads of the output words among
+       them, and every completion with the reference model.
+   * - ``vit_top_false_detect_amber``, ``vit_top_false_detect_model_amber``
+     - Firmware ``vit_false_detect`` in the top-level testbench: a software
+       trigger of capture channel 0 hands the ring to packet group 2, whose
+       context queues a decode job on it while the narrowband chain of group
+       1 holds the decoder and then aborts its group. The narrowband bits must
+       match the source and the job model, each narrowband job must finish
+       within its steps plus 100 cycles of its issue, and the packet group
+       must show one abort. The second run compares with the reference model
+       as above.
+   * - ``make vit-ber``, ``vit_ber_quick``
      - Bit-error rate over AWGN for each rate at three points, 50 blocks of
        1,000 bits each, through the design, against a floating-point decoder
-       with a whole-block traceback
+       with a whole-block traceback. ``vit_ber_quick`` runs the middle point
+       of each rate with 25 blocks.
 
 The bit-error rate margin is 0.5 dB: at each Eb/N0 point x the design must
 make no more bit errors than the floating-point decoder makes at x - 0.5 dB
 on the same blocks. Inputs are quantized at 8 per unit amplitude.
+
+The sweep of ``make vit-ber`` gave the following bit-error rates, each over
+50,000 bits. The reference column is the floating-point decoder at 0.5 dB
+less than the design's point. Every point is within the margin, and rate
+5/6 at 4.5 dB is within it by 4 %.
+
+.. list-table:: Bit-error rate, design against the reference 0.5 dB lower
+   :header-rows: 1
+
+   * - Rate
+     - Eb/N0
+     - Design
+     - Reference at Eb/N0 - 0.5 dB
+   * - 1/2
+     - 1.5, 2.0, 2.5 dB
+     - 1.6e-2, 6.3e-3, 4.8e-4
+     - 3.7e-2, 1.6e-2, 3.1e-3
+   * - 2/3
+     - 2.5, 3.0, 3.5 dB
+     - 1.1e-2, 2.8e-3, 1.8e-4
+     - 2.0e-2, 8.0e-3, 1.0e-3
+   * - 3/4
+     - 3.0, 3.5, 4.0 dB
+     - 1.0e-2, 4.5e-3, 4.4e-4
+     - 1.9e-2, 7.2e-3, 9.4e-4
+   * - 5/6
+     - 3.5, 4.0, 4.5 dB
+     - 2.0e-2, 6.0e-3, 1.6e-3
+     - 2.4e-2, 7.4e-3, 1.7e-3
 
 The following results were measured.
 
@@ -720,6 +767,10 @@ The following results were measured.
      - 3 cycles, asserted at most 3
      - 3
      - ``vit_kill_*``
+   * - Bit-error rate against a floating-point decoder
+     - within 0.5 dB at all 12 points
+     - 0.5 dB
+     - ``make vit-ber``
    * - ak_vit alone at the slow corner, 2.78 ns
      - met, worst slack 22 ps by the synthesis estimate, 59,037 cells
      - 0 ps

@@ -2,8 +2,8 @@
 // ak_tb_monitor.svh : trace and gain word monitors
 // =============================================================================
 
-// In one cycle the scoreboard gets the completion, the first cycle of an
-// abort, the retire record and the restart of an abort, in that order.
+// In one cycle the scoreboard gets the completion, the retire record, the
+// first cycle of an abort and the restart of an abort, in that order.
 class ak_retire_monitor;
 
   virtual ak_trace_if vif;
@@ -105,16 +105,17 @@ class ak_retire_monitor;
 
       // A job that completes at once (an undefined op code) can be written
       // to its slot in the cycle in which its issue shows in the retire
-      // trace, so that issue goes first
+      // trace, so that issue goes first. A record shows the cycle after its
+      // instruction retired, so it also goes ahead of an abort that starts
+      // in the cycle of the record.
       if (issue_goes_first(rec, cpl)) begin
         pass_retire(rec);
         pass_completion(cpl);
-        pass_abort(abt);
       end else begin
         pass_completion(cpl);
-        pass_abort(abt);
         pass_retire(rec);
       end
+      pass_abort(abt);
 
       if (abt.restart_valid === 1'b1) begin
         for (int g = 0; g < NUM_GROUP; g++) begin

@@ -603,7 +603,7 @@ class ak_tb_test_list;
       "reg_random":        begin reg_random = new(env); return reg_random; end
       "vit_decode":        begin vit_decode = new(env); return vit_decode; end
       "vit_false_detect":  begin vit_false_detect = new(env); return vit_false_detect; end
-      default:             return null;
+      default:             return ak_tb_top_tests::create(name, env);
     endcase
   endfunction
 

@@ -67,9 +67,9 @@ The following table lists the findings on the architecture.
      - high
      - Each job names a result slot of its context. Completions reach the
        slots through an arbiter, one per cycle.
-     - ``top_fft_back_to_back_amber``. Two units completing for one context
-       in one cycle is not run at the top level, because only one execution
-       unit is built.
+     - ``top_fft_back_to_back_amber``, ``top_dr04_same_cycle_completions``
+       (two units completing for one context in one cycle, records written
+       in unit-number order)
    * - DR-05
      - An FFT alternates between two banks, but with directional ports and a
        connection fixed for the job, stage 2 cannot read the bank that stage
@@ -120,8 +120,10 @@ The following table lists the findings on the architecture.
      - The deadline is disarmed in the first cycle and the capture channel
        re-armed in the last. Abort requests carry the group epoch, and stale
        or duplicate requests are ignored.
-     - ``top_dr09_false_detect_held`` (software trigger as the false detect).
-       The DMA error part has no test, because the DMA unit is not built.
+     - ``top_dr09_false_detect_held`` (software trigger as the false detect),
+       ``top_dma_dr09_false_detect_error`` (DECERR on all eight reads during a
+       false detect with a held real trigger, the packet received with its
+       deadline armed and the group aborted once), ``dma_error_first_seed_amber``
    * - DR-10
      - ``i_rst_n`` asserts with a write burst half sent and reads
        outstanding. The subordinate takes later beats as the old burst's tail
@@ -130,10 +132,9 @@ The following table lists the findings on the architecture.
      - ``i_rst_n`` also resets the AXI interface, so the subordinate is reset
        with the block. A DMA stop control and idle status let software
        quiesce before a reset of the block alone.
-     - ``tb_reset_mid_traffic_amber``, ``tb_reset_mid_traffic_basalt`` and
-       ``tb_axi_idle`` cover reset with the AXI ports idle. Reset with bursts
-       in flight and the quiesce sequence have no test, because the DMA unit
-       is not built.
+     - ``tb_reset_mid_traffic_amber``, ``tb_reset_mid_traffic_basalt``,
+       ``tb_axi_idle``, ``top_dma_reset_quiesce_amber``,
+       ``dma_reset_mid_traffic_seed_*``, ``dma_quiesce_reset_seed_*``
    * - DR-11
      - Group g has eight 16-beat reads in flight when it is aborted. The
        entries stay busy for over 128 cycles, which breaks the 64-cycle
@@ -142,7 +143,7 @@ The following table lists the findings on the architecture.
      - Orphaned entries are freed at once and owed beats are discarded by a
        per-ID count. ARID is the context, and each beat goes to its own
        descriptor's bank.
-     - No test, because the DMA unit is not built.
+     - ``top_dma_dr11_abort_eight_reads``, ``dma_abort_inflight_seed_*``
    * - DR-12
      - Context A divides and yields. Context B's first instruction is a
        divide, which waits about 30 cycles in EX and stalls every context,
@@ -183,10 +184,12 @@ review, numbered on from section 2.
        longer than one job loses its path metrics and survivors when the
        other stream's job runs in between.
      - high
-     - Not built. The specification rule marks Viterbi jobs first, continue
-       and last, and saves the path metrics and the unfinished survivors to a
-       bank owned by the task, restoring them at the next job.
-     - No test, because the Viterbi unit is not built.
+     - Viterbi jobs are marked first, continue and last. A job that is not
+       last saves its path metrics and unfinished survivors in a 124-word
+       state area of its output bank, and the next job restores them
+       (ak_vit.rst section 6).
+     - ``vit_chain_seed_*``, ``vit_false_detect_seed_*``,
+       ``vit_top_decode_*``, ``vit_top_false_detect_*``
    * - DR-14
      - g owns bank 5 and runs J1 on it, then gives bank 5 to h behind J1. h
        issues J2 on bank 5, and g is aborted. Returning g's banks at once
@@ -212,10 +215,10 @@ review, numbered on from section 2.
        response owed to it arrives after the restarted task has issued a
        write on the same ID and completes the new write early.
      - high
-     - Not built. The specification rule keeps a per-ID count of write
-       responses owed to aborted bursts, discards that many before matching
-       new entries, and stalls new writes on the ID while the count is full.
-     - No test, because the DMA unit is not built.
+     - A per-ID count of write responses owed to aborted bursts discards
+       that many before any response is matched to a new entry, and new
+       writes on the ID wait while the count is full (ak_dma.rst).
+     - ``top_dma_dr16_late_write_response``, ``dma_late_response_seed_amber``
    * - DR-17
      - The earliest-deadline task yields to let background work run. The
        yield always gives the controller away, so the urgent task waits for

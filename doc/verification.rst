@@ -119,6 +119,41 @@ them. Unit documents describe the individual tests.
      - ``top.list``, ``tb.list``, ``top_smoke.list``
      - Receive programs end to end, the design review cases, reset outputs
        and reset in mid-traffic, APB random traffic, firmware random pairs
+   * - Second MAC cluster and ALU cluster
+     - ``calu.list``
+     - Every ALU operation bit-exact against a NumPy implementation of
+       ak_calu.rst, refused configurations, kill and its acknowledge bound,
+       reset in a job, bounds faults, beat rate, NCO phase carried across a
+       split job, error bounds; job tables on the three clusters and two
+       units completing for one context in one cycle at the top level
+       against the reference model
+   * - Viterbi decoder
+     - ``vit.list``
+     - Whole and chained blocks against a model written from ak_vit.rst and
+       the reference model, all-maximum inputs across metric wraps, every
+       refused configuration, kills in decode, restore and save, reset in a
+       job, random start state, backpressure, the 1,000-cycle job, a quick
+       bit-error-rate check, the false detect aborted while the narrowband
+       task holds the decoder, firmware decode at the top level
+   * - Bit accelerator
+     - ``bit.list``
+     - Every operation against a bit-serial reference checked against zlib,
+       NumPy and SciPy, and against the reference model, random jobs with
+       port stalls, refused configurations, kills, reset in a job, bounds
+       faults, the 450-cycle budget in the unit and at the top level,
+       deinterleaver rate over 26 shapes
+   * - DMA
+     - ``dma.list``
+     - Random descriptors in eight contexts with AXI backpressure, latency,
+       interleaving, error responses and bounds faults, refused
+       configurations, kills at every cycle of a descriptor, abort with eight
+       reads in flight, late write responses, reset in mid-traffic and the
+       quiesce sequence, grant rank, rate, cross-check against the reference
+       model, and the DMA design review cases at the top level
+   * - Workload
+     - ``workload.list``
+     - Framings and reference receivers, receive programs built and run on
+       the reference model for short seeds
    * - Formal repeats
      - ``formal.list``
      - The proof properties as concurrent assertions in random simulation
@@ -147,8 +182,14 @@ measures it.
      - ``cmac_fft_sqnr``, ``make sqnr``
    * - Combined workload with zero deadline misses on 200 fixed seeds
      - 0 misses
-     - no test; the Viterbi, bit, ALU, second MAC and DMA units are not
-       built
+     - ``make workload`` (reference model with estimated job timing, see
+       the known issues); not yet run on the design for 200 seeds
+   * - Viterbi job of 900 bits at rate 3/4, save and restore included
+     - 1,000 cycles
+     - ``vit_throughput``, ``vit_top_decode_amber``
+   * - Deinterleave 1,200 LLRs, descramble and CRC 900 bits
+     - 450 cycles
+     - ``bit_budget``, ``bit_budget_unit_amber``
 
 3.3 Protocol counterexamples
 ----------------------------
@@ -433,9 +474,22 @@ after contract assertions were added (leave records carry no wait mask
 outside WAIT and RETRY in ak_ctl, and window answers come only to an open
 request in ak_cfg). Mutant m18 widens a cast whose extra bits are truncated
 away, and eqy proves the changed statement equal to the original
-(``dv/mutants/equiv/m18.eqy``). All 30 rows run in ``make test`` through
-``dv/tests/lists/mutants.list``: 29 killed and one proved equivalent. No row
-is waived.
+(``dv/mutants/equiv/m18.eqy``). All 30 rows ran in ``make test`` through
+``dv/tests/lists/mutants.list``: 29 killed and one proved equivalent.
+
+Each unit built later added its own rows with the same script, numbered on
+from the last row, and its rows joined CI in the landing where its own tests
+first passed. Rows m31 to m34 (ak_bit) are killed by ``bit_random_amber`` and
+``bit_refuse_amber``. Rows m35 to m37 (ak_calu) are killed by
+``calu_suite_seed_amber``, and m38 widens a cast whose extra bits are dropped
+and is proved equivalent by eqy (``dv/mutants/equiv/m38.eqy``). Rows m40 and
+m41 (ak_vit) are killed, m42 is proved equivalent by eqy
+(``dv/mutants/equiv/m42.eqy``), and m39 survives every ak_vit test because
+both arms of its multiplexer hold the same value wherever it is read. It is
+waived without a proof, the first of the two waivers allowed. Rows m43 to m46
+(ak_dma) are killed by ``dma_kills_seed_birch``. Rows m05 and m11 had their
+lines rewritten by design fixes and were restored in place, so every row of
+the table applies.
 
 6 Known issues
 ==============

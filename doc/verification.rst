@@ -342,7 +342,36 @@ and the single-carrier preamble every 52, and the detector's delay is at
 most 32 samples, so neither framing has a preamble that the detector can
 match.
 
-3.5 Invariant monitors
+3.5 Fixes of the built units
+----------------------------
+
+The following table gives the test of each fix entered in the design review
+table after the first landing. Each test fails on the design before its fix.
+
+.. list-table:: Fixes and their tests
+   :header-rows: 1
+
+   * - Finding
+     - Tests
+   * - DR-18, several groups aborted at once
+     - ``sched_abort_all_groups_seed_amber``, ``sched_abort_all_groups_seed_birch``,
+       ``top_abort_all_groups``
+   * - DR-19, kill acknowledge bounds
+     - ``a_kill_ack_bound`` in every unit and ak_mem, ``a_kill_bound`` and
+       ``a_release_bound`` in ak_sched_abort (active in every test), formal
+       ``abort_bound`` and ``sched_abort``
+   * - DR-20, a refused job does not hold its unit
+     - ``cmac_bad_config_seed_amber``, ``top_bad_job_other_stream``, and the
+       refused-configuration tests of each new unit
+   * - DR-21, owed return after a converted give
+     - ``top_owed_return_after_convert``, ``make model``, ``fv_mem_sva_*``
+   * - DR-22, noise floor held during a packet
+     - ``dfe_nf_during_packet``, ``tb_dfe_detect_nf_hold``
+   * - DR-23, leaving reset from any start state
+     - ``top_reset_init_ones``, ``top_reset_init_zeros``,
+       ``top_reset_init_random_amber``
+
+3.6 Invariant monitors
 ----------------------
 
 The invariants of the requirements are checked in every top-level test.

@@ -1,0 +1,147 @@
+/* =============================================================================
+ * wl_fw.h : receive-program job helpers and shared layout
+ * ============================================================================= */
+
+#ifndef WL_FW_H
+#define WL_FW_H
+
+#include <stdint.h>
+
+#include "ak_fw.h"
+
+/* ============================================================================
+ * Groups, contexts and banks
+ * ============================================================================ */
+
+#define WL_GROUP_OFDM     1u
+#define WL_GROUP_NB       2u
+#define WL_CTX_OFDM       0u
+#define WL_CTX_NB         4u
+
+#define WL_CHAN_OFDM      0u
+#define WL_CHAN_NB        1u
+
+/* Rings 0 to 3 belong to channel 0 (ports 0 to 3), ring 4 to channel 1 */
+#define WL_RING(a)        (a)
+#define WL_RING_NB        4u
+
+/* OFDM work banks: FFT input and work per cluster, channel, combining,
+ * LLRs, bits and constant tables */
+#define WL_B_FFT0         5u
+#define WL_B_WORK0        6u
+#define WL_B_FFT1         7u
+#define WL_B_WORK1        8u
+#define WL_B_CHAN         9u
+#define WL_B_COMB         10u
+#define WL_B_LLR          11u
+#define WL_B_BITS         12u
+#define WL_B_TABLE        13u
+
+/* Narrowband work banks */
+#define WL_B_NB_SYM       14u
+#define WL_B_NB_BITS      15u
+
+/* System memory for received payloads, one area a stream */
+#define WL_SYS_OFDM       0x40000000u
+#define WL_SYS_NB         0x40100000u
+#define WL_SYS_SLOT       0x2000u
+
+/* ============================================================================
+ * Job operations
+ * ============================================================================ */
+
+/* CMAC operations and parameter word 0 (ak_cmac unit document, 5.1) */
+#define CMAC_FFT          1
+#define CMAC_DOT          2
+#define CMAC_CORR         3
+#define CMAC_VMUL         4
+#define CMAC_FFT_256_SCAN (0x2u | 0x8u)
+#define CMAC_SHIFT(k)     ((k) & 0x1Fu)
+#define CMAC_CONJ         (1u << 5)
+
+/* CALU, VIT, BIT and DMA operation codes and parameter words follow no unit
+ * document yet, because none has been published. Every use goes through the
+ * helpers below, so that only this block changes when the documents land. */
+#define CALU_COPY         1
+#define CALU_ADD          2
+#define CALU_MAG2         4
+#define CALU_MAXIDX       5
+#define CALU_ROTATE       6
+#define CALU_DEMAP        8
+#define VIT_DECODE        1
+#define BIT_DEINT         1
+#define BIT_DESCRAMBLE    2
+#define BIT_CRC           3
+#define BIT_PACK          4
+#define DMA_WRITE         1
+
+#define VIT_FIRST         (1u << 0)
+#define VIT_LAST          (1u << 1)
+#define VIT_TERMINATED    (1u << 2)
+#define VIT_POLY_133_171  (0x5Bu | (0x79u << 8))
+#define VIT_PUNCT_12      0x0u
+#define VIT_PUNCT_23      0x1u
+#define VIT_PUNCT_34      0x2u
+
+#define CRC_8             0x07u
+#define CRC_16            0x1021u
+#define CRC_32            0x04C11DB7u
+
+/* ============================================================================
+ * Descriptors and issue
+ * ============================================================================ */
+
+static inline uint32_t wl_w0(uint32_t base, uint32_t step, uint32_t count)
+{
+  return AK_DESC_W0(base, step, count);
+}
+
+static inline uint32_t wl_lin(uint32_t bank, uint32_t dir)
+{
+  return AK_DESC_W1(0u, 1023u, bank, AK_AM_LINEAR, dir);
+}
+
+static inline uint32_t wl_circ(uint32_t bank)
+{
+  return AK_DESC_W1(0u, 1023u, bank, AK_AM_CIRC, AK_DIR_READ);
+}
+
+/* Wait for every job of the named units, then return slot 0's status */
+static inline uint32_t wl_finish(uint32_t units)
+{
+  ak_vwait(units);
+  return AK_VRES(0, 0, 0);
+}
+
+static inline int32_t wl_res0(void) { return (int32_t)AK_VRES(0, 1, 0); }
+static inline int32_t wl_res1(void) { return (int32_t)AK_VRES(0, 2, 1); }
+
+/* ============================================================================
+ * Shared helpers (wl_common.c)
+ * ============================================================================ */
+
+int32_t  wl_atan2(int32_t y, int32_t x);          /* angle, 2^32 a turn */
+uint32_t wl_ring_wait(uint32_t chan, uint32_t first, uint32_t count, uint32_t event);
+void     wl_ring_give_back(uint32_t first_bank, uint32_t banks);
+void     wl_dot(uint32_t unit, uint32_t a_bank, uint32_t a_base, uint32_t b_bank, uint32_t b_base,
+                uint32_t count, uint32_t circular, int32_t *re, int32_t *im);
+void     wl_rotate(uint32_t src_bank, uint32_t src_base, uint32_t dst_bank, uint32_t dst_base,
+                   uint32_t count, uint32_t step, uint32_t freq, uint32_t phase);
+void     wl_crc(uint32_t bank, uint32_t base, uint32_t bits, uint32_t poly, uint32_t width);
+void     wl_dma_out(uint32_t bank, uint32_t base, uint32_t bytes, uint32_t address);
+
+/* Packet records for the workload run, 24 a stream, four words each: trigger
+ * index, stage with rate and CRC verdict, length, cycles from detect */
+#define WL_RECORDS(stream) (0x11C00u + 0x180u * (stream))
+#define WL_RECORD_MAX      24u
+#define WL_STAGE_DETECT    1u
+#define WL_STAGE_SYNC      2u
+#define WL_STAGE_HEADER    3u
+#define WL_STAGE_DATA      4u
+#define WL_STAGE_DONE      5u
+#define WL_STAGE_REJECT    6u
+
+void wl_record(uint32_t stream, uint32_t index, uint32_t trig, uint32_t stage, uint32_t rate,
+               uint32_t length, uint32_t crc_ok, uint32_t start);
+
+#endif /* WL_FW_H */

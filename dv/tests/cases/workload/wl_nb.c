@@ -105,7 +105,9 @@ static void burst(void)
 
   /* offset from the preamble period */
   (void)wl_ring_wait(WL_CHAN_NB, from, 96u, AK_EV_WMARK1);
-  wl_dot(AK_UNIT_CMAC1, WL_RING_NB, from + PATTERN * SPS, WL_RING_NB, from, 80u, 1u, &re, &im);
+  wl_rotate(WL_RING_NB, from, WL_B_NB_SYM, S_ROT, 80u, 1u, 0u, 0u);
+  ak_vwait(1u << AK_UNIT_CALU);
+  wl_dot(AK_UNIT_CMAC1, WL_RING_NB, from + PATTERN * SPS, WL_B_NB_SYM, S_ROT, 80u, 1u, &re, &im);
   freq = (uint32_t)(-(wl_atan2(im, re) / (int32_t)(PATTERN * SPS)));
 
   /* sync word: correlation peak gives timing and phase */

@@ -95,6 +95,8 @@ static void build_tables(void)
   }
 }
 
+static uint32_t fft_bank(uint32_t antenna);
+
 /* ============================================================================
  * Per-antenna front: prefix removal, rotation and FFT
  * ============================================================================ */
@@ -331,11 +333,16 @@ static void packet(void)
 
   /* coarse offset over the short training, all antennas */
   (void)wl_ring_wait(WL_CHAN_OFDM, trig - COARSE_FROM, 192u, AK_EV_WMARK0);
+  /* A job may not name one bank twice, so the delayed operand is a copy */
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    wl_rotate(WL_RING(antenna), trig - COARSE_FROM, fft_bank(antenna), N * (antenna & 1u), 160u, 1u, 0u, 0u);
+  }
+  ak_vwait(1u << AK_UNIT_CALU);
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     int32_t part_re;
     int32_t part_im;
     wl_dot(antenna < 2u ? AK_UNIT_CMAC0 : AK_UNIT_CMAC1, WL_RING(antenna), trig - COARSE_FROM + SHORT_PERIOD,
-           WL_RING(antenna), trig - COARSE_FROM, 160u, 1u, &part_re, &part_im);
+           fft_bank(antenna), N * (antenna & 1u), 160u, 1u, &part_re, &part_im);
     re += part_re;
     im += part_im;
   }
@@ -361,9 +368,10 @@ static void packet(void)
 
   /* fine offset between the two long symbols of antenna 0, after the coarse one */
   (void)wl_ring_wait(WL_CHAN_OFDM, long_first, 2u * N, AK_EV_WMARK0);
-  wl_rotate(WL_RING(0), long_first, WL_B_WORK0, 0u, 2u * N, 1u, freq, 0u);
+  wl_rotate(WL_RING(0), long_first, WL_B_WORK0, 0u, N, 1u, freq, 0u);
+  wl_rotate(WL_RING(0), long_first + N, WL_B_WORK1, 0u, N, 1u, freq, freq * N);
   ak_vwait(1u << AK_UNIT_CALU);
-  wl_dot(AK_UNIT_CMAC0, WL_B_WORK0, N, WL_B_WORK0, 0u, N, 0u, &re, &im);
+  wl_dot(AK_UNIT_CMAC0, WL_B_WORK1, 0u, WL_B_WORK0, 0u, N, 0u, &re, &im);
   freq += (uint32_t)(-(wl_atan2(im, re) / (int32_t)N));
 
   estimate(long_first, freq);

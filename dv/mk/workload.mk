@@ -1,0 +1,45 @@
+# =============================================================================
+# workload.mk : receive programs and the combined workload runs
+# =============================================================================
+
+WL_SRC        := dv/tests/cases/workload
+WL_BUILD      := build/workload
+WL_PROGRAM    := $(WL_BUILD)/fw/wl_rx.elf
+WL_ENGINE     := $(WL_BUILD)/wl_model_run
+WL_SEEDS      ?= 0:200
+WL_JOBS       ?= 2
+WL_FW_SOURCES := dv/tests/cases/fw/crt0.S $(WL_SRC)/wl_main.c $(WL_SRC)/wl_common.c \
+                 $(WL_SRC)/wl_ofdm.c $(WL_SRC)/wl_nb.c
+WL_FW_FLAGS   := -march=rv32imc -mabi=ilp32 -Os -ffreestanding -fno-builtin -nostdlib \
+                 -nostartfiles -mno-relax -msmall-data-limit=0 -Wall -Wextra -Werror \
+                 -Idv/tests/cases/fw -I$(WL_SRC) -T dv/tests/cases/fw/ak_fw.ld
+
+.PHONY: workload workload-fw workload-engine workload-seed
+
+# Programs and engine are written under temporary names and renamed, because
+# CI runs several workload tests at once.
+$(WL_PROGRAM): $(WL_FW_SOURCES) $(WL_SRC)/wl_fw.h dv/tests/cases/fw/ak_isa.h dv/tests/cases/fw/ak_fw.h
+	@mkdir -p $(@D)
+	riscv64-unknown-elf-gcc $(WL_FW_FLAGS) -o $@.$$$$.tmp $(WL_FW_SOURCES) && mv -f $@.$$$$.tmp $@
+
+$(WL_ENGINE): dv/workload/wl_model_run.cpp $(wildcard dv/model/*.cpp dv/model/*.h)
+	@mkdir -p $(@D)
+	@dv/model/build.sh $(abspath build/model/libak_model.so)
+	g++ -std=c++17 -O2 -Wall -Wextra -Werror -Idv/model -o $@.$$$$.tmp $< \
+	  $(filter-out %/ak_model_main.o %/ak_model_test.o %/ak_model_replay.o,$(wildcard build/model/obj/*.o)) && \
+	  mv -f $@.$$$$.tmp $@
+
+workload-fw: $(WL_PROGRAM)
+
+workload-engine: $(WL_ENGINE)
+
+# Until the testbench has a workload test, the runs use the reference model
+# alone, with job times estimated from the unit documents.
+workload: $(WL_PROGRAM) $(WL_ENGINE)
+	@python3 dv/workload/wl_run.py --program $(WL_PROGRAM) --engine $(WL_ENGINE) \
+	  --seeds $(WL_SEEDS) --jobs $(WL_JOBS)
+
+# One seed or case file: make workload-seed WL_CASE=3
+workload-seed: $(WL_PROGRAM) $(WL_ENGINE)
+	@python3 dv/workload/wl_run.py --program $(WL_PROGRAM) --engine $(WL_ENGINE) \
+	  --seeds $(WL_CASE) --jobs 1

@@ -1,0 +1,323 @@
+// =============================================================================
+// wl_model_run.cpp : receive programs on the reference model alone
+// =============================================================================
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <fstream>
+#include <iterator>
+#include <string>
+#include <vector>
+
+#include "ak_model.h"
+
+namespace {
+
+// =============================================================================
+// Settings
+// =============================================================================
+
+constexpr int      kOfdmPorts      = 4;
+constexpr uint32_t kOfdmPeriod     = 9;
+constexpr uint32_t kNbPeriod       = 180;
+constexpr int      kGroupOfdm      = 1;
+constexpr int      kGroupNb        = 2;
+constexpr int      kCtxOfdm        = 0;
+constexpr int      kCtxNb          = 4;
+constexpr uint32_t kStackOfdm      = 0x11C00;
+constexpr uint32_t kStackNb        = 0x11800;
+constexpr uint32_t kDeadlineOfdm   = 20000;
+constexpr uint32_t kDeadlineNb     = 200000;
+constexpr uint32_t kDrainCycles    = 60000;
+
+// Job times are estimates from the unit documents and the architecture's
+// budget, because the model has no cycle timing of its own.
+uint32_t job_cycles(int unit, int op, uint32_t count) {
+  switch (unit) {
+    case 0:
+    case 1:
+      if (op == 1) return 416;
+      if (op == 3) return 64 * 26;
+      return count / 4 + 12;
+    case 2: return count / 4 + 12;
+    case 3: return count / 2 + 40;
+    case 4: return count + 12;
+    default: return count / 4 + 40;
+  }
+}
+
+// =============================================================================
+// Inputs
+// =============================================================================
+
+bool load_elf(const char *path, ak::Model &model) {
+  std::ifstream file(path, std::ios::binary);
+  if (!file) return false;
+  std::vector<uint8_t> image((std::istreambuf_iterator<char>(file)), std::istreambuf_iterator<char>());
+  auto u32 = [&](size_t at) { uint32_t v = 0; if (at + 4 <= image.size()) std::memcpy(&v, &image[at], 4); return v; };
+  auto u16 = [&](size_t at) { uint16_t v = 0; if (at + 2 <= image.size()) std::memcpy(&v, &image[at], 2); return v; };
+  if (image.size() < 52 || std::memcmp(image.data(), "\x7f" "ELF", 4) != 0) return false;
+  const uint32_t phoff = u32(28);
+  for (int i = 0; i < u16(44); ++i) {
+    const size_t ph = phoff + static_cast<size_t>(i) * u16(42);
+    if (u32(ph) != 1) continue;
+    const uint32_t offset = u32(ph + 4), paddr = u32(ph + 12), filesz = u32(ph + 16), memsz = u32(ph + 20);
+    for (uint32_t b = 0; b < memsz; ++b) model.write_byte(paddr + b, b < filesz ? image[offset + b] : 0);
+  }
+  return true;
+}
+
+struct Port {
+  std::vector<int> i_value;
+  std::vector<int> q_value;
+};
+
+bool load_port(const std::string &path, Port &port) {
+  std::ifstream file(path);
+  if (!file) return false;
+  std::string i_text, q_text;
+  while (file >> i_text >> q_text) {
+    int i_value = std::stoi(i_text, nullptr, 16), q_value = std::stoi(q_text, nullptr, 16);
+    port.i_value.push_back(i_value >= 2048 ? i_value - 4096 : i_value);
+    port.q_value.push_back(q_value >= 2048 ? q_value - 4096 : q_value);
+  }
+  return true;
+}
+
+// =============================================================================
+// Scheduling
+// =============================================================================
+
+// Pick order of the interface specification, section 5.2
+bool ranks_before(const ak::Model &model, int a, int b) {
+  const ak::Group &ga = model.group(model.context(a).group);
+  const ak::Group &gb = model.group(model.context(b).group);
+  if (ga.armed != gb.armed) return ga.armed;
+  if (ga.armed && ga.deadline != gb.deadline) {
+    const int32_t diff = static_cast<int32_t>(ga.deadline - gb.deadline);
+    if (diff != static_cast<int32_t>(0x80000000u)) return diff < 0;
+    return a < b;
+  }
+  if (ga.period != gb.period) return ga.period < gb.period;
+  if (ga.priority != gb.priority) return ga.priority > gb.priority;
+  return a < b;
+}
+
+int pick(const ak::Model &model, uint32_t spinning) {
+  int best = -1;
+  for (int c = 0; c < ak::kContexts; ++c) {
+    const int state = model.context(c).state;
+    if (state != ak::kReady && state != ak::kRunning && !(spinning >> c & 1)) continue;
+    if (best < 0 || ranks_before(model, c, best)) best = c;
+  }
+  return best;
+}
+
+struct PendingJob {
+  int      unit;
+  int      ctx;
+  int      slot;
+  int      op;
+  uint32_t count;
+  uint32_t issued;
+};
+
+
+}  // namespace
+
+// =============================================================================
+// Main
+// =============================================================================
+
+int main(int argc, char **argv) {
+  if (argc < 3) {
+    std::fprintf(stderr, "usage: %s PROGRAM.elf STIM_FOLDER [MAX_CYCLES]\n", argv[0]);
+    return 2;
+  }
+  const std::string folder = argv[2];
+
+  ak::Model model;
+  model.reset();
+  if (!load_elf(argv[1], model)) {
+    std::printf("FAIL cannot load %s\n", argv[1]);
+    return 1;
+  }
+  model.set_option("check_pick", 0);
+  model.set_option("units_built", 0x3F);
+
+  std::vector<Port> ports(5);
+  bool have_ofdm = true, have_nb = true;
+  for (int p = 0; p < kOfdmPorts; ++p) have_ofdm &= load_port(folder + "/port" + std::to_string(p) + ".txt", ports[p]);
+  have_nb = load_port(folder + "/port4.txt", ports[4]);
+  uint32_t length = 0;
+  if (have_ofdm) length = std::max<uint32_t>(length, ports[0].i_value.size() * kOfdmPeriod);
+  if (have_nb) length = std::max<uint32_t>(length, ports[4].i_value.size() * kNbPeriod);
+  const uint32_t max_cycles = argc > 3 ? std::strtoul(argv[3], nullptr, 0) : length + kDrainCycles;
+
+  // groups and contexts
+  const uint32_t reg_base = 0x20000;
+  model.set_time(0);
+  model.apb_write(reg_base + 0x400 + 0x20 * kGroupOfdm, kDeadlineOfdm, 0xF);
+  model.apb_write(reg_base + 0x404 + 0x20 * kGroupOfdm, 0x0 | (2 << 4), 0xF);
+  model.apb_write(reg_base + 0x400 + 0x20 * kGroupNb, kDeadlineNb, 0xF);
+  model.apb_write(reg_base + 0x404 + 0x20 * kGroupNb, 0x3 | (1 << 4), 0xF);
+  const int contexts[2] = {kCtxOfdm, kCtxNb};
+  const int groups[2] = {kGroupOfdm, kGroupNb};
+  const uint32_t stacks[2] = {kStackOfdm, kStackNb};
+  const uint32_t wakes[2] = {1u << ak::kEvDetect0, 1u << ak::kEvDetect1};
+  for (int k = 0; k < 2; ++k) {
+    if ((k == 0 && !have_ofdm) || (k == 1 && !have_nb)) continue;
+    const uint32_t base = reg_base + 0x100 + 0x40 * contexts[k];
+    model.apb_write(base + 0x10, groups[k], 0xF);
+    model.apb_write(base + 0x08, 0, 0xF);
+    model.apb_write(base + 0x0C, stacks[k], 0xF);
+    model.apb_write(base + 0x14, wakes[k], 0xF);
+    model.apb_write(base + 0x00, 1, 0xF);
+  }
+
+  std::deque<PendingJob> queue[ak::kUnits];
+  uint32_t unit_done[ak::kUnits] = {};
+  int running = -1;
+  uint32_t spinning = 0;
+  uint32_t misses[ak::kGroups] = {};
+  uint32_t aborts_sw[ak::kGroups] = {};
+  uint32_t instructions = 0;
+  std::string failure;
+
+  for (uint32_t now = 1; now < max_cycles && failure.empty(); ++now) {
+    model.set_time(now);
+
+    // samples
+    uint32_t valid = 0;
+    int i_value[5] = {}, q_value[5] = {};
+    if (have_ofdm && now % kOfdmPeriod == 0 && now / kOfdmPeriod < ports[0].i_value.size()) {
+      for (int p = 0; p < kOfdmPorts; ++p) {
+        valid |= 1u << p;
+        i_value[p] = ports[p].i_value[now / kOfdmPeriod];
+        q_value[p] = ports[p].q_value[now / kOfdmPeriod];
+      }
+    }
+    if (have_nb && now % kNbPeriod == 0 && now / kNbPeriod < ports[4].i_value.size()) {
+      valid |= 1u << 4;
+      i_value[4] = ports[4].i_value[now / kNbPeriod];
+      q_value[4] = ports[4].q_value[now / kNbPeriod];
+    }
+    if (valid) model.sample_cycle(valid, i_value, q_value);
+
+    // deadline watchdog
+    for (int g : groups) {
+      const ak::Group &group = model.group(g);
+      if (group.armed && static_cast<int32_t>(now - group.deadline) > 0) {
+        misses[g]++;
+        std::printf("MISS group %d at cycle %u, deadline %u\n", g, now, group.deadline);
+        model.abort_seen(g, ak::kCauseMiss);
+        model.abort_end(g);
+        if (running >= 0 && model.context(running).group == g) running = -1;
+      }
+    }
+
+    // job completions, one unit at a time in issue order
+    for (int u = 0; u < ak::kUnits; ++u) {
+      if (queue[u].empty()) continue;
+      PendingJob &job = queue[u].front();
+      const uint32_t begin = std::max(job.issued + 1, unit_done[u]);
+      if (now < begin + job_cycles(u, job.op, job.count)) continue;
+      const int verdict = model.complete(u, job.ctx, job.slot, 0, 0, 0);
+      const std::string error = model.error();
+      if (verdict == 2) {
+        failure = "unit " + std::to_string(u) + " op " + std::to_string(job.op) + " has no model (context " +
+                  std::to_string(job.ctx) + ")";
+      } else if (verdict == 1 && error.rfind("completion unit", 0) != 0) {
+        failure = "completion refused by the model: " + error;
+      }
+      unit_done[u] = now;
+      queue[u].pop_front();
+    }
+    if (!failure.empty()) break;
+
+    // controller: one instruction a cycle
+    if (running < 0 || model.context(running).state == ak::kWaiting) running = pick(model, spinning);
+    if (running < 0) continue;
+    const ak::Step probe = model.execute(running, false, nullptr);
+    if (probe.kind == ak::Step::kFaulted) {
+      char text[160];
+      std::snprintf(text, sizeof text, "context %d faults with cause %d at pc 0x%05x, value 0x%08x", running,
+                    probe.fault, probe.rec.pc, probe.fault_value);
+      failure = text;
+      break;
+    }
+    if (probe.kind == ak::Step::kRetry) {
+      ak::Context &c = model.context_mut(running);
+      if (probe.wait_mask || probe.wait_units) {
+        c.state = ak::kWaiting;
+        c.wait_mask = probe.wait_mask;
+        c.wait_units = probe.wait_units;
+        spinning &= ~(1u << running);
+      } else {
+        spinning |= 1u << running;
+      }
+      running = -1;
+      continue;
+    }
+    spinning &= ~(1u << running);
+    const int ctx = running;
+    const ak::Context before = model.context(ctx);
+    if (model.retire(ctx, probe.rec) != 0) {
+      failure = "model rejects its own step: " + model.error();
+      break;
+    }
+    instructions++;
+    if ((probe.rec.insn & 0x7F) == 0x7B) {
+      const int unit = (probe.rec.insn >> 12) & 7;
+      const uint32_t mask = (probe.rec.insn >> 15) & 0xF;
+      const int first = mask ? __builtin_ctz(mask) : 0;
+      const uint32_t count_field = before.desc[first][0] >> 21;
+      queue[unit].push_back({unit, ctx, static_cast<int>((probe.rec.insn >> 7) & 3),
+                             static_cast<int>(probe.rec.insn >> 25), count_field ? count_field : 1024, now});
+    }
+    if (probe.stop) {
+      const int g = before.group;
+      aborts_sw[g]++;
+      model.abort_seen(g, ak::kCauseSw);
+      model.abort_end(g);
+      running = -1;
+    } else if (probe.yield) {
+      running = -1;
+    }
+  }
+
+  // report
+  std::printf("cycles %u instructions %u\n", model.time(), instructions);
+  for (int g : groups) {
+    const ak::Group &group = model.group(g);
+    std::printf("group %d misses %u aborts %u software_aborts %u min_slack %d\n", g, misses[g], group.aborts,
+                aborts_sw[g], group.min_slack);
+  }
+  for (int c = 0; c < 2; ++c) {
+    const ak::Channel &chan = model.channel(c);
+    std::printf("channel %d state %d drop %u trig %u\n", c, chan.state, chan.drop, chan.trig);
+  }
+  for (int stream = 0; stream < 2; ++stream) {
+    for (uint32_t k = 0; k < 24; ++k) {
+      const uint32_t base = 0x11C00 + 0x180 * stream + 16 * k;
+      const uint32_t stage = model.read_word(base + 4);
+      if (!stage) continue;
+      std::printf("record %d %u trig %u stage %u rate %u crc %u length %u cycles %u\n", stream, k,
+                  model.read_word(base), stage & 0xFF, (stage >> 8) & 0xFF, (stage >> 16) & 1,
+                  model.read_word(base + 8), model.read_word(base + 12));
+    }
+  }
+  for (int c : contexts) {
+    const ak::Context &context = model.context(c);
+    std::printf("context %d state %d pc 0x%05x\n", c, context.state, context.pc);
+  }
+  if (!failure.empty()) {
+    std::printf("FAIL %s at cycle %u\n", failure.c_str(), model.time());
+    return 1;
+  }
+  std::printf("END\n");
+  return 0;
+}

@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+# =============================================================================
+# wl_run.py : combined workload seeds against the reference receivers
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import json
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+import wl_framing as fr
+import wl_rx as rx
+
+RECORD_RE = re.compile(r"record (\d) (\d+) trig (\d+) stage (\d+) rate (\d+) crc (\d) length (\d+) cycles (\d+)")
+GROUP_RE = re.compile(r"group (\d+) misses (\d+) aborts (\d+) software_aborts (\d+) min_slack (-?\d+)")
+STAGE_DONE = 5
+NO_SLACK = 2147483647
+
+
+def run_seed(case, out, program, engine):
+    """Stimulus, reference, one run, and the verdict lines of one seed."""
+    folder = Path(out) / case["name"]
+    truth = fr.build(case, folder)
+    expected = rx.receive_folder(folder)
+    (folder / "expected.json").write_text(json.dumps(expected, indent=1))
+
+    result = subprocess.run([engine, program, str(folder)], capture_output=True, text=True, timeout=900)
+    (folder / "run.log").write_text(result.stdout + result.stderr)
+    problems = []
+    misses = 0
+    slack = None
+    for line in result.stdout.splitlines():
+        match = GROUP_RE.match(line)
+        if match:
+            misses += int(match.group(2))
+            value = int(match.group(5))
+            if value != NO_SLACK:
+                slack = value if slack is None else min(slack, value)
+        if line.startswith("FAIL"):
+            problems.append(line[5:])
+    if result.returncode and not problems:
+        problems.append(f"run exited with {result.returncode}")
+    if "END" not in result.stdout.splitlines() and not problems:
+        problems.append("run ended without its report")
+
+    # every packet the reference delivers must be delivered, and no other
+    records = [m.groups() for m in map(RECORD_RE.match, result.stdout.splitlines()) if m]
+    for stream, key in ((0, "ofdm"), (1, "nb")):
+        if key not in expected:
+            continue
+        wanted = sum(1 for f in expected[key]["found"] if f.get("crc_ok"))
+        delivered = sum(1 for r in records if int(r[0]) == stream and int(r[3]) == STAGE_DONE and int(r[5]))
+        if delivered != wanted:
+            problems.append(f"{key}: {delivered} payloads delivered, reference delivers {wanted}")
+    if misses:
+        problems.append(f"{misses} deadline misses")
+    return case["name"], misses, slack, problems, len(truth.get("ofdm", {}).get("packets", []))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="combined workload runs")
+    parser.add_argument("--program", required=True, help="receive program ELF")
+    parser.add_argument("--engine", required=True, help="run command taking PROGRAM and a stimulus folder")
+    parser.add_argument("--out", default="build/workload/run")
+    parser.add_argument("--seeds", default="0:200", help="FIRST:END, or a case file")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+
+    if ":" in args.seeds:
+        first, end = (int(v) for v in args.seeds.split(":"))
+        cases = [fr.seed_case(n) for n in range(first, end)]
+    else:
+        cases = [fr.load_case(args.seeds)]
+
+    failed = 0
+    total_misses = 0
+    smallest = None
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_seed, case, args.out, args.program, args.engine) for case in cases]
+        for future in futures:
+            name, misses, slack, problems, packets = future.result()
+            total_misses += misses
+            if slack is not None:
+                smallest = slack if smallest is None else min(smallest, slack)
+            verdict = "FAIL" if problems else "PASS"
+            failed += bool(problems)
+            slack_text = "none" if slack is None else str(slack)
+            print(f"{verdict} {name}: {packets} packets, misses {misses}, smallest slack {slack_text}"
+                  + (f": {'; '.join(problems)}" if problems else ""))
+            sys.stdout.flush()
+    print(f"workload: {len(cases) - failed} of {len(cases)} seeds passed, {total_misses} deadline misses, "
+          f"smallest slack {'none' if smallest is None else smallest} cycles")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

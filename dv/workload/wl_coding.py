@@ -216,12 +216,29 @@ def deinterleave(values):
 # -----------------------------------------------------------------------------
 
 
+def axis_label(level, width):
+    """Label of an odd level (in units of d) on one axis, first bit first.
+
+    The first bit is the sign. Each further bit j is set when the fold
+    u_j = 2^(width - j) - |u_(j-1)|, starting from u_0 = level, is negative,
+    which gives a Gray labelling that a folding demapper decides directly."""
+    bits = [1 if level < 0 else 0]
+    fold = level
+    for j in range(1, width):
+        fold = (1 << (width - j)) - abs(fold)
+        bits.append(1 if fold < 0 else 0)
+    return bits
+
+
 def _axis_levels(width):
+    """Level (in units of d) of each label word, the first bit most significant."""
     per_axis = 1 << width
-    codes = np.arange(per_axis)
-    gray = codes ^ (codes >> 1)
     levels = np.empty(per_axis)
-    levels[gray] = 2 * codes - (per_axis - 1)   # level for each Gray code word
+    for level in range(-(per_axis - 1), per_axis, 2):
+        word = 0
+        for bit in axis_label(level, width):
+            word = (word << 1) | bit
+        levels[word] = level
     return levels
 
 
@@ -240,7 +257,7 @@ def qam_map(bits, bits_per_symbol):
     groups = bits.reshape(-1, 2, width)
     weights = 1 << np.arange(width - 1, -1, -1)
     words = (groups * weights).sum(axis=2)
-    levels = -_axis_levels(width)   # bit value 0 maps to the positive side
+    levels = _axis_levels(width)
     return (levels[words[:, 0]] + 1j * levels[words[:, 1]]) / qam_scale(bits_per_symbol)
 
 
@@ -251,7 +268,7 @@ def qam_demap(symbols, bits_per_symbol, weight):
     if bits_per_symbol == 1:
         return (4 * symbols.real * weight)[:, None].reshape(-1)
     width = bits_per_symbol // 2
-    levels = -_axis_levels(width)
+    levels = _axis_levels(width)
     codes = np.arange(1 << width)
     out = np.zeros((len(symbols), 2, width))
     for axis, values in enumerate((symbols.real, symbols.imag)):

@@ -50,7 +50,9 @@ RATES = {
 
 HEADER_INFO = 16
 HEADER_BITS = 100   # rate, length, CRC-16, tail and zero fill, coded at 1/2 in BPSK
-SERVICE_BITS = 16
+# The data field starts with a zero service word, whose first seven bits give
+# the descrambler its seed, so the payload and its CRC start on a word.
+SERVICE_BITS = 32
 TAIL_BITS = 6
 
 

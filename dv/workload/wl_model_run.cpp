@@ -32,6 +32,7 @@ constexpr uint32_t kStackNb        = 0x11800;
 constexpr uint32_t kDeadlineOfdm   = 20000;
 constexpr uint32_t kDeadlineNb     = 200000;
 constexpr uint32_t kDrainCycles    = 60000;
+constexpr uint32_t kStartCycles    = 40000;
 
 // Job times are estimates from the unit documents and the architecture's
 // budget, because the model has no cycle timing of its own.
@@ -123,7 +124,14 @@ struct PendingJob {
   int      op;
   uint32_t count;
   uint32_t issued;
+  uint32_t banks;
+  uint64_t seq;
+  bool     started;
+  uint32_t start;
 };
+
+// Stream ports of each unit, by descriptor slot (interface section 6.6)
+constexpr uint32_t kUnitSlots[ak::kUnits] = {0x7, 0x7, 0x7, 0x3, 0x7, 0x1};
 
 
 }  // namespace
@@ -155,7 +163,8 @@ int main(int argc, char **argv) {
   uint32_t length = 0;
   if (have_ofdm) length = std::max<uint32_t>(length, ports[0].i_value.size() * kOfdmPeriod);
   if (have_nb) length = std::max<uint32_t>(length, ports[4].i_value.size() * kNbPeriod);
-  const uint32_t max_cycles = argc > 3 ? std::strtoul(argv[3], nullptr, 0) : length + kDrainCycles;
+  const uint32_t max_cycles = argc > 3 ? std::strtoul(argv[3], nullptr, 0) : length + kDrainCycles + kStartCycles;
+  uint32_t stream_start = 0;
 
   // groups and contexts
   const uint32_t reg_base = 0x20000;
@@ -185,27 +194,73 @@ int main(int argc, char **argv) {
   uint32_t misses[ak::kGroups] = {};
   uint32_t aborts_sw[ak::kGroups] = {};
   uint32_t instructions = 0;
+  uint64_t sequence = 0;
+  const bool trace_channels = std::getenv("WL_TRACE") != nullptr;
+  int last_state[2] = {-1, -1};
+  uint32_t last_fires[2] = {0, 0};
+
+  // Debug dumps: WL_DUMP="PC:HIT:BANK:FIRST:COUNT,..." prints bank words
+  // when the program reaches PC for the HIT-th time
+  struct Dump {
+    uint32_t pc, hit, bank, first, count, seen;
+  };
+  std::vector<Dump> dumps;
+  if (const char *text = std::getenv("WL_DUMP")) {
+    std::string list = text;
+    size_t at = 0;
+    while (at < list.size()) {
+      size_t end = list.find(',', at);
+      if (end == std::string::npos) end = list.size();
+      Dump dump{};
+      if (std::sscanf(list.substr(at, end - at).c_str(), "%x:%u:%u:%u:%u", &dump.pc, &dump.hit, &dump.bank,
+                      &dump.first, &dump.count) == 5) {
+        dumps.push_back(dump);
+      }
+      at = end + 1;
+    }
+  }
   std::string failure;
 
   for (uint32_t now = 1; now < max_cycles && failure.empty(); ++now) {
     model.set_time(now);
 
-    // samples
-    uint32_t valid = 0;
-    int i_value[5] = {}, q_value[5] = {};
-    if (have_ofdm && now % kOfdmPeriod == 0 && now / kOfdmPeriod < ports[0].i_value.size()) {
-      for (int p = 0; p < kOfdmPorts; ++p) {
-        valid |= 1u << p;
-        i_value[p] = ports[p].i_value[now / kOfdmPeriod];
-        q_value[p] = ports[p].q_value[now / kOfdmPeriod];
+    // samples, from the first cycle in which every channel in use is armed,
+    // as a radio would start after the receive programs
+    if (!stream_start) {
+      const bool ofdm_ready = !have_ofdm || model.channel(0).state == ak::kChanArmed;
+      const bool nb_ready = !have_nb || model.channel(1).state == ak::kChanArmed;
+      if (ofdm_ready && nb_ready) {
+        stream_start = now;
+        std::printf("stream starts at cycle %u\n", now);
       }
     }
-    if (have_nb && now % kNbPeriod == 0 && now / kNbPeriod < ports[4].i_value.size()) {
+    uint32_t valid = 0;
+    int i_value[5] = {}, q_value[5] = {};
+    const uint32_t elapsed = stream_start ? now - stream_start : 0;
+    if (stream_start && have_ofdm && elapsed % kOfdmPeriod == 0 && elapsed / kOfdmPeriod < ports[0].i_value.size()) {
+      for (int p = 0; p < kOfdmPorts; ++p) {
+        valid |= 1u << p;
+        i_value[p] = ports[p].i_value[elapsed / kOfdmPeriod];
+        q_value[p] = ports[p].q_value[elapsed / kOfdmPeriod];
+      }
+    }
+    if (stream_start && have_nb && elapsed % kNbPeriod == 0 && elapsed / kNbPeriod < ports[4].i_value.size()) {
       valid |= 1u << 4;
-      i_value[4] = ports[4].i_value[now / kNbPeriod];
-      q_value[4] = ports[4].q_value[now / kNbPeriod];
+      i_value[4] = ports[4].i_value[elapsed / kNbPeriod];
+      q_value[4] = ports[4].q_value[elapsed / kNbPeriod];
     }
     if (valid) model.sample_cycle(valid, i_value, q_value);
+    if (trace_channels) {
+      for (int c = 0; c < 2; ++c) {
+        const ak::Channel &chan = model.channel(c);
+        if (chan.state != last_state[c] || chan.fires != last_fires[c]) {
+          std::printf("cycle %u channel %d state %d fires %u wr %u trig %u fill %u\n", now, c, chan.state,
+                      chan.fires, chan.wr, chan.trig, chan.fill);
+          last_state[c] = chan.state;
+          last_fires[c] = chan.fires;
+        }
+      }
+    }
 
     // deadline watchdog
     for (int g : groups) {
@@ -219,12 +274,23 @@ int main(int argc, char **argv) {
       }
     }
 
-    // job completions, one unit at a time in issue order
+    // job completions: a job starts when its unit is free and every earlier
+    // job on one of its banks has completed, as the bank tickets require
     for (int u = 0; u < ak::kUnits; ++u) {
       if (queue[u].empty()) continue;
       PendingJob &job = queue[u].front();
-      const uint32_t begin = std::max(job.issued + 1, unit_done[u]);
-      if (now < begin + job_cycles(u, job.op, job.count)) continue;
+      if (!job.started) {
+        bool blocked = now < unit_done[u] || now <= job.issued;
+        for (int v = 0; v < ak::kUnits && !blocked; ++v) {
+          for (const PendingJob &other : queue[v]) {
+            if (other.seq < job.seq && (other.banks & job.banks)) blocked = true;
+          }
+        }
+        if (blocked) continue;
+        job.started = true;
+        job.start = now;
+      }
+      if (now < job.start + job_cycles(u, job.op, job.count)) continue;
       const int verdict = model.complete(u, job.ctx, job.slot, 0, 0, 0);
       const std::string error = model.error();
       if (verdict == 2) {
@@ -233,7 +299,12 @@ int main(int argc, char **argv) {
       } else if (verdict == 1 && error.rfind("completion unit", 0) != 0) {
         failure = "completion refused by the model: " + error;
       }
-      unit_done[u] = now;
+      if (trace_channels) {
+        const ak::Slot &slot = model.context(job.ctx).slot[job.slot];
+        std::printf("cycle %u complete unit %d op %d ctx %d slot %d status %u results %08x %08x\n", now, u, job.op,
+                    job.ctx, job.slot, (slot.status >> 4) & 7, slot.result[0], slot.result[1]);
+      }
+      unit_done[u] = now + 1;
       queue[u].pop_front();
     }
     if (!failure.empty()) break;
@@ -241,6 +312,14 @@ int main(int argc, char **argv) {
     // controller: one instruction a cycle
     if (running < 0 || model.context(running).state == ak::kWaiting) running = pick(model, spinning);
     if (running < 0) continue;
+    for (Dump &dump : dumps) {
+      if (model.context(running).pc != dump.pc) continue;
+      ++dump.seen;
+      if (dump.hit && dump.seen != dump.hit) continue;
+      std::printf("dump %x %u ctx %d bank %u:", dump.pc, dump.seen, running, dump.bank);
+      for (uint32_t w = 0; w < dump.count; ++w) std::printf(" %08x", model.bank_word(dump.bank, dump.first + w));
+      std::printf("\n");
+    }
     const ak::Step probe = model.execute(running, false, nullptr);
     if (probe.kind == ak::Step::kFaulted) {
       char text[160];
@@ -275,8 +354,13 @@ int main(int argc, char **argv) {
       const uint32_t mask = (probe.rec.insn >> 15) & 0xF;
       const int first = mask ? __builtin_ctz(mask) : 0;
       const uint32_t count_field = before.desc[first][0] >> 21;
+      uint32_t banks = 0;
+      for (int d = 0; d < ak::kDescs; ++d) {
+        if ((mask >> d & 1) && (kUnitSlots[unit] >> d & 1)) banks |= 1u << ((before.desc[d][1] >> 20) & 0xF);
+      }
       queue[unit].push_back({unit, ctx, static_cast<int>((probe.rec.insn >> 7) & 3),
-                             static_cast<int>(probe.rec.insn >> 25), count_field ? count_field : 1024, now});
+                             static_cast<int>(probe.rec.insn >> 25), count_field ? count_field : 1024, now, banks,
+                             sequence++, false, 0});
     }
     if (probe.stop) {
       const int g = before.group;

@@ -24,7 +24,7 @@ int32_t wl_atan2(int32_t y, int32_t x)
   /* Fold into the right half plane, then scale down to keep the
    * CORDIC gain of about 1.65 inside 32 bits */
   if (x < 0) {
-    angle = (y >= 0) ? (int32_t)0x80000000u : (int32_t)0x80000000u;
+    angle = (int32_t)0x80000000u;
     x = -x;
     y = -y;
   }
@@ -69,29 +69,22 @@ uint32_t wl_ring_wait(uint32_t chan, uint32_t first, uint32_t count, uint32_t ev
   }
 }
 
-void wl_ring_give_back(uint32_t first_bank, uint32_t banks)
-{
-  uint32_t bank;
-
-  for (bank = first_bank; bank < first_bank + banks; bank++) {
-    ak_release(bank);
-  }
-}
-
 /* ============================================================================
  * Jobs used by both programs
  * ============================================================================ */
 
-void wl_dot(uint32_t unit, uint32_t a_bank, uint32_t a_base, uint32_t b_bank, uint32_t b_base,
-            uint32_t count, uint32_t circular, int32_t *re, int32_t *im)
+/* Correlation of the ring with itself at a delay. A job may not name one
+ * bank twice, so the earlier samples are first copied to copy_bank at 0. */
+void wl_dot_ring(uint32_t unit, uint32_t ring, uint32_t first, uint32_t delay, uint32_t copy_bank,
+                 uint32_t count, uint32_t shift, int32_t *re, int32_t *im)
 {
-  uint32_t a_w1 = circular ? wl_circ(a_bank) : wl_lin(a_bank, AK_DIR_READ);
-  uint32_t b_w1 = circular ? wl_circ(b_bank) : wl_lin(b_bank, AK_DIR_READ);
   uint32_t result;
 
-  AK_SETDESC(0, wl_w0(a_base & 1023u, 1u, count), a_w1);
-  AK_SETDESC(1, wl_w0(b_base & 1023u, 1u, count), b_w1);
-  AK_SETPARAM(0, CMAC_SHIFT(8) | CMAC_CONJ);
+  wl_rot_ring(ring, first, 1u, copy_bank, 0u, count, 0u, 0u, 0u);
+  ak_vwait(1u << AK_UNIT_CALU);
+  AK_SETDESC(0, wl_w0((first + delay) & 1023u, 1u, count), wl_ring(ring));
+  AK_SETDESC(1, wl_w0(0u, 0u, count), wl_lin(copy_bank, AK_DIR_READ));
+  AK_SETPARAM(0, CMAC_SHIFT(shift) | CMAC_CONJ);
   if (unit == AK_UNIT_CMAC0) {
     AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3);
   } else {
@@ -103,31 +96,71 @@ void wl_dot(uint32_t unit, uint32_t a_bank, uint32_t a_base, uint32_t b_bank, ui
   *im = (int16_t)(result >> 16);
 }
 
-void wl_rotate(uint32_t src_bank, uint32_t src_base, uint32_t dst_bank, uint32_t dst_base,
-               uint32_t count, uint32_t step, uint32_t freq, uint32_t phase)
+/* Rotation of ring samples first, first + step, ... by the NCO into a
+ * linear area; the caller waits */
+void wl_rot_ring(uint32_t ring, uint32_t first, uint32_t step, uint32_t dst_bank, uint32_t dst_base,
+                 uint32_t count, uint32_t freq, uint32_t phase, uint32_t slot)
 {
-  AK_SETDESC(0, wl_w0(src_base & 1023u, step, count),
-             AK_DESC_W1(0u, 1023u, src_bank, step == 1u ? AK_AM_CIRC : AK_AM_STRIDED, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(dst_base, 1u, count), wl_lin(dst_bank, AK_DIR_WRITE));
-  AK_SETPARAM(0, freq);
-  AK_SETPARAM(1, phase);
-  AK_ISSUE(AK_UNIT_CALU, CALU_ROTATE, 1, 5);
+  AK_SETDESC(0, wl_w0(first & 1023u, step, count), wl_ring(ring));
+  AK_SETDESC(2, wl_w0(dst_base, 0u, count), wl_lin(dst_bank, AK_DIR_WRITE));
+  AK_SETPARAM(1, freq);
+  AK_SETPARAM(2, phase);
+  if (slot == 0u) {
+    AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 0, 5);
+  } else {
+    AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5);
+  }
 }
 
-void wl_crc(uint32_t bank, uint32_t base, uint32_t bits, uint32_t poly, uint32_t width)
+/* CRC over bits of a bit stream, the received CRC following them with its
+ * highest coefficient first; returns the match flag */
+uint32_t wl_crc_check(uint32_t bank, uint32_t base, uint32_t bits, uint32_t width, uint32_t poly,
+                      uint32_t init, uint32_t xorout)
 {
-  AK_SETDESC(0, wl_w0(base, 1u, (bits + 31u) / 32u), wl_lin(bank, AK_DIR_READ));
-  AK_SETPARAM(0, poly);
-  AK_SETPARAM(1, (width & 0x3Fu) | (bits << 8));
+  AK_SETDESC(0, wl_w0(base, 0u, (bits + width + 31u) / 32u), wl_lin(bank, AK_DIR_READ));
+  AK_SETPARAM(0, bits | (width << 16) | BIT_CRC_REFIN | BIT_CRC_REFOUT);
+  AK_SETPARAM(1, poly);
+  AK_SETPARAM(2, init);
+  AK_SETPARAM(3, xorout);
   AK_ISSUE(AK_UNIT_BIT, BIT_CRC, 0, 1);
+  ak_vwait(1u << AK_UNIT_BIT);
+  return ((AK_VRES(0, 0, 0) >> 4) & 7u) == 0u && (AK_VRES(0, 2, 1) & 1u);
 }
 
-void wl_dma_out(uint32_t bank, uint32_t base, uint32_t bytes, uint32_t address)
+/* Bytes from a bank to system memory; returns the completion status */
+uint32_t wl_dma_out(uint32_t bank, uint32_t base, uint32_t bytes, uint32_t address)
 {
-  AK_SETDESC(0, wl_w0(base, 1u, (bytes + 3u) / 4u), wl_lin(bank, AK_DIR_READ));
+  AK_SETDESC(0, wl_w0(base, 0u, (bytes + 3u) / 4u), wl_lin(bank, AK_DIR_READ));
   AK_SETPARAM(0, address);
-  AK_SETPARAM(1, bytes);
-  AK_ISSUE(AK_UNIT_DMA, DMA_WRITE, 2, 1);
+  AK_ISSUE(AK_UNIT_DMA, DMA_MOVE, 2, 1);
+  ak_vwait(1u << AK_UNIT_DMA);
+  return (AK_VRES(2, 0, 1) >> 4) & 7u;
+}
+
+/* ============================================================================
+ * Magnitude and logarithm
+ * ============================================================================ */
+
+uint32_t wl_magnitude(int32_t re, int32_t im)
+{
+  uint32_t a = (uint32_t)(re < 0 ? -re : re);
+  uint32_t b = (uint32_t)(im < 0 ? -im : im);
+  uint32_t large = a > b ? a : b;
+  uint32_t small = a > b ? b : a;
+
+  /* max + 3/8 min, within 7 % */
+  return large + ((3u * small) >> 3);
+}
+
+uint32_t wl_log2(uint32_t value)
+{
+  uint32_t bits = 0;
+
+  while (value > 1u) {
+    value >>= 1;
+    bits++;
+  }
+  return bits;
 }
 
 /* ============================================================================

@@ -26,7 +26,7 @@
 #define WL_RING_NB        4u
 
 /* OFDM work banks: FFT input and work per cluster, channel, combining,
- * LLRs, bits and constant tables */
+ * LLRs, and tables with the packet's bits */
 #define WL_B_FFT0         5u
 #define WL_B_WORK0        6u
 #define WL_B_FFT1         7u
@@ -34,12 +34,12 @@
 #define WL_B_CHAN         9u
 #define WL_B_COMB         10u
 #define WL_B_LLR          11u
-#define WL_B_BITS         12u
 #define WL_B_TABLE        13u
 
-/* Narrowband work banks */
+/* Narrowband work banks: symbols, LLRs and bits, sync correlation */
 #define WL_B_NB_SYM       14u
 #define WL_B_NB_BITS      15u
+#define WL_B_NB_CORR      12u
 
 /* System memory for received payloads, one area a stream */
 #define WL_SYS_OFDM       0x40000000u
@@ -59,33 +59,44 @@
 #define CMAC_SHIFT(k)     ((k) & 0x1Fu)
 #define CMAC_CONJ         (1u << 5)
 
-/* CALU, VIT, BIT and DMA operation codes and parameter words follow no unit
- * document yet, because none has been published. Every use goes through the
- * helpers below, so that only this block changes when the documents land. */
-#define CALU_COPY         1
-#define CALU_ADD          2
+/* CALU operations and parameters (ak_calu unit document, 5) */
+#define CALU_ADD          1
+#define CALU_SUB          2
+#define CALU_COPY         3
 #define CALU_MAG2         4
-#define CALU_MAXIDX       5
-#define CALU_ROTATE       6
+#define CALU_MAX          5
+#define CALU_ROT          6
+#define CALU_CORDIC       7
 #define CALU_DEMAP        8
+#define CALU_K(k)         (((k) & 0x1Fu) << 8)
+#define CALU_WEIGHT       (1u << 3)
+#define CALU_MOD_BPSK     0u
+#define CALU_MOD_QPSK     1u
+#define CALU_MOD_QAM16    2u
+#define CALU_MOD_QAM64    3u
+
+/* VIT DECODE parameters (ak_vit unit document, 4.2) */
 #define VIT_DECODE        1
-#define BIT_DEINT         1
-#define BIT_DESCRAMBLE    2
-#define BIT_CRC           3
-#define BIT_PACK          4
-#define DMA_WRITE         1
-
-#define VIT_FIRST         (1u << 0)
-#define VIT_LAST          (1u << 1)
-#define VIT_TERMINATED    (1u << 2)
 #define VIT_POLY_133_171  (0x5Bu | (0x79u << 8))
-#define VIT_PUNCT_12      0x0u
-#define VIT_PUNCT_23      0x1u
-#define VIT_PUNCT_34      0x2u
+#define VIT_FIRST         (1u << 16)
+#define VIT_LAST          (1u << 17)
+#define VIT_CONT          (1u << 18)
+#define VIT_TRUNC         (1u << 19)
+#define VIT_PUNCT_12      (0x01u | (0x01u << 8) | (0u << 16))
+#define VIT_PUNCT_23      (0x03u | (0x01u << 8) | (1u << 16))
+#define VIT_PUNCT_34      (0x03u | (0x05u << 8) | (2u << 16))
 
-#define CRC_8             0x07u
-#define CRC_16            0x1021u
-#define CRC_32            0x04C11DB7u
+/* BIT operations and parameters (ak_bit unit document, 4) */
+#define BIT_DEINT_RC      1
+#define BIT_DESCRAMBLE    3
+#define BIT_CRC           4
+#define BIT_RECOVER       (1u << 16)
+#define BIT_POLY_X7_X4    0x48u
+#define BIT_CRC_REFIN     (1u << 22)
+#define BIT_CRC_REFOUT    (1u << 23)
+
+/* DMA MOVE (ak_dma unit document, 3.1) */
+#define DMA_MOVE          0
 
 /* ============================================================================
  * Descriptors and issue
@@ -101,34 +112,30 @@ static inline uint32_t wl_lin(uint32_t bank, uint32_t dir)
   return AK_DESC_W1(0u, 1023u, bank, AK_AM_LINEAR, dir);
 }
 
-static inline uint32_t wl_circ(uint32_t bank)
+/* Read the ring at any index: circular over the whole bank */
+static inline uint32_t wl_ring(uint32_t bank)
 {
   return AK_DESC_W1(0u, 1023u, bank, AK_AM_CIRC, AK_DIR_READ);
 }
 
-/* Wait for every job of the named units, then return slot 0's status */
-static inline uint32_t wl_finish(uint32_t units)
-{
-  ak_vwait(units);
-  return AK_VRES(0, 0, 0);
-}
-
-static inline int32_t wl_res0(void) { return (int32_t)AK_VRES(0, 1, 0); }
-static inline int32_t wl_res1(void) { return (int32_t)AK_VRES(0, 2, 1); }
+/* Result word w (0 or 1) of a slot */
+#define WL_RES(slot, w)   ((int32_t)AK_VRES(slot, (w) + 1, 0))
 
 /* ============================================================================
  * Shared helpers (wl_common.c)
  * ============================================================================ */
 
 int32_t  wl_atan2(int32_t y, int32_t x);          /* angle, 2^32 a turn */
+uint32_t wl_magnitude(int32_t re, int32_t im);
+uint32_t wl_log2(uint32_t value);
 uint32_t wl_ring_wait(uint32_t chan, uint32_t first, uint32_t count, uint32_t event);
-void     wl_ring_give_back(uint32_t first_bank, uint32_t banks);
-void     wl_dot(uint32_t unit, uint32_t a_bank, uint32_t a_base, uint32_t b_bank, uint32_t b_base,
-                uint32_t count, uint32_t circular, int32_t *re, int32_t *im);
-void     wl_rotate(uint32_t src_bank, uint32_t src_base, uint32_t dst_bank, uint32_t dst_base,
-                   uint32_t count, uint32_t step, uint32_t freq, uint32_t phase);
-void     wl_crc(uint32_t bank, uint32_t base, uint32_t bits, uint32_t poly, uint32_t width);
-void     wl_dma_out(uint32_t bank, uint32_t base, uint32_t bytes, uint32_t address);
+void     wl_dot_ring(uint32_t unit, uint32_t ring, uint32_t first, uint32_t delay, uint32_t copy_bank,
+                     uint32_t count, uint32_t shift, int32_t *re, int32_t *im);
+void     wl_rot_ring(uint32_t ring, uint32_t first, uint32_t step, uint32_t dst_bank, uint32_t dst_base,
+                     uint32_t count, uint32_t freq, uint32_t phase, uint32_t slot);
+uint32_t wl_crc_check(uint32_t bank, uint32_t base, uint32_t bits, uint32_t width, uint32_t poly,
+                      uint32_t init, uint32_t xorout);
+uint32_t wl_dma_out(uint32_t bank, uint32_t base, uint32_t bytes, uint32_t address);
 
 /* Packet records for the workload run, 24 a stream, four words each: trigger
  * index, stage with rate and CRC verdict, length, cycles from detect */

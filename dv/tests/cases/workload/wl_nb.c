@@ -7,27 +7,29 @@
 #include "wl_fw.h"
 
 #define SPS              2u
-#define PATTERN          8u
-#define PREAMBLE         (PATTERN * 8u * SPS)   /* samples */
+#define PERIOD           16u                     /* preamble period in samples */
 #define SYNC_BITS        32u
 #define SYNC_WORD        0x6B2E91D3u
+#define SYNC_SAMPLES     (SPS * SYNC_BITS)
 #define HEADER_SYMBOLS   44u
 #define PRE              48u
+#define COARSE_COUNT     80u
 #define SEARCH           192u
+#define MAX_LENGTH       24u
 #define CYCLES_PER_SAMPLE 180u
 /* A burst must be done within this many cycles of its last sample */
 #define BURST_LATENCY    20000u
 
-/* Work bank layout */
-#define S_ROT            0u      /* rotated samples */
-#define S_CORR           512u    /* sync correlation */
-#define S_SYM            640u    /* symbol sums */
-#define B_TEMPLATE       0u      /* bits bank: sync template, 64 words */
-#define B_LLR            128u
-#define B_BITS           512u
+/* Bank layout */
+#define S_ROT            0u      /* SYM: rotated samples, then symbols */
+#define S_BITS           640u    /* SYM: decoded bits */
+#define B_LLR            0u      /* BITS: LLRs */
+#define B_TEMPLATE       960u    /* BITS: sync template */
+#define C_CORR           0u      /* CORR: correlation, and the delayed copy */
 
 static uint32_t bursts __attribute__((section(".data"))) = 0;
 
+/* The sync word, one sample a half symbol, I only, Q14 */
 static void build_template(void)
 {
   uint32_t bit;
@@ -39,39 +41,39 @@ static void build_template(void)
   }
 }
 
-/* Symbol sums of two samples each: even samples plus odd samples */
-static void symbols(uint32_t first, uint32_t count, uint32_t freq, uint32_t phase, uint32_t out)
+/* One sample a symbol, turned by the offset and the sync phase, demapped
+ * and decoded; returns the CRC verdict */
+static uint32_t symbols(uint32_t first, uint32_t count, uint32_t freq, uint32_t phase, uint32_t spacing,
+                        uint32_t bits_per, uint32_t info_bits)
 {
-  wl_rotate(WL_RING_NB, first, WL_B_NB_SYM, S_ROT, SPS * count, 1u, freq, phase);
-  ak_vwait(1u << AK_UNIT_CALU);
-  AK_SETDESC(0, wl_w0(S_ROT, SPS, count), AK_DESC_W1(0u, 1023u, WL_B_NB_SYM, AK_AM_STRIDED, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(S_ROT + 1u, SPS, count), AK_DESC_W1(0u, 1023u, WL_B_NB_SYM, AK_AM_STRIDED, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(out, 1u, count), wl_lin(WL_B_NB_SYM, AK_DIR_WRITE));
-  AK_ISSUE(AK_UNIT_CALU, CALU_ADD, 0, 7);
-  ak_vwait(1u << AK_UNIT_CALU);
-}
+  uint32_t llrs = count * bits_per;
+  uint32_t k = wl_log2(spacing + 1u) > 2u ? wl_log2(spacing + 1u) - 2u : 0u;
 
-static uint32_t decode(uint32_t count, uint32_t bits_per, uint32_t info_bits)
-{
-  AK_SETDESC(0, wl_w0(S_SYM, 1u, count), wl_lin(WL_B_NB_SYM, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(B_LLR, 1u, (count * bits_per + 3u) / 4u), wl_lin(WL_B_NB_BITS, AK_DIR_WRITE));
-  AK_SETPARAM(0, bits_per);
-  AK_SETPARAM(1, 0x4000u);
+  wl_rot_ring(WL_RING_NB, first, SPS, WL_B_NB_SYM, S_ROT, count, SPS * freq, phase, 0u);
+  ak_vwait(1u << AK_UNIT_CALU);
+
+  AK_SETDESC(0, wl_w0(S_ROT, 0u, count), wl_lin(WL_B_NB_SYM, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(B_LLR, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_NB_BITS, AK_DIR_WRITE));
+  AK_SETPARAM(0, (bits_per == 1u ? CALU_MOD_BPSK : CALU_MOD_QPSK) | CALU_K(k));
+  AK_SETPARAM(1, (spacing & 0xFFFFu) | (1u << 16));
   AK_ISSUE(AK_UNIT_CALU, CALU_DEMAP, 0, 5);
   ak_vwait(1u << AK_UNIT_CALU);
 
-  AK_SETDESC(0, wl_w0(B_LLR, 1u, (2u * info_bits + 3u) / 4u), wl_lin(WL_B_NB_BITS, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(B_BITS, 1u, (info_bits + 31u) / 32u), wl_lin(WL_B_NB_BITS, AK_DIR_WRITE));
-  AK_SETPARAM(0, VIT_POLY_133_171);
-  AK_SETPARAM(1, VIT_PUNCT_12 | ((2u * info_bits) << 8));
-  AK_SETPARAM(2, VIT_FIRST | VIT_LAST | VIT_TERMINATED);
-  AK_SETPARAM(3, 1008u);
+  AK_SETDESC(0, wl_w0(B_LLR, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_NB_BITS, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(S_BITS, 0u, 64u), AK_DESC_W1(S_BITS, 1023u, WL_B_NB_SYM, AK_AM_LINEAR, AK_DIR_WRITE));
+  AK_SETPARAM(0, VIT_POLY_133_171 | VIT_FIRST | VIT_LAST);
+  AK_SETPARAM(1, info_bits);
+  AK_SETPARAM(2, VIT_PUNCT_12);
   AK_ISSUE(AK_UNIT_VIT, VIT_DECODE, 0, 3);
   ak_vwait(1u << AK_UNIT_VIT);
+  if (((AK_VRES(0, 0, 0) >> 4) & 7u) != 0u || (uint32_t)WL_RES(0, 0) != info_bits) {
+    return 0u;
+  }
 
-  wl_crc(WL_B_NB_BITS, B_BITS, info_bits - 6u, bits_per == 1u ? CRC_8 : CRC_16, bits_per == 1u ? 8u : 16u);
-  ak_vwait(1u << AK_UNIT_BIT);
-  return (uint32_t)wl_res0() == 0u;
+  if (bits_per == 1u) {
+    return wl_crc_check(WL_B_NB_SYM, S_BITS, 8u, 8u, 0x07u, 0u, 0u);
+  }
+  return wl_crc_check(WL_B_NB_SYM, S_BITS, info_bits - 22u, 16u, 0x1021u, 0xFFFFu, 0u);
 }
 
 static void rearm_for(uint32_t last_sample)
@@ -92,8 +94,10 @@ static void burst(void)
   int32_t im;
   uint32_t freq;
   uint32_t lag;
+  uint32_t peak;
   uint32_t sync;
   uint32_t phase;
+  uint32_t spacing;
   uint32_t length;
   uint32_t crc_ok;
   uint32_t index = bursts++;
@@ -104,42 +108,43 @@ static void burst(void)
   wl_record(WL_CHAN_NB, index, trig, WL_STAGE_DETECT, 0u, 0u, 0u, start);
 
   /* offset from the preamble period */
-  (void)wl_ring_wait(WL_CHAN_NB, from, 96u, AK_EV_WMARK1);
-  wl_rotate(WL_RING_NB, from, WL_B_NB_SYM, S_ROT, 80u, 1u, 0u, 0u);
-  ak_vwait(1u << AK_UNIT_CALU);
-  wl_dot(AK_UNIT_CMAC1, WL_RING_NB, from + PATTERN * SPS, WL_B_NB_SYM, S_ROT, 80u, 1u, &re, &im);
-  freq = (uint32_t)(-(wl_atan2(im, re) / (int32_t)(PATTERN * SPS)));
+  (void)wl_ring_wait(WL_CHAN_NB, from, COARSE_COUNT + PERIOD, AK_EV_WMARK1);
+  wl_dot_ring(AK_UNIT_CMAC1, WL_RING_NB, from, PERIOD, WL_B_NB_CORR, COARSE_COUNT, 18u, &re, &im);
+  freq = (uint32_t)(-(wl_atan2(im, re) / (int32_t)PERIOD));
 
-  /* sync word: correlation peak gives timing and phase */
-  (void)wl_ring_wait(WL_CHAN_NB, from, SEARCH + 2u * SYNC_BITS, AK_EV_WMARK1);
-  wl_rotate(WL_RING_NB, from, WL_B_NB_SYM, S_ROT, SEARCH + 2u * SYNC_BITS, 1u, freq, 0u);
+  /* sync word: correlation peak of the turned samples gives timing, phase
+   * and amplitude */
+  (void)wl_ring_wait(WL_CHAN_NB, from, SEARCH + SYNC_SAMPLES, AK_EV_WMARK1);
+  wl_rot_ring(WL_RING_NB, from, 1u, WL_B_NB_SYM, S_ROT, SEARCH + SYNC_SAMPLES, freq, 0u, 0u);
   ak_vwait(1u << AK_UNIT_CALU);
-  AK_SETDESC(0, wl_w0(S_ROT, 1u, 2u * SYNC_BITS), wl_lin(WL_B_NB_SYM, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(B_TEMPLATE, 1u, 2u * SYNC_BITS), wl_lin(WL_B_NB_BITS, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(S_CORR, 1u, SEARCH / 2u), wl_lin(WL_B_NB_SYM, AK_DIR_WRITE));
-  AK_SETPARAM(0, CMAC_SHIFT(12));
+  AK_SETDESC(0, wl_w0(S_ROT, 0u, SYNC_SAMPLES), wl_lin(WL_B_NB_SYM, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(B_TEMPLATE, 0u, SYNC_SAMPLES), wl_lin(WL_B_NB_BITS, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(C_CORR, 0u, SEARCH), wl_lin(WL_B_NB_CORR, AK_DIR_WRITE));
+  AK_SETPARAM(0, CMAC_SHIFT(19) | CMAC_CONJ);
   AK_ISSUE(AK_UNIT_CMAC1, CMAC_CORR, 0, 7);
   ak_vwait(1u << AK_UNIT_CMAC1);
-  AK_SETDESC(0, wl_w0(S_CORR, 1u, SEARCH / 2u), wl_lin(WL_B_NB_SYM, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(S_CORR, 1u, SEARCH / 2u), wl_lin(WL_B_NB_SYM, AK_DIR_WRITE));
-  AK_ISSUE(AK_UNIT_CALU, CALU_MAG2, 0, 5);
+  AK_SETDESC(0, wl_w0(C_CORR, 0u, SEARCH), wl_lin(WL_B_NB_CORR, AK_DIR_READ));
+  AK_SETPARAM(0, 0u);
+  AK_ISSUE(AK_UNIT_CALU, CALU_MAX, 0, 1);
   ak_vwait(1u << AK_UNIT_CALU);
-  AK_SETDESC(0, wl_w0(S_CORR, 1u, SEARCH / 2u), wl_lin(WL_B_NB_SYM, AK_DIR_READ));
-  AK_ISSUE(AK_UNIT_CALU, CALU_MAXIDX, 0, 1);
-  ak_vwait(1u << AK_UNIT_CALU);
-  lag = (uint32_t)wl_res1() & 0x3FFu;
+  lag = (uint32_t)WL_RES(0, 1) & 0x3FFu;
+  peak = AK_BANK_WORD(WL_B_NB_CORR, C_CORR + lag);
+  re = (int16_t)(peak & 0xFFFFu);
+  im = (int16_t)(peak >> 16);
   sync = from + lag;
-  wl_dot(AK_UNIT_CMAC1, WL_B_NB_SYM, S_ROT + lag, WL_B_NB_BITS, B_TEMPLATE, 2u * SYNC_BITS, 0u, &re, &im);
-  phase = (uint32_t)(-wl_atan2(im, re)) - freq * lag;
+  /* The peak is sum x conj(t) over 64 samples of the Q14 template, shifted
+   * right by 19, so the symbol amplitude is half the peak magnitude. */
+  spacing = wl_magnitude(re, im) / 2u;
+  phase = (uint32_t)(-wl_atan2(im, re));
   wl_record(WL_CHAN_NB, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
 
-  /* header */
-  rearm_for(sync + 2u * SYNC_BITS + SPS * HEADER_SYMBOLS);
-  (void)wl_ring_wait(WL_CHAN_NB, sync + 2u * SYNC_BITS, SPS * HEADER_SYMBOLS, AK_EV_WMARK1);
-  symbols(sync + 2u * SYNC_BITS, HEADER_SYMBOLS, freq, phase + freq * (2u * SYNC_BITS + lag), S_SYM);
-  crc_ok = decode(HEADER_SYMBOLS, 1u, HEADER_SYMBOLS / 2u);
-  length = AK_BANK_WORD(WL_B_NB_BITS, B_BITS) & 0xFFu;
-  if (!crc_ok || length == 0u) {
+  /* header: BPSK, rate 1/2, length and CRC-8 */
+  rearm_for(sync + SYNC_SAMPLES + SPS * HEADER_SYMBOLS);
+  (void)wl_ring_wait(WL_CHAN_NB, sync + SYNC_SAMPLES, SPS * HEADER_SYMBOLS, AK_EV_WMARK1);
+  crc_ok = symbols(sync + SYNC_SAMPLES, HEADER_SYMBOLS, freq, phase + freq * (lag + SYNC_SAMPLES), spacing, 1u,
+                   HEADER_SYMBOLS / 2u);
+  length = AK_BANK_WORD(WL_B_NB_SYM, S_BITS) & 0xFFu;
+  if (!crc_ok || length == 0u || length > MAX_LENGTH) {
     wl_record(WL_CHAN_NB, index, trig, WL_STAGE_REJECT, 0u, length, 0u, start);
     ak_abort(WL_GROUP_NB);
   }
@@ -148,17 +153,15 @@ static void burst(void)
   /* payload: QPSK, rate 1/2, one symbol a bit */
   {
     uint32_t info = 8u * length + 16u + 6u;
-    uint32_t first = sync + 2u * SYNC_BITS + SPS * HEADER_SYMBOLS;
+    uint32_t first = sync + SYNC_SAMPLES + SPS * HEADER_SYMBOLS;
 
     rearm_for(first + SPS * info);
     (void)wl_ring_wait(WL_CHAN_NB, first, SPS * info, AK_EV_WMARK1);
-    symbols(first, info, freq, phase + freq * (first - from), S_SYM);
-    crc_ok = decode(info, 2u, info);
+    crc_ok = symbols(first, info, freq, phase + freq * (first - from), (spacing * 23170u) >> 15, 2u, info);
     AK_CAP_REL(WL_CHAN_NB) = (first + SPS * info) & 0xFFFFu;
   }
   if (crc_ok) {
-    wl_dma_out(WL_B_NB_BITS, B_BITS, length, WL_SYS_NB + WL_SYS_SLOT * (index % WL_RECORD_MAX));
-    ak_vwait(1u << AK_UNIT_DMA);
+    crc_ok = wl_dma_out(WL_B_NB_SYM, S_BITS, length, WL_SYS_NB + WL_SYS_SLOT * (index % WL_RECORD_MAX)) == 0u;
   }
   wl_record(WL_CHAN_NB, index, trig, WL_STAGE_DONE, 0u, length, crc_ok, start);
 }
@@ -167,6 +170,7 @@ void wl_nb_task(void)
 {
   ak_claim(WL_B_NB_SYM);
   ak_claim(WL_B_NB_BITS);
+  ak_claim(WL_B_NB_CORR);
   build_template();
 
   if ((AK_CAP_STAT(WL_CHAN_NB) & 7u) == 0u) {
@@ -175,7 +179,7 @@ void wl_nb_task(void)
     AK_CAP_PRE(WL_CHAN_NB) = PRE;
     AK_CAP_WMARK(WL_CHAN_NB) = 0u;
     /* Port 4, delay 16, window 32, no power gate (as for OFDM) */
-    AK_REG(AK_CAP_BASE(WL_CHAN_NB) + 0x30u) = 4u | (1u << 4) | (16u << 8) | (8u << 24);
+    AK_REG(AK_CAP_BASE(WL_CHAN_NB) + 0x30u) = 4u | (1u << 4) | (PERIOD << 8) | (8u << 24);
     AK_REG(AK_CAP_BASE(WL_CHAN_NB) + 0x34u) = 150u | (120u << 8) | (0u << 16) | (12u << 24);
     AK_CAP_CTRL(WL_CHAN_NB) = 1u;
   }

@@ -15,28 +15,56 @@
 #define DATA         200u
 #define PILOTS       8u
 #define BACKOFF      4u
-#define SEARCH       256u
-#define SEARCH_FROM  128u    /* from the trigger index */
-#define COARSE_FROM  64u     /* before the trigger index, inside the history */
 #define TEMPLATE     64u
+#define SEARCH       256u
+#define SEARCH_FROM  128u    /* after the trigger index */
+#define COARSE_FROM  64u     /* before the trigger index, inside the history */
+#define COARSE_COUNT 160u
+#define PRE          96u
 #define CYCLES_PER_SAMPLE 9u
 /* Each symbol must be done two symbol times after its last sample arrives */
 #define SYMBOL_LATENCY    (2u * SYMBOL * CYCLES_PER_SAMPLE)
 
-/* Table bank layout */
-#define T_LONG_SIGN  0u      /* 256 words, long training value per bin */
-#define T_TEMPLATE   256u    /* 256 words, long training symbol in time */
-#define T_DATA_IDX   512u    /* 200 words, data bins in carrier order */
-#define T_PILOT_IDX  768u    /* 8 words, pilot bins */
-#define T_GAIN       0u      /* in the channel bank after the four estimates */
+/* Bank layout */
+#define T_SIGN       0u      /* table: long training value per bin, Q14 */
+#define T_TEMPLATE   256u    /* table: first samples of the long symbol */
+#define T_DATA_IDX   328u    /* table: data bins, for the weight gather */
+#define T_BITS       528u    /* table: decoded bits of the packet */
+#define T_BITS_WORDS 240u
+#define T_GAIN       768u    /* table: sum |H|^2, then its reciprocal */
+#define W_FULL       512u    /* WORK0: equalized bins */
+#define W_DATA_IDX   768u    /* WORK0: data bins, for the symbol gather */
+#define F_WEIGHT     512u    /* FFT0: per data bin weight for the demapper */
+#define F_CORR       512u    /* FFT0: timing correlation */
+#define D_DATA       512u    /* WORK1: gathered data bins */
+#define C_DEINT      512u    /* COMB: deinterleaved LLRs */
+#define L_OUT        512u    /* LLR: decoded bits of one job */
+#define L_STATE      640u    /* LLR: decoder state area */
 
-/* Rate table: bits a subcarrier, puncturing, data bits a symbol */
+/* Right shifts of the fixed-point chain (see the workload README) */
+#define SHIFT_CHAN   16u
+#define SHIFT_GAIN   17u
+#define SHIFT_COMB   17u
+#define SHIFT_EQ     13u
+#define GAIN_ONE     24u
+
 static const uint8_t  rate_bits[7]  = {1, 2, 2, 4, 4, 6, 6};
-static const uint8_t  rate_punct[7] = {VIT_PUNCT_12, VIT_PUNCT_12, VIT_PUNCT_34, VIT_PUNCT_12,
+static const uint8_t  rate_mod[7]   = {CALU_MOD_BPSK, CALU_MOD_QPSK, CALU_MOD_QPSK, CALU_MOD_QAM16,
+                                       CALU_MOD_QAM16, CALU_MOD_QAM64, CALU_MOD_QAM64};
+static const uint32_t rate_punct[7] = {VIT_PUNCT_12, VIT_PUNCT_12, VIT_PUNCT_34, VIT_PUNCT_12,
                                        VIT_PUNCT_34, VIT_PUNCT_23, VIT_PUNCT_34};
 static const uint16_t rate_dbps[7]  = {100, 200, 300, 400, 600, 800, 900};
+/* 1 / RMS of the constellation's odd levels, Q15, by bits a subcarrier */
+static const uint16_t level_scale[7] = {32767, 32767, 23170, 0, 10362, 0, 5056};
+static const uint16_t pilot_bin[PILOTS] = {13, 39, 65, 91, 165, 191, 217, 243};
 
 static uint32_t packets __attribute__((section(".data"))) = 0;
+
+/* Exponents: antenna 0 of the first long symbol, and the largest long one */
+static int32_t exp_ref;
+static int32_t exp_long;
+static int32_t exp_fft[ANTENNAS];
+static uint32_t gain_log;
 
 /* ============================================================================
  * Tables
@@ -54,18 +82,17 @@ static int is_pilot(int carrier)
 }
 
 /* Long training signs from the x^7 + x^4 + 1 sequence with seed 0x2B, the
- * data and pilot index tables, and the time-domain template by an inverse
- * FFT of the long training bins */
+ * data-bin index tables, and the time-domain template by an inverse FFT of
+ * the long training bins */
 static void build_tables(void)
 {
   uint32_t state = 0x2Bu;
   uint32_t used;
   uint32_t data = 0;
-  uint32_t pilot = 0;
   uint32_t bin;
 
   for (bin = 0; bin < N; bin++) {
-    AK_BANK_WORD(WL_B_TABLE, T_LONG_SIGN + bin) = 0;
+    AK_BANK_WORD(WL_B_TABLE, T_SIGN + bin) = 0;
   }
   for (used = 0; used < USED; used++) {
     uint32_t bit = ((state >> 6) ^ (state >> 3)) & 1u;
@@ -73,33 +100,40 @@ static void build_tables(void)
 
     state = ((state << 1) | bit) & 0x7Fu;
     bin = (uint32_t)carrier & (N - 1u);
-    AK_BANK_WORD(WL_B_TABLE, T_LONG_SIGN + bin) = bit ? 0x0000C000u : 0x00004000u;
-    if (is_pilot(carrier)) {
-      AK_BANK_WORD(WL_B_TABLE, T_PILOT_IDX + pilot++) = bin;
-    } else {
-      AK_BANK_WORD(WL_B_TABLE, T_DATA_IDX + data++) = bin;
+    AK_BANK_WORD(WL_B_TABLE, T_SIGN + bin) = bit ? 0x0000C000u : 0x00004000u;
+    if (!is_pilot(carrier)) {
+      AK_BANK_WORD(WL_B_TABLE, T_DATA_IDX + data) = bin;
+      AK_BANK_WORD(WL_B_WORK0, W_DATA_IDX + data) = bin;
+      data++;
     }
   }
 
   for (bin = 0; bin < N; bin++) {
-    AK_BANK_WORD(WL_B_FFT0, bin) = AK_BANK_WORD(WL_B_TABLE, T_LONG_SIGN + bin);
+    AK_BANK_WORD(WL_B_FFT0, bin) = AK_BANK_WORD(WL_B_TABLE, T_SIGN + bin);
   }
   AK_SETDESC(0, wl_w0(0u, 0u, N), wl_lin(WL_B_FFT0, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(0u, AK_FFT_STEP(4u, 0u, 0u), N),
-             AK_DESC_W1(0u, N - 1u, WL_B_WORK0, AK_AM_FFT, AK_DIR_WRITE));
+  AK_SETDESC(1, wl_w0(0u, AK_FFT_STEP(4u, 0u, 0u), N), AK_DESC_W1(0u, N - 1u, WL_B_WORK0, AK_AM_FFT, AK_DIR_WRITE));
   AK_SETPARAM(0, CMAC_FFT_256_SCAN | 0x4u);
   AK_ISSUE(AK_UNIT_CMAC0, CMAC_FFT, 0, 3);
-  (void)wl_finish(1u << AK_UNIT_CMAC0);
-  for (bin = 0; bin < N; bin++) {
+  ak_vwait(1u << AK_UNIT_CMAC0);
+  for (bin = 0; bin < TEMPLATE; bin++) {
     AK_BANK_WORD(WL_B_TABLE, T_TEMPLATE + bin) = AK_BANK_WORD(WL_B_FFT0, bin);
   }
 }
 
-static uint32_t fft_bank(uint32_t antenna);
-
 /* ============================================================================
  * Per-antenna front: prefix removal, rotation and FFT
  * ============================================================================ */
+
+static uint32_t fft_bank(uint32_t antenna)
+{
+  return (antenna < 2u) ? WL_B_FFT0 : WL_B_FFT1;
+}
+
+static uint32_t work_bank(uint32_t antenna)
+{
+  return (antenna < 2u) ? WL_B_WORK0 : WL_B_WORK1;
+}
 
 /* Antennas 0 and 1 go to CMAC0, 2 and 3 to CMAC1. The FFT input of antenna
  * a sits at 256 (a & 1) of its cluster's bank, and the output lands there
@@ -109,189 +143,237 @@ static void front(uint32_t first, uint32_t freq, uint32_t phase)
   uint32_t antenna;
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    uint32_t bank = (antenna < 2u) ? WL_B_FFT0 : WL_B_FFT1;
-    wl_rotate(WL_RING(antenna), first, bank, N * (antenna & 1u), N, 1u, freq, phase);
+    wl_rot_ring(WL_RING(antenna), first, 1u, fft_bank(antenna), N * (antenna & 1u), N, freq, phase, 0u);
   }
   ak_vwait(1u << AK_UNIT_CALU);
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     uint32_t base = N * (antenna & 1u);
-    uint32_t bank = (antenna < 2u) ? WL_B_FFT0 : WL_B_FFT1;
-    uint32_t work = (antenna < 2u) ? WL_B_WORK0 : WL_B_WORK1;
 
-    AK_SETDESC(0, wl_w0(base, 0u, N), AK_DESC_W1(base, base + N - 1u, bank, AK_AM_LINEAR, AK_DIR_READ));
+    AK_SETDESC(0, wl_w0(base, 0u, N), AK_DESC_W1(base, base + N - 1u, fft_bank(antenna), AK_AM_LINEAR, AK_DIR_READ));
     AK_SETDESC(1, wl_w0(base, AK_FFT_STEP(4u, 0u, 0u), N),
-               AK_DESC_W1(base, base + N - 1u, work, AK_AM_FFT, AK_DIR_WRITE));
+               AK_DESC_W1(base, base + N - 1u, work_bank(antenna), AK_AM_FFT, AK_DIR_WRITE));
     AK_SETPARAM(0, CMAC_FFT_256_SCAN);
-    if (antenna < 2u) {
-      AK_ISSUE(AK_UNIT_CMAC0, CMAC_FFT, 0, 3);
-    } else {
-      AK_ISSUE(AK_UNIT_CMAC1, CMAC_FFT, 1, 3);
+    switch (antenna) {
+      case 0: AK_ISSUE(AK_UNIT_CMAC0, CMAC_FFT, 0, 3); break;
+      case 1: AK_ISSUE(AK_UNIT_CMAC0, CMAC_FFT, 1, 3); break;
+      case 2: AK_ISSUE(AK_UNIT_CMAC1, CMAC_FFT, 2, 3); break;
+      default: AK_ISSUE(AK_UNIT_CMAC1, CMAC_FFT, 3, 3); break;
     }
   }
   ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
+  exp_fft[0] = WL_RES(0, 0);
+  exp_fft[1] = WL_RES(1, 0);
+  exp_fft[2] = WL_RES(2, 0);
+  exp_fft[3] = WL_RES(3, 0);
 }
 
-static uint32_t fft_bank(uint32_t antenna)
+static uint32_t clamp_shift(int32_t shift)
 {
-  return (antenna < 2u) ? WL_B_FFT0 : WL_B_FFT1;
+  return shift < 0 ? 0u : (shift > 31 ? 31u : (uint32_t)shift);
+}
+
+static void vmul(uint32_t unit, uint32_t a_bank, uint32_t a_base, uint32_t b_bank, uint32_t b_base,
+                 uint32_t d_bank, uint32_t d_base, uint32_t param)
+{
+  AK_SETDESC(0, wl_w0(a_base, 0u, N), wl_lin(a_bank, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(b_base, 0u, N), wl_lin(b_bank, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(d_base, 0u, N), wl_lin(d_bank, AK_DIR_WRITE));
+  AK_SETPARAM(0, param);
+  if (unit == AK_UNIT_CMAC0) {
+    AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 0, 7);
+  } else {
+    AK_ISSUE(AK_UNIT_CMAC1, CMAC_VMUL, 1, 7);
+  }
+}
+
+static void calu2(uint32_t op, uint32_t a_bank, uint32_t a_base, uint32_t b_bank, uint32_t b_base,
+                  uint32_t d_bank, uint32_t d_base, uint32_t count)
+{
+  AK_SETDESC(0, wl_w0(a_base, 0u, count), wl_lin(a_bank, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(b_base, 0u, count), wl_lin(b_bank, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(d_base, 0u, count), wl_lin(d_bank, AK_DIR_WRITE));
+  if (op == CALU_ADD) {
+    AK_ISSUE(AK_UNIT_CALU, CALU_ADD, 0, 7);
+  }
+  ak_vwait(1u << AK_UNIT_CALU);
 }
 
 /* ============================================================================
- * Channel estimate and combining
+ * Channel estimate and per-bin gain
  * ============================================================================ */
 
-/* H of antenna a at 256 a of the channel bank: the sum of the two long
- * symbols' spectra times the known sign of each bin */
+/* H of antenna a at 256 a of the channel bank: half the sum of the two long
+ * symbols' spectra times the known value of each bin, every spectrum
+ * brought to the exponent of antenna 0's first one */
 static void estimate(uint32_t long_first, uint32_t freq)
 {
   uint32_t antenna;
-  uint32_t half;
 
-  for (half = 0; half < 2u; half++) {
-    front(long_first + half * N, freq, freq * (half * N));
-    for (antenna = 0; antenna < ANTENNAS; antenna++) {
-      uint32_t base = N * (antenna & 1u);
-      AK_SETDESC(0, wl_w0(base, 1u, N), wl_lin(fft_bank(antenna), AK_DIR_READ));
-      AK_SETDESC(1, wl_w0(N * antenna, 1u, N), wl_lin(WL_B_CHAN, AK_DIR_READ));
-      AK_SETDESC(2, wl_w0(N * antenna, 1u, N), wl_lin(WL_B_CHAN, AK_DIR_WRITE));
-      if (half == 0u) {
-        AK_ISSUE(AK_UNIT_CALU, CALU_COPY, 0, 5);
-      } else {
-        AK_ISSUE(AK_UNIT_CALU, CALU_ADD, 0, 7);
-      }
-      ak_vwait(1u << AK_UNIT_CALU);
-    }
-  }
+  front(long_first, freq, 0u);
+  exp_ref = exp_fft[0];
+  exp_long = exp_fft[0];
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    AK_SETDESC(0, wl_w0(N * antenna, 1u, N), wl_lin(WL_B_CHAN, AK_DIR_READ));
-    AK_SETDESC(1, wl_w0(T_LONG_SIGN, 1u, N), wl_lin(WL_B_TABLE, AK_DIR_READ));
-    AK_SETDESC(2, wl_w0(N * antenna, 1u, N), wl_lin(WL_B_CHAN, AK_DIR_WRITE));
-    AK_SETPARAM(0, CMAC_SHIFT(15));
-    AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 0, 7);
-    ak_vwait(1u << AK_UNIT_CMAC0);
-  }
-}
-
-/* Per-bin gain 1 / sum |H|^2 in Q14, into the combining bank at 768 */
-static void combine_gain(void)
-{
-  uint32_t antenna;
-  uint32_t bin;
-
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    AK_SETDESC(0, wl_w0(N * antenna, 1u, N), wl_lin(WL_B_CHAN, AK_DIR_READ));
-    AK_SETDESC(2, wl_w0(512u, 1u, N), wl_lin(WL_B_COMB, AK_DIR_WRITE));
-    AK_SETDESC(1, wl_w0(512u, 1u, N), wl_lin(WL_B_COMB, AK_DIR_READ));
-    if (antenna == 0u) {
-      AK_ISSUE(AK_UNIT_CALU, CALU_MAG2, 0, 5);
-    } else {
-      AK_ISSUE(AK_UNIT_CALU, CALU_MAG2, 0, 7);
-    }
-    ak_vwait(1u << AK_UNIT_CALU);
-  }
-  for (bin = 0; bin < N; bin++) {
-    int32_t power = (int16_t)(AK_BANK_WORD(WL_B_COMB, 512u + bin) & 0xFFFFu);
-    int32_t gain = power > 0 ? (1 << 22) / power : 0;
-    AK_BANK_WORD(WL_B_COMB, 768u + bin) = (uint32_t)(gain > 32767 ? 32767 : gain) & 0xFFFFu;
-  }
-}
-
-/* Sum over antennas of conj(H) Y, scaled by the gain, pilot phase removed,
- * data bins gathered into the combining bank at 0 */
-static void combine(void)
-{
-  uint32_t antenna;
-  int32_t re = 0;
-  int32_t im = 0;
-  int32_t pilot_re;
-  int32_t pilot_im;
-
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    uint32_t base = N * (antenna & 1u);
-    AK_SETDESC(0, wl_w0(base, 1u, N), wl_lin(fft_bank(antenna), AK_DIR_READ));
-    AK_SETDESC(1, wl_w0(N * antenna, 1u, N), wl_lin(WL_B_CHAN, AK_DIR_READ));
-    AK_SETDESC(2, wl_w0(base, 1u, N), wl_lin(fft_bank(antenna), AK_DIR_WRITE));
-    AK_SETPARAM(0, CMAC_SHIFT(14) | CMAC_CONJ);
-    if (antenna < 2u) {
-      AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 0, 7);
-    } else {
-      AK_ISSUE(AK_UNIT_CMAC1, CMAC_VMUL, 1, 7);
-    }
+    uint32_t shift = clamp_shift((int32_t)SHIFT_CHAN + exp_ref - exp_fft[antenna]);
+    exp_long = exp_fft[antenna] > exp_long ? exp_fft[antenna] : exp_long;
+    vmul(antenna < 2u ? AK_UNIT_CMAC0 : AK_UNIT_CMAC1, fft_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_SIGN,
+         WL_B_COMB, N * antenna, CMAC_SHIFT(shift));
   }
   ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
 
-  AK_SETDESC(0, wl_w0(0u, 1u, N), wl_lin(WL_B_FFT0, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(N, 1u, N), wl_lin(WL_B_FFT0, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(256u, 1u, N), wl_lin(WL_B_COMB, AK_DIR_WRITE));
-  AK_ISSUE(AK_UNIT_CALU, CALU_ADD, 0, 7);
-  AK_SETDESC(0, wl_w0(0u, 1u, N), wl_lin(WL_B_FFT1, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(N, 1u, N), wl_lin(WL_B_FFT1, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(0u, 1u, N), wl_lin(WL_B_WORK1, AK_DIR_WRITE));
-  AK_ISSUE(AK_UNIT_CALU, CALU_ADD, 1, 7);
-  ak_vwait(1u << AK_UNIT_CALU);
-  AK_SETDESC(0, wl_w0(256u, 1u, N), wl_lin(WL_B_COMB, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(0u, 1u, N), wl_lin(WL_B_WORK1, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(256u, 1u, N), wl_lin(WL_B_COMB, AK_DIR_WRITE));
-  AK_ISSUE(AK_UNIT_CALU, CALU_ADD, 0, 7);
-  ak_vwait(1u << AK_UNIT_CALU);
-
-  AK_SETDESC(0, wl_w0(256u, 1u, N), wl_lin(WL_B_COMB, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(768u, 1u, N), wl_lin(WL_B_COMB, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(256u, 1u, N), wl_lin(WL_B_COMB, AK_DIR_WRITE));
-  AK_SETPARAM(0, CMAC_SHIFT(8));
-  AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 0, 7);
-  ak_vwait(1u << AK_UNIT_CMAC0);
-
-  /* common phase from the pilots, which are all +1 */
-  for (antenna = 0; antenna < PILOTS; antenna++) {
-    uint32_t bin = AK_BANK_WORD(WL_B_TABLE, T_PILOT_IDX + antenna);
-    uint32_t word = AK_BANK_WORD(WL_B_COMB, 256u + bin);
-    re += (int16_t)(word & 0xFFFFu);
-    im += (int16_t)(word >> 16);
+  front(long_first + N, freq, freq * N);
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    uint32_t shift = clamp_shift((int32_t)SHIFT_CHAN + exp_ref - exp_fft[antenna]);
+    exp_long = exp_fft[antenna] > exp_long ? exp_fft[antenna] : exp_long;
+    vmul(antenna < 2u ? AK_UNIT_CMAC0 : AK_UNIT_CMAC1, fft_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_SIGN,
+         work_bank(antenna), N * (antenna & 1u), CMAC_SHIFT(shift));
   }
-  pilot_re = re;
-  pilot_im = im;
+  ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    calu2(CALU_ADD, WL_B_COMB, N * antenna, work_bank(antenna), N * (antenna & 1u), WL_B_CHAN, N * antenna, N);
+  }
+}
 
-  /* gather the data bins through the index table, rotated back */
-  AK_SETDESC(0, wl_w0(256u, T_DATA_IDX, DATA), AK_DESC_W1(0u, 1023u, WL_B_COMB, AK_AM_INDIRECT, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(0u, 1u, DATA), wl_lin(WL_B_COMB, AK_DIR_WRITE));
-  AK_SETPARAM(0, 0u);
-  AK_SETPARAM(1, (uint32_t)-wl_atan2(pilot_im, pilot_re));
-  AK_ISSUE(AK_UNIT_CALU, CALU_ROTATE, 0, 5);
+/* Sum over antennas of |H|^2, the demapper weights of the data bins, and
+ * the reciprocal 2^GAIN_ONE / sum |H|^2 that equalizes each bin */
+static void gain(void)
+{
+  static const uint8_t temp_bank[ANTENNAS] = {WL_B_FFT0, WL_B_FFT1, WL_B_WORK0, WL_B_WORK1};
+  uint32_t antenna;
+  uint32_t bin;
+  uint32_t total = 0;
+
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    AK_SETDESC(0, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_READ));
+    AK_SETDESC(2, wl_w0(0u, 0u, N), wl_lin(temp_bank[antenna], AK_DIR_WRITE));
+    AK_SETPARAM(0, CALU_K(SHIFT_GAIN));
+    AK_ISSUE(AK_UNIT_CALU, CALU_MAG2, 0, 5);
+  }
   ak_vwait(1u << AK_UNIT_CALU);
+  calu2(CALU_ADD, WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_WORK0, N, N);
+  calu2(CALU_ADD, WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, N, N);
+  calu2(CALU_ADD, WL_B_WORK0, N, WL_B_FFT0, N, WL_B_TABLE, T_GAIN, N);
+
+  AK_SETDESC(0, wl_w0(T_GAIN, T_DATA_IDX, DATA), AK_DESC_W1(0u, 1023u, WL_B_TABLE, AK_AM_INDIRECT, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(F_WEIGHT, 0u, DATA), wl_lin(WL_B_FFT0, AK_DIR_WRITE));
+  AK_ISSUE(AK_UNIT_CALU, CALU_COPY, 0, 5);
+  ak_vwait(1u << AK_UNIT_CALU);
+
+  for (bin = 0; bin < DATA; bin++) {
+    total += AK_BANK_WORD(WL_B_FFT0, F_WEIGHT + bin) & 0xFFFFu;
+  }
+  gain_log = wl_log2(total / DATA + 1u);
+  for (bin = 0; bin < N; bin++) {
+    uint32_t power = AK_BANK_WORD(WL_B_TABLE, T_GAIN + bin) & 0x7FFFu;
+    uint32_t value = power ? (1u << GAIN_ONE) / power : 32767u;
+    AK_BANK_WORD(WL_B_TABLE, T_GAIN + bin) = value > 32767u ? 32767u : value;
+  }
 }
 
 /* ============================================================================
- * Bits: demap, deinterleave and Viterbi
+ * Combining, equalization and demapping of one symbol
  * ============================================================================ */
 
-static void demap(uint32_t bits_per, uint32_t llr_base)
+/* Returns the level spacing d of the data bins gathered in WORK1 */
+static uint32_t combine(uint32_t bits_per)
 {
-  AK_SETDESC(0, wl_w0(0u, 1u, DATA), wl_lin(WL_B_COMB, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(llr_base, 1u, (DATA * bits_per + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_WRITE));
-  AK_SETPARAM(0, bits_per);
-  AK_SETPARAM(1, 0x4000u);
-  AK_ISSUE(AK_UNIT_CALU, CALU_DEMAP, 0, 5);
+  uint32_t antenna;
+  int32_t exp_max = exp_fft[0];
+  int32_t re = 0;
+  int32_t im = 0;
+  uint32_t pilot;
+  uint32_t amplitude;
 
-  AK_SETDESC(0, wl_w0(llr_base, 1u, (DATA * bits_per + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(512u, 1u, (DATA * bits_per + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_WRITE));
-  AK_SETPARAM(0, DATA * bits_per);
-  AK_SETPARAM(1, 8u);
-  AK_ISSUE(AK_UNIT_BIT, BIT_DEINT, 0, 3);
-  ak_vwait((1u << AK_UNIT_CALU) | (1u << AK_UNIT_BIT));
+  for (antenna = 1; antenna < ANTENNAS; antenna++) {
+    exp_max = exp_fft[antenna] > exp_max ? exp_fft[antenna] : exp_max;
+  }
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    uint32_t shift = clamp_shift((int32_t)SHIFT_COMB + exp_max - exp_fft[antenna]);
+    vmul(antenna < 2u ? AK_UNIT_CMAC0 : AK_UNIT_CMAC1, fft_bank(antenna), N * (antenna & 1u), WL_B_CHAN,
+         N * antenna, work_bank(antenna), N * (antenna & 1u), CMAC_SHIFT(shift) | CMAC_CONJ);
+  }
+  ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
+  calu2(CALU_ADD, WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, 0u, N);
+  calu2(CALU_ADD, WL_B_WORK0, N, WL_B_WORK1, N, WL_B_FFT1, 0u, N);
+  calu2(CALU_ADD, WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_COMB, 0u, N);
+  vmul(AK_UNIT_CMAC0, WL_B_COMB, 0u, WL_B_TABLE, T_GAIN, WL_B_WORK0, W_FULL,
+       CMAC_SHIFT(clamp_shift((int32_t)SHIFT_EQ - (exp_max - exp_long))));
+  ak_vwait(1u << AK_UNIT_CMAC0);
+
+  /* common phase and amplitude from the pilots, which are all +1 */
+  for (pilot = 0; pilot < PILOTS; pilot++) {
+    uint32_t word = AK_BANK_WORD(WL_B_WORK0, W_FULL + pilot_bin[pilot]);
+    re += (int16_t)(word & 0xFFFFu);
+    im += (int16_t)(word >> 16);
+  }
+  amplitude = wl_magnitude(re, im) / PILOTS;
+
+  /* gather the data bins through the index table, turned back */
+  AK_SETDESC(0, wl_w0(W_FULL, W_DATA_IDX, DATA), AK_DESC_W1(0u, 1023u, WL_B_WORK0, AK_AM_INDIRECT, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(D_DATA, 0u, DATA), wl_lin(WL_B_WORK1, AK_DIR_WRITE));
+  AK_SETPARAM(1, 0u);
+  AK_SETPARAM(2, (uint32_t)-wl_atan2(im, re));
+  AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 0, 5);
+  ak_vwait(1u << AK_UNIT_CALU);
+  return (amplitude * level_scale[bits_per]) >> 15;
 }
 
-static void decode(uint32_t llrs, uint32_t punct, uint32_t flags, uint32_t out_bit)
+/* LLRs of one symbol, deinterleaved into COMB */
+static void demap(uint32_t rate, uint32_t bits_per, uint32_t spacing)
 {
-  AK_SETDESC(0, wl_w0(512u, 1u, (llrs + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(out_bit / 32u, 1u, 32u), wl_lin(WL_B_BITS, AK_DIR_WRITE));
-  AK_SETPARAM(0, VIT_POLY_133_171);
-  AK_SETPARAM(1, punct | (llrs << 8));
-  AK_SETPARAM(2, flags | ((out_bit & 31u) << 8));
-  AK_SETPARAM(3, 1008u); /* state area at word 1008 of the bits bank */
+  uint32_t llrs = DATA * bits_per;
+  uint32_t log_scale = gain_log + wl_log2(spacing + 1u);
+  uint32_t k = log_scale > 2u ? log_scale - 2u : 0u;
+
+  AK_SETDESC(0, wl_w0(D_DATA, 0u, DATA), wl_lin(WL_B_WORK1, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(F_WEIGHT, 0u, DATA), wl_lin(WL_B_FFT0, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(0u, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_WRITE));
+  AK_SETPARAM(0, (rate < 7u ? rate_mod[rate] : CALU_MOD_BPSK) | CALU_WEIGHT | CALU_K(k));
+  AK_SETPARAM(1, spacing & 0xFFFFu);
+  AK_ISSUE(AK_UNIT_CALU, CALU_DEMAP, 0, 7);
+  ak_vwait(1u << AK_UNIT_CALU);
+
+  AK_SETDESC(0, wl_w0(0u, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(C_DEINT, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_WRITE));
+  AK_SETPARAM(0, (llrs / 8u) | (8u << 11));
+  AK_ISSUE(AK_UNIT_BIT, BIT_DEINT_RC, 0, 3);
+  ak_vwait(1u << AK_UNIT_BIT);
+}
+
+/* One Viterbi job; returns the bits written, or 0 on a failed job */
+static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t flags)
+{
+  AK_SETDESC(0, wl_w0(C_DEINT, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(L_OUT, 0u, L_STATE - L_OUT), AK_DESC_W1(L_OUT, 1023u, WL_B_LLR, AK_AM_LINEAR, AK_DIR_WRITE));
+  AK_SETPARAM(0, VIT_POLY_133_171 | flags);
+  AK_SETPARAM(1, steps | (L_STATE << 16));
+  AK_SETPARAM(2, punct);
   AK_ISSUE(AK_UNIT_VIT, VIT_DECODE, 0, 3);
   ak_vwait(1u << AK_UNIT_VIT);
+  if (((AK_VRES(0, 0, 0) >> 4) & 7u) != 0u) {
+    return 0u;
+  }
+  return (uint32_t)WL_RES(0, 0);
+}
+
+/* A chained job's bits start on any multiple of eight, so they are merged
+ * into the packet's bit array by the controller. */
+static void merge(uint32_t position, uint32_t bits)
+{
+  uint32_t word;
+  uint32_t offset = position & 31u;
+  volatile uint32_t *out = &AK_BANK_WORD(WL_B_TABLE, T_BITS + position / 32u);
+
+  for (word = 0; word < (bits + 31u) / 32u; word++) {
+    uint32_t value = AK_BANK_WORD(WL_B_LLR, L_OUT + word);
+    if (word == bits / 32u) {
+      value &= (1u << (bits & 31u)) - 1u;
+    }
+    out[word] |= value << offset;
+    if (offset) {
+      out[word + 1u] |= value >> (32u - offset);
+    }
+  }
 }
 
 /* ============================================================================
@@ -307,15 +389,21 @@ static void rearm_for(uint32_t last_sample)
   ak_rearm(cycles > 0 ? (uint32_t)cycles : 1u);
 }
 
+static void reject(uint32_t index, uint32_t trig, uint32_t rate, uint32_t length, uint32_t start)
+{
+  /* A header that fails its check is a false detect: the group is aborted,
+   * its banks go home and the channel is re-armed. */
+  wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_REJECT, rate, length, 0u, start);
+  ak_abort(WL_GROUP_OFDM);
+}
+
 static void packet(void)
 {
   uint32_t start;
   uint32_t trig;
   uint32_t antenna;
-  uint32_t lag;
   int32_t re = 0;
   int32_t im = 0;
-  int32_t coarse;
   uint32_t freq;
   uint32_t long_first;
   uint32_t header;
@@ -324,6 +412,9 @@ static void packet(void)
   uint32_t symbols;
   uint32_t symbol;
   uint32_t first;
+  uint32_t bits;
+  uint32_t position = 0;
+  uint32_t spacing;
   uint32_t crc_ok;
   uint32_t index = packets++;
 
@@ -332,104 +423,103 @@ static void packet(void)
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DETECT, 0u, 0u, 0u, start);
 
   /* coarse offset over the short training, all antennas */
-  (void)wl_ring_wait(WL_CHAN_OFDM, trig - COARSE_FROM, 192u, AK_EV_WMARK0);
-  /* A job may not name one bank twice, so the delayed operand is a copy */
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    wl_rotate(WL_RING(antenna), trig - COARSE_FROM, fft_bank(antenna), N * (antenna & 1u), 160u, 1u, 0u, 0u);
-  }
-  ak_vwait(1u << AK_UNIT_CALU);
+  (void)wl_ring_wait(WL_CHAN_OFDM, trig - COARSE_FROM, COARSE_COUNT + SHORT_PERIOD, AK_EV_WMARK0);
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     int32_t part_re;
     int32_t part_im;
-    wl_dot(antenna < 2u ? AK_UNIT_CMAC0 : AK_UNIT_CMAC1, WL_RING(antenna), trig - COARSE_FROM + SHORT_PERIOD,
-           fft_bank(antenna), N * (antenna & 1u), 160u, 1u, &part_re, &part_im);
+    wl_dot_ring(antenna < 2u ? AK_UNIT_CMAC0 : AK_UNIT_CMAC1, WL_RING(antenna), trig - COARSE_FROM, SHORT_PERIOD,
+                work_bank(antenna), COARSE_COUNT, 19u, &part_re, &part_im);
     re += part_re;
     im += part_im;
   }
-  coarse = wl_atan2(im, re);
-  freq = (uint32_t)(-(coarse / (int32_t)SHORT_PERIOD));
+  freq = (uint32_t)(-(wl_atan2(im, re) / (int32_t)SHORT_PERIOD));
 
   /* long training timing: correlation with the template, then the peak */
   (void)wl_ring_wait(WL_CHAN_OFDM, trig + SEARCH_FROM, SEARCH + TEMPLATE, AK_EV_WMARK0);
-  wl_rotate(WL_RING(0), trig + SEARCH_FROM, WL_B_WORK0, 0u, SEARCH + TEMPLATE, 1u, freq, 0u);
+  wl_rot_ring(WL_RING(0), trig + SEARCH_FROM, 1u, WL_B_WORK0, 0u, SEARCH + TEMPLATE, freq, 0u, 0u);
   ak_vwait(1u << AK_UNIT_CALU);
-  AK_SETDESC(0, wl_w0(0u, 1u, TEMPLATE), wl_lin(WL_B_WORK0, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(T_TEMPLATE, 1u, TEMPLATE), wl_lin(WL_B_TABLE, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(512u, 1u, SEARCH), wl_lin(WL_B_WORK0, AK_DIR_WRITE));
-  AK_SETPARAM(0, CMAC_SHIFT(10) | CMAC_CONJ);
+  AK_SETDESC(0, wl_w0(0u, 0u, TEMPLATE), wl_lin(WL_B_WORK0, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(T_TEMPLATE, 0u, TEMPLATE), wl_lin(WL_B_TABLE, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(F_CORR, 0u, SEARCH), wl_lin(WL_B_FFT0, AK_DIR_WRITE));
+  AK_SETPARAM(0, CMAC_SHIFT(20) | CMAC_CONJ);
   AK_ISSUE(AK_UNIT_CMAC0, CMAC_CORR, 0, 7);
   ak_vwait(1u << AK_UNIT_CMAC0);
-  AK_SETDESC(0, wl_w0(512u, 1u, SEARCH), wl_lin(WL_B_WORK0, AK_DIR_READ));
-  AK_ISSUE(AK_UNIT_CALU, CALU_MAXIDX, 0, 1);
+  AK_SETDESC(0, wl_w0(F_CORR, 0u, SEARCH), wl_lin(WL_B_FFT0, AK_DIR_READ));
+  AK_SETPARAM(0, 0u);
+  AK_ISSUE(AK_UNIT_CALU, CALU_MAX, 0, 1);
   ak_vwait(1u << AK_UNIT_CALU);
-  lag = (uint32_t)wl_res1() & 0x3FFu;
-  long_first = trig + SEARCH_FROM + lag - BACKOFF;
+  long_first = trig + SEARCH_FROM + ((uint32_t)WL_RES(0, 1) & 0x3FFu) - BACKOFF;
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
 
-  /* fine offset between the two long symbols of antenna 0, after the coarse one */
+  /* fine offset between the two long symbols of antenna 0 */
   (void)wl_ring_wait(WL_CHAN_OFDM, long_first, 2u * N, AK_EV_WMARK0);
-  wl_rotate(WL_RING(0), long_first, WL_B_WORK0, 0u, N, 1u, freq, 0u);
-  wl_rotate(WL_RING(0), long_first + N, WL_B_WORK1, 0u, N, 1u, freq, freq * N);
+  wl_rot_ring(WL_RING(0), long_first, 1u, WL_B_WORK0, 0u, N, freq, 0u, 0u);
+  wl_rot_ring(WL_RING(0), long_first + N, 1u, WL_B_WORK1, 0u, N, freq, freq * N, 1u);
   ak_vwait(1u << AK_UNIT_CALU);
-  wl_dot(AK_UNIT_CMAC0, WL_B_WORK1, 0u, WL_B_WORK0, 0u, N, 0u, &re, &im);
+  AK_SETDESC(0, wl_w0(0u, 0u, N), wl_lin(WL_B_WORK1, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(0u, 0u, N), wl_lin(WL_B_WORK0, AK_DIR_READ));
+  AK_SETPARAM(0, CMAC_SHIFT(20) | CMAC_CONJ);
+  AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3);
+  ak_vwait(1u << AK_UNIT_CMAC0);
+  re = (int16_t)((uint32_t)WL_RES(0, 0) & 0xFFFFu);
+  im = (int16_t)((uint32_t)WL_RES(0, 0) >> 16);
   freq += (uint32_t)(-(wl_atan2(im, re) / (int32_t)N));
 
   estimate(long_first, freq);
-  combine_gain();
+  gain();
 
   /* header symbol: BPSK, rate 1/2, 100 bits */
   first = long_first + 2u * N + CP;
   rearm_for(first + N);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
   front(first, freq, freq * (first - long_first));
-  combine();
-  demap(1u, 0u);
-  decode(DATA, VIT_PUNCT_12, VIT_FIRST | VIT_LAST | VIT_TERMINATED, 0u);
-  wl_crc(WL_B_BITS, 0u, 32u, CRC_16, 16u);
-  ak_vwait(1u << AK_UNIT_BIT);
-  crc_ok = (uint32_t)wl_res0() == 0u;
-  header = AK_BANK_WORD(WL_B_BITS, 0);
+  spacing = combine(1u);
+  demap(0u, 1u, spacing);
+  bits = decode(DATA, 100u, VIT_PUNCT_12, VIT_FIRST | VIT_LAST);
+  crc_ok = bits == 100u && wl_crc_check(WL_B_LLR, L_OUT, 16u, 16u, 0x1021u, 0xFFFFu, 0u);
+  header = AK_BANK_WORD(WL_B_LLR, L_OUT);
   rate = header & 0xFu;
   length = (header >> 4) & 0xFFFu;
   if (!crc_ok || rate > 6u || length == 0u) {
-    /* A header that fails its check is a false detect: the group is
-     * aborted, its banks go home and the channel is re-armed. */
-    wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_REJECT, rate, length, 0u, start);
-    ak_abort(WL_GROUP_OFDM);
+    reject(index, trig, rate, length, start);
+  }
+  symbols = (32u + 8u * length + 32u + 6u + rate_dbps[rate] - 1u) / rate_dbps[rate];
+  if (symbols * rate_dbps[rate] > 32u * T_BITS_WORDS) {
+    /* longer than this program's bit array */
+    reject(index, trig, rate, length, start);
   }
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_HEADER, rate, length, 0u, start);
+  for (bits = 0; bits < T_BITS_WORDS; bits++) {
+    AK_BANK_WORD(WL_B_TABLE, T_BITS + bits) = 0;
+  }
 
   /* data symbols */
-  symbols = (16u + 8u * length + 32u + 6u + rate_dbps[rate] - 1u) / rate_dbps[rate];
   for (symbol = 1; symbol <= symbols; symbol++) {
-    uint32_t flags = (symbol == 1u ? VIT_FIRST : 0u) | (symbol == symbols ? VIT_LAST : 0u);
+    uint32_t flags = (symbol == 1u ? VIT_FIRST : VIT_CONT) | (symbol == symbols ? (VIT_LAST | VIT_TRUNC) : 0u);
 
     first += SYMBOL;
     rearm_for(first + N);
     (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
     front(first, freq, freq * (first - long_first));
-    combine();
-    demap(rate_bits[rate], 0u);
-    decode(DATA * rate_bits[rate], rate_punct[rate], flags, (symbol - 1u) * rate_dbps[rate]);
+    AK_CAP_REL(WL_CHAN_OFDM) = (first + N - PRE) & 0xFFFFu;
+    spacing = combine(rate_bits[rate]);
+    demap(rate, rate_bits[rate], spacing);
+    bits = decode(DATA * rate_bits[rate], rate_dbps[rate], rate_punct[rate], flags);
+    merge(position, bits);
+    position += bits;
   }
-  AK_CAP_REL(WL_CHAN_OFDM) = (first + N) & 0xFFFFu;
 
-  /* descramble with seed recovery, CRC-32, pack, DMA */
-  AK_SETDESC(0, wl_w0(0u, 1u, (symbols * rate_dbps[rate] + 31u) / 32u), wl_lin(WL_B_BITS, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(0u, 1u, (symbols * rate_dbps[rate] + 31u) / 32u), wl_lin(WL_B_BITS, AK_DIR_WRITE));
-  AK_SETPARAM(0, 0x91u);            /* x^7 + x^4 + 1 */
-  AK_SETPARAM(1, 7u | (1u << 8));   /* recover the seed from the first seven bits */
+  /* descramble with seed recovery, CRC-32 over the payload, DMA */
+  AK_SETDESC(0, wl_w0(T_BITS, 0u, (position + 31u) / 32u), wl_lin(WL_B_TABLE, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(0u, 0u, (position + 31u) / 32u), wl_lin(WL_B_WORK0, AK_DIR_WRITE));
+  AK_SETPARAM(0, position | BIT_RECOVER);
+  AK_SETPARAM(1, BIT_POLY_X7_X4);
+  AK_SETPARAM(2, 0u);
   AK_ISSUE(AK_UNIT_BIT, BIT_DESCRAMBLE, 0, 3);
   ak_vwait(1u << AK_UNIT_BIT);
-  AK_SETDESC(0, wl_w0(0u, 1u, (16u + 8u * length + 32u + 31u) / 32u), wl_lin(WL_B_BITS, AK_DIR_READ));
-  AK_SETPARAM(0, CRC_32);
-  AK_SETPARAM(1, 32u | ((8u * length + 32u) << 8) | (16u << 24));
-  AK_ISSUE(AK_UNIT_BIT, BIT_CRC, 0, 1);
-  ak_vwait(1u << AK_UNIT_BIT);
-  crc_ok = (uint32_t)wl_res0() == 0u;
+  crc_ok = wl_crc_check(WL_B_WORK0, 1u, 8u * length, 32u, 0x04C11DB7u, 0xFFFFFFFFu, 0xFFFFFFFFu);
   if (crc_ok) {
-    wl_dma_out(WL_B_BITS, 0u, 2u + length, WL_SYS_OFDM + WL_SYS_SLOT * (index % WL_RECORD_MAX));
-    ak_vwait(1u << AK_UNIT_DMA);
+    crc_ok = wl_dma_out(WL_B_WORK0, 1u, length, WL_SYS_OFDM + WL_SYS_SLOT * (index % WL_RECORD_MAX)) == 0u;
   }
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DONE, rate, length, crc_ok, start);
 }
@@ -441,10 +531,12 @@ static void packet(void)
 void wl_ofdm_task(void)
 {
   uint32_t bank;
+  uint32_t antenna;
 
-  for (bank = WL_B_FFT0; bank <= WL_B_TABLE; bank++) {
+  for (bank = WL_B_FFT0; bank <= WL_B_LLR; bank++) {
     ak_claim(bank);
   }
+  ak_claim(WL_B_TABLE);
   build_tables();
 
   /* The channel is configured on the first start only, because an abort
@@ -452,7 +544,7 @@ void wl_ofdm_task(void)
   if ((AK_CAP_STAT(WL_CHAN_OFDM) & 7u) == 0u) {
     AK_CAP_CFG(WL_CHAN_OFDM) = 0xFu | (WL_GROUP_OFDM << 8);
     AK_CAP_BANKS(WL_CHAN_OFDM) = 0x3210u;
-    AK_CAP_PRE(WL_CHAN_OFDM) = 96u;
+    AK_CAP_PRE(WL_CHAN_OFDM) = PRE;
     AK_CAP_WMARK(WL_CHAN_OFDM) = 0u;
     /* Port 0, delay 32 and window 32 (field value 0 for both). The power
      * gate is off (GATE 0) because the noise floor is not frozen during a
@@ -467,10 +559,11 @@ void wl_ofdm_task(void)
   for (;;) {
     (void)ak_wait(AK_EV_DETECT0);
     packet();
-    /* History kept before the trigger is PRE samples, so the group's
-     * release puts the ring back in overwrite with the held trigger, if
-     * any, applied at once. */
-    wl_ring_give_back(WL_RING(0), ANTENNAS);
+    /* Giving the ring back puts the channel in overwrite, or applies a
+     * trigger held meanwhile, whose history is still in the ring. */
+    for (antenna = 0; antenna < ANTENNAS; antenna++) {
+      ak_release(WL_RING(antenna));
+    }
     ak_done();
   }
 }

@@ -8,7 +8,7 @@ WL_PROGRAM    := $(WL_BUILD)/fw/wl_rx.elf
 WL_ENGINE     := $(WL_BUILD)/wl_model_run
 WL_SEEDS      ?= 0:200
 WL_JOBS       ?= 2
-WL_FW_SOURCES := dv/tests/cases/fw/crt0.S $(WL_SRC)/wl_main.c $(WL_SRC)/wl_common.c \
+WL_FW_SOURCES := $(WL_SRC)/wl_start.S $(WL_SRC)/wl_main.c $(WL_SRC)/wl_common.c \
                  $(WL_SRC)/wl_ofdm.c $(WL_SRC)/wl_nb.c
 WL_FW_FLAGS   := -march=rv32imc -mabi=ilp32 -Os -ffreestanding -fno-builtin -nostdlib \
                  -nostartfiles -mno-relax -msmall-data-limit=0 -Wall -Wextra -Werror \

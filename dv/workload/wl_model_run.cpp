@@ -6,7 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
-#include <deque>
+#include <algorithm>
 #include <fstream>
 #include <iterator>
 #include <string>
@@ -26,9 +26,8 @@ constexpr uint32_t kNbPeriod       = 180;
 constexpr int      kGroupOfdm      = 1;
 constexpr int      kGroupNb        = 2;
 constexpr int      kCtxOfdm        = 0;
+constexpr int      kCtxOfdmBack    = 1;
 constexpr int      kCtxNb          = 4;
-constexpr uint32_t kStackOfdm      = 0x11C00;
-constexpr uint32_t kStackNb        = 0x11800;
 constexpr uint32_t kDeadlineOfdm   = 20000;
 constexpr uint32_t kDeadlineNb     = 200000;
 constexpr uint32_t kDrainCycles    = 60000;
@@ -36,16 +35,20 @@ constexpr uint32_t kStartCycles    = 40000;
 
 // Job times are estimates from the unit documents and the architecture's
 // budget, because the model has no cycle timing of its own.
-uint32_t job_cycles(int unit, int op, uint32_t count) {
+uint32_t job_cycles(int unit, int op, uint32_t count, const uint32_t *param, uint32_t lags) {
   switch (unit) {
     case 0:
     case 1:
       if (op == 1) return 416;
-      if (op == 3) return 64 * 26;
+      if (op == 3) return lags * (count / 4 + 10) + 12;
       return count / 4 + 12;
-    case 2: return count / 4 + 12;
-    case 3: return count / 2 + 40;
-    case 4: return count + 12;
+    case 2:
+      if (op == 3 + 5) return count / 4 * 3 / 2 + 16;
+      return count / 4 + 12;
+    case 3: return (param[1] & 0xFFF) + 2 * 31 + 40;
+    case 4:
+      if (op == 1) return count / 2 + 20;
+      return count + 12;
     default: return count / 4 + 40;
   }
 }
@@ -107,11 +110,22 @@ bool ranks_before(const ak::Model &model, int a, int b) {
   return a < b;
 }
 
-int pick(const ak::Model &model, uint32_t spinning) {
+struct PendingJob;
+bool ranks_job(const ak::Model &model, const PendingJob &a, const PendingJob &b);
+
+// A context that waits for a queue slot retries at the next retry event,
+// which comes every 16 cycles.
+constexpr uint32_t kRetryPeriod = 16;
+
+int pick(const ak::Model &model, uint32_t spinning, const uint32_t *retry_at, uint32_t now) {
   int best = -1;
   for (int c = 0; c < ak::kContexts; ++c) {
     const int state = model.context(c).state;
-    if (state != ak::kReady && state != ak::kRunning && !(spinning >> c & 1)) continue;
+    if (spinning >> c & 1) {
+      if (now < retry_at[c]) continue;
+    } else if (state != ak::kReady && state != ak::kRunning) {
+      continue;
+    }
     if (best < 0 || ranks_before(model, c, best)) best = c;
   }
   return best;
@@ -128,11 +142,35 @@ struct PendingJob {
   uint64_t seq;
   bool     started;
   uint32_t start;
+  uint32_t param[4];
+  uint32_t lags;
+  uint32_t desc0[2];
 };
+
+bool ranks_job(const ak::Model &model, const PendingJob &a, const PendingJob &b) {
+  const ak::Group &ga = model.group(model.context(a.ctx).group);
+  const ak::Group &gb = model.group(model.context(b.ctx).group);
+  if (model.context(a.ctx).group != model.context(b.ctx).group) {
+    if (ga.armed != gb.armed) return ga.armed;
+    if (ga.armed && ga.deadline != gb.deadline) return static_cast<int32_t>(ga.deadline - gb.deadline) < 0;
+  }
+  return a.seq < b.seq;
+}
+
+// Jobs a unit queue holds besides the running one
+constexpr int kQueueSlots = 2;
 
 // Stream ports of each unit, by descriptor slot (interface section 6.6)
 constexpr uint32_t kUnitSlots[ak::kUnits] = {0x7, 0x7, 0x7, 0x3, 0x7, 0x1};
 
+
+void drop_group(std::vector<PendingJob> *queue, const ak::Model &model, int group) {
+  for (int u = 0; u < ak::kUnits; ++u) {
+    queue[u].erase(std::remove_if(queue[u].begin(), queue[u].end(),
+                                  [&](const PendingJob &j) { return model.context(j.ctx).group == group; }),
+                   queue[u].end());
+  }
+}
 
 }  // namespace
 
@@ -173,29 +211,43 @@ int main(int argc, char **argv) {
   model.apb_write(reg_base + 0x404 + 0x20 * kGroupOfdm, 0x0 | (2 << 4), 0xF);
   model.apb_write(reg_base + 0x400 + 0x20 * kGroupNb, kDeadlineNb, 0xF);
   model.apb_write(reg_base + 0x404 + 0x20 * kGroupNb, 0x3 | (1 << 4), 0xF);
-  const int contexts[2] = {kCtxOfdm, kCtxNb};
+  // context, group, stack top, wake events, stream
+  struct Boot {
+    int      ctx;
+    int      group;
+    uint32_t stack;
+    uint32_t wake;
+    bool     ofdm;
+  };
+  const Boot boots[3] = {
+      {kCtxOfdm, kGroupOfdm, 0x11C00, 1u << ak::kEvDetect0, true},
+      {kCtxOfdmBack, kGroupOfdm, 0x11A00, 1u << ak::kEvSw, true},
+      {kCtxNb, kGroupNb, 0x11800, 1u << ak::kEvDetect1, false},
+  };
+  const int contexts[3] = {kCtxOfdm, kCtxOfdmBack, kCtxNb};
   const int groups[2] = {kGroupOfdm, kGroupNb};
-  const uint32_t stacks[2] = {kStackOfdm, kStackNb};
-  const uint32_t wakes[2] = {1u << ak::kEvDetect0, 1u << ak::kEvDetect1};
-  for (int k = 0; k < 2; ++k) {
-    if ((k == 0 && !have_ofdm) || (k == 1 && !have_nb)) continue;
-    const uint32_t base = reg_base + 0x100 + 0x40 * contexts[k];
-    model.apb_write(base + 0x10, groups[k], 0xF);
+  for (const Boot &boot : boots) {
+    if ((boot.ofdm && !have_ofdm) || (!boot.ofdm && !have_nb)) continue;
+    const uint32_t base = reg_base + 0x100 + 0x40 * boot.ctx;
+    model.apb_write(base + 0x10, boot.group, 0xF);
     model.apb_write(base + 0x08, 0, 0xF);
-    model.apb_write(base + 0x0C, stacks[k], 0xF);
-    model.apb_write(base + 0x14, wakes[k], 0xF);
+    model.apb_write(base + 0x0C, boot.stack, 0xF);
+    model.apb_write(base + 0x14, boot.wake, 0xF);
     model.apb_write(base + 0x00, 1, 0xF);
   }
 
-  std::deque<PendingJob> queue[ak::kUnits];
+  std::vector<PendingJob> queue[ak::kUnits];
   uint32_t unit_done[ak::kUnits] = {};
   int running = -1;
   uint32_t spinning = 0;
+  uint32_t retry_at[ak::kContexts] = {};
   uint32_t misses[ak::kGroups] = {};
   uint32_t aborts_sw[ak::kGroups] = {};
   uint32_t instructions = 0;
+  uint32_t dma_emulated = 0;
   uint64_t sequence = 0;
   const bool trace_channels = std::getenv("WL_TRACE") != nullptr;
+  const bool keep_going = std::getenv("WL_NO_DEADLINE") != nullptr;
   int last_state[2] = {-1, -1};
   uint32_t last_fires[2] = {0, 0};
 
@@ -268,32 +320,67 @@ int main(int argc, char **argv) {
       if (group.armed && static_cast<int32_t>(now - group.deadline) > 0) {
         misses[g]++;
         std::printf("MISS group %d at cycle %u, deadline %u\n", g, now, group.deadline);
+        if (keep_going) {
+          // functional debugging: count the miss and move the deadline on
+          model.context_mut(model.context(kCtxOfdm).group == g ? kCtxOfdm : kCtxNb);
+          const_cast<ak::Group &>(group).deadline = now + 100000;
+          continue;
+        }
         model.abort_seen(g, ak::kCauseMiss);
         model.abort_end(g);
+        drop_group(queue, model, g);
         if (running >= 0 && model.context(running).group == g) running = -1;
       }
     }
 
-    // job completions: a job starts when its unit is free and every earlier
-    // job on one of its banks has completed, as the bank tickets require
+    // Units: a queued job may start when its unit is free and every earlier
+    // job on one of its banks has completed, as the bank tickets require.
+    // Among those the earliest group deadline starts first, then issue order.
     for (int u = 0; u < ak::kUnits; ++u) {
-      if (queue[u].empty()) continue;
-      PendingJob &job = queue[u].front();
-      if (!job.started) {
-        bool blocked = now < unit_done[u] || now <= job.issued;
-        for (int v = 0; v < ak::kUnits && !blocked; ++v) {
-          for (const PendingJob &other : queue[v]) {
-            if (other.seq < job.seq && (other.banks & job.banks)) blocked = true;
+      auto running_job = std::find_if(queue[u].begin(), queue[u].end(), [](const PendingJob &j) { return j.started; });
+      if (running_job == queue[u].end() && now >= unit_done[u]) {
+        for (auto candidate = queue[u].begin(); candidate != queue[u].end(); ++candidate) {
+          if (now <= candidate->issued) continue;
+          bool blocked = false;
+          for (auto older = queue[u].begin(); older != candidate && !blocked; ++older) {
+            if (model.context(older->ctx).group == model.context(candidate->ctx).group) blocked = true;
           }
+          for (int v = 0; v < ak::kUnits && !blocked; ++v) {
+            for (const PendingJob &other : queue[v]) {
+              if (other.seq < candidate->seq && (other.banks & candidate->banks)) blocked = true;
+            }
+          }
+          if (blocked) continue;
+          if (running_job == queue[u].end() || ranks_job(model, *candidate, *running_job)) running_job = candidate;
         }
-        if (blocked) continue;
-        job.started = true;
-        job.start = now;
+        if (running_job != queue[u].end()) {
+          running_job->started = true;
+          running_job->start = now;
+        }
       }
-      if (now < job.start + job_cycles(u, job.op, job.count)) continue;
+      if (running_job == queue[u].end() || !running_job->started) continue;
+      PendingJob job = *running_job;
+      if (now < job.start + job_cycles(u, job.op, job.count, job.param, job.lags)) continue;
       const int verdict = model.complete(u, job.ctx, job.slot, 0, 0, 0);
       const std::string error = model.error();
-      if (verdict == 2) {
+      if (verdict == 2 && u == ak::kUnits - 1) {
+        // The model has no DMA unit yet. The driver moves the words as the
+        // DMA document's byte order gives and reports that it did.
+        const uint32_t base = job.desc0[0] & 0x3FF;
+        const uint32_t bank = (job.desc0[1] >> 20) & 0xF;
+        const uint32_t words = (job.desc0[0] >> 21) ? (job.desc0[0] >> 21) : 1024;
+        std::string hex;
+        char text[12];
+        for (uint32_t w = 0; w < words; ++w) {
+          std::snprintf(text, sizeof text, "%02x%02x%02x%02x", model.bank_word(bank, base + w) & 0xFF,
+                        (model.bank_word(bank, base + w) >> 8) & 0xFF, (model.bank_word(bank, base + w) >> 16) & 0xFF,
+                        model.bank_word(bank, base + w) >> 24);
+          hex += text;
+        }
+        std::printf("dma ctx %d address %08x words %u data %s\n", job.ctx, job.param[0], words, hex.c_str());
+        model.post_context(job.ctx, ak::kEvDma);
+        dma_emulated++;
+      } else if (verdict == 2) {
         failure = "unit " + std::to_string(u) + " op " + std::to_string(job.op) + " has no model (context " +
                   std::to_string(job.ctx) + ")";
       } else if (verdict == 1 && error.rfind("completion unit", 0) != 0) {
@@ -305,19 +392,22 @@ int main(int argc, char **argv) {
                     job.ctx, job.slot, (slot.status >> 4) & 7, slot.result[0], slot.result[1]);
       }
       unit_done[u] = now + 1;
-      queue[u].pop_front();
+      queue[u].erase(running_job);
     }
     if (!failure.empty()) break;
 
     // controller: one instruction a cycle
-    if (running < 0 || model.context(running).state == ak::kWaiting) running = pick(model, spinning);
+    if (running < 0 || model.context(running).state == ak::kWaiting) running = pick(model, spinning, retry_at, now);
     if (running < 0) continue;
     for (Dump &dump : dumps) {
       if (model.context(running).pc != dump.pc) continue;
       ++dump.seen;
       if (dump.hit && dump.seen != dump.hit) continue;
-      std::printf("dump %x %u ctx %d bank %u:", dump.pc, dump.seen, running, dump.bank);
-      for (uint32_t w = 0; w < dump.count; ++w) std::printf(" %08x", model.bank_word(dump.bank, dump.first + w));
+      std::printf("dump %x %u ctx %d cycle %u bank %u:", dump.pc, dump.seen, running, now, dump.bank);
+      for (uint32_t w = 0; w < dump.count; ++w) {
+        std::printf(" %08x", dump.bank < 16 ? model.bank_word(dump.bank, dump.first + w)
+                                            : model.read_word(0x10000 + 4 * (dump.first + w)));
+      }
       std::printf("\n");
     }
     const ak::Step probe = model.execute(running, false, nullptr);
@@ -337,9 +427,22 @@ int main(int argc, char **argv) {
         spinning &= ~(1u << running);
       } else {
         spinning |= 1u << running;
+        retry_at[running] = now + kRetryPeriod;
       }
       running = -1;
       continue;
+    }
+    // an issue to a unit whose queue is full waits and retries
+    if ((probe.rec.insn & 0x7F) == 0x7B) {
+      const int unit = (probe.rec.insn >> 12) & 7;
+      const auto queued = std::count_if(queue[unit].begin(), queue[unit].end(),
+                                        [](const PendingJob &j) { return !j.started; });
+      if (queued >= kQueueSlots) {
+        spinning |= 1u << running;
+        retry_at[running] = now + kRetryPeriod;
+        running = -1;
+        continue;
+      }
     }
     spinning &= ~(1u << running);
     const int ctx = running;
@@ -358,15 +461,24 @@ int main(int argc, char **argv) {
       for (int d = 0; d < ak::kDescs; ++d) {
         if ((mask >> d & 1) && (kUnitSlots[unit] >> d & 1)) banks |= 1u << ((before.desc[d][1] >> 20) & 0xF);
       }
+      const uint32_t lags_field = before.desc[2][0] >> 21;
+      if (trace_channels) {
+        std::printf("cycle %u issue %llu unit %d op %u ctx %d banks %04x param %08x %08x\n", now,
+                    static_cast<unsigned long long>(sequence), unit, probe.rec.insn >> 25, ctx, banks,
+                    before.param[0], before.param[1]);
+      }
       queue[unit].push_back({unit, ctx, static_cast<int>((probe.rec.insn >> 7) & 3),
                              static_cast<int>(probe.rec.insn >> 25), count_field ? count_field : 1024, now, banks,
-                             sequence++, false, 0});
+                             sequence++, false, 0,
+                             {before.param[0], before.param[1], before.param[2], before.param[3]},
+                             lags_field ? lags_field : 1024, {before.desc[0][0], before.desc[0][1]}});
     }
     if (probe.stop) {
       const int g = before.group;
       aborts_sw[g]++;
       model.abort_seen(g, ak::kCauseSw);
       model.abort_end(g);
+      drop_group(queue, model, g);
       running = -1;
     } else if (probe.yield) {
       running = -1;
@@ -397,6 +509,9 @@ int main(int argc, char **argv) {
   for (int c : contexts) {
     const ak::Context &context = model.context(c);
     std::printf("context %d state %d pc 0x%05x\n", c, context.state, context.pc);
+  }
+  if (dma_emulated) {
+    std::printf("NOTE %u DMA jobs moved by the driver, because the model has no DMA unit\n", dma_emulated);
   }
   if (!failure.empty()) {
     std::printf("FAIL %s at cycle %u\n", failure.c_str(), model.time());

@@ -105,10 +105,11 @@ void wl_rot_ring(uint32_t ring, uint32_t first, uint32_t step, uint32_t dst_bank
   AK_SETDESC(2, wl_w0(dst_base, 0u, count), wl_lin(dst_bank, AK_DIR_WRITE));
   AK_SETPARAM(1, freq);
   AK_SETPARAM(2, phase);
-  if (slot == 0u) {
-    AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 0, 5);
-  } else {
-    AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5);
+  switch (slot) {
+    case 0: AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 0, 5); break;
+    case 1: AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5); break;
+    case 2: AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 2, 5); break;
+    default: AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 3, 5); break;
   }
 }
 
@@ -156,10 +157,11 @@ uint32_t wl_log2(uint32_t value)
 {
   uint32_t bits = 0;
 
-  while (value > 1u) {
-    value >>= 1;
-    bits++;
-  }
+  if (value >= 1u << 16) { value >>= 16; bits += 16u; }
+  if (value >= 1u << 8)  { value >>= 8;  bits += 8u; }
+  if (value >= 1u << 4)  { value >>= 4;  bits += 4u; }
+  if (value >= 1u << 2)  { value >>= 2;  bits += 2u; }
+  if (value >= 1u << 1)  { bits += 1u; }
   return bits;
 }
 

@@ -15,7 +15,8 @@
 
 #define WL_GROUP_OFDM     1u
 #define WL_GROUP_NB       2u
-#define WL_CTX_OFDM       0u
+#define WL_CTX_OFDM       0u      /* front: rotation to demapping */
+#define WL_CTX_OFDM_BACK  1u      /* back: deinterleaving to DMA */
 #define WL_CTX_NB         4u
 
 #define WL_CHAN_OFDM      0u
@@ -34,12 +35,12 @@
 #define WL_B_CHAN         9u
 #define WL_B_COMB         10u
 #define WL_B_LLR          11u
+#define WL_B_BACK         12u
 #define WL_B_TABLE        13u
 
-/* Narrowband work banks: symbols, LLRs and bits, sync correlation */
+/* Narrowband work banks: samples and symbols, LLRs and bits */
 #define WL_B_NB_SYM       14u
 #define WL_B_NB_BITS      15u
-#define WL_B_NB_CORR      12u
 
 /* System memory for received payloads, one area a stream */
 #define WL_SYS_OFDM       0x40000000u
@@ -55,6 +56,7 @@
 #define CMAC_DOT          2
 #define CMAC_CORR         3
 #define CMAC_VMUL         4
+#define CMAC_FFT_256      0x2u
 #define CMAC_FFT_256_SCAN (0x2u | 0x8u)
 #define CMAC_SHIFT(k)     ((k) & 0x1Fu)
 #define CMAC_CONJ         (1u << 5)
@@ -147,6 +149,7 @@ uint32_t wl_dma_out(uint32_t bank, uint32_t base, uint32_t bytes, uint32_t addre
 #define WL_STAGE_DATA      4u
 #define WL_STAGE_DONE      5u
 #define WL_STAGE_REJECT    6u
+#define WL_STAGE_OVERFLOW  7u
 
 void wl_record(uint32_t stream, uint32_t index, uint32_t trig, uint32_t stage, uint32_t rate,
                uint32_t length, uint32_t crc_ok, uint32_t start);

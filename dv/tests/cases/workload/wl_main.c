@@ -7,6 +7,7 @@
 #include "wl_fw.h"
 
 void wl_ofdm_task(void);
+void wl_ofdm_back_task(void);
 void wl_nb_task(void);
 
 int main(void)
@@ -16,6 +17,8 @@ int main(void)
   __asm__ volatile(".insn i 0x73, 2, %0, x0, -236" : "=r"(context)); /* mhartid 0xF14 */
   if (context == WL_CTX_OFDM) {
     wl_ofdm_task();
+  } else if (context == WL_CTX_OFDM_BACK) {
+    wl_ofdm_back_task();
   } else if (context == WL_CTX_NB) {
     wl_nb_task();
   }

@@ -14,7 +14,7 @@
 #define HEADER_SYMBOLS   44u
 #define PRE              48u
 #define COARSE_COUNT     80u
-#define SEARCH           192u
+#define SEARCH           96u     /* lags, two samples apart */
 #define MAX_LENGTH       24u
 #define CYCLES_PER_SAMPLE 180u
 /* A burst must be done within this many cycles of its last sample */
@@ -25,7 +25,6 @@
 #define S_BITS           640u    /* SYM: decoded bits */
 #define B_LLR            0u      /* BITS: LLRs */
 #define B_TEMPLATE       960u    /* BITS: sync template */
-#define C_CORR           0u      /* CORR: correlation, and the delayed copy */
 
 static uint32_t bursts __attribute__((section(".data"))) = 0;
 
@@ -76,6 +75,47 @@ static uint32_t symbols(uint32_t first, uint32_t count, uint32_t freq, uint32_t 
   return wl_crc_check(WL_B_NB_SYM, S_BITS, info_bits - 22u, 16u, 0x1021u, 0xFFFFu, 0u);
 }
 
+/* Sync correlation at lags first, first + step, ... as DOT jobs, four at
+ * a time in the four result slots. The narrowband group keeps two banks,
+ * and a CORR job would need a third for its output. Returns the best lag
+ * and its correlation word. */
+static uint32_t search(uint32_t first, uint32_t count, uint32_t step, uint32_t *best_word)
+{
+  uint32_t lag;
+  uint32_t best = first;
+  uint32_t best_magnitude = 0;
+  uint32_t word[4];
+  uint32_t k;
+
+  for (lag = first; lag < first + count * step; lag += 4u * step) {
+    for (k = 0; k < 4u; k++) {
+      AK_SETDESC(0, wl_w0(S_ROT + lag + k * step, 0u, SYNC_SAMPLES), wl_lin(WL_B_NB_SYM, AK_DIR_READ));
+      AK_SETDESC(1, wl_w0(B_TEMPLATE, 0u, SYNC_SAMPLES), wl_lin(WL_B_NB_BITS, AK_DIR_READ));
+      AK_SETPARAM(0, CMAC_SHIFT(19) | CMAC_CONJ);
+      switch (k) {
+        case 0: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 0, 3); break;
+        case 1: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 1, 3); break;
+        case 2: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 2, 3); break;
+        default: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 3, 3); break;
+      }
+    }
+    ak_vwait(1u << AK_UNIT_CMAC1);
+    word[0] = AK_VRES(0, 1, 1);
+    word[1] = AK_VRES(1, 1, 1);
+    word[2] = AK_VRES(2, 1, 1);
+    word[3] = AK_VRES(3, 1, 1);
+    for (k = 0; k < 4u && lag + k * step < first + count * step; k++) {
+      uint32_t magnitude = wl_magnitude((int16_t)(word[k] & 0xFFFFu), (int16_t)(word[k] >> 16));
+      if (magnitude > best_magnitude) {
+        best_magnitude = magnitude;
+        best = lag + k * step;
+        *best_word = word[k];
+      }
+    }
+  }
+  return best;
+}
+
 static void rearm_for(uint32_t last_sample)
 {
   uint32_t wr = AK_CAP_WRIDX(WL_CHAN_NB) & 0xFFFFu;
@@ -109,26 +149,16 @@ static void burst(void)
 
   /* offset from the preamble period */
   (void)wl_ring_wait(WL_CHAN_NB, from, COARSE_COUNT + PERIOD, AK_EV_WMARK1);
-  wl_dot_ring(AK_UNIT_CMAC1, WL_RING_NB, from, PERIOD, WL_B_NB_CORR, COARSE_COUNT, 18u, &re, &im);
+  wl_dot_ring(AK_UNIT_CMAC1, WL_RING_NB, from, PERIOD, WL_B_NB_BITS, COARSE_COUNT, 18u, &re, &im);
   freq = (uint32_t)(-(wl_atan2(im, re) / (int32_t)PERIOD));
 
   /* sync word: correlation peak of the turned samples gives timing, phase
    * and amplitude */
-  (void)wl_ring_wait(WL_CHAN_NB, from, SEARCH + SYNC_SAMPLES, AK_EV_WMARK1);
-  wl_rot_ring(WL_RING_NB, from, 1u, WL_B_NB_SYM, S_ROT, SEARCH + SYNC_SAMPLES, freq, 0u, 0u);
+  (void)wl_ring_wait(WL_CHAN_NB, from, 2u * SEARCH + SYNC_SAMPLES + 2u, AK_EV_WMARK1);
+  wl_rot_ring(WL_RING_NB, from, 1u, WL_B_NB_SYM, S_ROT, 2u * SEARCH + SYNC_SAMPLES + 2u, freq, 0u, 0u);
   ak_vwait(1u << AK_UNIT_CALU);
-  AK_SETDESC(0, wl_w0(S_ROT, 0u, SYNC_SAMPLES), wl_lin(WL_B_NB_SYM, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(B_TEMPLATE, 0u, SYNC_SAMPLES), wl_lin(WL_B_NB_BITS, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(C_CORR, 0u, SEARCH), wl_lin(WL_B_NB_CORR, AK_DIR_WRITE));
-  AK_SETPARAM(0, CMAC_SHIFT(19) | CMAC_CONJ);
-  AK_ISSUE(AK_UNIT_CMAC1, CMAC_CORR, 0, 7);
-  ak_vwait(1u << AK_UNIT_CMAC1);
-  AK_SETDESC(0, wl_w0(C_CORR, 0u, SEARCH), wl_lin(WL_B_NB_CORR, AK_DIR_READ));
-  AK_SETPARAM(0, 0u);
-  AK_ISSUE(AK_UNIT_CALU, CALU_MAX, 0, 1);
-  ak_vwait(1u << AK_UNIT_CALU);
-  lag = (uint32_t)WL_RES(0, 1) & 0x3FFu;
-  peak = AK_BANK_WORD(WL_B_NB_CORR, C_CORR + lag);
+  lag = search(0u, SEARCH, 2u, &peak);
+  lag = search(lag > 0u ? lag - 1u : 0u, 3u, 1u, &peak);
   re = (int16_t)(peak & 0xFFFFu);
   im = (int16_t)(peak >> 16);
   sync = from + lag;
@@ -170,7 +200,6 @@ void wl_nb_task(void)
 {
   ak_claim(WL_B_NB_SYM);
   ak_claim(WL_B_NB_BITS);
-  ak_claim(WL_B_NB_CORR);
   build_template();
 
   if ((AK_CAP_STAT(WL_CHAN_NB) & 7u) == 0u) {

@@ -15,9 +15,9 @@
 #define DATA         200u
 #define PILOTS       8u
 #define BACKOFF      4u
-#define TEMPLATE     64u
-#define SEARCH       256u
-#define SEARCH_FROM  128u    /* after the trigger index */
+#define TEMPLATE     32u
+#define SEARCH       96u
+#define SEARCH_FROM  192u    /* after the trigger index */
 #define COARSE_FROM  64u     /* before the trigger index, inside the history */
 #define COARSE_COUNT 160u
 #define PRE          96u
@@ -37,15 +37,17 @@
 #define F_WEIGHT     512u    /* FFT0: per data bin weight for the demapper */
 #define F_CORR       512u    /* FFT0: timing correlation */
 #define D_DATA       512u    /* WORK1: gathered data bins */
+#define D_COMBINED   768u    /* WORK1: combined bins */
 #define C_DEINT      512u    /* COMB: deinterleaved LLRs */
-#define L_OUT        512u    /* LLR: decoded bits of one job */
-#define L_STATE      640u    /* LLR: decoder state area */
+#define L_BUFFER     320u    /* LLR: two symbol buffers, 320 words apart */
+#define K_OUT        0u      /* BACK: decoded bits of one job */
+#define K_STATE      64u     /* BACK: decoder state area */
 
 /* Right shifts of the fixed-point chain (see the workload README) */
-#define SHIFT_CHAN   16u
-#define SHIFT_GAIN   17u
-#define SHIFT_COMB   17u
-#define SHIFT_EQ     13u
+#define SHIFT_CHAN   14u
+#define SHIFT_GAIN   15u
+#define SHIFT_COMB   14u
+#define SHIFT_EQ     12u
 #define GAIN_ONE     24u
 
 static const uint8_t  rate_bits[7]  = {1, 2, 2, 4, 4, 6, 6};
@@ -59,6 +61,12 @@ static const uint16_t level_scale[7] = {32767, 32767, 23170, 0, 10362, 0, 5056};
 static const uint16_t pilot_bin[PILOTS] = {13, 39, 65, 91, 165, 191, 217, 243};
 
 static uint32_t packets __attribute__((section(".data"))) = 0;
+
+/* 2^GAIN_ONE / (16 i + 8), filled at start, so that a bin's reciprocal
+ * is one table read */
+#define RECIPROCALS  2048u
+static uint16_t reciprocal[RECIPROCALS];
+static uint32_t reciprocal_ready __attribute__((section(".data"))) = 0;
 
 /* Exponents: antenna 0 of the first long symbol, and the largest long one */
 static int32_t exp_ref;
@@ -108,6 +116,15 @@ static void build_tables(void)
     }
   }
 
+  /* once only: an abort restart must not spend 2,048 divides */
+  if (!reciprocal_ready) {
+    for (bin = 0; bin < RECIPROCALS; bin++) {
+      uint32_t value = (1u << GAIN_ONE) / (16u * bin + 8u);
+      reciprocal[bin] = (uint16_t)(value > 32767u ? 32767u : value);
+    }
+    reciprocal_ready = 1u;
+  }
+
   for (bin = 0; bin < N; bin++) {
     AK_BANK_WORD(WL_B_FFT0, bin) = AK_BANK_WORD(WL_B_TABLE, T_SIGN + bin);
   }
@@ -140,16 +157,20 @@ static uint32_t work_bank(uint32_t antenna)
  * because a 256-point transform has an even number of stages. */
 static void front(uint32_t first, uint32_t freq, uint32_t phase)
 {
-  uint32_t antenna;
+  static const uint8_t order[ANTENNAS] = {0, 2, 1, 3};
+  uint32_t k;
 
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    wl_rot_ring(WL_RING(antenna), first, 1u, fft_bank(antenna), N * (antenna & 1u), N, freq, phase, 0u);
-  }
-  ak_vwait(1u << AK_UNIT_CALU);
-
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+  /* Each FFT waits for its rotation through the bank's tickets, so the
+   * jobs are issued without waiting in between. Antennas 0 and 2 go first
+   * because the rotation of antenna 1 (3) waits for the FFT of antenna 0
+   * (2) on the same banks, and would hold the rotation behind it. A
+   * rotation reports to its FFT's slot, whose record the FFT then
+   * overwrites. */
+  for (k = 0; k < ANTENNAS; k++) {
+    uint32_t antenna = order[k];
     uint32_t base = N * (antenna & 1u);
 
+    wl_rot_ring(WL_RING(antenna), first, 1u, fft_bank(antenna), base, N, freq, phase, antenna);
     AK_SETDESC(0, wl_w0(base, 0u, N), AK_DESC_W1(base, base + N - 1u, fft_bank(antenna), AK_AM_LINEAR, AK_DIR_READ));
     AK_SETDESC(1, wl_w0(base, AK_FFT_STEP(4u, 0u, 0u), N),
                AK_DESC_W1(base, base + N - 1u, work_bank(antenna), AK_AM_FFT, AK_DIR_WRITE));
@@ -196,7 +217,6 @@ static void calu2(uint32_t op, uint32_t a_bank, uint32_t a_base, uint32_t b_bank
   if (op == CALU_ADD) {
     AK_ISSUE(AK_UNIT_CALU, CALU_ADD, 0, 7);
   }
-  ak_vwait(1u << AK_UNIT_CALU);
 }
 
 /* ============================================================================
@@ -234,8 +254,9 @@ static void estimate(uint32_t long_first, uint32_t freq)
   }
 }
 
-/* Sum over antennas of |H|^2, the demapper weights of the data bins, and
- * the reciprocal 2^GAIN_ONE / sum |H|^2 that equalizes each bin */
+/* Sum over antennas of |H|^2 into the table bank, and the demapper weights
+ * of the data bins. The header is combined with these sums in place of
+ * their reciprocals, which keeps every sign. */
 static void gain(void)
 {
   static const uint8_t temp_bank[ANTENNAS] = {WL_B_FFT0, WL_B_FFT1, WL_B_WORK0, WL_B_WORK1};
@@ -249,7 +270,6 @@ static void gain(void)
     AK_SETPARAM(0, CALU_K(SHIFT_GAIN));
     AK_ISSUE(AK_UNIT_CALU, CALU_MAG2, 0, 5);
   }
-  ak_vwait(1u << AK_UNIT_CALU);
   calu2(CALU_ADD, WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_WORK0, N, N);
   calu2(CALU_ADD, WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, N, N);
   calu2(CALU_ADD, WL_B_WORK0, N, WL_B_FFT0, N, WL_B_TABLE, T_GAIN, N);
@@ -259,14 +279,28 @@ static void gain(void)
   AK_ISSUE(AK_UNIT_CALU, CALU_COPY, 0, 5);
   ak_vwait(1u << AK_UNIT_CALU);
 
-  for (bin = 0; bin < DATA; bin++) {
+  for (bin = 0; bin < DATA; bin += 8u) {
     total += AK_BANK_WORD(WL_B_FFT0, F_WEIGHT + bin) & 0xFFFFu;
   }
-  gain_log = wl_log2(total / DATA + 1u);
+  gain_log = wl_log2(8u * total / DATA + 1u);
+}
+
+/* The reciprocals of the sums, in place, run by the back context while the
+ * front decodes the header, so that this scalar loop overlaps unit work */
+static volatile uint32_t gain_request;
+static volatile uint32_t gain_ready;
+
+static void reciprocals(void)
+{
+  uint32_t bin;
+
+  /* A yield every 32 bins lets the front issue its jobs in between. */
   for (bin = 0; bin < N; bin++) {
     uint32_t power = AK_BANK_WORD(WL_B_TABLE, T_GAIN + bin) & 0x7FFFu;
-    uint32_t value = power ? (1u << GAIN_ONE) / power : 32767u;
-    AK_BANK_WORD(WL_B_TABLE, T_GAIN + bin) = value > 32767u ? 32767u : value;
+    AK_BANK_WORD(WL_B_TABLE, T_GAIN + bin) = reciprocal[power >> 4];
+    if ((bin & 31u) == 31u) {
+      ak_yield();
+    }
   }
 }
 
@@ -275,7 +309,7 @@ static void gain(void)
  * ============================================================================ */
 
 /* Returns the level spacing d of the data bins gathered in WORK1 */
-static uint32_t combine(uint32_t bits_per)
+static uint32_t combine(uint32_t bits_per, uint32_t header)
 {
   uint32_t antenna;
   int32_t exp_max = exp_fft[0];
@@ -292,11 +326,13 @@ static uint32_t combine(uint32_t bits_per)
     vmul(antenna < 2u ? AK_UNIT_CMAC0 : AK_UNIT_CMAC1, fft_bank(antenna), N * (antenna & 1u), WL_B_CHAN,
          N * antenna, work_bank(antenna), N * (antenna & 1u), CMAC_SHIFT(shift) | CMAC_CONJ);
   }
-  ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
   calu2(CALU_ADD, WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, 0u, N);
   calu2(CALU_ADD, WL_B_WORK0, N, WL_B_WORK1, N, WL_B_FFT1, 0u, N);
-  calu2(CALU_ADD, WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_COMB, 0u, N);
-  vmul(AK_UNIT_CMAC0, WL_B_COMB, 0u, WL_B_TABLE, T_GAIN, WL_B_WORK0, W_FULL,
+  calu2(CALU_ADD, WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_WORK1, D_COMBINED, N);
+  while (!header && !gain_ready) {
+    (void)ak_wait(AK_EV_SW);
+  }
+  vmul(AK_UNIT_CMAC0, WL_B_WORK1, D_COMBINED, WL_B_TABLE, T_GAIN, WL_B_WORK0, W_FULL,
        CMAC_SHIFT(clamp_shift((int32_t)SHIFT_EQ - (exp_max - exp_long))));
   ak_vwait(1u << AK_UNIT_CMAC0);
 
@@ -318,8 +354,8 @@ static uint32_t combine(uint32_t bits_per)
   return (amplitude * level_scale[bits_per]) >> 15;
 }
 
-/* LLRs of one symbol, deinterleaved into COMB */
-static void demap(uint32_t rate, uint32_t bits_per, uint32_t spacing)
+/* LLRs of one symbol into a buffer of the LLR bank */
+static void demap(uint32_t rate, uint32_t bits_per, uint32_t spacing, uint32_t buffer)
 {
   uint32_t llrs = DATA * bits_per;
   uint32_t log_scale = gain_log + wl_log2(spacing + 1u);
@@ -327,26 +363,33 @@ static void demap(uint32_t rate, uint32_t bits_per, uint32_t spacing)
 
   AK_SETDESC(0, wl_w0(D_DATA, 0u, DATA), wl_lin(WL_B_WORK1, AK_DIR_READ));
   AK_SETDESC(1, wl_w0(F_WEIGHT, 0u, DATA), wl_lin(WL_B_FFT0, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(0u, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_WRITE));
-  AK_SETPARAM(0, (rate < 7u ? rate_mod[rate] : CALU_MOD_BPSK) | CALU_WEIGHT | CALU_K(k));
+  AK_SETDESC(2, wl_w0(L_BUFFER * buffer, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_WRITE));
+  AK_SETPARAM(0, rate_mod[rate] | CALU_WEIGHT | CALU_K(k));
   AK_SETPARAM(1, spacing & 0xFFFFu);
   AK_ISSUE(AK_UNIT_CALU, CALU_DEMAP, 0, 7);
-  ak_vwait(1u << AK_UNIT_CALU);
-
-  AK_SETDESC(0, wl_w0(0u, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(C_DEINT, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_WRITE));
-  AK_SETPARAM(0, (llrs / 8u) | (8u << 11));
-  AK_ISSUE(AK_UNIT_BIT, BIT_DEINT_RC, 0, 3);
-  ak_vwait(1u << AK_UNIT_BIT);
 }
+
+/* ============================================================================
+ * Back: deinterleaving, Viterbi and the packet's bits
+ * ============================================================================ */
+
+/* Shared by the two contexts of the group. The front counts symbols
+ * demapped, the back symbols decoded; each posts SW to the other after a
+ * change, and each re-reads the counts after every wake. */
+static volatile uint32_t produced;
+static volatile uint32_t consumed;
+static volatile uint32_t packet_rate;
+static volatile uint32_t packet_symbols;
+static volatile uint32_t packet_done;
+#define PACKET_DONE  0x80000000u
 
 /* One Viterbi job; returns the bits written, or 0 on a failed job */
 static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t flags)
 {
   AK_SETDESC(0, wl_w0(C_DEINT, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(L_OUT, 0u, L_STATE - L_OUT), AK_DESC_W1(L_OUT, 1023u, WL_B_LLR, AK_AM_LINEAR, AK_DIR_WRITE));
+  AK_SETDESC(1, wl_w0(K_OUT, 0u, K_STATE - K_OUT), AK_DESC_W1(K_OUT, 1023u, WL_B_BACK, AK_AM_LINEAR, AK_DIR_WRITE));
   AK_SETPARAM(0, VIT_POLY_133_171 | flags);
-  AK_SETPARAM(1, steps | (L_STATE << 16));
+  AK_SETPARAM(1, steps | (K_STATE << 16));
   AK_SETPARAM(2, punct);
   AK_ISSUE(AK_UNIT_VIT, VIT_DECODE, 0, 3);
   ak_vwait(1u << AK_UNIT_VIT);
@@ -354,6 +397,14 @@ static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t f
     return 0u;
   }
   return (uint32_t)WL_RES(0, 0);
+}
+
+static void deinterleave(uint32_t llrs, uint32_t buffer)
+{
+  AK_SETDESC(0, wl_w0(L_BUFFER * buffer, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(C_DEINT, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_WRITE));
+  AK_SETPARAM(0, (llrs / 8u) | (8u << 11));
+  AK_ISSUE(AK_UNIT_BIT, BIT_DEINT_RC, 0, 3);
 }
 
 /* A chained job's bits start on any multiple of eight, so they are merged
@@ -365,13 +416,68 @@ static void merge(uint32_t position, uint32_t bits)
   volatile uint32_t *out = &AK_BANK_WORD(WL_B_TABLE, T_BITS + position / 32u);
 
   for (word = 0; word < (bits + 31u) / 32u; word++) {
-    uint32_t value = AK_BANK_WORD(WL_B_LLR, L_OUT + word);
+    uint32_t value = AK_BANK_WORD(WL_B_BACK, K_OUT + word);
     if (word == bits / 32u) {
       value &= (1u << (bits & 31u)) - 1u;
     }
     out[word] |= value << offset;
     if (offset) {
       out[word + 1u] |= value >> (32u - offset);
+    }
+  }
+}
+
+/* Symbol 0 is the header, decoded by the front itself; the back takes
+ * data symbols 1 to packet_symbols, then finishes the packet. */
+void wl_ofdm_back_task(void)
+{
+  uint32_t position = 0;
+
+  for (;;) {
+    uint32_t symbol;
+    uint32_t rate;
+    uint32_t bits_per;
+    uint32_t word;
+
+    while (consumed >= produced) {
+      if (gain_request) {
+        gain_request = 0;
+        reciprocals();
+        gain_ready = 1;
+        ak_post(WL_CTX_OFDM);
+        continue;
+      }
+      (void)ak_wait(AK_EV_SW);
+    }
+    symbol = consumed + 1u;
+    rate = packet_rate;
+    bits_per = rate_bits[rate];
+    if (symbol == 1u) {
+      position = 0;
+      for (word = 0; word < T_BITS_WORDS; word++) {
+        AK_BANK_WORD(WL_B_TABLE, T_BITS + word) = 0;
+        if ((word & 63u) == 63u) {
+          ak_yield();
+        }
+      }
+    }
+
+    deinterleave(DATA * bits_per, symbol & 1u);
+    {
+      uint32_t flags = (symbol == 1u ? VIT_FIRST : VIT_CONT) |
+                       (symbol == packet_symbols ? (VIT_LAST | VIT_TRUNC) : 0u);
+      uint32_t bits = decode(DATA * bits_per, rate_dbps[rate], rate_punct[rate], flags);
+
+      /* the LLR buffer is free once the decoder has read it */
+      consumed = symbol;
+      ak_post(WL_CTX_OFDM);
+      merge(position, bits);
+      position += bits;
+    }
+
+    if (symbol == packet_symbols) {
+      packet_done = PACKET_DONE | position;
+      ak_post(WL_CTX_OFDM);
     }
   }
 }
@@ -417,6 +523,7 @@ static void packet(void)
   uint32_t spacing;
   uint32_t crc_ok;
   uint32_t index = packets++;
+  uint32_t drops = AK_CAP_DROP(WL_CHAN_OFDM);
 
   __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(start));
   trig = AK_CAP_TRIGIDX(WL_CHAN_OFDM) & 0xFFFFu;
@@ -466,18 +573,23 @@ static void packet(void)
   freq += (uint32_t)(-(wl_atan2(im, re) / (int32_t)N));
 
   estimate(long_first, freq);
+  AK_CAP_REL(WL_CHAN_OFDM) = (long_first + 2u * N) & 0xFFFFu;
   gain();
 
-  /* header symbol: BPSK, rate 1/2, 100 bits */
+  /* header symbol: BPSK, rate 1/2, 100 bits, decoded here */
   first = long_first + 2u * N + CP;
   rearm_for(first + N);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
   front(first, freq, freq * (first - long_first));
-  spacing = combine(1u);
-  demap(0u, 1u, spacing);
+  spacing = combine(1u, 1u);
+  gain_ready = 0;
+  gain_request = 1;
+  ak_post(WL_CTX_OFDM_BACK);
+  demap(0u, 1u, spacing, 0u);
+  deinterleave(DATA, 0u);
   bits = decode(DATA, 100u, VIT_PUNCT_12, VIT_FIRST | VIT_LAST);
-  crc_ok = bits == 100u && wl_crc_check(WL_B_LLR, L_OUT, 16u, 16u, 0x1021u, 0xFFFFu, 0u);
-  header = AK_BANK_WORD(WL_B_LLR, L_OUT);
+  crc_ok = bits == 100u && wl_crc_check(WL_B_BACK, K_OUT, 16u, 16u, 0x1021u, 0xFFFFu, 0u);
+  header = AK_BANK_WORD(WL_B_BACK, K_OUT);
   rate = header & 0xFu;
   length = (header >> 4) & 0xFFFu;
   if (!crc_ok || rate > 6u || length == 0u) {
@@ -489,25 +601,36 @@ static void packet(void)
     reject(index, trig, rate, length, start);
   }
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_HEADER, rate, length, 0u, start);
-  for (bits = 0; bits < T_BITS_WORDS; bits++) {
-    AK_BANK_WORD(WL_B_TABLE, T_BITS + bits) = 0;
-  }
+  packet_rate = rate;
+  packet_symbols = symbols;
+  packet_done = 0;
+  produced = 0;
+  consumed = 0;
 
-  /* data symbols */
+  /* data symbols, the back decoding one while the next is demapped */
   for (symbol = 1; symbol <= symbols; symbol++) {
-    uint32_t flags = (symbol == 1u ? VIT_FIRST : VIT_CONT) | (symbol == symbols ? (VIT_LAST | VIT_TRUNC) : 0u);
-
     first += SYMBOL;
     rearm_for(first + N);
     (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
     front(first, freq, freq * (first - long_first));
     AK_CAP_REL(WL_CHAN_OFDM) = (first + N - PRE) & 0xFFFFu;
-    spacing = combine(rate_bits[rate]);
-    demap(rate, rate_bits[rate], spacing);
-    bits = decode(DATA * rate_bits[rate], rate_dbps[rate], rate_punct[rate], flags);
-    merge(position, bits);
-    position += bits;
+    if (AK_CAP_DROP(WL_CHAN_OFDM) != drops) {
+      /* samples were dropped, so the ring indexes no longer follow the air */
+      wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_OVERFLOW, rate, length, 0u, start);
+      ak_abort(WL_GROUP_OFDM);
+    }
+    spacing = combine(rate_bits[rate], 0u);
+    while (symbol > consumed + 2u) {
+      (void)ak_wait(AK_EV_SW);
+    }
+    demap(rate, rate_bits[rate], spacing, symbol & 1u);
+    produced = symbol;
+    ak_post(WL_CTX_OFDM_BACK);
   }
+  while (!packet_done) {
+    (void)ak_wait(AK_EV_SW);
+  }
+  position = packet_done & ~PACKET_DONE;
 
   /* descramble with seed recovery, CRC-32 over the payload, DMA */
   AK_SETDESC(0, wl_w0(T_BITS, 0u, (position + 31u) / 32u), wl_lin(WL_B_TABLE, AK_DIR_READ));
@@ -533,10 +656,14 @@ void wl_ofdm_task(void)
   uint32_t bank;
   uint32_t antenna;
 
-  for (bank = WL_B_FFT0; bank <= WL_B_LLR; bank++) {
+  produced = 0;
+  consumed = 0;
+  packet_done = 0;
+  gain_request = 0;
+  gain_ready = 0;
+  for (bank = WL_B_FFT0; bank <= WL_B_TABLE; bank++) {
     ak_claim(bank);
   }
-  ak_claim(WL_B_TABLE);
   build_tables();
 
   /* The channel is configured on the first start only, because an abort

@@ -49,7 +49,7 @@ RATES = {
 }
 
 HEADER_INFO = 16
-HEADER_BITS = 100   # rate, length, CRC-16, tail and zero fill, coded at 1/2 in BPSK
+HEADER_BITS = 100   # rate, length, CRC-16, tail and fill, coded at 1/2 in BPSK
 # The data field starts with a zero service word, whose first seven bits give
 # the descrambler its seed, so the payload and its CRC start on a word.
 SERVICE_BITS = 32
@@ -118,11 +118,20 @@ def _symbol(data_values):
 
 
 def ofdm_header_bits(rate, length):
+    """Rate, length, CRC-16 and tail, then a fixed pseudo-random fill.
+
+    A zero fill would make the header symbol nearly periodic in 32 samples,
+    which the preamble detector takes for a short training."""
     info = np.concatenate([coding.int_to_bits(rate, 4), coding.int_to_bits(length, 12)])
     bits = np.zeros(HEADER_BITS, dtype=np.uint8)
     bits[:HEADER_INFO] = info
     bits[HEADER_INFO:HEADER_INFO + 16] = coding.crc_bits(info, coding.CRC16)
+    fill = HEADER_INFO + 16 + TAIL_BITS
+    bits[fill:] = coding.scrambler_sequence(0x5D, HEADER_BITS - fill)
     return bits
+
+
+HEADER_DECODED = HEADER_INFO + 16 + TAIL_BITS   # steps up to the tail
 
 
 def ofdm_data_bits(payload, rate, seed):

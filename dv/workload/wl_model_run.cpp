@@ -250,6 +250,7 @@ int main(int argc, char **argv) {
   const bool keep_going = std::getenv("WL_NO_DEADLINE") != nullptr;
   int last_state[2] = {-1, -1};
   uint32_t last_fires[2] = {0, 0};
+  uint32_t last_drop[2] = {0, 0};
 
   // Debug dumps: WL_DUMP="PC:HIT:BANK:FIRST:COUNT,..." prints bank words
   // when the program reaches PC for the HIT-th time
@@ -305,9 +306,10 @@ int main(int argc, char **argv) {
     if (trace_channels) {
       for (int c = 0; c < 2; ++c) {
         const ak::Channel &chan = model.channel(c);
-        if (chan.state != last_state[c] || chan.fires != last_fires[c]) {
-          std::printf("cycle %u channel %d state %d fires %u wr %u trig %u fill %u\n", now, c, chan.state,
-                      chan.fires, chan.wr, chan.trig, chan.fill);
+        if (chan.state != last_state[c] || chan.fires != last_fires[c] || (chan.drop && !last_drop[c])) {
+          last_drop[c] = chan.drop;
+          std::printf("cycle %u channel %d state %d fires %u wr %u trig %u fill %u base %u drop %u\n", now, c,
+                      chan.state, chan.fires, chan.wr, chan.trig, chan.fill, chan.base, chan.drop);
           last_state[c] = chan.state;
           last_fires[c] = chan.fires;
         }

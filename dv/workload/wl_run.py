@@ -14,6 +14,9 @@ from pathlib import Path
 import wl_framing as fr
 import wl_rx as rx
 
+DMA_RE = re.compile(r"dma ctx (\d+) address ([0-9a-f]+) words (\d+) data ([0-9a-f]*)")
+SYS_BASE = {0: 0x40000000, 1: 0x40100000}
+SYS_SLOT = 0x2000
 RECORD_RE = re.compile(r"record (\d) (\d+) trig (\d+) stage (\d+) rate (\d+) crc (\d) length (\d+) cycles (\d+)")
 GROUP_RE = re.compile(r"group (\d+) misses (\d+) aborts (\d+) software_aborts (\d+) min_slack (-?\d+)")
 STAGE_DONE = 5
@@ -46,15 +49,35 @@ def run_seed(case, out, program, engine):
     if "END" not in result.stdout.splitlines() and not problems:
         problems.append("run ended without its report")
 
-    # every packet the reference delivers must be delivered, and no other
+    # Every payload the reference delivers must reach system memory, and no
+    # payload that was not sent. A record names its slot of system memory.
     records = [m.groups() for m in map(RECORD_RE.match, result.stdout.splitlines()) if m]
-    for stream, key in ((0, "ofdm"), (1, "nb")):
+    memory = {}
+    for match in map(DMA_RE.match, result.stdout.splitlines()):
+        if match:
+            memory[int(match.group(2), 16)] = bytes.fromhex(match.group(4))
+    for stream, key, events in ((0, "ofdm", "packets"), (1, "nb", "bursts")):
         if key not in expected:
             continue
-        wanted = sum(1 for f in expected[key]["found"] if f.get("crc_ok"))
-        delivered = sum(1 for r in records if int(r[0]) == stream and int(r[3]) == STAGE_DONE and int(r[5]))
-        if delivered != wanted:
-            problems.append(f"{key}: {delivered} payloads delivered, reference delivers {wanted}")
+        wanted = {f["payload"] for f in expected[key]["found"] if f.get("crc_ok")}
+        sent = {e["payload"] for e in truth[key][events]}
+        delivered = set()
+        for record in records:
+            if int(record[0]) != stream or int(record[3]) != STAGE_DONE or not int(record[5]):
+                continue
+            address = SYS_BASE[stream] + SYS_SLOT * int(record[1])
+            data = memory.get(address)
+            if data is None:
+                problems.append(f"{key}: packet {record[1]} passed its CRC but reached no system memory")
+                continue
+            delivered.add(data[:int(record[6])].hex())
+        for payload in sorted(wanted - delivered):
+            problems.append(f"{key}: payload of {len(payload) // 2} bytes that the reference delivers is missing")
+        for payload in sorted(delivered - sent):
+            problems.append(f"{key}: delivered a payload of {len(payload) // 2} bytes that was not sent")
+    for line in result.stdout.splitlines():
+        if line.startswith("NOTE") and "DMA" in line:
+            problems.append("the model has no DMA unit, so payloads were moved by the run driver")
     if misses:
         problems.append(f"{misses} deadline misses")
     return case["name"], misses, slack, problems, len(truth.get("ofdm", {}).get("packets", []))

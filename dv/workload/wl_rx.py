@@ -122,7 +122,7 @@ def ofdm_decode_at(ports, detect, stats):
     if spectra is None:
         return None
     llr, _ = _ofdm_llr(spectra, channel, noise_var, 1)
-    bits = coding.viterbi(coding.deinterleave(llr))
+    bits = coding.viterbi(coding.deinterleave(llr)[:2 * fr.HEADER_DECODED])
     info = bits[:fr.HEADER_INFO]
     rate = coding.bits_to_int(info[:4])
     length = coding.bits_to_int(info[4:16])

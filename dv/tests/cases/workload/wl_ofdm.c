@@ -15,6 +15,7 @@
 #define DATA         200u
 #define PILOTS       8u
 #define BACKOFF      4u
+#define HEADER_STEPS 38u
 #define TEMPLATE     32u
 #define SEARCH       96u
 #define SEARCH_FROM  192u    /* after the trigger index */
@@ -26,28 +27,26 @@
 #define SYMBOL_LATENCY    (2u * SYMBOL * CYCLES_PER_SAMPLE)
 
 /* Bank layout */
-#define T_SIGN       0u      /* table: long training value per bin, Q14 */
-#define T_TEMPLATE   256u    /* table: first samples of the long symbol */
-#define T_DATA_IDX   328u    /* table: data bins, for the weight gather */
-#define T_BITS       528u    /* table: decoded bits of the packet */
+#define T_SIGN       0u      /* TABLE: long training value per bin, Q14 */
+#define T_TEMPLATE   256u    /* TABLE: first samples of the long symbol */
+#define T_DATA_IDX   328u    /* TABLE: data bins, offsets from T_FULL */
+#define T_BITS       528u    /* TABLE: decoded bits of the packet */
 #define T_BITS_WORDS 240u
-#define T_GAIN       768u    /* table: sum |H|^2, then its reciprocal */
-#define W_FULL       512u    /* WORK0: equalized bins */
-#define W_DATA_IDX   768u    /* WORK0: data bins, for the symbol gather */
-#define F_WEIGHT     512u    /* FFT0: per data bin weight for the demapper */
+#define T_FULL       768u    /* TABLE: sum |H|^2, its reciprocal, then each symbol's bins */
 #define F_CORR       512u    /* FFT0: timing correlation */
-#define D_DATA       512u    /* WORK1: gathered data bins */
-#define D_COMBINED   768u    /* WORK1: combined bins */
+#define F_SECOND     512u    /* FFT0, FFT1: second long symbol's estimate, turned */
+#define C_FIRST      0u      /* COMB: first long symbol's estimates, 256 a apart */
 #define C_DEINT      512u    /* COMB: deinterleaved LLRs */
 #define L_BUFFER     320u    /* LLR: two symbol buffers, 320 words apart */
 #define K_OUT        0u      /* BACK: decoded bits of one job */
 #define K_STATE      64u     /* BACK: decoder state area */
+#define K_PLAIN      256u    /* BACK: descrambled bits, payload from the next word */
 
-/* Right shifts of the fixed-point chain (see the workload README) */
+/* Right shifts of the fixed-point chain */
 #define SHIFT_CHAN   14u
-#define SHIFT_GAIN   15u
+#define SHIFT_GAIN   13u
 #define SHIFT_COMB   14u
-#define SHIFT_EQ     12u
+#define SHIFT_NORM   12u
 #define GAIN_ONE     24u
 
 static const uint8_t  rate_bits[7]  = {1, 2, 2, 4, 4, 6, 6};
@@ -62,17 +61,32 @@ static const uint16_t pilot_bin[PILOTS] = {13, 39, 65, 91, 165, 191, 217, 243};
 
 static uint32_t packets __attribute__((section(".data"))) = 0;
 
-/* 2^GAIN_ONE / (16 i + 8), filled at start, so that a bin's reciprocal
- * is one table read */
+/* 2^GAIN_ONE / (16 i + 8), so that a bin's reciprocal is one table read */
 #define RECIPROCALS  2048u
 static uint16_t reciprocal[RECIPROCALS];
 static uint32_t reciprocal_ready __attribute__((section(".data"))) = 0;
 
-/* Exponents: antenna 0 of the first long symbol, and the largest long one */
+/* Exponents: antenna 0 of the first long symbol, the largest long one, and
+ * those of the transforms last waited for */
 static int32_t exp_ref;
 static int32_t exp_long;
 static int32_t exp_fft[ANTENNAS];
-static uint32_t gain_log;
+
+/* Shared by the two contexts of the group. The front counts symbols
+ * demapped, the back symbols decoded; each posts SW to the other after a
+ * change, and each re-reads the counts after every wake. */
+static volatile uint32_t produced;
+static volatile uint32_t consumed;
+static volatile uint32_t packet_rate;
+static volatile uint32_t packet_symbols;
+static volatile uint32_t gain_request;
+static volatile uint32_t gain_ready;
+static volatile uint32_t back_busy;
+static volatile uint32_t front_idle;
+static volatile uint32_t packet_index;
+static volatile uint32_t packet_trig;
+static volatile uint32_t packet_start;
+static volatile uint32_t packet_length;
 
 /* ============================================================================
  * Tables
@@ -90,7 +104,7 @@ static int is_pilot(int carrier)
 }
 
 /* Long training signs from the x^7 + x^4 + 1 sequence with seed 0x2B, the
- * data-bin index tables, and the time-domain template by an inverse FFT of
+ * data-bin index table, and the time-domain template by an inverse FFT of
  * the long training bins */
 static void build_tables(void)
 {
@@ -98,6 +112,15 @@ static void build_tables(void)
   uint32_t used;
   uint32_t data = 0;
   uint32_t bin;
+
+  /* once only: an abort restart must not spend 2,048 divides */
+  if (!reciprocal_ready) {
+    for (bin = 0; bin < RECIPROCALS; bin++) {
+      uint32_t value = (1u << GAIN_ONE) / (16u * bin + 8u);
+      reciprocal[bin] = (uint16_t)(value > 32767u ? 32767u : value);
+    }
+    reciprocal_ready = 1u;
+  }
 
   for (bin = 0; bin < N; bin++) {
     AK_BANK_WORD(WL_B_TABLE, T_SIGN + bin) = 0;
@@ -111,18 +134,8 @@ static void build_tables(void)
     AK_BANK_WORD(WL_B_TABLE, T_SIGN + bin) = bit ? 0x0000C000u : 0x00004000u;
     if (!is_pilot(carrier)) {
       AK_BANK_WORD(WL_B_TABLE, T_DATA_IDX + data) = bin;
-      AK_BANK_WORD(WL_B_WORK0, W_DATA_IDX + data) = bin;
       data++;
     }
-  }
-
-  /* once only: an abort restart must not spend 2,048 divides */
-  if (!reciprocal_ready) {
-    for (bin = 0; bin < RECIPROCALS; bin++) {
-      uint32_t value = (1u << GAIN_ONE) / (16u * bin + 8u);
-      reciprocal[bin] = (uint16_t)(value > 32767u ? 32767u : value);
-    }
-    reciprocal_ready = 1u;
   }
 
   for (bin = 0; bin < N; bin++) {
@@ -139,7 +152,7 @@ static void build_tables(void)
 }
 
 /* ============================================================================
- * Per-antenna front: prefix removal, rotation and FFT
+ * Job helpers
  * ============================================================================ */
 
 static uint32_t fft_bank(uint32_t antenna)
@@ -152,20 +165,67 @@ static uint32_t work_bank(uint32_t antenna)
   return (antenna < 2u) ? WL_B_WORK0 : WL_B_WORK1;
 }
 
+static uint32_t cluster(uint32_t antenna)
+{
+  return (antenna < 2u) ? AK_UNIT_CMAC0 : AK_UNIT_CMAC1;
+}
+
+static uint32_t clamp_shift(int32_t shift)
+{
+  return shift < 0 ? 0u : (shift > 31 ? 31u : (uint32_t)shift);
+}
+
+static void vmul(uint32_t unit, uint32_t a_bank, uint32_t a_base, uint32_t b_bank, uint32_t b_base,
+                 uint32_t d_bank, uint32_t d_base, uint32_t param)
+{
+  AK_SETDESC(0, wl_w0(a_base, 0u, N), wl_lin(a_bank, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(b_base, 0u, N), wl_lin(b_bank, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(d_base, 0u, N), wl_lin(d_bank, AK_DIR_WRITE));
+  AK_SETPARAM(0, param);
+  if (unit == AK_UNIT_CMAC0) {
+    AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 1, 7);
+  } else {
+    AK_ISSUE(AK_UNIT_CMAC1, CMAC_VMUL, 1, 7);
+  }
+}
+
+/* ADD to slot 1, or to slot 0 when its completion is polled */
+static void add(uint32_t a_bank, uint32_t a_base, uint32_t b_bank, uint32_t b_base, uint32_t d_bank,
+                uint32_t d_base, uint32_t slot0)
+{
+  AK_SETDESC(0, wl_w0(a_base, 0u, N), wl_lin(a_bank, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(b_base, 0u, N), wl_lin(b_bank, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(d_base, 0u, N), wl_lin(d_bank, AK_DIR_WRITE));
+  if (slot0) {
+    AK_ISSUE(AK_UNIT_CALU, CALU_ADD, 0, 7);
+  } else {
+    AK_ISSUE(AK_UNIT_CALU, CALU_ADD, 1, 7);
+  }
+}
+
+static void copy(uint32_t a_bank, uint32_t a_base, uint32_t d_bank, uint32_t d_base)
+{
+  AK_SETDESC(0, wl_w0(a_base, 0u, N), wl_lin(a_bank, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(d_base, 0u, N), wl_lin(d_bank, AK_DIR_WRITE));
+  AK_ISSUE(AK_UNIT_CALU, CALU_COPY, 1, 5);
+}
+
+/* ============================================================================
+ * Per-antenna front: prefix removal, rotation and FFT
+ * ============================================================================ */
+
 /* Antennas 0 and 1 go to CMAC0, 2 and 3 to CMAC1. The FFT input of antenna
  * a sits at 256 (a & 1) of its cluster's bank, and the output lands there
- * because a 256-point transform has an even number of stages. */
-static void front(uint32_t first, uint32_t freq, uint32_t phase)
+ * because a 256-point transform has an even number of stages. Each FFT
+ * waits for its rotation through the bank's tickets, so nothing here waits.
+ * Antennas 0 and 2 go first, because the rotation of antenna 1 (3) waits
+ * for the FFT of antenna 0 (2) on the same banks. A rotation reports to
+ * its FFT's slot, which the FFT then overwrites. */
+static void front_issue(uint32_t first, uint32_t freq, uint32_t phase)
 {
   static const uint8_t order[ANTENNAS] = {0, 2, 1, 3};
   uint32_t k;
 
-  /* Each FFT waits for its rotation through the bank's tickets, so the
-   * jobs are issued without waiting in between. Antennas 0 and 2 go first
-   * because the rotation of antenna 1 (3) waits for the FFT of antenna 0
-   * (2) on the same banks, and would hold the rotation behind it. A
-   * rotation reports to its FFT's slot, whose record the FFT then
-   * overwrites. */
   for (k = 0; k < ANTENNAS; k++) {
     uint32_t antenna = order[k];
     uint32_t base = N * (antenna & 1u);
@@ -182,6 +242,10 @@ static void front(uint32_t first, uint32_t freq, uint32_t phase)
       default: AK_ISSUE(AK_UNIT_CMAC1, CMAC_FFT, 3, 3); break;
     }
   }
+}
+
+static void front_wait(void)
+{
   ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
   exp_fft[0] = WL_RES(0, 0);
   exp_fft[1] = WL_RES(1, 0);
@@ -189,106 +253,47 @@ static void front(uint32_t first, uint32_t freq, uint32_t phase)
   exp_fft[3] = WL_RES(3, 0);
 }
 
-static uint32_t clamp_shift(int32_t shift)
-{
-  return shift < 0 ? 0u : (shift > 31 ? 31u : (uint32_t)shift);
-}
-
-static void vmul(uint32_t unit, uint32_t a_bank, uint32_t a_base, uint32_t b_bank, uint32_t b_base,
-                 uint32_t d_bank, uint32_t d_base, uint32_t param)
-{
-  AK_SETDESC(0, wl_w0(a_base, 0u, N), wl_lin(a_bank, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(b_base, 0u, N), wl_lin(b_bank, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(d_base, 0u, N), wl_lin(d_bank, AK_DIR_WRITE));
-  AK_SETPARAM(0, param);
-  if (unit == AK_UNIT_CMAC0) {
-    AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 0, 7);
-  } else {
-    AK_ISSUE(AK_UNIT_CMAC1, CMAC_VMUL, 1, 7);
-  }
-}
-
-static void calu2(uint32_t op, uint32_t a_bank, uint32_t a_base, uint32_t b_bank, uint32_t b_base,
-                  uint32_t d_bank, uint32_t d_base, uint32_t count)
-{
-  AK_SETDESC(0, wl_w0(a_base, 0u, count), wl_lin(a_bank, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(b_base, 0u, count), wl_lin(b_bank, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(d_base, 0u, count), wl_lin(d_bank, AK_DIR_WRITE));
-  if (op == CALU_ADD) {
-    AK_ISSUE(AK_UNIT_CALU, CALU_ADD, 0, 7);
-  }
-}
-
 /* ============================================================================
- * Channel estimate and per-bin gain
+ * Channel estimate
  * ============================================================================ */
 
-/* H of antenna a at 256 a of the channel bank: half the sum of the two long
- * symbols' spectra times the known value of each bin, every spectrum
- * brought to the exponent of antenna 0's first one */
-static void estimate(uint32_t long_first, uint32_t freq)
+/* Each spectrum times the known value of each bin: into COMB at 256 a for
+ * the first long symbol, into the cluster's work bank for the second */
+static void long_estimate(uint32_t second)
 {
   uint32_t antenna;
 
-  front(long_first, freq, 0u);
-  exp_ref = exp_fft[0];
-  exp_long = exp_fft[0];
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     uint32_t shift = clamp_shift((int32_t)SHIFT_CHAN + exp_ref - exp_fft[antenna]);
-    exp_long = exp_fft[antenna] > exp_long ? exp_fft[antenna] : exp_long;
-    vmul(antenna < 2u ? AK_UNIT_CMAC0 : AK_UNIT_CMAC1, fft_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_SIGN,
-         WL_B_COMB, N * antenna, CMAC_SHIFT(shift));
-  }
-  ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
 
-  front(long_first + N, freq, freq * N);
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    uint32_t shift = clamp_shift((int32_t)SHIFT_CHAN + exp_ref - exp_fft[antenna]);
     exp_long = exp_fft[antenna] > exp_long ? exp_fft[antenna] : exp_long;
-    vmul(antenna < 2u ? AK_UNIT_CMAC0 : AK_UNIT_CMAC1, fft_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_SIGN,
-         work_bank(antenna), N * (antenna & 1u), CMAC_SHIFT(shift));
-  }
-  ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    calu2(CALU_ADD, WL_B_COMB, N * antenna, work_bank(antenna), N * (antenna & 1u), WL_B_CHAN, N * antenna, N);
+    vmul(cluster(antenna), fft_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_SIGN,
+         second ? work_bank(antenna) : WL_B_COMB, second ? N * (antenna & 1u) : C_FIRST + N * antenna,
+         CMAC_SHIFT(shift));
   }
 }
 
-/* Sum over antennas of |H|^2 into the table bank, and the demapper weights
- * of the data bins. The header is combined with these sums in place of
- * their reciprocals, which keeps every sign. */
+/* Sum over antennas of |H|^2 of the first long symbol into T_FULL; the back
+ * turns it into reciprocals while the second long symbol is received */
 static void gain(void)
 {
   static const uint8_t temp_bank[ANTENNAS] = {WL_B_FFT0, WL_B_FFT1, WL_B_WORK0, WL_B_WORK1};
   uint32_t antenna;
-  uint32_t bin;
-  uint32_t total = 0;
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    AK_SETDESC(0, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_READ));
+    AK_SETDESC(0, wl_w0(C_FIRST + N * antenna, 0u, N), wl_lin(WL_B_COMB, AK_DIR_READ));
     AK_SETDESC(2, wl_w0(0u, 0u, N), wl_lin(temp_bank[antenna], AK_DIR_WRITE));
     AK_SETPARAM(0, CALU_K(SHIFT_GAIN));
-    AK_ISSUE(AK_UNIT_CALU, CALU_MAG2, 0, 5);
+    AK_ISSUE(AK_UNIT_CALU, CALU_MAG2, 1, 5);
   }
-  calu2(CALU_ADD, WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_WORK0, N, N);
-  calu2(CALU_ADD, WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, N, N);
-  calu2(CALU_ADD, WL_B_WORK0, N, WL_B_FFT0, N, WL_B_TABLE, T_GAIN, N);
-
-  AK_SETDESC(0, wl_w0(T_GAIN, T_DATA_IDX, DATA), AK_DESC_W1(0u, 1023u, WL_B_TABLE, AK_AM_INDIRECT, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(F_WEIGHT, 0u, DATA), wl_lin(WL_B_FFT0, AK_DIR_WRITE));
-  AK_ISSUE(AK_UNIT_CALU, CALU_COPY, 0, 5);
+  add(WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_WORK0, N, 0u);
+  add(WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, N, 0u);
+  add(WL_B_WORK0, N, WL_B_FFT0, N, WL_B_TABLE, T_FULL, 0u);
   ak_vwait(1u << AK_UNIT_CALU);
-
-  for (bin = 0; bin < DATA; bin += 8u) {
-    total += AK_BANK_WORD(WL_B_FFT0, F_WEIGHT + bin) & 0xFFFFu;
-  }
-  gain_log = wl_log2(8u * total / DATA + 1u);
+  gain_ready = 0;
+  gain_request = 1;
+  ak_post(WL_CTX_OFDM_BACK);
 }
-
-/* The reciprocals of the sums, in place, run by the back context while the
- * front decodes the header, so that this scalar loop overlaps unit work */
-static volatile uint32_t gain_request;
-static volatile uint32_t gain_ready;
 
 static void reciprocals(void)
 {
@@ -296,92 +301,147 @@ static void reciprocals(void)
 
   /* A yield every 32 bins lets the front issue its jobs in between. */
   for (bin = 0; bin < N; bin++) {
-    uint32_t power = AK_BANK_WORD(WL_B_TABLE, T_GAIN + bin) & 0x7FFFu;
-    AK_BANK_WORD(WL_B_TABLE, T_GAIN + bin) = reciprocal[power >> 4];
+    uint32_t power = AK_BANK_WORD(WL_B_TABLE, T_FULL + bin) & 0x7FFFu;
+    AK_BANK_WORD(WL_B_TABLE, T_FULL + bin) = reciprocal[power >> 4];
     if ((bin & 31u) == 31u) {
       ak_yield();
     }
   }
 }
 
-/* ============================================================================
- * Combining, equalization and demapping of one symbol
- * ============================================================================ */
-
-/* Returns the level spacing d of the data bins gathered in WORK1 */
-static uint32_t combine(uint32_t bits_per, uint32_t header)
+/* H of antenna a at 256 a of the channel bank, from both long symbols with
+ * the second turned back by the phase it gained over one symbol, times the
+ * per-bin reciprocal gain. Returns the frequency correction. */
+static uint32_t estimate(uint32_t long_first, uint32_t freq)
 {
   uint32_t antenna;
-  int32_t exp_max = exp_fft[0];
   int32_t re = 0;
   int32_t im = 0;
-  uint32_t pilot;
-  uint32_t amplitude;
+  int32_t turn;
 
-  for (antenna = 1; antenna < ANTENNAS; antenna++) {
-    exp_max = exp_fft[antenna] > exp_max ? exp_fft[antenna] : exp_max;
-  }
+  /* first long symbol */
+  front_issue(long_first, freq, 0u);
+  front_wait();
+  exp_ref = exp_fft[0];
+  exp_long = exp_fft[0];
+  long_estimate(0u);
+  gain();
+
+  /* second long symbol, and the residual offset between the two */
+  (void)wl_ring_wait(WL_CHAN_OFDM, long_first + N, N, AK_EV_WMARK0);
+  front_issue(long_first + N, freq, freq * N);
+  front_wait();
+  AK_CAP_REL(WL_CHAN_OFDM) = (long_first + 2u * N) & 0xFFFFu;
+  long_estimate(1u);
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    uint32_t shift = clamp_shift((int32_t)SHIFT_COMB + exp_max - exp_fft[antenna]);
-    vmul(antenna < 2u ? AK_UNIT_CMAC0 : AK_UNIT_CMAC1, fft_bank(antenna), N * (antenna & 1u), WL_B_CHAN,
-         N * antenna, work_bank(antenna), N * (antenna & 1u), CMAC_SHIFT(shift) | CMAC_CONJ);
+    uint32_t base = N * (antenna & 1u);
+    uint32_t result;
+
+    AK_SETDESC(0, wl_w0(base, 0u, N), wl_lin(work_bank(antenna), AK_DIR_READ));
+    AK_SETDESC(1, wl_w0(C_FIRST + N * antenna, 0u, N), wl_lin(WL_B_COMB, AK_DIR_READ));
+    AK_SETPARAM(0, CMAC_SHIFT(20) | CMAC_CONJ);
+    if (antenna < 2u) {
+      AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3);
+    } else {
+      AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 0, 3);
+    }
+    ak_vwait(1u << cluster(antenna));
+    result = AK_VRES(0, 1, 1);
+    re += (int16_t)(result & 0xFFFFu);
+    im += (int16_t)(result >> 16);
   }
-  calu2(CALU_ADD, WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, 0u, N);
-  calu2(CALU_ADD, WL_B_WORK0, N, WL_B_WORK1, N, WL_B_FFT1, 0u, N);
-  calu2(CALU_ADD, WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_WORK1, D_COMBINED, N);
-  while (!header && !gain_ready) {
+  turn = wl_atan2(im, re);
+
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    uint32_t base = N * (antenna & 1u);
+
+    AK_SETDESC(0, wl_w0(base, 0u, N), wl_lin(work_bank(antenna), AK_DIR_READ));
+    AK_SETDESC(2, wl_w0(F_SECOND + base, 0u, N), wl_lin(fft_bank(antenna), AK_DIR_WRITE));
+    AK_SETPARAM(1, 0u);
+    AK_SETPARAM(2, (uint32_t)-turn);
+    AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5);
+    add(WL_B_COMB, C_FIRST + N * antenna, fft_bank(antenna), F_SECOND + base, WL_B_CHAN, N * antenna, 0u);
+  }
+
+  /* Each estimate times the per-bin reciprocal gain, once a packet, so that
+   * the sum over antennas is the equalized symbol */
+  while (!gain_ready) {
     (void)ak_wait(AK_EV_SW);
   }
-  vmul(AK_UNIT_CMAC0, WL_B_WORK1, D_COMBINED, WL_B_TABLE, T_GAIN, WL_B_WORK0, W_FULL,
-       CMAC_SHIFT(clamp_shift((int32_t)SHIFT_EQ - (exp_max - exp_long))));
-  ak_vwait(1u << AK_UNIT_CMAC0);
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    vmul(cluster(antenna), WL_B_CHAN, N * antenna, WL_B_TABLE, T_FULL, WL_B_COMB, N * antenna,
+         CMAC_SHIFT(SHIFT_NORM));
+  }
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    copy(WL_B_COMB, N * antenna, WL_B_CHAN, N * antenna);
+  }
+  return (uint32_t)(-(turn / (int32_t)N));
+}
 
-  /* common phase and amplitude from the pilots, which are all +1 */
+/* ============================================================================
+ * Combining and demapping of one symbol
+ * ============================================================================ */
+
+/* Sum over antennas of conj(H) Y, each product at the exponent of the long
+ * symbols, into T_FULL. The last add reports to slot 0, which is cleared
+ * first, so that its completion can be polled while later jobs run. */
+static void combine_issue(void)
+{
+  uint32_t antenna;
+
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    uint32_t shift = clamp_shift((int32_t)SHIFT_COMB + exp_long - exp_fft[antenna]);
+    vmul(cluster(antenna), fft_bank(antenna), N * (antenna & 1u), WL_B_CHAN, N * antenna, work_bank(antenna),
+         N * (antenna & 1u), CMAC_SHIFT(shift) | CMAC_CONJ);
+  }
+  add(WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, 0u, 0u);
+  add(WL_B_WORK0, N, WL_B_WORK1, N, WL_B_FFT1, 0u, 0u);
+  (void)AK_VRES(0, 0, 1);
+  add(WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_TABLE, T_FULL, 1u);
+}
+
+static void combine_wait(void)
+{
+  while (!(AK_VRES(0, 0, 0) & AK_RES_VALID)) {
+    ak_yield();
+  }
+}
+
+/* Common phase and amplitude from the pilots, which are all +1. Returns the
+ * phase, and the level spacing d through spacing. */
+static int32_t pilots(uint32_t bits_per, uint32_t *spacing)
+{
+  uint32_t pilot;
+  int32_t re = 0;
+  int32_t im = 0;
+
   for (pilot = 0; pilot < PILOTS; pilot++) {
-    uint32_t word = AK_BANK_WORD(WL_B_WORK0, W_FULL + pilot_bin[pilot]);
+    uint32_t word = AK_BANK_WORD(WL_B_TABLE, T_FULL + pilot_bin[pilot]);
     re += (int16_t)(word & 0xFFFFu);
     im += (int16_t)(word >> 16);
   }
-  amplitude = wl_magnitude(re, im) / PILOTS;
-
-  /* gather the data bins through the index table, turned back */
-  AK_SETDESC(0, wl_w0(W_FULL, W_DATA_IDX, DATA), AK_DESC_W1(0u, 1023u, WL_B_WORK0, AK_AM_INDIRECT, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(D_DATA, 0u, DATA), wl_lin(WL_B_WORK1, AK_DIR_WRITE));
-  AK_SETPARAM(1, 0u);
-  AK_SETPARAM(2, (uint32_t)-wl_atan2(im, re));
-  AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 0, 5);
-  ak_vwait(1u << AK_UNIT_CALU);
-  return (amplitude * level_scale[bits_per]) >> 15;
+  *spacing = ((wl_magnitude(re, im) / PILOTS) * level_scale[bits_per]) >> 15;
+  return wl_atan2(im, re);
 }
 
-/* LLRs of one symbol into a buffer of the LLR bank */
-static void demap(uint32_t rate, uint32_t bits_per, uint32_t spacing, uint32_t buffer)
+/* LLRs of the data bins, read through the index table, into a buffer of
+ * the LLR bank */
+static void demap(uint32_t rate, uint32_t spacing, uint32_t buffer)
 {
-  uint32_t llrs = DATA * bits_per;
-  uint32_t log_scale = gain_log + wl_log2(spacing + 1u);
-  uint32_t k = log_scale > 2u ? log_scale - 2u : 0u;
+  uint32_t llrs = DATA * rate_bits[rate];
+  uint32_t log_spacing = wl_log2(spacing + 1u);
+  uint32_t k = log_spacing > 2u ? log_spacing - 2u : 0u;
 
-  AK_SETDESC(0, wl_w0(D_DATA, 0u, DATA), wl_lin(WL_B_WORK1, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(F_WEIGHT, 0u, DATA), wl_lin(WL_B_FFT0, AK_DIR_READ));
+  AK_SETDESC(0, wl_w0(T_FULL, T_DATA_IDX, DATA), AK_DESC_W1(0u, 1023u, WL_B_TABLE, AK_AM_INDIRECT, AK_DIR_READ));
   AK_SETDESC(2, wl_w0(L_BUFFER * buffer, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_WRITE));
-  AK_SETPARAM(0, rate_mod[rate] | CALU_WEIGHT | CALU_K(k));
-  AK_SETPARAM(1, spacing & 0xFFFFu);
-  AK_ISSUE(AK_UNIT_CALU, CALU_DEMAP, 0, 7);
+  AK_SETPARAM(0, rate_mod[rate] | CALU_K(k));
+  AK_SETPARAM(1, (spacing & 0xFFFFu) | (1u << 16));
+  AK_ISSUE(AK_UNIT_CALU, CALU_DEMAP, 1, 5);
 }
 
 /* ============================================================================
  * Back: deinterleaving, Viterbi and the packet's bits
  * ============================================================================ */
-
-/* Shared by the two contexts of the group. The front counts symbols
- * demapped, the back symbols decoded; each posts SW to the other after a
- * change, and each re-reads the counts after every wake. */
-static volatile uint32_t produced;
-static volatile uint32_t consumed;
-static volatile uint32_t packet_rate;
-static volatile uint32_t packet_symbols;
-static volatile uint32_t packet_done;
-#define PACKET_DONE  0x80000000u
 
 /* One Viterbi job; returns the bits written, or 0 on a failed job */
 static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t flags)
@@ -427,16 +487,43 @@ static void merge(uint32_t position, uint32_t bits)
   }
 }
 
-/* Symbol 0 is the header, decoded by the front itself; the back takes
- * data symbols 1 to packet_symbols, then finishes the packet. */
+/* Descrambling with seed recovery, CRC-32 over the payload, and the DMA to
+ * system memory */
+static void packet_end(uint32_t position, uint32_t rate, uint32_t length, uint32_t index, uint32_t trig,
+                       uint32_t start)
+{
+  uint32_t crc_ok;
+
+  AK_SETDESC(0, wl_w0(T_BITS, 0u, (position + 31u) / 32u), wl_lin(WL_B_TABLE, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(K_PLAIN, 0u, (position + 31u) / 32u), wl_lin(WL_B_BACK, AK_DIR_WRITE));
+  AK_SETPARAM(0, position | BIT_RECOVER);
+  AK_SETPARAM(1, BIT_POLY_X7_X4);
+  AK_SETPARAM(2, 0u);
+  AK_ISSUE(AK_UNIT_BIT, BIT_DESCRAMBLE, 0, 3);
+  ak_vwait(1u << AK_UNIT_BIT);
+  crc_ok = wl_crc_check(WL_B_BACK, K_PLAIN + 1u, 8u * length, 32u, 0x04C11DB7u, 0xFFFFFFFFu, 0xFFFFFFFFu);
+  if (crc_ok) {
+    crc_ok = wl_dma_out(WL_B_BACK, K_PLAIN + 1u, length, WL_SYS_OFDM + WL_SYS_SLOT * (index % WL_RECORD_MAX)) == 0u;
+  }
+  wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DONE, rate, length, crc_ok, start);
+}
+
+/* Symbol 0 is the header, decoded by the front itself. The back takes data
+ * symbols 1 to packet_symbols and finishes the packet, while the front may
+ * already receive the next one. It also computes the reciprocal gains. */
 void wl_ofdm_back_task(void)
 {
   uint32_t position = 0;
+  uint32_t rate = 0;
+  uint32_t symbols = 0;
+  uint32_t length = 0;
+  uint32_t index = 0;
+  uint32_t trig = 0;
+  uint32_t start = 0;
 
   for (;;) {
     uint32_t symbol;
-    uint32_t rate;
-    uint32_t bits_per;
+    uint32_t bits;
     uint32_t word;
 
     while (consumed >= produced) {
@@ -450,9 +537,13 @@ void wl_ofdm_back_task(void)
       (void)ak_wait(AK_EV_SW);
     }
     symbol = consumed + 1u;
-    rate = packet_rate;
-    bits_per = rate_bits[rate];
     if (symbol == 1u) {
+      rate = packet_rate;
+      symbols = packet_symbols;
+      length = packet_length;
+      index = packet_index;
+      trig = packet_trig;
+      start = packet_start;
       position = 0;
       for (word = 0; word < T_BITS_WORDS; word++) {
         AK_BANK_WORD(WL_B_TABLE, T_BITS + word) = 0;
@@ -462,21 +553,24 @@ void wl_ofdm_back_task(void)
       }
     }
 
-    deinterleave(DATA * bits_per, symbol & 1u);
-    {
-      uint32_t flags = (symbol == 1u ? VIT_FIRST : VIT_CONT) |
-                       (symbol == packet_symbols ? (VIT_LAST | VIT_TRUNC) : 0u);
-      uint32_t bits = decode(DATA * bits_per, rate_dbps[rate], rate_punct[rate], flags);
+    deinterleave(DATA * rate_bits[rate], symbol & 1u);
+    bits = decode(DATA * rate_bits[rate], rate_dbps[rate], rate_punct[rate],
+                  (symbol == 1u ? VIT_FIRST : VIT_CONT) | (symbol == symbols ? (VIT_LAST | VIT_TRUNC) : 0u));
 
-      /* the LLR buffer is free once the decoder has read it */
-      consumed = symbol;
-      ak_post(WL_CTX_OFDM);
-      merge(position, bits);
-      position += bits;
-    }
-
-    if (symbol == packet_symbols) {
-      packet_done = PACKET_DONE | position;
+    /* the LLR buffer is free once the decoder has read it */
+    consumed = symbol;
+    ak_post(WL_CTX_OFDM);
+    merge(position, bits);
+    position += bits;
+    if (symbol == symbols) {
+      packet_end(position, rate, length, index, trig, start);
+      /* The group is marked done only while the front waits for a detect,
+       * because a detect meanwhile has armed the deadline of the next
+       * packet. */
+      back_busy = 0;
+      if (front_idle) {
+        ak_done();
+      }
       ak_post(WL_CTX_OFDM);
     }
   }
@@ -495,11 +589,17 @@ static void rearm_for(uint32_t last_sample)
   ak_rearm(cycles > 0 ? (uint32_t)cycles : 1u);
 }
 
-static void reject(uint32_t index, uint32_t trig, uint32_t rate, uint32_t length, uint32_t start)
+/* A header that fails its check is a false detect, and lost samples leave
+ * the packet unreadable. Either way the group is aborted, its banks go home
+ * and the channel is re-armed. */
+static void reject(uint32_t index, uint32_t trig, uint32_t stage, uint32_t rate, uint32_t length, uint32_t start)
 {
-  /* A header that fails its check is a false detect: the group is aborted,
-   * its banks go home and the channel is re-armed. */
-  wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_REJECT, rate, length, 0u, start);
+  /* The abort restarts the back too, so it must first finish the packet
+   * before this one. */
+  while (back_busy && packet_index != index) {
+    (void)ak_wait(AK_EV_SW);
+  }
+  wl_record(WL_CHAN_OFDM, index, trig, stage, rate, length, 0u, start);
   ak_abort(WL_GROUP_OFDM);
 }
 
@@ -511,6 +611,7 @@ static void packet(void)
   int32_t re = 0;
   int32_t im = 0;
   uint32_t freq;
+  uint32_t phase;
   uint32_t long_first;
   uint32_t header;
   uint32_t rate;
@@ -519,7 +620,6 @@ static void packet(void)
   uint32_t symbol;
   uint32_t first;
   uint32_t bits;
-  uint32_t position = 0;
   uint32_t spacing;
   uint32_t crc_ok;
   uint32_t index = packets++;
@@ -534,8 +634,8 @@ static void packet(void)
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     int32_t part_re;
     int32_t part_im;
-    wl_dot_ring(antenna < 2u ? AK_UNIT_CMAC0 : AK_UNIT_CMAC1, WL_RING(antenna), trig - COARSE_FROM, SHORT_PERIOD,
-                work_bank(antenna), COARSE_COUNT, 19u, &part_re, &part_im);
+    wl_dot_ring(cluster(antenna), WL_RING(antenna), trig - COARSE_FROM, SHORT_PERIOD, work_bank(antenna),
+                COARSE_COUNT, 19u, &part_re, &part_im);
     re += part_re;
     im += part_im;
   }
@@ -558,93 +658,87 @@ static void packet(void)
   long_first = trig + SEARCH_FROM + ((uint32_t)WL_RES(0, 1) & 0x3FFu) - BACKOFF;
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
 
-  /* fine offset between the two long symbols of antenna 0 */
-  (void)wl_ring_wait(WL_CHAN_OFDM, long_first, 2u * N, AK_EV_WMARK0);
-  wl_rot_ring(WL_RING(0), long_first, 1u, WL_B_WORK0, 0u, N, freq, 0u, 0u);
-  wl_rot_ring(WL_RING(0), long_first + N, 1u, WL_B_WORK1, 0u, N, freq, freq * N, 1u);
-  ak_vwait(1u << AK_UNIT_CALU);
-  AK_SETDESC(0, wl_w0(0u, 0u, N), wl_lin(WL_B_WORK1, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(0u, 0u, N), wl_lin(WL_B_WORK0, AK_DIR_READ));
-  AK_SETPARAM(0, CMAC_SHIFT(20) | CMAC_CONJ);
-  AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3);
-  ak_vwait(1u << AK_UNIT_CMAC0);
-  re = (int16_t)((uint32_t)WL_RES(0, 0) & 0xFFFFu);
-  im = (int16_t)((uint32_t)WL_RES(0, 0) >> 16);
-  freq += (uint32_t)(-(wl_atan2(im, re) / (int32_t)N));
+  /* channel estimate, and the residual offset between the long symbols */
+  (void)wl_ring_wait(WL_CHAN_OFDM, long_first, N, AK_EV_WMARK0);
+  freq += estimate(long_first, freq);
 
-  estimate(long_first, freq);
-  AK_CAP_REL(WL_CHAN_OFDM) = (long_first + 2u * N) & 0xFFFFu;
-  gain();
-
-  /* header symbol: BPSK, rate 1/2, 100 bits, decoded here */
+  /* header symbol: BPSK, rate 1/2, decoded here up to the tail after the
+   * CRC; the fill bits after it are not decoded */
   first = long_first + 2u * N + CP;
   rearm_for(first + N);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
-  front(first, freq, freq * (first - long_first));
-  spacing = combine(1u, 1u);
-  gain_ready = 0;
-  gain_request = 1;
-  ak_post(WL_CTX_OFDM_BACK);
-  demap(0u, 1u, spacing, 0u);
+  front_issue(first, freq, freq * (first - long_first));
+  front_wait();
+  combine_issue();
+  combine_wait();
+  phase = (uint32_t)-pilots(1u, &spacing);
+  demap(0u, spacing, 0u);
   deinterleave(DATA, 0u);
-  bits = decode(DATA, 100u, VIT_PUNCT_12, VIT_FIRST | VIT_LAST);
-  crc_ok = bits == 100u && wl_crc_check(WL_B_BACK, K_OUT, 16u, 16u, 0x1021u, 0xFFFFu, 0u);
+  bits = decode(DATA, HEADER_STEPS, VIT_PUNCT_12, VIT_FIRST | VIT_LAST);
+  crc_ok = bits == HEADER_STEPS && wl_crc_check(WL_B_BACK, K_OUT, 16u, 16u, 0x1021u, 0xFFFFu, 0u);
   header = AK_BANK_WORD(WL_B_BACK, K_OUT);
   rate = header & 0xFu;
   length = (header >> 4) & 0xFFFu;
   if (!crc_ok || rate > 6u || length == 0u) {
-    reject(index, trig, rate, length, start);
+    reject(index, trig, WL_STAGE_REJECT, rate, length, start);
   }
   symbols = (32u + 8u * length + 32u + 6u + rate_dbps[rate] - 1u) / rate_dbps[rate];
   if (symbols * rate_dbps[rate] > 32u * T_BITS_WORDS) {
     /* longer than this program's bit array */
-    reject(index, trig, rate, length, start);
+    reject(index, trig, WL_STAGE_REJECT, rate, length, start);
   }
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_HEADER, rate, length, 0u, start);
+  while (back_busy) {
+    (void)ak_wait(AK_EV_SW);
+  }
   packet_rate = rate;
   packet_symbols = symbols;
-  packet_done = 0;
+  packet_length = length;
+  packet_index = index;
+  packet_trig = trig;
+  packet_start = start;
   produced = 0;
   consumed = 0;
+  back_busy = 1;
 
-  /* data symbols, the back decoding one while the next is demapped */
+  /* Data symbols. The transforms of the next symbol are issued before this
+   * one is demapped, and the pilots' phase of each symbol turns the next
+   * one's rotation, so the units overlap across symbols. */
+  first += SYMBOL;
+  rearm_for(first + N);
+  (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
+  front_issue(first, freq, freq * (first - long_first) + phase);
   for (symbol = 1; symbol <= symbols; symbol++) {
-    first += SYMBOL;
-    rearm_for(first + N);
-    (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
-    front(first, freq, freq * (first - long_first));
+    front_wait();
     AK_CAP_REL(WL_CHAN_OFDM) = (first + N - PRE) & 0xFFFFu;
+    combine_issue();
+    if (symbol < symbols) {
+      first += SYMBOL;
+      rearm_for(first + N);
+      (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
+    }
+    combine_wait();
     if (AK_CAP_DROP(WL_CHAN_OFDM) != drops) {
       /* samples were dropped, so the ring indexes no longer follow the air */
-      wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_OVERFLOW, rate, length, 0u, start);
-      ak_abort(WL_GROUP_OFDM);
+      reject(index, trig, WL_STAGE_OVERFLOW, rate, length, start);
     }
-    spacing = combine(rate_bits[rate], 0u);
+    phase -= (uint32_t)pilots(rate_bits[rate], &spacing);
+    if (symbol < symbols) {
+      front_issue(first, freq, freq * (first - long_first) + phase);
+    }
     while (symbol > consumed + 2u) {
       (void)ak_wait(AK_EV_SW);
     }
-    demap(rate, rate_bits[rate], spacing, symbol & 1u);
+    demap(rate, spacing, symbol & 1u);
     produced = symbol;
     ak_post(WL_CTX_OFDM_BACK);
   }
-  while (!packet_done) {
-    (void)ak_wait(AK_EV_SW);
-  }
-  position = packet_done & ~PACKET_DONE;
 
-  /* descramble with seed recovery, CRC-32 over the payload, DMA */
-  AK_SETDESC(0, wl_w0(T_BITS, 0u, (position + 31u) / 32u), wl_lin(WL_B_TABLE, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(0u, 0u, (position + 31u) / 32u), wl_lin(WL_B_WORK0, AK_DIR_WRITE));
-  AK_SETPARAM(0, position | BIT_RECOVER);
-  AK_SETPARAM(1, BIT_POLY_X7_X4);
-  AK_SETPARAM(2, 0u);
-  AK_ISSUE(AK_UNIT_BIT, BIT_DESCRAMBLE, 0, 3);
-  ak_vwait(1u << AK_UNIT_BIT);
-  crc_ok = wl_crc_check(WL_B_WORK0, 1u, 8u * length, 32u, 0x04C11DB7u, 0xFFFFFFFFu, 0xFFFFFFFFu);
-  if (crc_ok) {
-    crc_ok = wl_dma_out(WL_B_WORK0, 1u, length, WL_SYS_OFDM + WL_SYS_SLOT * (index % WL_RECORD_MAX)) == 0u;
+  /* The ring goes back as soon as its samples are read, so that a packet
+   * right behind this one finds room while the back finishes this one. */
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    ak_release(WL_RING(antenna));
   }
-  wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DONE, rate, length, crc_ok, start);
 }
 
 /* ============================================================================
@@ -654,13 +748,13 @@ static void packet(void)
 void wl_ofdm_task(void)
 {
   uint32_t bank;
-  uint32_t antenna;
 
   produced = 0;
   consumed = 0;
-  packet_done = 0;
   gain_request = 0;
   gain_ready = 0;
+  back_busy = 0;
+  front_idle = 1;
   for (bank = WL_B_FFT0; bank <= WL_B_TABLE; bank++) {
     ak_claim(bank);
   }
@@ -683,14 +777,13 @@ void wl_ofdm_task(void)
     AK_CAP_CTRL(WL_CHAN_OFDM) = 1u;
   }
 
+  /* Giving the ring back at the end of a packet puts the channel in
+   * overwrite, or applies a trigger held meanwhile, whose history is still
+   * in the ring. */
   for (;;) {
+    front_idle = 1;
     (void)ak_wait(AK_EV_DETECT0);
+    front_idle = 0;
     packet();
-    /* Giving the ring back puts the channel in overwrite, or applies a
-     * trigger held meanwhile, whose history is still in the ring. */
-    for (antenna = 0; antenna < ANTENNAS; antenna++) {
-      ak_release(WL_RING(antenna));
-    }
-    ak_done();
   }
 }

@@ -17,8 +17,8 @@
 #define BACKOFF      4u
 #define HEADER_STEPS 38u
 #define TEMPLATE     32u
-#define SEARCH       96u
-#define SEARCH_FROM  192u    /* after the trigger index */
+#define SEARCH       144u
+#define SEARCH_FROM  160u    /* after the trigger index */
 #define COARSE_FROM  64u     /* before the trigger index, inside the history */
 #define COARSE_COUNT 160u
 #define PRE          96u
@@ -701,9 +701,11 @@ static void packet(void)
   consumed = 0;
   back_busy = 1;
 
-  /* Data symbols. The transforms of the next symbol are issued before this
-   * one is demapped, and the pilots' phase of each symbol turns the next
-   * one's rotation, so the units overlap across symbols. */
+  /* Data symbols. The transforms of the next symbol are issued while this
+   * one's sums and demapping run, and the pilots' phase of each symbol
+   * turns the next one's rotation. Every job of this symbol that reports to
+   * a slot is issued before the next transforms, whose exponents are read
+   * from slots 0 to 3, so that no later completion overwrites them. */
   first += SYMBOL;
   rearm_for(first + N);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
@@ -723,15 +725,15 @@ static void packet(void)
       reject(index, trig, WL_STAGE_OVERFLOW, rate, length, start);
     }
     phase -= (uint32_t)pilots(rate_bits[rate], &spacing);
-    if (symbol < symbols) {
-      front_issue(first, freq, freq * (first - long_first) + phase);
-    }
     while (symbol > consumed + 2u) {
       (void)ak_wait(AK_EV_SW);
     }
     demap(rate, spacing, symbol & 1u);
     produced = symbol;
     ak_post(WL_CTX_OFDM_BACK);
+    if (symbol < symbols) {
+      front_issue(first, freq, freq * (first - long_first) + phase);
+    }
   }
 
   /* The ring goes back as soon as its samples are read, so that a packet

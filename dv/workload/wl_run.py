@@ -60,8 +60,8 @@ def run_seed(case, out, program, engine):
         if key not in expected:
             continue
         wanted = {f["payload"] for f in expected[key]["found"] if f.get("crc_ok")}
-        sent = {e["payload"] for e in truth[key][events]}
-        delivered = set()
+        sent = [e["payload"] for e in truth[key][events]]
+        delivered = []
         for record in records:
             if int(record[0]) != stream or int(record[3]) != STAGE_DONE or not int(record[5]):
                 continue
@@ -70,11 +70,14 @@ def run_seed(case, out, program, engine):
             if data is None:
                 problems.append(f"{key}: packet {record[1]} passed its CRC but reached no system memory")
                 continue
-            delivered.add(data[:int(record[6])].hex())
-        for payload in sorted(wanted - delivered):
+            delivered.append(data[:int(record[6])].hex())
+        for payload in sorted(wanted - set(delivered)):
             problems.append(f"{key}: payload of {len(payload) // 2} bytes that the reference delivers is missing")
-        for payload in sorted(delivered - sent):
-            problems.append(f"{key}: delivered a payload of {len(payload) // 2} bytes that was not sent")
+        for payload in sorted(set(delivered)):
+            if payload not in sent:
+                problems.append(f"{key}: delivered a payload of {len(payload) // 2} bytes that was not sent")
+            elif delivered.count(payload) > sent.count(payload):
+                problems.append(f"{key}: delivered a payload of {len(payload) // 2} bytes more often than sent")
     for line in result.stdout.splitlines():
         if line.startswith("NOTE") and "DMA" in line:
             problems.append("the model has no DMA unit, so payloads were moved by the run driver")

@@ -28,6 +28,10 @@
 
 static uint32_t bursts __attribute__((section(".data"))) = 0;
 
+/* Ring index just past the last burst decoded, and whether there is one */
+static uint32_t last_end __attribute__((section(".data"))) = 0;
+static uint32_t have_last __attribute__((section(".data"))) = 0;
+
 /* The sync word, one sample a half symbol, I only, Q14 */
 static void build_template(void)
 {
@@ -140,10 +144,16 @@ static void burst(void)
   uint32_t spacing;
   uint32_t length;
   uint32_t crc_ok;
-  uint32_t index = bursts++;
+  uint32_t index;
 
-  __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(start));
+  /* A second fire inside a burst already decoded was held while the ring
+   * was out, and is dropped here rather than decoding the burst twice. */
   trig = AK_CAP_TRIGIDX(WL_CHAN_NB) & 0xFFFFu;
+  if (have_last && (int16_t)(trig - last_end) < 0) {
+    return;
+  }
+  index = bursts++;
+  __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(start));
   from = trig - PRE;
   wl_record(WL_CHAN_NB, index, trig, WL_STAGE_DETECT, 0u, 0u, 0u, start);
 
@@ -189,6 +199,8 @@ static void burst(void)
     (void)wl_ring_wait(WL_CHAN_NB, first, SPS * info, AK_EV_WMARK1);
     crc_ok = symbols(first, info, freq, phase + freq * (first - from), (spacing * 23170u) >> 15, 2u, info);
     AK_CAP_REL(WL_CHAN_NB) = (first + SPS * info) & 0xFFFFu;
+    last_end = (first + SPS * info) & 0xFFFFu;
+    have_last = 1u;
   }
   if (crc_ok) {
     crc_ok = wl_dma_out(WL_B_NB_SYM, S_BITS, length, WL_SYS_NB + WL_SYS_SLOT * (index % WL_RECORD_MAX)) == 0u;

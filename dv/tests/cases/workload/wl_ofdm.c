@@ -16,9 +16,12 @@
 #define PILOTS       8u
 #define BACKOFF      4u
 #define HEADER_STEPS 38u
-#define TEMPLATE     32u
-#define SEARCH       144u
-#define SEARCH_FROM  160u    /* after the trigger index */
+/* The first long symbol is transformed at this offset from the trigger
+ * index. The trigger lands 20 to 120 samples into the short training, so
+ * the window starts within 50 samples of the long symbol, inside the part
+ * where the training repeats, and the timing error is measured from the
+ * phase slope of the estimate. */
+#define LONG_GUESS   270u
 #define COARSE_FROM  64u     /* before the trigger index, inside the history */
 #define COARSE_COUNT 160u
 #define PRE          96u
@@ -28,12 +31,10 @@
 
 /* Bank layout */
 #define T_SIGN       0u      /* TABLE: long training value per bin, Q14 */
-#define T_TEMPLATE   256u    /* TABLE: first samples of the long symbol */
 #define T_DATA_IDX   328u    /* TABLE: data bins, offsets from T_FULL */
 #define T_BITS       528u    /* TABLE: decoded bits of the packet */
 #define T_BITS_WORDS 240u
 #define T_FULL       768u    /* TABLE: sum |H|^2, its reciprocal, then each symbol's bins */
-#define F_CORR       512u    /* FFT0: timing correlation */
 #define F_SECOND     512u    /* FFT0, FFT1: second long symbol's estimate, turned */
 #define C_FIRST      0u      /* COMB: first long symbol's estimates, 256 a apart */
 #define C_DEINT      512u    /* COMB: deinterleaved LLRs */
@@ -60,6 +61,10 @@ static const uint16_t level_scale[7] = {32767, 32767, 23170, 0, 10362, 0, 5056};
 static const uint16_t pilot_bin[PILOTS] = {13, 39, 65, 91, 165, 191, 217, 243};
 
 static uint32_t packets __attribute__((section(".data"))) = 0;
+
+/* Ring index just past the last packet received, and whether there is one */
+static uint32_t last_end __attribute__((section(".data"))) = 0;
+static uint32_t have_last __attribute__((section(".data"))) = 0;
 
 /* 2^GAIN_ONE / (16 i + 8), so that a bin's reciprocal is one table read */
 #define RECIPROCALS  2048u
@@ -103,9 +108,8 @@ static int is_pilot(int carrier)
   return magnitude == 13 || magnitude == 39 || magnitude == 65 || magnitude == 91;
 }
 
-/* Long training signs from the x^7 + x^4 + 1 sequence with seed 0x2B, the
- * data-bin index table, and the time-domain template by an inverse FFT of
- * the long training bins */
+/* Long training signs from the x^7 + x^4 + 1 sequence with seed 0x2B and
+ * the data-bin index table */
 static void build_tables(void)
 {
   uint32_t state = 0x2Bu;
@@ -138,17 +142,6 @@ static void build_tables(void)
     }
   }
 
-  for (bin = 0; bin < N; bin++) {
-    AK_BANK_WORD(WL_B_FFT0, bin) = AK_BANK_WORD(WL_B_TABLE, T_SIGN + bin);
-  }
-  AK_SETDESC(0, wl_w0(0u, 0u, N), wl_lin(WL_B_FFT0, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(0u, AK_FFT_STEP(4u, 0u, 0u), N), AK_DESC_W1(0u, N - 1u, WL_B_WORK0, AK_AM_FFT, AK_DIR_WRITE));
-  AK_SETPARAM(0, CMAC_FFT_256_SCAN | 0x4u);
-  AK_ISSUE(AK_UNIT_CMAC0, CMAC_FFT, 0, 3);
-  ak_vwait(1u << AK_UNIT_CMAC0);
-  for (bin = 0; bin < TEMPLATE; bin++) {
-    AK_BANK_WORD(WL_B_TABLE, T_TEMPLATE + bin) = AK_BANK_WORD(WL_B_FFT0, bin);
-  }
 }
 
 /* ============================================================================
@@ -201,13 +194,6 @@ static void add(uint32_t a_bank, uint32_t a_base, uint32_t b_bank, uint32_t b_ba
   } else {
     AK_ISSUE(AK_UNIT_CALU, CALU_ADD, 1, 7);
   }
-}
-
-static void copy(uint32_t a_bank, uint32_t a_base, uint32_t d_bank, uint32_t d_base)
-{
-  AK_SETDESC(0, wl_w0(a_base, 0u, N), wl_lin(a_bank, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(d_base, 0u, N), wl_lin(d_bank, AK_DIR_WRITE));
-  AK_ISSUE(AK_UNIT_CALU, CALU_COPY, 1, 5);
 }
 
 /* ============================================================================
@@ -281,7 +267,7 @@ static void gain(void)
   uint32_t antenna;
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    AK_SETDESC(0, wl_w0(C_FIRST + N * antenna, 0u, N), wl_lin(WL_B_COMB, AK_DIR_READ));
+    AK_SETDESC(0, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_READ));
     AK_SETDESC(2, wl_w0(0u, 0u, N), wl_lin(temp_bank[antenna], AK_DIR_WRITE));
     AK_SETPARAM(0, CALU_K(SHIFT_GAIN));
     AK_ISSUE(AK_UNIT_CALU, CALU_MAG2, 1, 5);
@@ -297,48 +283,46 @@ static void gain(void)
 
 static void reciprocals(void)
 {
+  volatile uint32_t *gains = &AK_BANK_WORD(WL_B_TABLE, T_FULL);
   uint32_t bin;
 
-  /* A yield every 32 bins lets the front issue its jobs in between. */
-  for (bin = 0; bin < N; bin++) {
-    uint32_t power = AK_BANK_WORD(WL_B_TABLE, T_FULL + bin) & 0x7FFFu;
-    AK_BANK_WORD(WL_B_TABLE, T_FULL + bin) = reciprocal[power >> 4];
+  /* Used bins only, two at a time, with a yield every 32 bins so that the
+   * front can issue its jobs in between. */
+  for (bin = 1; bin < N; bin += 2u) {
+    uint32_t first;
+    uint32_t second;
+
+    if (bin == 105u) {
+      bin = 152u;
+    }
+    first = gains[bin];
+    second = gains[bin + 1u];
+    gains[bin] = reciprocal[(first & 0x7FFFu) >> 4];
+    gains[bin + 1u] = reciprocal[(second & 0x7FFFu) >> 4];
     if ((bin & 31u) == 31u) {
       ak_yield();
     }
   }
 }
 
-/* H of antenna a at 256 a of the channel bank, from both long symbols with
- * the second turned back by the phase it gained over one symbol, times the
- * per-bin reciprocal gain. Returns the frequency correction. */
-static uint32_t estimate(uint32_t long_first, uint32_t freq)
+/* Sum over antennas of A times conj(B), from bin offset of A and bin 0 of
+ * B. A bank of WORK means each cluster's work bank at 256 (a & 1), any
+ * other bank holds antenna a at 256 a. Returns the angle of the sum. */
+static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset)
 {
   uint32_t antenna;
   int32_t re = 0;
   int32_t im = 0;
-  int32_t turn;
 
-  /* first long symbol */
-  front_issue(long_first, freq, 0u);
-  front_wait();
-  exp_ref = exp_fft[0];
-  exp_long = exp_fft[0];
-  long_estimate(0u);
-  gain();
-
-  /* second long symbol, and the residual offset between the two */
-  (void)wl_ring_wait(WL_CHAN_OFDM, long_first + N, N, AK_EV_WMARK0);
-  front_issue(long_first + N, freq, freq * N);
-  front_wait();
-  AK_CAP_REL(WL_CHAN_OFDM) = (long_first + 2u * N) & 0xFFFFu;
-  long_estimate(1u);
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    uint32_t base = N * (antenna & 1u);
     uint32_t result;
+    uint32_t a = a_bank == WL_B_WORK0 ? work_bank(antenna) : a_bank;
+    uint32_t b = b_bank == WL_B_WORK0 ? work_bank(antenna) : b_bank;
+    uint32_t a_base = a_bank == WL_B_WORK0 ? N * (antenna & 1u) : N * antenna;
+    uint32_t b_base = b_bank == WL_B_WORK0 ? N * (antenna & 1u) : N * antenna;
 
-    AK_SETDESC(0, wl_w0(base, 0u, N), wl_lin(work_bank(antenna), AK_DIR_READ));
-    AK_SETDESC(1, wl_w0(C_FIRST + N * antenna, 0u, N), wl_lin(WL_B_COMB, AK_DIR_READ));
+    AK_SETDESC(0, wl_w0(a_base + offset, 0u, N - offset), wl_lin(a, AK_DIR_READ));
+    AK_SETDESC(1, wl_w0(b_base, 0u, N - offset), wl_lin(b, AK_DIR_READ));
     AK_SETPARAM(0, CMAC_SHIFT(20) | CMAC_CONJ);
     if (antenna < 2u) {
       AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3);
@@ -350,7 +334,51 @@ static uint32_t estimate(uint32_t long_first, uint32_t freq)
     re += (int16_t)(result & 0xFFFFu);
     im += (int16_t)(result >> 16);
   }
-  turn = wl_atan2(im, re);
+  return wl_atan2(im, re);
+}
+
+/* H of antenna a at 256 a of the channel bank, times the per-bin
+ * reciprocal gain, from both long symbols. The first is transformed at a
+ * guessed start, and the phase slope of its estimate gives the true one;
+ * a rotation across the bins then moves that estimate to the true window.
+ * The second is turned back by the phase it gained over one symbol.
+ * Returns the start of the first long symbol less the back-off, and the
+ * frequency correction through freq_fix. */
+static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
+{
+  uint32_t antenna;
+  int32_t slope;
+  int32_t turn;
+  int32_t shift;
+  uint32_t long_first;
+
+  /* first long symbol at the guess: COMB at 256 a, and a copy in the
+   * cluster's work bank for the slope */
+  front_issue(guess, freq, 0u);
+  front_wait();
+  exp_ref = exp_fft[0];
+  exp_long = exp_fft[0];
+  long_estimate(0u);
+  long_estimate(1u);
+  slope = correlate(WL_B_COMB, WL_B_WORK0, 1u);
+  shift = (slope + (1 << 23)) >> 24;
+  long_first = guess - (uint32_t)shift - BACKOFF;
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    AK_SETDESC(0, wl_w0(C_FIRST + N * antenna, 0u, N), wl_lin(WL_B_COMB, AK_DIR_READ));
+    AK_SETDESC(2, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_WRITE));
+    AK_SETPARAM(1, (long_first - guess) << 24);
+    AK_SETPARAM(2, 0u);
+    AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5);
+  }
+  gain();
+
+  /* second long symbol at the true start, and the residual offset */
+  (void)wl_ring_wait(WL_CHAN_OFDM, long_first + N, N, AK_EV_WMARK0);
+  front_issue(long_first + N, freq, freq * (long_first + N - guess));
+  front_wait();
+  AK_CAP_REL(WL_CHAN_OFDM) = (long_first + 2u * N) & 0xFFFFu;
+  long_estimate(1u);
+  turn = correlate(WL_B_WORK0, WL_B_CHAN, 0u);
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     uint32_t base = N * (antenna & 1u);
@@ -360,22 +388,20 @@ static uint32_t estimate(uint32_t long_first, uint32_t freq)
     AK_SETPARAM(1, 0u);
     AK_SETPARAM(2, (uint32_t)-turn);
     AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5);
-    add(WL_B_COMB, C_FIRST + N * antenna, fft_bank(antenna), F_SECOND + base, WL_B_CHAN, N * antenna, 0u);
+    add(WL_B_CHAN, N * antenna, fft_bank(antenna), F_SECOND + base, WL_B_COMB, N * antenna, 0u);
   }
 
-  /* Each estimate times the per-bin reciprocal gain, once a packet, so that
+  /* each estimate times the per-bin reciprocal gain, once a packet, so that
    * the sum over antennas is the equalized symbol */
   while (!gain_ready) {
     (void)ak_wait(AK_EV_SW);
   }
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    vmul(cluster(antenna), WL_B_CHAN, N * antenna, WL_B_TABLE, T_FULL, WL_B_COMB, N * antenna,
+    vmul(cluster(antenna), WL_B_COMB, N * antenna, WL_B_TABLE, T_FULL, WL_B_CHAN, N * antenna,
          CMAC_SHIFT(SHIFT_NORM));
   }
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    copy(WL_B_COMB, N * antenna, WL_B_CHAN, N * antenna);
-  }
-  return (uint32_t)(-(turn / (int32_t)N));
+  *freq_fix = (uint32_t)(-(turn / (int32_t)N));
+  return long_first;
 }
 
 /* ============================================================================
@@ -611,6 +637,7 @@ static void packet(void)
   int32_t re = 0;
   int32_t im = 0;
   uint32_t freq;
+  uint32_t fix;
   uint32_t phase;
   uint32_t long_first;
   uint32_t header;
@@ -622,11 +649,20 @@ static void packet(void)
   uint32_t bits;
   uint32_t spacing;
   uint32_t crc_ok;
-  uint32_t index = packets++;
+  uint32_t index;
   uint32_t drops = AK_CAP_DROP(WL_CHAN_OFDM);
 
-  __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(start));
+  /* A fire inside the packet just received was held while the ring was
+   * out; it is dropped here instead of being rejected by an abort. */
   trig = AK_CAP_TRIGIDX(WL_CHAN_OFDM) & 0xFFFFu;
+  if (have_last && (int16_t)(trig - last_end) < 0) {
+    for (antenna = 0; antenna < ANTENNAS; antenna++) {
+      ak_release(WL_RING(antenna));
+    }
+    return;
+  }
+  index = packets++;
+  __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(start));
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DETECT, 0u, 0u, 0u, start);
 
   /* coarse offset over the short training, all antennas */
@@ -641,26 +677,11 @@ static void packet(void)
   }
   freq = (uint32_t)(-(wl_atan2(im, re) / (int32_t)SHORT_PERIOD));
 
-  /* long training timing: correlation with the template, then the peak */
-  (void)wl_ring_wait(WL_CHAN_OFDM, trig + SEARCH_FROM, SEARCH + TEMPLATE, AK_EV_WMARK0);
-  wl_rot_ring(WL_RING(0), trig + SEARCH_FROM, 1u, WL_B_WORK0, 0u, SEARCH + TEMPLATE, freq, 0u, 0u);
-  ak_vwait(1u << AK_UNIT_CALU);
-  AK_SETDESC(0, wl_w0(0u, 0u, TEMPLATE), wl_lin(WL_B_WORK0, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(T_TEMPLATE, 0u, TEMPLATE), wl_lin(WL_B_TABLE, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(F_CORR, 0u, SEARCH), wl_lin(WL_B_FFT0, AK_DIR_WRITE));
-  AK_SETPARAM(0, CMAC_SHIFT(20) | CMAC_CONJ);
-  AK_ISSUE(AK_UNIT_CMAC0, CMAC_CORR, 0, 7);
-  ak_vwait(1u << AK_UNIT_CMAC0);
-  AK_SETDESC(0, wl_w0(F_CORR, 0u, SEARCH), wl_lin(WL_B_FFT0, AK_DIR_READ));
-  AK_SETPARAM(0, 0u);
-  AK_ISSUE(AK_UNIT_CALU, CALU_MAX, 0, 1);
-  ak_vwait(1u << AK_UNIT_CALU);
-  long_first = trig + SEARCH_FROM + ((uint32_t)WL_RES(0, 1) & 0x3FFu) - BACKOFF;
+  /* channel estimate, timing and the residual offset from the long symbols */
+  (void)wl_ring_wait(WL_CHAN_OFDM, trig + LONG_GUESS, N, AK_EV_WMARK0);
+  long_first = estimate(trig + LONG_GUESS, freq, &fix);
+  freq += fix;
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
-
-  /* channel estimate, and the residual offset between the long symbols */
-  (void)wl_ring_wait(WL_CHAN_OFDM, long_first, N, AK_EV_WMARK0);
-  freq += estimate(long_first, freq);
 
   /* header symbol: BPSK, rate 1/2, decoded here up to the tail after the
    * CRC; the fill bits after it are not decoded */
@@ -735,6 +756,9 @@ static void packet(void)
       front_issue(first, freq, freq * (first - long_first) + phase);
     }
   }
+
+  last_end = (first + N) & 0xFFFFu;
+  have_last = 1u;
 
   /* The ring goes back as soon as its samples are read, so that a packet
    * right behind this one finds room while the back finishes this one. */

@@ -251,6 +251,7 @@ int main(int argc, char **argv) {
   int last_state[2] = {-1, -1};
   uint32_t last_fires[2] = {0, 0};
   uint32_t last_drop[2] = {0, 0};
+  int last_ctx = -1;
 
   // Debug dumps: WL_DUMP="PC:HIT:BANK:FIRST:COUNT,..." prints bank words
   // when the program reaches PC for the HIT-th time
@@ -448,6 +449,10 @@ int main(int argc, char **argv) {
     }
     spinning &= ~(1u << running);
     const int ctx = running;
+    if (trace_channels && ctx != last_ctx) {
+      std::printf("cycle %u run ctx %d pc 0x%05x\n", now, ctx, probe.rec.pc);
+      last_ctx = ctx;
+    }
     const ak::Context before = model.context(ctx);
     if (model.retire(ctx, probe.rec) != 0) {
       failure = "model rejects its own step: " + model.error();

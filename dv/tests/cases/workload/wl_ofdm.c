@@ -284,22 +284,19 @@ static void gain(void)
 static void reciprocals(void)
 {
   volatile uint32_t *gains = &AK_BANK_WORD(WL_B_TABLE, T_FULL);
-  uint32_t bin;
+  uint32_t bin = 1;
+  uint32_t pair;
 
-  /* Used bins only, two at a time, with a yield every 32 bins so that the
+  /* Used bins only, two at a time, with a yield every 16 pairs so that the
    * front can issue its jobs in between. */
-  for (bin = 1; bin < N; bin += 2u) {
-    uint32_t first;
-    uint32_t second;
+  for (pair = 0; pair < USED / 2u; pair++) {
+    uint32_t first = gains[bin];
+    uint32_t second = gains[bin + 1u];
 
-    if (bin == 105u) {
-      bin = 152u;
-    }
-    first = gains[bin];
-    second = gains[bin + 1u];
     gains[bin] = reciprocal[(first & 0x7FFFu) >> 4];
     gains[bin + 1u] = reciprocal[(second & 0x7FFFu) >> 4];
-    if ((bin & 31u) == 31u) {
+    bin = (bin == 103u) ? 152u : bin + 2u;
+    if ((pair & 15u) == 15u) {
       ak_yield();
     }
   }
@@ -313,9 +310,9 @@ static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset)
   uint32_t antenna;
   int32_t re = 0;
   int32_t im = 0;
+  uint32_t result[ANTENNAS];
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    uint32_t result;
     uint32_t a = a_bank == WL_B_WORK0 ? work_bank(antenna) : a_bank;
     uint32_t b = b_bank == WL_B_WORK0 ? work_bank(antenna) : b_bank;
     uint32_t a_base = a_bank == WL_B_WORK0 ? N * (antenna & 1u) : N * antenna;
@@ -324,21 +321,27 @@ static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset)
     AK_SETDESC(0, wl_w0(a_base + offset, 0u, N - offset), wl_lin(a, AK_DIR_READ));
     AK_SETDESC(1, wl_w0(b_base, 0u, N - offset), wl_lin(b, AK_DIR_READ));
     AK_SETPARAM(0, CMAC_SHIFT(20) | CMAC_CONJ);
-    if (antenna < 2u) {
-      AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3);
-    } else {
-      AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 0, 3);
+    switch (antenna) {
+      case 0: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3); break;
+      case 1: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 1, 3); break;
+      case 2: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 2, 3); break;
+      default: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 3, 3); break;
     }
-    ak_vwait(1u << cluster(antenna));
-    result = AK_VRES(0, 1, 1);
-    re += (int16_t)(result & 0xFFFFu);
-    im += (int16_t)(result >> 16);
+  }
+  ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
+  result[0] = AK_VRES(0, 1, 0);
+  result[1] = AK_VRES(1, 1, 0);
+  result[2] = AK_VRES(2, 1, 0);
+  result[3] = AK_VRES(3, 1, 0);
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    re += (int16_t)(result[antenna] & 0xFFFFu);
+    im += (int16_t)(result[antenna] >> 16);
   }
   return wl_atan2(im, re);
 }
 
-/* H of antenna a at 256 a of the channel bank, times the per-bin
- * reciprocal gain, from both long symbols. The first is transformed at a
+/* H of antenna a at 256 a of COMB, from both long symbols. The first is
+ * transformed at a
  * guessed start, and the phase slope of its estimate gives the true one;
  * a rotation across the bins then moves that estimate to the true window.
  * The second is turned back by the phase it gained over one symbol.
@@ -391,8 +394,16 @@ static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
     add(WL_B_CHAN, N * antenna, fft_bank(antenna), F_SECOND + base, WL_B_COMB, N * antenna, 0u);
   }
 
-  /* each estimate times the per-bin reciprocal gain, once a packet, so that
-   * the sum over antennas is the equalized symbol */
+  *freq_fix = (uint32_t)(-(turn / (int32_t)N));
+  return long_first;
+}
+
+/* Each estimate times the per-bin reciprocal gain, once a packet, so that
+ * the sum over antennas is the equalized symbol */
+static void normalize(void)
+{
+  uint32_t antenna;
+
   while (!gain_ready) {
     (void)ak_wait(AK_EV_SW);
   }
@@ -400,8 +411,6 @@ static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
     vmul(cluster(antenna), WL_B_COMB, N * antenna, WL_B_TABLE, T_FULL, WL_B_CHAN, N * antenna,
          CMAC_SHIFT(SHIFT_NORM));
   }
-  *freq_fix = (uint32_t)(-(turn / (int32_t)N));
-  return long_first;
 }
 
 /* ============================================================================
@@ -665,15 +674,35 @@ static void packet(void)
   __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(start));
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DETECT, 0u, 0u, 0u, start);
 
-  /* coarse offset over the short training, all antennas */
+  /* coarse offset over the short training, all antennas; a job may not
+   * name one bank twice, so the earlier samples are copied first */
   (void)wl_ring_wait(WL_CHAN_OFDM, trig - COARSE_FROM, COARSE_COUNT + SHORT_PERIOD, AK_EV_WMARK0);
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    int32_t part_re;
-    int32_t part_im;
-    wl_dot_ring(cluster(antenna), WL_RING(antenna), trig - COARSE_FROM, SHORT_PERIOD, work_bank(antenna),
-                COARSE_COUNT, 19u, &part_re, &part_im);
-    re += part_re;
-    im += part_im;
+    wl_rot_ring(WL_RING(antenna), trig - COARSE_FROM, 1u, work_bank(antenna), N * (antenna & 1u), COARSE_COUNT,
+                0u, 0u, 1u);
+  }
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    AK_SETDESC(0, wl_w0((trig - COARSE_FROM + SHORT_PERIOD) & 1023u, 1u, COARSE_COUNT), wl_ring(WL_RING(antenna)));
+    AK_SETDESC(1, wl_w0(N * (antenna & 1u), 0u, COARSE_COUNT), wl_lin(work_bank(antenna), AK_DIR_READ));
+    AK_SETPARAM(0, CMAC_SHIFT(19) | CMAC_CONJ);
+    switch (antenna) {
+      case 0: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3); break;
+      case 1: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 1, 3); break;
+      case 2: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 2, 3); break;
+      default: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 3, 3); break;
+    }
+  }
+  ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    uint32_t result;
+    switch (antenna) {
+      case 0: result = AK_VRES(0, 1, 0); break;
+      case 1: result = AK_VRES(1, 1, 0); break;
+      case 2: result = AK_VRES(2, 1, 0); break;
+      default: result = AK_VRES(3, 1, 0); break;
+    }
+    re += (int16_t)(result & 0xFFFFu);
+    im += (int16_t)(result >> 16);
   }
   freq = (uint32_t)(-(wl_atan2(im, re) / (int32_t)SHORT_PERIOD));
 
@@ -689,6 +718,7 @@ static void packet(void)
   rearm_for(first + N);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
   front_issue(first, freq, freq * (first - long_first));
+  normalize();
   front_wait();
   combine_issue();
   combine_wait();

@@ -14,7 +14,7 @@
 #define HEADER_SYMBOLS   44u
 #define PRE              48u
 #define COARSE_COUNT     80u
-#define SEARCH           96u     /* lags, two samples apart */
+#define SEARCH           96u     /* half the lags searched */
 #define MAX_LENGTH       24u
 #define CYCLES_PER_SAMPLE 180u
 /* A burst must be done within this many cycles of its last sample */
@@ -138,7 +138,7 @@ static void burst(void)
   int32_t im;
   uint32_t freq;
   uint32_t lag;
-  uint32_t peak;
+  uint32_t peak = 0;
   uint32_t sync;
   uint32_t phase;
   uint32_t spacing;
@@ -158,8 +158,10 @@ static void burst(void)
   wl_record(WL_CHAN_NB, index, trig, WL_STAGE_DETECT, 0u, 0u, 0u, start);
 
   /* offset from the preamble period */
-  (void)wl_ring_wait(WL_CHAN_NB, from, COARSE_COUNT + PERIOD, AK_EV_WMARK1);
-  wl_dot_ring(AK_UNIT_CMAC1, WL_RING_NB, from, PERIOD, WL_B_NB_BITS, COARSE_COUNT, 18u, &re, &im);
+  /* The trigger comes early in the preamble, so the samples from it on
+   * are all preamble. */
+  (void)wl_ring_wait(WL_CHAN_NB, trig, COARSE_COUNT + PERIOD, AK_EV_WMARK1);
+  wl_dot_ring(AK_UNIT_CMAC1, WL_RING_NB, trig, PERIOD, WL_B_NB_BITS, COARSE_COUNT, 18u, &re, &im);
   freq = (uint32_t)(-(wl_atan2(im, re) / (int32_t)PERIOD));
 
   /* sync word: correlation peak of the turned samples gives timing, phase
@@ -167,8 +169,10 @@ static void burst(void)
   (void)wl_ring_wait(WL_CHAN_NB, from, 2u * SEARCH + SYNC_SAMPLES + 2u, AK_EV_WMARK1);
   wl_rot_ring(WL_RING_NB, from, 1u, WL_B_NB_SYM, S_ROT, 2u * SEARCH + SYNC_SAMPLES + 2u, freq, 0u, 0u);
   ak_vwait(1u << AK_UNIT_CALU);
-  lag = search(0u, SEARCH, 2u, &peak);
-  lag = search(lag > 0u ? lag - 1u : 0u, 3u, 1u, &peak);
+  /* Every lag is tried, because with two samples a symbol a search at
+   * every other lag can land half a symbol off the true peak, where a
+   * preamble alignment may correlate more. */
+  lag = search(0u, 2u * SEARCH, 1u, &peak);
   re = (int16_t)(peak & 0xFFFFu);
   im = (int16_t)(peak >> 16);
   sync = from + lag;
@@ -176,6 +180,33 @@ static void burst(void)
    * right by 19, so the symbol amplitude is half the peak magnitude. */
   spacing = wl_magnitude(re, im) / 2u;
   phase = (uint32_t)(-wl_atan2(im, re));
+
+  /* The two halves of the sync word give the residual offset. The phase
+   * above holds at the middle of the sync word, so the correction turns
+   * about that point. */
+  {
+    int32_t half_re[2];
+    int32_t half_im[2];
+    uint32_t k;
+    int32_t fix;
+
+    for (k = 0; k < 2u; k++) {
+      uint32_t word;
+
+      AK_SETDESC(0, wl_w0(S_ROT + lag + k * SYNC_SAMPLES / 2u, 0u, SYNC_SAMPLES / 2u), wl_lin(WL_B_NB_SYM, AK_DIR_READ));
+      AK_SETDESC(1, wl_w0(B_TEMPLATE + k * SYNC_SAMPLES / 2u, 0u, SYNC_SAMPLES / 2u), wl_lin(WL_B_NB_BITS, AK_DIR_READ));
+      AK_SETPARAM(0, CMAC_SHIFT(18) | CMAC_CONJ);
+      AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 0, 3);
+      ak_vwait(1u << AK_UNIT_CMAC1);
+      word = AK_VRES(0, 1, 1);
+      half_re[k] = (int16_t)(word & 0xFFFFu);
+      half_im[k] = (int16_t)(word >> 16);
+    }
+    fix = -(wl_atan2(half_im[1] * half_re[0] - half_re[1] * half_im[0],
+                     half_re[1] * half_re[0] + half_im[1] * half_im[0]) / (int32_t)(SYNC_SAMPLES / 2u));
+    freq += (uint32_t)fix;
+    phase -= (uint32_t)fix * (lag + SYNC_SAMPLES / 2u);
+  }
   wl_record(WL_CHAN_NB, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
 
   /* header: BPSK, rate 1/2, length and CRC-8 */

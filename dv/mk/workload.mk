@@ -22,12 +22,13 @@ $(WL_PROGRAM): $(WL_FW_SOURCES) $(WL_SRC)/wl_fw.h dv/tests/cases/fw/ak_isa.h dv/
 	@mkdir -p $(@D)
 	riscv64-unknown-elf-gcc $(WL_FW_FLAGS) -o $@.$$$$.tmp $(WL_FW_SOURCES) && mv -f $@.$$$$.tmp $@
 
+# The model's objects are listed when the recipe runs, because build.sh makes
+# them in the same recipe.
 $(WL_ENGINE): dv/workload/wl_model_run.cpp $(wildcard dv/model/*.cpp dv/model/*.h)
 	@mkdir -p $(@D)
 	@dv/model/build.sh $(abspath build/model/libak_model.so)
-	g++ -std=c++17 -O2 -Wall -Wextra -Werror -Idv/model -o $@.$$$$.tmp $< \
-	  $(filter-out %/ak_model_main.o %/ak_model_test.o %/ak_model_replay.o,$(wildcard build/model/obj/*.o)) && \
-	  mv -f $@.$$$$.tmp $@
+	objects=$$(ls build/model/obj/*.o | grep -v -e ak_model_main.o -e ak_model_test.o -e ak_model_replay.o); \
+	g++ -std=c++17 -O2 -Wall -Wextra -Werror -Idv/model -o $@.$$$$.tmp $< $$objects && mv -f $@.$$$$.tmp $@
 
 workload-fw: $(WL_PROGRAM)
 

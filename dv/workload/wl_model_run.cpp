@@ -10,6 +10,8 @@
 #include <fstream>
 #include <iterator>
 #include <string>
+#include <type_traits>
+#include <utility>
 #include <vector>
 
 #include "ak_model.h"
@@ -39,7 +41,9 @@ uint32_t job_cycles(int unit, int op, uint32_t count, const uint32_t *param, uin
   switch (unit) {
     case 0:
     case 1:
-      if (op == 1) return 416;
+      // 256-point FFT through the memory unit, ak_cmac document section 6;
+      // the headroom pass costs about 80 cycles of it
+      if (op == 1) return (param[0] & 0x8) ? 416 : 336;
       if (op == 3) return lags * (count / 4 + 10) + 12;
       return count / 4 + 12;
     case 2:
@@ -50,6 +54,28 @@ uint32_t job_cycles(int unit, int op, uint32_t count, const uint32_t *param, uin
       if (op == 1) return count / 2 + 20;
       return count + 12;
     default: return count / 4 + 40;
+  }
+}
+
+// =============================================================================
+// System memory of a model that has a DMA unit
+// =============================================================================
+
+// A model without a DMA unit has no system memory; the driver then moves a
+// DMA job's words itself.
+template <typename M, typename = void>
+struct HasSysmem : std::false_type {};
+template <typename M>
+struct HasSysmem<M, std::void_t<decltype(std::declval<const M &>().sysmem_read(0u))>> : std::true_type {};
+
+template <typename M>
+uint32_t sysmem_word(const M &model, uint32_t addr) {
+  if constexpr (HasSysmem<M>::value) {
+    return model.sysmem_read(addr);
+  } else {
+    (void)model;
+    (void)addr;
+    return 0;
   }
 }
 
@@ -366,18 +392,29 @@ int main(int argc, char **argv) {
       if (now < job.start + job_cycles(u, job.op, job.count, job.param, job.lags)) continue;
       const int verdict = model.complete(u, job.ctx, job.slot, 0, 0, 0);
       const std::string error = model.error();
-      if (verdict == 2 && u == ak::kUnits - 1) {
-        // The model has no DMA unit yet. The driver moves the words as the
-        // DMA document's byte order gives and reports that it did.
-        const uint32_t base = job.desc0[0] & 0x3FF;
-        const uint32_t bank = (job.desc0[1] >> 20) & 0xF;
-        const uint32_t words = (job.desc0[0] >> 21) ? (job.desc0[0] >> 21) : 1024;
+      const uint32_t words = (job.desc0[0] >> 21) ? (job.desc0[0] >> 21) : 1024;
+      if (u == ak::kUnits - 1 && verdict != 2 && (model.context(job.ctx).slot[job.slot].status >> 4 & 7) == 0) {
         std::string hex;
         char text[12];
         for (uint32_t w = 0; w < words; ++w) {
-          std::snprintf(text, sizeof text, "%02x%02x%02x%02x", model.bank_word(bank, base + w) & 0xFF,
-                        (model.bank_word(bank, base + w) >> 8) & 0xFF, (model.bank_word(bank, base + w) >> 16) & 0xFF,
-                        model.bank_word(bank, base + w) >> 24);
+          const uint32_t value = sysmem_word(model, job.param[0] + 4 * w);
+          std::snprintf(text, sizeof text, "%02x%02x%02x%02x", value & 0xFF, (value >> 8) & 0xFF,
+                        (value >> 16) & 0xFF, value >> 24);
+          hex += text;
+        }
+        std::printf("dma ctx %d address %08x words %u data %s\n", job.ctx, job.param[0], words, hex.c_str());
+      }
+      if (verdict == 2 && u == ak::kUnits - 1) {
+        // The model has no DMA unit. The driver moves the words as the DMA
+        // document's byte order gives and reports that it did.
+        const uint32_t base = job.desc0[0] & 0x3FF;
+        const uint32_t bank = (job.desc0[1] >> 20) & 0xF;
+        std::string hex;
+        char text[12];
+        for (uint32_t w = 0; w < words; ++w) {
+          const uint32_t value = model.bank_word(bank, base + w);
+          std::snprintf(text, sizeof text, "%02x%02x%02x%02x", value & 0xFF, (value >> 8) & 0xFF,
+                        (value >> 16) & 0xFF, value >> 24);
           hex += text;
         }
         std::printf("dma ctx %d address %08x words %u data %s\n", job.ctx, job.param[0], words, hex.c_str());

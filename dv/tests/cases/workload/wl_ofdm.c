@@ -217,10 +217,14 @@ static void front_issue(uint32_t first, uint32_t freq, uint32_t phase)
     uint32_t base = N * (antenna & 1u);
 
     wl_rot_ring(WL_RING(antenna), first, 1u, fft_bank(antenna), base, N, freq, phase, antenna);
-    AK_SETDESC(0, wl_w0(base, 0u, N), AK_DESC_W1(base, base + N - 1u, fft_bank(antenna), AK_AM_LINEAR, AK_DIR_READ));
+    /* No headroom pass: the rotated samples may use all 16 bits, so the
+     * first stage assumes none (h_in 0), and A is issued in the form of
+     * stage 0 (ak_cmac unit document, 5.2). */
+    AK_SETDESC(0, wl_w0(base, AK_FFT_STEP(4u, 0u, 1u), N),
+               AK_DESC_W1(base, base + N - 1u, fft_bank(antenna), AK_AM_FFT, AK_DIR_READ));
     AK_SETDESC(1, wl_w0(base, AK_FFT_STEP(4u, 0u, 0u), N),
                AK_DESC_W1(base, base + N - 1u, work_bank(antenna), AK_AM_FFT, AK_DIR_WRITE));
-    AK_SETPARAM(0, CMAC_FFT_256_SCAN);
+    AK_SETPARAM(0, CMAC_FFT_256);
     switch (antenna) {
       case 0: AK_ISSUE(AK_UNIT_CMAC0, CMAC_FFT, 0, 3); break;
       case 1: AK_ISSUE(AK_UNIT_CMAC0, CMAC_FFT, 1, 3); break;

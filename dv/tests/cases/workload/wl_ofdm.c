@@ -17,7 +17,8 @@
 #define BACKOFF      4u
 #define HEADER_STEPS 38u
 /* The first long symbol is transformed at this offset from the trigger
- * index. The trigger lands 20 to 120 samples into the short training, so
+ * index. The trigger lands 30 to 90 samples into the short training with
+ * the detector settings below (fires measured on 30 seeds), so
  * the window starts within 50 samples of the long symbol, inside the part
  * where the training repeats, and the timing error is measured from the
  * phase slope of the estimate. */
@@ -833,7 +834,7 @@ void wl_ofdm_task(void)
      * passes the thresholds is a false detect that the header check
      * rejects. */
     AK_REG(AK_CAP_BASE(WL_CHAN_OFDM) + 0x30u) = 0u | (1u << 4) | (8u << 24);
-    AK_REG(AK_CAP_BASE(WL_CHAN_OFDM) + 0x34u) = 140u | (110u << 8) | (0u << 16) | (24u << 24);
+    AK_REG(AK_CAP_BASE(WL_CHAN_OFDM) + 0x34u) = 150u | (120u << 8) | (0u << 16) | (32u << 24);
     AK_CAP_CTRL(WL_CHAN_OFDM) = 1u;
   }
 

@@ -27,8 +27,10 @@
 #define COARSE_COUNT 160u
 #define PRE          96u
 #define CYCLES_PER_SAMPLE 9u
-/* Each symbol must be done two symbol times after its last sample arrives */
+/* Each symbol must be demapped two symbol times after its last sample
+ * arrives, and the packet delivered three symbol times after its last one */
 #define SYMBOL_LATENCY    (2u * SYMBOL * CYCLES_PER_SAMPLE)
+#define PACKET_LATENCY    (3u * SYMBOL * CYCLES_PER_SAMPLE)
 
 /* Bank layout */
 #define T_SIGN       0u      /* TABLE: long training value per bin, Q14 */
@@ -620,11 +622,11 @@ void wl_ofdm_back_task(void)
  * Packet
  * ============================================================================ */
 
-static void rearm_for(uint32_t last_sample)
+static void rearm_for(uint32_t last_sample, uint32_t latency)
 {
   uint32_t wr = AK_CAP_WRIDX(WL_CHAN_OFDM) & 0xFFFFu;
   int32_t ahead = (int16_t)(last_sample - wr);
-  int32_t cycles = ahead * (int32_t)CYCLES_PER_SAMPLE + (int32_t)SYMBOL_LATENCY;
+  int32_t cycles = ahead * (int32_t)CYCLES_PER_SAMPLE + (int32_t)latency;
 
   ak_rearm(cycles > 0 ? (uint32_t)cycles : 1u);
 }
@@ -720,7 +722,7 @@ static void packet(void)
   /* header symbol: BPSK, rate 1/2, decoded here up to the tail after the
    * CRC; the fill bits after it are not decoded */
   first = long_first + 2u * N + CP;
-  rearm_for(first + N);
+  rearm_for(first + N, SYMBOL_LATENCY);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
   front_issue(first, freq, freq * (first - long_first));
   normalize();
@@ -763,7 +765,7 @@ static void packet(void)
    * a slot is issued before the next transforms, whose exponents are read
    * from slots 0 to 3, so that no later completion overwrites them. */
   first += SYMBOL;
-  rearm_for(first + N);
+  rearm_for(first + N, SYMBOL_LATENCY);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
   front_issue(first, freq, freq * (first - long_first) + phase);
   for (symbol = 1; symbol <= symbols; symbol++) {
@@ -772,8 +774,10 @@ static void packet(void)
     combine_issue();
     if (symbol < symbols) {
       first += SYMBOL;
-      rearm_for(first + N);
+      rearm_for(first + N, SYMBOL_LATENCY);
       (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
+    } else {
+      rearm_for(first + N, PACKET_LATENCY);
     }
     combine_wait();
     if (AK_CAP_DROP(WL_CHAN_OFDM) != drops) {

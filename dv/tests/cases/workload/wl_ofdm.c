@@ -23,6 +23,7 @@
  * where the training repeats, and the timing error is measured from the
  * phase slope of the estimate. */
 #define LONG_GUESS   270u
+#define COHERENT_MIN 4096u
 #define COARSE_FROM  64u     /* before the trigger index, inside the history */
 #define COARSE_COUNT 160u
 #define PRE          96u
@@ -73,6 +74,7 @@ static uint32_t have_last __attribute__((section(".data"))) = 0;
 #define RECIPROCALS  2048u
 static uint16_t reciprocal[RECIPROCALS];
 static uint32_t reciprocal_ready __attribute__((section(".data"))) = 0;
+static uint32_t tables_ready __attribute__((section(".data"))) = 0;
 
 /* Exponents: antenna 0 of the first long symbol, the largest long one, and
  * those of the transforms last waited for */
@@ -128,6 +130,14 @@ static void build_tables(void)
     }
     reciprocal_ready = 1u;
   }
+
+  /* The table bank keeps its contents through an abort, which only returns
+   * it to the free pool, and no other group claims it; so an abort restart
+   * does not rebuild it. */
+  if (tables_ready) {
+    return;
+  }
+  tables_ready = 1u;
 
   for (bin = 0; bin < N; bin++) {
     AK_BANK_WORD(WL_B_TABLE, T_SIGN + bin) = 0;
@@ -311,8 +321,9 @@ static void reciprocals(void)
 
 /* Sum over antennas of A times conj(B), from bin offset of A and bin 0 of
  * B. A bank of WORK means each cluster's work bank at 256 (a & 1), any
- * other bank holds antenna a at 256 a. Returns the angle of the sum. */
-static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset)
+ * other bank holds antenna a at 256 a. Returns the angle of the sum and
+ * its magnitude. */
+static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset, uint32_t *magnitude)
 {
   uint32_t antenna;
   int32_t re = 0;
@@ -344,6 +355,7 @@ static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset)
     re += (int16_t)(result[antenna] & 0xFFFFu);
     im += (int16_t)(result[antenna] >> 16);
   }
+  *magnitude = wl_magnitude(re, im);
   return wl_atan2(im, re);
 }
 
@@ -352,14 +364,16 @@ static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset)
  * guessed start, and the phase slope of its estimate gives the true one;
  * a rotation across the bins then moves that estimate to the true window.
  * The second is turned back by the phase it gained over one symbol.
- * Returns the start of the first long symbol less the back-off, and the
- * frequency correction through freq_fix. */
+ * Returns the start of the first long symbol less the back-off, or all
+ * ones for a detect that is no long training, and the frequency
+ * correction through freq_fix. */
 static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
 {
   uint32_t antenna;
   int32_t slope;
   int32_t turn;
   int32_t shift;
+  uint32_t coherent;
   uint32_t long_first;
 
   /* first long symbol at the guess: COMB at 256 a, and a copy in the
@@ -370,7 +384,15 @@ static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
   exp_long = exp_fft[0];
   long_estimate(0u);
   long_estimate(1u);
-  slope = correlate(WL_B_COMB, WL_B_WORK0, 1u);
+  slope = correlate(WL_B_COMB, WL_B_WORK0, 1u, &coherent);
+  if (coherent < COHERENT_MIN) {
+    /* Neighbouring bins of a long training agree in phase; a tone or noise
+     * that passed the detector does not, and is rejected here rather than
+     * at the header. The transforms scale their output to the full 16
+     * bits, so the sum is about 26,000 for a long training whatever the
+     * input level, below 500 for noise and near zero for a tone. */
+    return 0xFFFFFFFFu;
+  }
   shift = (slope + (1 << 23)) >> 24;
   long_first = guess - (uint32_t)shift - BACKOFF;
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
@@ -388,7 +410,7 @@ static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
   front_wait();
   AK_CAP_REL(WL_CHAN_OFDM) = (long_first + 2u * N) & 0xFFFFu;
   long_estimate(1u);
-  turn = correlate(WL_B_WORK0, WL_B_CHAN, 0u);
+  turn = correlate(WL_B_WORK0, WL_B_CHAN, 0u, &coherent);
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     uint32_t base = N * (antenna & 1u);
@@ -653,7 +675,7 @@ static void packet(void)
   int32_t re = 0;
   int32_t im = 0;
   uint32_t freq;
-  uint32_t fix;
+  uint32_t fix = 0;
   uint32_t phase;
   uint32_t long_first;
   uint32_t header;
@@ -716,6 +738,9 @@ static void packet(void)
   /* channel estimate, timing and the residual offset from the long symbols */
   (void)wl_ring_wait(WL_CHAN_OFDM, trig + LONG_GUESS, N, AK_EV_WMARK0);
   long_first = estimate(trig + LONG_GUESS, freq, &fix);
+  if (long_first == 0xFFFFFFFFu) {
+    reject(index, trig, WL_STAGE_REJECT, 0u, 0u, start);
+  }
   freq += fix;
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
 

@@ -14,7 +14,8 @@
 #define HEADER_SYMBOLS   44u
 #define PRE              48u
 #define COARSE_COUNT     80u
-#define SEARCH           96u     /* half the lags searched */
+#define SEARCH_FIRST     128u
+#define SEARCH           64u
 #define MAX_LENGTH       24u
 #define CYCLES_PER_SAMPLE 180u
 /* A burst must be done within this many cycles of its last sample */
@@ -166,13 +167,16 @@ static void burst(void)
 
   /* sync word: correlation peak of the turned samples gives timing, phase
    * and amplitude */
-  (void)wl_ring_wait(WL_CHAN_NB, from, 2u * SEARCH + SYNC_SAMPLES + 2u, AK_EV_WMARK1);
-  wl_rot_ring(WL_RING_NB, from, 1u, WL_B_NB_SYM, S_ROT, 2u * SEARCH + SYNC_SAMPLES + 2u, freq, 0u, 0u);
+  (void)wl_ring_wait(WL_CHAN_NB, from, SEARCH_FIRST + SEARCH + SYNC_SAMPLES + 2u, AK_EV_WMARK1);
+  wl_rot_ring(WL_RING_NB, from, 1u, WL_B_NB_SYM, S_ROT, SEARCH_FIRST + SEARCH + SYNC_SAMPLES + 2u, freq, 0u, 0u);
   ak_vwait(1u << AK_UNIT_CALU);
   /* Every lag is tried, because with two samples a symbol a search at
    * every other lag can land half a symbol off the true peak, where a
-   * preamble alignment may correlate more. */
-  lag = search(0u, 2u * SEARCH, 1u, &peak);
+   * preamble alignment may correlate more. The detector fires 16 to 30
+   * samples into the preamble (measured on the workload seeds), so the
+   * sync word lies 146 to 160 samples after the start of the search, and
+   * lags 128 to 191 are tried. */
+  lag = search(SEARCH_FIRST, SEARCH, 1u, &peak);
   re = (int16_t)(peak & 0xFFFFu);
   im = (int16_t)(peak >> 16);
   sync = from + lag;

@@ -271,6 +271,11 @@ int main(int argc, char **argv) {
   uint32_t aborts_sw[ak::kGroups] = {};
   uint32_t instructions = 0;
   uint32_t dma_emulated = 0;
+  uint64_t ofdm_busy[ak::kUnits] = {};
+  uint32_t ofdm_ffts = 0;
+  uint64_t ofdm_instructions = 0;
+  const bool profile = std::getenv("WL_PROFILE") != nullptr;
+  std::vector<uint32_t> pc_count(0x4000, 0);
   uint64_t sequence = 0;
   const bool trace_channels = std::getenv("WL_TRACE") != nullptr;
   const bool keep_going = std::getenv("WL_NO_DEADLINE") != nullptr;
@@ -431,6 +436,10 @@ int main(int argc, char **argv) {
         std::printf("cycle %u complete unit %d op %d ctx %d slot %d status %u results %08x %08x\n", now, u, job.op,
                     job.ctx, job.slot, (slot.status >> 4) & 7, slot.result[0], slot.result[1]);
       }
+      if (model.context(job.ctx).group == kGroupOfdm) {
+        ofdm_busy[u] += now - job.start;
+        if (u <= 1 && job.op == 1) ofdm_ffts++;
+      }
       unit_done[u] = now + 1;
       queue[u].erase(running_job);
     }
@@ -496,6 +505,8 @@ int main(int argc, char **argv) {
       break;
     }
     instructions++;
+    if (before.group == kGroupOfdm) ofdm_instructions++;
+    if (profile) pc_count[probe.rec.pc & 0x3FFF]++;
     if ((probe.rec.insn & 0x7F) == 0x7B) {
       const int unit = (probe.rec.insn >> 12) & 7;
       const uint32_t mask = (probe.rec.insn >> 15) & 0xF;
@@ -536,6 +547,19 @@ int main(int argc, char **argv) {
     std::printf("group %d misses %u aborts %u software_aborts %u min_slack %d\n", g, misses[g], group.aborts,
                 aborts_sw[g], group.min_slack);
   }
+  // Unit time of the OFDM group for each transformed symbol (four FFTs),
+  // from the estimated job times
+  for (int u = 0; u < ak::kUnits; ++u) {
+    std::printf("budget unit %d cycles %llu symbols %u\n", u, static_cast<unsigned long long>(ofdm_busy[u]),
+                ofdm_ffts / 4);
+  }
+  if (profile) {
+    for (uint32_t pc = 0; pc < 0x4000; ++pc) {
+      if (pc_count[pc]) std::printf("profile %05x %u\n", pc, pc_count[pc]);
+    }
+  }
+  std::printf("budget unit ctl cycles %llu symbols %u\n", static_cast<unsigned long long>(ofdm_instructions),
+              ofdm_ffts / 4);
   for (int c = 0; c < 2; ++c) {
     const ak::Channel &chan = model.channel(c);
     std::printf("channel %d state %d drop %u trig %u\n", c, chan.state, chan.drop, chan.trig);

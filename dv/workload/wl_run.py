@@ -18,6 +18,7 @@ DMA_RE = re.compile(r"dma ctx (\d+) address ([0-9a-f]+) words (\d+) data ([0-9a-
 SYS_BASE = {0: 0x40000000, 1: 0x40100000}
 SYS_SLOT = 0x2000
 RECORD_RE = re.compile(r"record (\d) (\d+) trig (\d+) stage (\d+) rate (\d+) crc (\d) length (\d+) cycles (\d+)")
+BUDGET_RE = re.compile(r"budget unit (\w+) cycles (\d+) symbols (\d+)")
 GROUP_RE = re.compile(r"group (\d+) misses (\d+) aborts (\d+) software_aborts (\d+) min_slack (-?\d+)")
 STAGE_DONE = 5
 NO_SLACK = 2147483647
@@ -83,7 +84,11 @@ def run_seed(case, out, program, engine):
             problems.append("the model has no DMA unit, so payloads were moved by the run driver")
     if misses:
         problems.append(f"{misses} deadline misses")
-    return case["name"], misses, slack, problems, len(truth.get("ofdm", {}).get("packets", []))
+    budget = {}
+    for match in map(BUDGET_RE.match, result.stdout.splitlines()):
+        if match:
+            budget[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    return case["name"], misses, slack, problems, len(truth.get("ofdm", {}).get("packets", [])), budget
 
 
 def main():
@@ -103,11 +108,16 @@ def main():
 
     failed = 0
     total_misses = 0
+    budgets = {}
     smallest = None
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_seed, case, args.out, args.program, args.engine) for case in cases]
         for future in futures:
-            name, misses, slack, problems, packets = future.result()
+            name, misses, slack, problems, packets, budget = future.result()
+            for unit, (cycles, symbols) in budget.items():
+                total = budgets.setdefault(unit, [0, 0])
+                total[0] += cycles
+                total[1] += symbols
             total_misses += misses
             if slack is not None:
                 smallest = slack if smallest is None else min(smallest, slack)
@@ -119,6 +129,10 @@ def main():
             sys.stdout.flush()
     print(f"workload: {len(cases) - failed} of {len(cases)} seeds passed, {total_misses} deadline misses, "
           f"smallest slack {'none' if smallest is None else smallest} cycles")
+    names = {"0": "CMAC0", "1": "CMAC1", "2": "CALU", "3": "VIT", "4": "BIT", "5": "DMA", "ctl": "CTL"}
+    if budgets:
+        print("OFDM cycles per transformed symbol, as the run timed the jobs: " + ", ".join(
+            f"{names.get(unit, unit)} {cycles / max(symbols, 1):.0f}" for unit, (cycles, symbols) in budgets.items()))
     return 1 if failed else 0
 
 

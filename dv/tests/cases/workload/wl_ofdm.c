@@ -464,10 +464,11 @@ static void combine_issue(void)
   add(WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_TABLE, T_FULL, 1u);
 }
 
+/* Every completion posts JOB, so the context sleeps between checks */
 static void combine_wait(void)
 {
   while (!(AK_VRES(0, 0, 0) & AK_RES_VALID)) {
-    ak_yield();
+    (void)ak_wait(AK_EV_JOB);
   }
 }
 

@@ -130,6 +130,7 @@ def main():
     print(f"workload: {len(cases) - failed} of {len(cases)} seeds passed, {total_misses} deadline misses, "
           f"smallest slack {'none' if smallest is None else smallest} cycles")
     names = {"0": "CMAC0", "1": "CMAC1", "2": "CALU", "3": "VIT", "4": "BIT", "5": "DMA", "ctl": "CTL"}
+    budgets = {unit: value for unit, value in budgets.items() if value[1]}
     if budgets:
         print("OFDM cycles per transformed symbol, as the run timed the jobs: " + ", ".join(
             f"{names.get(unit, unit)} {cycles / max(symbols, 1):.0f}" for unit, (cycles, symbols) in budgets.items()))

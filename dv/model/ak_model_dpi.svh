@@ -118,8 +118,17 @@ import "DPI-C" function int ak_model_abort(
   input int cause
 );
 
-// Restart of the group's contexts, after that cycle's retire records
+// First cycle of an abort sequence that takes a set of groups at once, with
+// each group's cause at its index
+import "DPI-C" function int ak_model_abort_set(
+  input int unsigned groups,
+  input int causes[32]
+);
+
+// Restart of the group's contexts, after that cycle's retire records, for
+// one group or for the set of groups of the sequence
 import "DPI-C" function int ak_model_abort_end(input int group);
+import "DPI-C" function int ak_model_abort_end_set(input int unsigned groups);
 
 // -----------------------------------------------------------------------------
 // Jobs, banks and capture
@@ -136,6 +145,20 @@ import "DPI-C" function int ak_model_run_job(
   input int unsigned param[4],
   output int unsigned result[2]
 );
+
+// System memory of the AXI subordinate, mirrored for DMA descriptors: the
+// regions that answer OKAY (all, when none is declared), a 16-byte beat
+// that answers SLVERR, and word writes and reads
+import "DPI-C" function void ak_model_sysmem_region(
+  input int unsigned base,
+  input int unsigned bytes
+);
+import "DPI-C" function void ak_model_sysmem_error(input int unsigned addr);
+import "DPI-C" function void ak_model_sysmem_write(
+  input int unsigned addr,
+  input int unsigned data
+);
+import "DPI-C" function int unsigned ak_model_sysmem_read(input int unsigned addr);
 
 // Address sequence of one descriptor, read against the model banks; returns
 // the count, or -(n+1) when element n is the first bounds fault

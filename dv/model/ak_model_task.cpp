@@ -65,7 +65,7 @@ bool Model::custom_task(int ctx, uint32_t insn, Step &s, bool &write_rd, uint32_
         }
         write_rd = true;
         rd_value = taken;
-        effects.push_back([&c, taken] { c.pending &= ~taken; });
+        effects.push_back([this, ctx, taken] { take_events(ctx, taken); });
         return true;
       }
 
@@ -177,8 +177,8 @@ bool Model::custom_task(int ctx, uint32_t insn, Step &s, bool &write_rd, uint32_
 // Job issue (custom-3)
 // =============================================================================
 
-// Descriptor slots that have a stream port; a ticket of any other slot is
-// skipped as soon as it is served
+// Descriptor slots that have a stream port; an issue that names any other
+// slot is an illegal instruction
 bool Model::slot_has_port(int unit, int slot) const {
   switch (unit) {
     case 0: case 1: case 2: return slot <= 2;
@@ -209,6 +209,9 @@ bool Model::custom_issue(int ctx, uint32_t insn, Step &s, Effects &effects) {
   if (unit >= kUnits || !(units_built_ >> unit & 1)) return fault(kFaultIllegal, s.rec.insn);
 
   const unsigned mask = rs1 & 15;
+  for (int d = 0; d < kDescs; ++d) {
+    if ((mask >> d & 1) && !slot_has_port(unit, d)) return fault(kFaultIllegal, s.rec.insn);
+  }
   const Owner mine{kOwnGroup, c.group};
   unsigned seen_banks = 0;
   for (int d = 0; d < kDescs; ++d) {
@@ -247,7 +250,6 @@ bool Model::custom_issue(int ctx, uint32_t insn, Step &s, Effects &effects) {
       ticket.is_job = true;
       ticket.job_id = job.id;
       ticket.group = job.group;
-      ticket.dropped = !slot_has_port(job.unit, d);
       push_ticket(field(job.desc[d][1], 23, 20), ticket);
       serve_bank(field(job.desc[d][1], 23, 20));
     }
@@ -308,8 +310,25 @@ void Model::serve_banks() {
 // Events
 // =============================================================================
 
+// A wait clears the events it takes. An event posted again onto a pending
+// bit within the last few cycles may have come after the design's wait read
+// its events, so that bit stays pending; a later wait may then take it or not.
+void Model::take_events(int ctx, uint32_t taken) {
+  Context &c = ctx_[ctx];
+  uint32_t keep = 0;
+  for (int ev = 0; ev < 16; ++ev) {
+    if ((taken >> ev & 1) && (c.repost_mask >> ev & 1) && now_ - c.repost_at[ev] <= kSlotWindow) keep |= 1u << ev;
+  }
+  c.pending &= ~(taken & ~keep);
+  c.repost_mask &= ~taken;
+}
+
 void Model::post_context(int ctx, int ev) {
   Context &c = ctx_[ctx];
+  if (c.pending >> ev & 1) {
+    c.repost_mask |= 1u << ev;
+    c.repost_at[ev] = now_;
+  }
   c.pending |= 1u << ev;
   if (c.state == kWaiting && (c.pending & c.wait_mask)) make_ready(ctx);
 }
@@ -382,12 +401,13 @@ int Model::complete(int unit, int ctx, int slot, int status, uint32_t r0, uint32
   target.result[1] = result.result[1];
   if (c.outstanding[unit] > 0) c.outstanding[unit]--;
   post_context(ctx, kEvJob);
+  if (unit == 5) post_context(ctx, kEvDma);
   if (c.state == kWaiting && c.wait_units) {
     bool idle = true;
     for (int u = 0; u < kUnits; ++u) idle &= !((c.wait_units >> u & 1) && c.outstanding[u] > 0);
     if (idle) make_ready(ctx);
   }
-  if (result.status == kCplBounds) expected_aborts_.push_back(job.group);
+  if (result.status == kCplBounds || result.abort_request) expected_aborts_.push_back(job.group);
 
   finish_job(job.id);
   return verdict;
@@ -407,21 +427,45 @@ void Model::finish_job(int job_id) {
 // Abort
 // =============================================================================
 
-// The first cycle of the sequence: the group's work is dropped and its
+// The first cycle of the sequence: the groups' work is dropped and their
 // contexts parked. Records of their older instructions still arrive after
 // this, so the restart waits for abort_end.
-int Model::abort_seen(int group, int cause) {
-  error_.clear();
-  int verdict = 0;
+bool Model::abort_check_cause(int group, int cause) {
+  bool bad = false;
   if (cause == kCauseMiss &&
       (!grp_[group].armed || static_cast<int32_t>(now_ - grp_[group].deadline) <= 0)) {
-    verdict = mismatch("deadline miss of group " + std::to_string(group) + " that is not armed or not yet due");
+    bad = mismatch("deadline miss of group " + std::to_string(group) + " that is not armed or not yet due");
   }
   if (cause == kCauseMiss) {
     grp_[group].misses++;
     irq_status_ |= kIrqMiss;
   }
-  abort_start(group, cause);
+  return bad;
+}
+
+int Model::abort_seen(int group, int cause) {
+  int causes[kGroups] = {};
+  causes[group] = cause;
+  return abort_seen_set(1u << group, causes);
+}
+
+// One sequence takes every pending group at once. Every epoch advances
+// before any bank is served, so a give between two groups of the set goes
+// home rather than to a group that is itself being killed.
+int Model::abort_seen_set(uint32_t groups, const int *causes) {
+  error_.clear();
+  int verdict = 0;
+  if (!groups) verdict = mismatch("abort sequence with no group");
+  for (int g = 0; g < kGroups; ++g) {
+    if (!(groups >> g & 1)) continue;
+    if (aborting_ >> g & 1) {
+      verdict = mismatch("abort of group " + std::to_string(g) + " while its sequence runs");
+      groups &= ~(1u << g);
+      continue;
+    }
+    if (abort_check_cause(g, causes[g])) verdict = 1;
+  }
+  abort_start(groups, causes);
   return verdict;
 }
 
@@ -456,39 +500,45 @@ int Model::abort_end(int group) {
 }
 
 void Model::abort_group(int group, int cause) {
-  abort_start(group, cause);
+  int causes[kGroups] = {};
+  causes[group] = cause;
+  abort_start(1u << group, causes);
   abort_restart(group);
 }
 
-void Model::abort_start(int group, int cause) {
-  Group &grp = grp_[group];
-  grp.armed = false;
-  rank_changed(group);
-  grp.epoch = (grp.epoch + 1) & 15;
-  abort_cause_[group] = cause;
-  parked_ |= group_contexts(group);
-  aborting_ |= 1u << group;
-  for (Channel &ch : chan_) {
-    if (ch.group == group && (ch.state == kChanHanding || ch.state == kChanTriggered)) ch.abort_wait = true;
+void Model::abort_start(uint32_t groups, const int *causes) {
+  auto in_set = [groups](int g) { return (groups >> g & 1) != 0; };
+  for (int g = 0; g < kGroups; ++g) {
+    if (!in_set(g)) continue;
+    Group &grp = grp_[g];
+    grp.armed = false;
+    rank_changed(g);
+    grp.epoch = (grp.epoch + 1) & 15;
+    abort_cause_[g] = causes[g];
+    parked_ |= group_contexts(g);
+    aborting_ |= 1u << g;
+    for (Channel &ch : chan_) {
+      if (ch.group == g && (ch.state == kChanHanding || ch.state == kChanTriggered)) ch.abort_wait = true;
+    }
   }
 
   // jobs
   for (const Job &job : jobs_) {
-    if (job.group != group) continue;
+    if (!in_set(job.group)) continue;
     for (Bank &bk : banks_) {
       for (Ticket &t : bk.queue) {
         if (t.is_job && t.job_id == job.id) t.dropped = true;
       }
     }
   }
-  jobs_.erase(std::remove_if(jobs_.begin(), jobs_.end(), [&](const Job &j) { return j.group == group; }),
+  jobs_.erase(std::remove_if(jobs_.begin(), jobs_.end(), [&](const Job &j) { return in_set(j.group); }),
               jobs_.end());
 
   // banks: operations left in the queues are served by the epoch rule of
-  // op_result, so only the banks the group holds now go home here
+  // op_result, so only the banks the groups hold now go home here
   serve_banks();
   for (Bank &bk : banks_) {
-    if (bk.owner == Owner{kOwnGroup, group}) bk.owner = bk.home;
+    if (bk.owner.kind == kOwnGroup && in_set(bk.owner.id)) bk.owner = bk.home;
   }
 }
 
@@ -496,6 +546,7 @@ void Model::abort_restart(int group) {
   Group &grp = grp_[group];
   if (running_ >= 0 && ctx_[running_].group == group) running_ = -1;
   parked_ &= ~group_contexts(group);
+  resource_wait_ &= ~group_contexts(group);
   aborting_ &= ~(1u << group);
 
   // contexts: the fault record is kept

@@ -233,6 +233,19 @@ void test_job() {
   step = d.run(0);
   check(step.kind == ak::Step::kFaulted && step.fault == ak::kFaultBankTwice && step.fault_value == 6,
         "job: one bank in two descriptors is BANK_TWICE");
+
+  // a slot without a stream port is an illegal instruction at issue
+  const int portless[][2] = {{0, 8}, {2, 8}, {3, 4}, {4, 8}, {5, 2}};
+  for (const auto &unit_slot : portless) {
+    Bench e;
+    e.model.set_option("units_built", 0x3f);
+    const uint32_t bad = issue(unit_slot[0], 1, 0, unit_slot[1]);
+    e.place(0, 4, 0x100, {bad});
+    step = e.run(0);
+    check(step.kind == ak::Step::kFaulted && step.fault == ak::kFaultIllegal && step.fault_value == bad,
+          "job: unit " + std::to_string(unit_slot[0]) + " mask " + std::to_string(unit_slot[1]) +
+              " names a slot without a port and is ILLEGAL");
+  }
 }
 
 void test_retire_checks() {
@@ -304,14 +317,30 @@ void test_timers() {
   b.model.set_time(59);
   check(!(b.model.context(0).pending >> (ak::kEvTimer0 + 1) & 1), "timer: not yet expired");
   b.model.set_time(60);
-  check(b.model.context(0).pending >> (ak::kEvTimer0 + 1) & 1, "timer: TIMER1 posted to the group");
   uint32_t ctrl = 0;
   b.model.apb_read(0x20810, ctrl);
-  check(ctrl == 0x0300, "timer: one-shot clears ENABLE");
+  check(ctrl == 0x0300, "timer: one-shot clears ENABLE at its expiry");
+  b.model.set_time(61);
+  check(!(b.model.context(0).pending >> (ak::kEvTimer0 + 1) & 1), "timer: event not pending one cycle after expiry");
+  b.model.set_time(62);
+  check(b.model.context(0).pending >> (ak::kEvTimer0 + 1) & 1, "timer: TIMER1 pending two cycles after expiry");
   b.model.apb_write(0x20800, 0x0303, 0xf);          // timer 0 periodic, period 0 acts as 1
   b.model.context_mut(0).pending = 0;
-  b.model.set_time(61);
+  b.model.set_time(65);
   check(b.model.context(0).pending >> ak::kEvTimer0 & 1, "timer: periodic with period one");
+
+  // a wait that takes TIMER0 while the next expiry has just posted it again
+  // leaves the bit pending, for the next wait to take or not
+  Bench w;
+  w.place(0, 3, 0x100, {addi(a0, zero, 0x100), wait(a1, a0), wait(a1, a0)});
+  check(w.retire_next(0) == 0, "timer wait: set-up");
+  w.model.apb_write(0x20804, 74, 0xf);
+  w.model.apb_write(0x20800, 0x0303, 0xf);
+  w.model.set_time(76);
+  w.model.set_time(150);
+  check(w.retire_next(0) == 0, "timer wait: first wait takes TIMER0: " + w.model.error());
+  check(w.model.context(0).pending >> ak::kEvTimer0 & 1, "timer wait: the repost of 150 stays pending");
+  check(w.retire_next(0) == 0, "timer wait: the next wait may take it at once: " + w.model.error());
 }
 
 void test_abort() {
@@ -348,7 +377,7 @@ void test_abort() {
   check(b.model.owner_final(7) == (ak::Owner{ak::kOwnGroup, 2}), "abort: final owner is the claimer");
   b.model.abort_group(2, ak::kCauseSw);
   check(b.model.owner_final(7).kind == ak::kOwnFree, "abort: the pending claim will go home");
-  check(b.model.complete(0, 0, 0, ak::kCplDone, 0, 0) == 0, "abort: group 1 job completes: " + b.model.error());
+  check(b.model.complete(0, 0, 0, ak::kCplRefused, 0, 0) == 0, "abort: group 1 job, DOT without B, is refused and completes: " + b.model.error());
   check(b.model.bank_owner(7).kind == ak::kOwnFree, "abort: bank ends FREE after release and void claim");
   const ak::Context &g = b.model.context(1);
   check(g.state == ak::kWaiting && g.pc == 0x300 && g.wait_mask == (1u << ak::kEvSw),
@@ -381,6 +410,35 @@ void test_fault_abort() {
   uint32_t cause = 0;
   check(e.model.apb_read(0x20120, cause) == 0 && cause == ak::kFaultEbreak, "ebreak: CTX_FAULT_CAUSE reads 7");
   check(e.model.context(0).state == ak::kHalted, "ebreak: context HALTED");
+
+  // a context that left at a wait with nothing pending is halted and
+  // restarted by CTX_CTRL without a later record
+  Bench w;
+  w.place(0, 2, 0x100, {addi(a0, zero, 1), wait(zero, zero)});
+  check(w.retire_next(0) == 0, "halt at wait: instruction before it");
+  w.model.set_time(100);
+  w.model.apb_write(0x20100, 2, 0xf);
+  check(w.model.context(0).state == ak::kHalted, "halt at wait: HALT takes a waiting context at once");
+  w.model.apb_write(0x20108, 0x100, 0xf);
+  w.model.apb_write(0x20100, 1, 0xf);
+  check(w.model.context(0).state == ak::kReady && w.model.context(0).pc == 0x100,
+        "halt at wait: START restarts it at CTX_PC");
+  check(w.retire_next(0) == 0, "halt at wait: first record after START: " + w.model.error());
+
+  // HALT while the model still holds the context RUNNING at a wait, then
+  // RESUME: the pending halt takes it when it is settled, and RESUME lets it
+  // re-execute the wait
+  Bench h;
+  h.place(0, 2, 0x100, {addi(a0, zero, 1 << ak::kEvSw), wait(a1, a0), addi(a2, zero, 2)});
+  check(h.retire_next(0) == 0, "halt then resume: instruction before the wait");
+  h.model.set_time(5);
+  h.model.apb_write(0x20100, 2, 0xf);
+  h.model.set_time(60);
+  h.model.apb_write(0x20100, 4, 0xf);
+  check(h.model.context(0).state == ak::kReady, "halt then resume: the context is READY again");
+  h.model.post_context(0, ak::kEvSw);
+  const int resumed = h.retire_next(0);
+  check(resumed == 0, "halt then resume: the wait retires: " + h.model.error());
 }
 
 void test_capture() {
@@ -477,6 +535,157 @@ void test_agen() {
 
 }  // namespace
 
+void test_abort_set() {
+  // group 1 runs a job on bank 3 and queues a give of it to group 2; group 2
+  // holds bank 5; group 3 runs a job on bank 6. Groups 1 and 2 are killed
+  // by one sequence.
+  Bench b;
+  auto holder = [](int bank, int receiver, bool job) {
+    std::vector<uint32_t> code;
+    code.push_back(addi(a0, zero, bank));
+    code.push_back(claim(a0));
+    if (job) {
+      li(code, a1, desc0(0, 0, 4));
+      li(code, a2, desc1(0, 1023, bank, 0, 0));
+      code.push_back(setdesc(0, a1, a2));
+      code.push_back(setdesc(1, a1, a2));
+      code.push_back(issue(0, 2, 0, 1));
+    }
+    if (receiver >= 0) {
+      code.push_back(addi(a1, zero, receiver));
+      code.push_back(give(a0, a1));
+    }
+    code.push_back(wait(zero, zero));
+    return code;
+  };
+  b.place(0, 1, 0x100, holder(3, 2, true));
+  b.place(1, 2, 0x300, holder(5, -1, false));
+  b.place(2, 3, 0x500, holder(6, -1, true));
+  b.run(0);
+  b.run(1);
+  b.run(2);
+  check(b.model.owner_final(3) == (ak::Owner{ak::kOwnGroup, 2}), "abort set: give to group 2 is pending");
+
+  int causes[ak::kGroups] = {};
+  causes[1] = ak::kCauseSw;
+  causes[2] = ak::kCauseMiss;
+  check(b.model.abort_seen_set(0x6, causes) == 1, "abort set: a miss of an unarmed group is reported");
+  check(b.model.aborting() == 0x6, "abort set: both groups in the sequence");
+  check(b.model.bank_owner(3).kind == ak::kOwnFree && b.model.bank_owner(5).kind == ak::kOwnFree,
+        "abort set: a give between two killed groups goes home, and held banks return");
+  check(b.model.bank_owner(6) == (ak::Owner{ak::kOwnGroup, 3}), "abort set: group 3 keeps its bank");
+  check(b.model.group(1).epoch == 1 && b.model.group(2).epoch == 1 && b.model.group(3).epoch == 0,
+        "abort set: epochs of the set advance together");
+  check(b.model.abort_seen(2, ak::kCauseSw) == 1, "abort set: a group already in a sequence is reported");
+  check(b.model.complete(0, 0, 0, ak::kCplDone, 0, 0) == 1, "abort set: a completion of a dropped job is reported");
+  const int group3 = b.model.complete(0, 2, 0, ak::kCplRefused, 0, 0);
+  check(group3 == 0, "abort set: group 3 job completes: " + b.model.error());
+  b.model.abort_end(1);
+  b.model.abort_end(2);
+  check(b.model.aborting() == 0, "abort set: both groups restarted");
+  check(b.model.group(1).aborts == 1 && b.model.group(2).aborts == 1 && b.model.group(2).last_cause == ak::kCauseMiss,
+        "abort set: each group counts its aborts and keeps its cause");
+  check(b.model.context(0).state == ak::kWaiting && b.model.context(0).pc == 0x100 &&
+        b.model.context(1).pc == 0x300 && b.model.context(2).outstanding[0] == 0,
+        "abort set: contexts of the set restart, the other context goes on");
+}
+
+void test_two_units() {
+  // one context keeps jobs on both MAC clusters; slot 2 is named by both
+  Bench b;
+  b.model.set_option("units_built", 0x3);
+  for (int k = 0; k < 4; ++k) {
+    b.model.write_word(0x80000 + 4 * k, 0x00004000);
+    b.model.write_word(0x81000 + 4 * k, 0x00010000u | (k + 1));
+  }
+  std::vector<uint32_t> code;
+  for (int bank = 0; bank < 4; ++bank) {
+    code.push_back(addi(a0, zero, bank));
+    code.push_back(claim(a0));
+  }
+  li(code, a0, desc0(0, 0, 4));
+  li(code, a1, desc1(0, 1023, 0, 0, 0));
+  code.push_back(setdesc(0, a0, a1));
+  li(code, a1, desc1(0, 1023, 1, 0, 0));
+  code.push_back(setdesc(1, a0, a1));
+  li(code, a1, desc1(0, 1023, 2, 0, 1));
+  code.push_back(setdesc(2, a0, a1));
+  code.push_back(addi(a0, zero, 14));
+  code.push_back(setparam(0, a0));
+  code.push_back(issue(0, 4, 0, 7));    // VMUL on CMAC0 into slot 0
+  li(code, a1, desc1(0, 1023, 3, 0, 1));
+  code.push_back(setdesc(2, a0, a1));
+  code.push_back(issue(1, 2, 1, 3));    // DOT on CMAC1 into slot 1
+  code.push_back(issue(0, 2, 2, 3));    // DOT on CMAC0 into slot 2
+  code.push_back(issue(1, 2, 2, 3));    // DOT on CMAC1 into slot 2
+  code.push_back(addi(a0, zero, 3));
+  code.push_back(vwait(a0));
+  code.push_back(vres(s0, 0, 0, 0));
+  code.push_back(vres(s1, 0, 0, 1));
+  code.push_back(vres(a2, 0, 0, 2));
+  code.push_back(vres(a3, 0, 1, 1));
+  b.place(0, 1, 0x100, code);
+
+  ak::Step step = b.run(0);
+  check(step.kind == ak::Step::kRetry && b.model.context(0).outstanding[0] == 2 &&
+        b.model.context(0).outstanding[1] == 2, "two units: two jobs outstanding on each cluster");
+
+  // DOT of (1.0) against (k+1, 1) for k = 0..3 at shift 14 is (10, 4)
+  const uint32_t dot = 0x0004000a;
+  ak::Model copy = b.model;
+  const int first = copy.complete(1, 0, 1, ak::kCplDone, dot, 0);
+  check(first == 1, "two units: CMAC1 cannot complete ahead of the older job on its banks");
+  check(b.model.complete(0, 0, 0, ak::kCplDone, 0, 0) == 0, "two units: CMAC0 VMUL: " + b.model.error());
+  check(b.model.complete(1, 0, 1, ak::kCplDone, dot, 0) == 0, "two units: CMAC1 DOT: " + b.model.error());
+  check(b.model.complete(0, 0, 2, ak::kCplDone, dot, 0) == 0, "two units: CMAC0 DOT: " + b.model.error());
+  check(b.model.complete(1, 0, 2, ak::kCplDone, dot, 0) == 0, "two units: CMAC1 DOT in one cycle with CMAC0: " +
+        b.model.error());
+  check(b.model.complete(1, 0, 2, ak::kCplDone, dot, 0) == 1, "two units: a third completion is reported");
+  step = b.run(0);
+  const ak::Context &c = b.model.context(0);
+  check(c.x[s0] == 0x80000000u && c.x[s1] == 0x80000001u, "two units: each slot holds its own unit's record");
+  check(c.x[a2] == 0x80000001u, "two units: the slot both name holds the later record, CMAC1's");
+  check(c.x[a3] == dot, "two units: CMAC1 result word");
+  check(b.model.read_word(0x82000 + 4 * 3) == 0x00010004u, "two units: VMUL on CMAC0 lane 3");
+
+  // status 4 occupies bits 6:4 of the status word
+  ak::Slot slot;
+  slot.status = (1u << 31) | static_cast<uint32_t>(ak::kCplRefused) << 4 | 3u;
+  check(((slot.status >> 4) & 7) == 4 && (slot.status & 7) == 3, "status word: refused status field is 3 bits");
+}
+
+void test_dma() {
+  // a MOVE into bank 4 completes with JOB and DMA; a second MOVE meets an
+  // error response and its group's abort is expected with cause DMA
+  Bench b;
+  b.model.set_option("units_built", 0x21);
+  b.model.sysmem_region(0x40000000, 0x1000);
+  for (int k = 0; k < 8; ++k) b.model.sysmem_write(0x40000000 + 4 * k, 0x1000u + k);
+  std::vector<uint32_t> code;
+  code.push_back(addi(a0, zero, 4));
+  code.push_back(claim(a0));
+  li(code, a0, desc0(0, 0, 8));
+  li(code, a1, desc1(0, 1023, 4, 0, 1));
+  code.push_back(setdesc(0, a0, a1));
+  li(code, a2, 0x40000000);
+  code.push_back(setparam(0, a2));
+  code.push_back(issue(5, 0, 1, 1));
+  li(code, a2, 0x40000ff0);
+  code.push_back(setparam(0, a2));
+  code.push_back(issue(5, 0, 2, 1));
+  code.push_back(wait(zero, zero));
+  b.place(0, 6, 0x100, code);
+  b.run(0);
+  check(b.model.complete(5, 0, 1, ak::kCplDone, 8, 0) == 0, "dma: MOVE completes with N: " + b.model.error());
+  check(b.model.read_word(0x84000 + 4 * 7) == 0x1007u, "dma: system memory word 7 reaches bank 4");
+  const uint32_t events = b.model.context(0).pending;
+  check((events >> ak::kEvJob & 1) && (events >> ak::kEvDma & 1), "dma: completion posts JOB and DMA");
+  const int second = b.model.complete(5, 0, 2, ak::kCplAborted, 0, 0);
+  check(second == 0, "dma: a transfer past the region answers an error: " + b.model.error());
+  check(b.model.abort_seen(6, ak::kCauseDma) == 0 && b.model.abort_end(6) == 0,
+        "dma: the abort of its group is expected: " + b.model.error());
+}
+
 int main() {
   test_loops();
   test_ownership();
@@ -486,6 +695,9 @@ int main() {
   test_timers();
   test_abort();
   test_fault_abort();
+  test_abort_set();
+  test_two_units();
+  test_dma();
   test_capture();
   test_held_trigger();
   test_agen();

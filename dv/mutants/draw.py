@@ -33,10 +33,11 @@ FILE_TEST = {
     "ak_ctl_mem.sv":      "ctl_random_amber",
     "ak_ctl_tcm.sv":      "ctl_random_amber",
     "ak_bit_ctl.sv":      "bit_refuse_amber",
+    "ak_vit_ctl.sv":      "vit_errors_seed_amber",
 }
 
 # Files that a generator writes
-GENERATED = {"ak_cmac_twiddle.sv"}
+GENERATED = {"ak_cmac_twiddle.sv", "ak_calu_sine.sv"}
 
 # Test that each unit's mutants run against
 UNIT_TEST = {
@@ -47,6 +48,8 @@ UNIT_TEST = {
     "dfe":   "dfe_random_amber",
     "cfg":   "cfg_windows_seed_amber",
     "bit":   "bit_random_amber",
+    "calu":  "calu_suite_seed_amber",
+    "vit":   "vit_random_seed_amber",
 }
 
 # -----------------------------------------------------------------------------

@@ -170,6 +170,68 @@
 #define AK_TMR_CTRL_GROUP(g)    (((g) & 0x1Fu) << 8)
 
 /* ----------------------------------------------------------------------------
+ * ALU cluster jobs: op codes, parameter word fields, LLR bytes
+ * ------------------------------------------------------------------------- */
+
+#define AK_CALU_OP_ADD          0x01u
+#define AK_CALU_OP_SUB          0x02u
+#define AK_CALU_OP_COPY         0x03u
+#define AK_CALU_OP_MAG2         0x04u
+#define AK_CALU_OP_MAX          0x05u
+#define AK_CALU_OP_ROT          0x06u
+#define AK_CALU_OP_CORDIC       0x07u
+#define AK_CALU_OP_DEMAP        0x08u
+
+#define AK_CALU_P0_MOD(m)       ((m) & 0x7u)
+#define AK_CALU_P0_WEIGHT       (1u << 3)
+#define AK_CALU_P0_KEY_REAL     (1u << 0)
+#define AK_CALU_P0_SHIFT(k)     (((k) & 0x1Fu) << 8)
+#define AK_CALU_P1_DEMAP(d, g)  (((d) & 0xFFFFu) | (((g) & 0xFFFFu) << 16))
+
+#define AK_CALU_MOD_BPSK        0u
+#define AK_CALU_MOD_QPSK        1u
+#define AK_CALU_MOD_QAM16       2u
+#define AK_CALU_MOD_QAM64       3u
+#define AK_CALU_MOD_QAM256      4u
+
+/* LLR n of a DEMAP output is byte n % 4 of word n / 4, sign-extended 6 bits */
+#define AK_CALU_LLR(word, n)    ((int)(signed char)(((word) >> (8u * ((n) & 3u))) & 0xFFu))
+#define AK_CALU_LLR_MAX         31
+ * Viterbi decoder jobs (doc/units/ak_vit.rst)
+ * ------------------------------------------------------------------------- */
+
+#define AK_VIT_OP_DECODE        0x01u
+
+/* Parameter word 0 */
+#define AK_VIT_P0_G0(g)         ((g) & 0x7Fu)
+#define AK_VIT_P0_G1(g)         (((g) & 0x7Fu) << 8)
+#define AK_VIT_P0_FIRST         (1u << 16)
+#define AK_VIT_P0_LAST          (1u << 17)
+#define AK_VIT_P0_CONT          (1u << 18)
+#define AK_VIT_P0_TRUNC         (1u << 19)
+#define AK_VIT_P0_EQUAL         (1u << 20)
+
+/* Parameter word 1 */
+#define AK_VIT_P1_LEN(n)        ((n) & 0xFFFu)
+#define AK_VIT_P1_STATE_OFF(w)  (((w) & 0x3FFu) << 16)
+
+/* Parameter word 2: pattern of period p, keep masks of c0 and c1 */
+#define AK_VIT_P2_PATTERN(p, keep0, keep1) \
+  (((keep0) & 0xFFu) | (((keep1) & 0xFFu) << 8) | ((((p) - 1u) & 0x7u) << 16))
+#define AK_VIT_RATE_1_2         AK_VIT_P2_PATTERN(1u, 0x01u, 0x01u)
+#define AK_VIT_RATE_2_3         AK_VIT_P2_PATTERN(2u, 0x03u, 0x01u)
+#define AK_VIT_RATE_3_4         AK_VIT_P2_PATTERN(3u, 0x03u, 0x05u)
+#define AK_VIT_RATE_5_6         AK_VIT_P2_PATTERN(5u, 0x0Bu, 0x15u)
+
+/* State area of a chained block, in words of the output bank */
+#define AK_VIT_STATE_WORDS      124u
+#define AK_VIT_STATE_MARKER     0x7E11u
+
+/* Result words */
+#define AK_VIT_RES1_END_STATE(v) ((v) & 0x3Fu)
+#define AK_VIT_RES1_STEPS(v)     (((v) >> 16) & 0xFFFFu)
+
+/* ----------------------------------------------------------------------------
  * Ranges owned by other units
  * ------------------------------------------------------------------------- */
 

@@ -14,7 +14,7 @@ WL_FW_FLAGS   := -march=rv32imc -mabi=ilp32 -Os -ffreestanding -fno-builtin -nos
                  -nostartfiles -mno-relax -msmall-data-limit=0 -Wall -Wextra -Werror \
                  -Idv/tests/cases/fw -I$(WL_SRC) -T dv/tests/cases/fw/ak_fw.ld
 
-.PHONY: workload workload-fw workload-engine workload-seed
+.PHONY: workload workload-fw workload-engine workload-seed workload-design workload-design-seed
 
 # Programs and engine are written under temporary names and renamed, because
 # CI runs several workload tests at once.
@@ -30,7 +30,15 @@ $(WL_ENGINE): dv/workload/wl_model_run.cpp $(wildcard dv/model/*.cpp dv/model/*.
 	objects=$$(ls build/model/obj/*.o | grep -v -e ak_model_main.o -e ak_model_test.o -e ak_model_replay.o); \
 	g++ -std=c++17 -O2 -Wall -Wextra -Werror -Idv/model -o $@.$$$$.tmp $< $$objects && mv -f $@.$$$$.tmp $@
 
-workload-fw: $(WL_PROGRAM)
+# Images for the testbench, loaded over APB
+$(WL_BUILD)/fw/wl_rx.%.hex: $(WL_PROGRAM)
+	riscv64-unknown-elf-objcopy -O binary -j .$(if $(filter itcm,$*),text,data) $< $@.$$$$.bin && \
+	  truncate -s %4 $@.$$$$.bin && od -An -v -tx4 -w4 $@.$$$$.bin > $@.$$$$.tmp && \
+	  rm -f $@.$$$$.bin && mv -f $@.$$$$.tmp $@
+
+WL_IMAGES     := $(WL_BUILD)/fw/wl_rx.itcm.hex $(WL_BUILD)/fw/wl_rx.dtcm.hex
+
+workload-fw: $(WL_PROGRAM) $(WL_IMAGES)
 
 workload-engine: $(WL_ENGINE)
 
@@ -44,3 +52,17 @@ workload: $(WL_PROGRAM) $(WL_ENGINE)
 workload-seed: $(WL_PROGRAM) $(WL_ENGINE)
 	@python3 dv/workload/wl_run.py --program $(WL_PROGRAM) --engine $(WL_ENGINE) \
 	  --seeds $(WL_CASE) --jobs 1
+
+# The same seeds on the design, through the testbench's workload test. Each
+# seed is a full simulation of the design and the model, far outside CI.
+WL_DESIGN_SEEDS ?= 0:200
+WL_DESIGN_JOBS  ?= 2
+
+workload-design: $(WL_PROGRAM) $(WL_IMAGES)
+	@python3 dv/workload/wl_run.py --program $(WL_PROGRAM) --engine dv/workload/wl_tb_run.sh \
+	  --out build/workload/design --seeds $(WL_DESIGN_SEEDS) --jobs $(WL_DESIGN_JOBS) --timeout 7200
+
+# One seed or case file on the design: make workload-design-seed WL_CASE=3
+workload-design-seed: $(WL_PROGRAM) $(WL_IMAGES)
+	@python3 dv/workload/wl_run.py --program $(WL_PROGRAM) --engine dv/workload/wl_tb_run.sh \
+	  --out build/workload/design --seeds $(WL_CASE) --jobs 1 --timeout 7200

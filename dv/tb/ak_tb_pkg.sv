@@ -22,6 +22,7 @@ package ak_tb_pkg;
 `include "ak_tb_test.svh"
 `include "ak_tb_tests_bus.svh"
 `include "ak_tb_tests_vit.svh"
+`include "ak_tb_tests_workload.svh"
 `include "ak_tb_tests_fw.svh"
 
 endpackage

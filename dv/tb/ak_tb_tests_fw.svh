@@ -579,6 +579,7 @@ class ak_tb_test_list;
     ak_test_reg_random        reg_random;
     ak_test_vit_decode        vit_decode;
     ak_test_vit_false_detect  vit_false_detect;
+    ak_test_workload          workload;
 
     case (name)
       "reset_outputs":     begin reset_outputs = new(env); return reset_outputs; end
@@ -603,6 +604,7 @@ class ak_tb_test_list;
       "reg_random":        begin reg_random = new(env); return reg_random; end
       "vit_decode":        begin vit_decode = new(env); return vit_decode; end
       "vit_false_detect":  begin vit_false_detect = new(env); return vit_false_detect; end
+      "workload":          begin workload = new(env); return workload; end
       default:             return null;
     endcase
   endfunction

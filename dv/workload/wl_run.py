@@ -24,16 +24,20 @@ STAGE_DONE = 5
 NO_SLACK = 2147483647
 
 
-def run_seed(case, out, program, engine):
+def run_seed(case, out, program, engine, timeout):
     """Stimulus, reference, one run, and the verdict lines of one seed."""
     folder = Path(out) / case["name"]
     truth = fr.build(case, folder)
     expected = rx.receive_folder(folder)
     (folder / "expected.json").write_text(json.dumps(expected, indent=1))
 
-    result = subprocess.run([engine, program, str(folder)], capture_output=True, text=True, timeout=900)
-    (folder / "run.log").write_text(result.stdout + result.stderr)
     problems = []
+    try:
+        result = subprocess.run([engine, program, str(folder)], capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        result = subprocess.CompletedProcess([], 1, "", "")
+        problems.append(f"run still going after {timeout} s")
+    (folder / "run.log").write_text(result.stdout + result.stderr)
     misses = 0
     slack = None
     for line in result.stdout.splitlines():
@@ -98,6 +102,7 @@ def main():
     parser.add_argument("--out", default="build/workload/run")
     parser.add_argument("--seeds", default="0:200", help="FIRST:END, or a case file")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900, help="seconds a run may take")
     args = parser.parse_args()
 
     if ":" in args.seeds:
@@ -111,7 +116,7 @@ def main():
     budgets = {}
     smallest = None
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_seed, case, args.out, args.program, args.engine) for case in cases]
+        futures = [pool.submit(run_seed, case, args.out, args.program, args.engine, args.timeout) for case in cases]
         for future in futures:
             name, misses, slack, problems, packets, budget = future.result()
             for unit, (cycles, symbols) in budget.items():

@@ -298,3 +298,32 @@ review, numbered on from section 2.
        channel is HANDING or TRIGGERED.
      - ``dfe_nf_during_packet``, and every other ``dfe_*`` test through the
        testbench model's NF
+   * - DR-23
+     - In the Verilator build of the class-based testbench, with every flop
+       starting at one, no APB access got PREADY after reset.
+     - medium
+     - Not reproduced in the design. A testbench that drives ``ak_top``
+       directly, built with every variable starting from
+       ``+verilator+rand+reset`` (unique initial values), leaves reset from
+       all ones, all zeros and a random state with every handshake output
+       low during reset and answers APB accesses to registers, DTCM and a
+       bank window in the first cycles after reset. The remaining cause lies
+       in the class-based testbench's own Verilator build, which was not
+       rebuilt (``tb_apb_after_reset_from_ones`` stays in the known issues).
+     - ``top_reset_init_ones``, ``top_reset_init_zeros`` (Verilator),
+       ``top_reset_init_random_amber`` (simulator, random start)
+   * - DR-24
+     - Review of the abort pending set (DR-18) by a member who had no part
+       in it, from interface section 8, the scheduler document section 6
+       and ak_sched_abort. Cases worked: a request in the cycle in which
+       another sequence takes its set, a stale request in the first cycle,
+       a miss for a group already pending, four sources naming one group in
+       one cycle, the kill gap between sequences, and a new request for g in
+       the last step of g's own sequence. No failing case. The last case is
+       ignored although g's epoch has already advanced, which the
+       specification's wording covers.
+     - low
+     - Section 8 now says that a request in the last step of the group's
+       own sequence is ignored.
+     - ``sched_abort_seed_amber`` (requests for a group in its own
+       sequence), review only for the last step

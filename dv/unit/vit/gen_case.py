@@ -100,6 +100,7 @@ class Case:
         return job
 
     def write(self, out):
+        assert len(self.jobs) <= 256 and len(self.preload) <= 131072, "case too large for tb_vit"
         os.makedirs(out, exist_ok=True)
         header = [len(self.jobs), self.backpressure, self.watchdog, 0, 0, 0, 0, 0]
         with open(os.path.join(out, "case.hex"), "w") as f:
@@ -150,7 +151,7 @@ class Chain:
         self.soft, self.steps = soft, steps
         self.pos, self.vpos, self.count = 0, 0, 0
 
-    def job(self, length, last=False, out_words=200, **kw):
+    def job(self, length, last=False, out_words=200, fast=None, **kw):
         first = self.count == 0
         n = values_for(self.pattern, self.pos % self.pattern[0], length)
         vals = self.soft[self.vpos:self.vpos + n]
@@ -159,7 +160,9 @@ class Chain:
         d1 = vm.Desc(self.out_bank, self.out_base, out_words, dir_write=1)
         param = vm.make_param(self.gens[0], self.gens[1], int(first), int(last), int(not first),
                               self.trunc, self.equal, length, self.state_off, self.pattern)
-        job = self.case.add_job(param, d0, d1, self.group, soft=vals, **kw)
+        if fast is None:
+            fast = int(kw.get("wait", 1) == 1 and self.case.rng.random() < 0.3)
+        job = self.case.add_job(param, d0, d1, self.group, soft=vals, fast=fast, **kw)
         self.pos += length
         self.vpos += n
         self.count += 1
@@ -323,7 +326,7 @@ def case_kill(case):
     rng = case.rng
     pattern = vm.PATTERNS["1/2"]
     _, soft_a = block_soft(case, 1200, pattern)
-    _, soft_b = block_soft(case, 500, pattern)
+    _, soft_b = block_soft(case, 700, pattern)
     a = Chain(case, 5, [0, 1], 2, 0, 800, pattern, soft=soft_a)
     b = Chain(case, 6, [4, 5], 6, 0, 800, pattern, soft=soft_b)
     a.job(300)
@@ -335,7 +338,15 @@ def case_kill(case):
     victim = Chain(case, 5, [8], 9, 0, 800, pattern, soft=soft_a)
     b.job(100, wait=1)
     victim.job(200, wait=0, kill=2)
-    b.job(50, last=True, wait=0)
+    b.job(50, wait=0)
+    # Kills in the restore and in the save of a continue job, each with a job
+    # of another group queued behind it
+    for n, delay in enumerate(rng.integers(6, 24, 2).tolist() + rng.integers(140, 175, 2).tolist()):
+        chain = Chain(case, 5, [10 + n % 2], 12 + n % 2, 0, 800, pattern, soft=soft_a)
+        chain.job(60, wait=1)
+        chain.job(100, wait=1, kill=int(delay))
+        b.job(20, wait=0)
+    b.job(30, last=True, wait=1)
 
 
 def case_throughput(case):
@@ -356,6 +367,13 @@ def case_reset(case):
     first.job(400, last=True, reset=int(case.rng.integers(5, 300)))
     again = Chain(case, 2, [1], 3, 0, 900, pattern, soft=soft)
     again.job(400, last=True, wait=1)
+    # Reset in the restore and in the save of a continue job
+    for n, delay in enumerate((int(case.rng.integers(8, 20)), int(case.rng.integers(140, 170)))):
+        chain = Chain(case, 3, [4 + n], 6 + n, 0, 900, pattern, soft=soft)
+        chain.job(60, fast=0)
+        chain.job(100, reset=delay, fast=0)
+        after = Chain(case, 4, [8 + n], 10 + n, 0, 900, pattern, soft=soft)
+        after.job(150, last=True, wait=1)
 
 
 def case_random(case):

@@ -321,6 +321,22 @@ module tb;
       @(negedge clk);
       job_valid = 1'b0;
 
+      // The memory unit loads a fast job's ports in the cycle after the issue
+      if (j.fast) begin
+        for (int p = 0; p < NUM_VPORT; p++) begin
+          if (j.desc_valid[p]) begin
+            connected[p]  = 1'b1;
+            port_desc[p]  = j.desc[p];
+            fetch_elem[p] = 0;
+            write_elem[p] = 0;
+            ready_at[p]   = cycle + LOAD_LATENCY;
+            faulted[p]    = 1'b0;
+            offered[p]    = 1'b0;
+            read_queue[p].delete();
+          end
+        end
+      end
+
       if (job_word(i, 19) != 0) begin
         automatic int unsigned victim = i;
         fork
@@ -491,8 +507,8 @@ module tb;
     $readmemh({case_dir, "/preload.hex"}, preload);
     $readmemh({case_dir, "/expect.hex"}, expect_list);
     num_jobs = case_words[0];
-    if ($isunknown(case_words[0]) || case_words[0] == 0) begin
-      $fatal(1, "case %s has no jobs or could not be read", case_dir);
+    if ($isunknown(case_words[0]) || case_words[0] == 0 || case_words[0] > MAX_JOBS) begin
+      $fatal(1, "case %s has no jobs, more than %0d or could not be read", case_dir, MAX_JOBS);
     end
     backpressure = case_words[1];
     watchdog     = case_words[2];

@@ -14,7 +14,8 @@ WL_FW_FLAGS   := -march=rv32imc -mabi=ilp32 -Os -ffreestanding -fno-builtin -nos
                  -nostartfiles -mno-relax -msmall-data-limit=0 -Wall -Wextra -Werror \
                  -Idv/tests/cases/fw -I$(WL_SRC) -T dv/tests/cases/fw/ak_fw.ld
 
-.PHONY: workload workload-fw workload-engine workload-seed workload-design workload-design-seed
+.PHONY: workload workload-fw workload-engine workload-seed workload-design workload-design-seed \
+        workload-design-relaxed
 
 # Programs and engine are written under temporary names and renamed, because
 # CI runs several workload tests at once.
@@ -29,6 +30,18 @@ $(WL_ENGINE): dv/workload/wl_model_run.cpp $(wildcard dv/model/*.cpp dv/model/*.
 	@dv/model/build.sh $(abspath build/model/libak_model.so)
 	objects=$$(ls build/model/obj/*.o | grep -v -e ak_model_main.o -e ak_model_test.o -e ak_model_replay.o); \
 	g++ -std=c++17 -O2 -Wall -Wextra -Werror -Idv/model -o $@.$$$$.tmp $< $$objects && mv -f $@.$$$$.tmp $@
+
+# Diagnostic image with the OFDM deadlines stretched four times
+WL_RELAXED_PROGRAM := $(WL_BUILD)/fw_relaxed/wl_rx.elf
+
+$(WL_RELAXED_PROGRAM): $(WL_FW_SOURCES) $(WL_SRC)/wl_fw.h dv/tests/cases/fw/ak_isa.h dv/tests/cases/fw/ak_fw.h
+	@mkdir -p $(@D)
+	riscv64-unknown-elf-gcc $(WL_FW_FLAGS) -DWL_LATENCY_SCALE=4u -o $@.$$$$.tmp $(WL_FW_SOURCES) && mv -f $@.$$$$.tmp $@
+
+$(WL_BUILD)/fw_relaxed/wl_rx.%.hex: $(WL_RELAXED_PROGRAM)
+	riscv64-unknown-elf-objcopy -O binary -j .$(if $(filter itcm,$*),text,data) $< $@.$$$$.bin && \
+	  truncate -s %4 $@.$$$$.bin && od -An -v -tx4 -w4 $@.$$$$.bin > $@.$$$$.tmp && \
+	  rm -f $@.$$$$.bin && mv -f $@.$$$$.tmp $@
 
 # Images for the testbench, loaded over APB
 $(WL_BUILD)/fw/wl_rx.%.hex: $(WL_PROGRAM)
@@ -66,3 +79,9 @@ workload-design: $(WL_PROGRAM) $(WL_IMAGES)
 workload-design-seed: $(WL_PROGRAM) $(WL_IMAGES)
 	@python3 dv/workload/wl_run.py --program $(WL_PROGRAM) --engine dv/workload/wl_tb_run.sh \
 	  --out build/workload/design --seeds $(WL_CASE) --jobs 1 --timeout 7200
+
+# The same with OFDM deadlines four times longer, a diagnostic that shows
+# how far the chain runs on the design; it does not measure the target
+workload-design-relaxed: $(WL_RELAXED_PROGRAM) $(WL_RELAXED_PROGRAM:.elf=.itcm.hex) $(WL_RELAXED_PROGRAM:.elf=.dtcm.hex)
+	@WL_DEADLINE_SCALE=4 python3 dv/workload/wl_run.py --program $(WL_RELAXED_PROGRAM) \
+	  --engine dv/workload/wl_tb_run.sh --out build/workload/relaxed --seeds $(WL_CASE) --jobs 1 --timeout 7200

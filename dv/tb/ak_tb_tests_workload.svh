@@ -31,6 +31,7 @@ class ak_test_workload extends ak_tb_test;
   string     program_path  = "build/workload/fw/wl_rx";
   string     stim_path;
   int        drain_cycles  = 60000;
+  int        deadline_scale = 1;
   bit        have_stream[2];
   int        log_fd;
 
@@ -49,6 +50,7 @@ class ak_test_workload extends ak_tb_test;
     super.new(env);
     void'($value$plusargs("wl_program=%s", program_path));
     void'($value$plusargs("wl_drain=%d", drain_cycles));
+    void'($value$plusargs("wl_deadline_scale=%d", deadline_scale));
     if (!$value$plusargs("wl_stim=%s", stim_path)) stim_path = env.cfg.stim_dir;
   endfunction
 
@@ -125,7 +127,7 @@ class ak_test_workload extends ak_tb_test;
   task boot(output bit ok);
     env.apb.load_image({program_path, ".itcm.hex"}, {program_path, ".dtcm.hex"}, ok);
     if (!ok) return;
-    env.apb.poke(ak_tb_regs::grp_reg(GROUP_OFDM, ak_tb_regs::GRP_DEADLINE), 32'd20000);
+    env.apb.poke(ak_tb_regs::grp_reg(GROUP_OFDM, ak_tb_regs::GRP_DEADLINE), 32'(20000 * deadline_scale));
     env.apb.poke(ak_tb_regs::grp_reg(GROUP_OFDM, ak_tb_regs::GRP_SCHED), 32'h20);
     env.apb.poke(ak_tb_regs::grp_reg(GROUP_NB, ak_tb_regs::GRP_DEADLINE), 32'd200000);
     env.apb.poke(ak_tb_regs::grp_reg(GROUP_NB, ak_tb_regs::GRP_SCHED), 32'h13);
@@ -161,14 +163,43 @@ class ak_test_workload extends ak_tb_test;
     return beat[8*addr[3:0]+:8];
   endfunction
 
+  // Without a DMA unit the move to system memory faults ILLEGAL, which
+  // aborts the group and leaves the payload in its bank. The payload of the
+  // stream's latest record is then read from there, and the run reports
+  // where it came from.
+  localparam int              PAYLOAD_BANK[2] = '{12, 14};
+  localparam int              PAYLOAD_WORD[2] = '{257, 640};
+  localparam int              STREAM_CTX[2]   = '{1, 4};
+
+  task report_bank_payload(int stream, int record, int length);
+    bit [31:0] cause;
+    bit [31:0] value;
+    bit [31:0] data;
+    string     hex = "";
+    env.apb.peek(ak_tb_regs::ctx_reg(STREAM_CTX[stream], ak_tb_regs::CTX_FAULT_CAUSE), cause);
+    env.apb.peek(ak_tb_regs::ctx_reg(STREAM_CTX[stream], ak_tb_regs::CTX_FAULT_VALUE), value);
+    if (cause[3:0] != 4'd1 || value[6:0] != 7'h7B || int'(value[14:12]) != int'(UNIT_DMA)) return;
+    for (int w = 0; w < (length + 3) / 4; w++) begin
+      env.apb.peek(ak_tb_regs::bank_word(PAYLOAD_BANK[stream], PAYLOAD_WORD[stream] + w), data);
+      for (int b = 0; b < 4; b++) hex = {hex, $sformatf("%02x", data[8*b+:8])};
+    end
+    $fdisplay(log_fd, "bank %0d %0d length %0d data %s", stream, record, length, hex);
+    ak_tb_log::info($sformatf("workload: stream %0d record %0d: DMA issue faulted, payload read from bank %0d",
+                              stream, record, PAYLOAD_BANK[stream]));
+  endtask
+
   task report_records(output int delivered);
     bit [31:0] word[4];
     delivered = 0;
     for (int stream = 0; stream < 2; stream++) begin
+      int latest = -1;
+      int latest_length = 0;
       for (int k = 0; k < RECORDS; k++) begin
         bit [ADDR_W-1:0] addr = RECORD_BASE + ADDR_W'(stream * RECORD_STRIDE + 16 * k);
         for (int w = 0; w < 4; w++) env.apb.peek(addr + ADDR_W'(4 * w), word[w]);
         if (word[1][7:0] == 0) continue;
+        latest = k;
+        latest_length = int'(word[2]);
         $fdisplay(log_fd, "record %0d %0d trig %0d stage %0d rate %0d crc %0d length %0d cycles %0d",
                   stream, k, word[0], word[1][7:0], word[1][15:8], word[1][16], word[2], word[3]);
         if (word[1][7:0] == STAGE_DONE && word[1][16]) begin
@@ -182,6 +213,7 @@ class ak_test_workload extends ak_tb_test;
           delivered++;
         end
       end
+      if (latest >= 0 && latest_length > 0) report_bank_payload(stream, latest, latest_length);
     end
   endtask
 

@@ -17,6 +17,7 @@ import wl_rx as rx
 DMA_RE = re.compile(r"dma ctx (\d+) address ([0-9a-f]+) words (\d+) data ([0-9a-f]*)")
 SYS_BASE = {0: 0x40000000, 1: 0x40100000}
 SYS_SLOT = 0x2000
+BANK_RE = re.compile(r"bank (\d) (\d+) length (\d+) data ([0-9a-f]*)")
 RECORD_RE = re.compile(r"record (\d) (\d+) trig (\d+) stage (\d+) rate (\d+) crc (\d) length (\d+) cycles (\d+)")
 BUDGET_RE = re.compile(r"budget unit (\w+) cycles (\d+) symbols (\d+)")
 GROUP_RE = re.compile(r"group (\d+) misses (\d+) aborts (\d+) software_aborts (\d+) min_slack (-?\d+)")
@@ -76,6 +77,13 @@ def run_seed(case, out, program, engine, timeout):
                 problems.append(f"{key}: packet {record[1]} passed its CRC but reached no system memory")
                 continue
             delivered.append(data[:int(record[6])].hex())
+        # A design without a DMA unit leaves the payload in its bank, where
+        # the testbench reads it; it is compared, and the seed still fails.
+        for match in map(BANK_RE.match, result.stdout.splitlines()):
+            if match and int(match.group(1)) == stream:
+                delivered.append(bytes.fromhex(match.group(4))[:int(match.group(3))].hex())
+                problems.append(f"{key}: payload of packet {match.group(2)} read from its bank, "
+                                "because the design has no DMA unit")
         for payload in sorted(wanted - set(delivered)):
             problems.append(f"{key}: payload of {len(payload) // 2} bytes that the reference delivers is missing")
         for payload in sorted(set(delivered)):

@@ -9,7 +9,7 @@ set -uo pipefail
 
 program=${1%.elf}
 folder=$(cd "$2" && pwd)
-name=wl_$(basename "$folder")
+name=wl_$(basename "$folder")${WL_DEADLINE_SCALE:+_relaxed}
 run=build/tb/run/$name
 
 # Watchdog: the longer stream, program load and the drain limit
@@ -24,7 +24,7 @@ grep -q 'ak_dma' rtl/ak_top.f 2>/dev/null && units=63
 seed=$(( $(printf '%s' "$name" | cksum | cut -d' ' -f1) % 100000 + 1 ))
 
 make -s tb-run TB_TEST=workload TB_NAME="$name" TB_SEED_NAME="$(basename "$folder")" TB_SEED=$seed \
-  TB_ARGS="+wl_program=$program +wl_stim=$folder +wl_drain=${WL_DRAIN:-60000} +max_cycles=$limit +units_built=$units ${WL_TB_ARGS:-}" \
+  TB_ARGS="+wl_program=$program +wl_stim=$folder +wl_drain=${WL_DRAIN:-60000} +max_cycles=$limit +units_built=$units +wl_deadline_scale=${WL_DEADLINE_SCALE:-1} ${WL_TB_ARGS:-}" \
   > /dev/null 2>&1
 status=$?
 

@@ -30,8 +30,13 @@
 #define CYCLES_PER_SAMPLE 9u
 /* Each symbol must be demapped two symbol times after its last sample
  * arrives, and the packet delivered three symbol times after its last one */
-#define SYMBOL_LATENCY    (2u * SYMBOL * CYCLES_PER_SAMPLE)
-#define PACKET_LATENCY    (3u * SYMBOL * CYCLES_PER_SAMPLE)
+/* A diagnostic build stretches the deadlines to see the rest of the chain
+ * run when the first deadline cannot be met */
+#ifndef WL_LATENCY_SCALE
+#define WL_LATENCY_SCALE  1u
+#endif
+#define SYMBOL_LATENCY    (2u * SYMBOL * CYCLES_PER_SAMPLE * WL_LATENCY_SCALE)
+#define PACKET_LATENCY    (3u * SYMBOL * CYCLES_PER_SAMPLE * WL_LATENCY_SCALE)
 
 /* Bank layout */
 #define T_SIGN       0u      /* TABLE: long training value per bin, Q14 */
@@ -304,8 +309,10 @@ static void reciprocals(void)
   uint32_t bin = 1;
   uint32_t pair;
 
-  /* Used bins only, two at a time, with a yield every 16 pairs so that the
-   * front can issue its jobs in between. */
+  /* Used bins only, two at a time, with a yield after every second pair.
+   * The controller switches only at a yield or wait, and each pair costs
+   * about 40 cycles of scalar bank accesses, so a longer run would hold
+   * up the front, which has the nearer work. */
   for (pair = 0; pair < USED / 2u; pair++) {
     uint32_t first = gains[bin];
     uint32_t second = gains[bin + 1u];
@@ -313,7 +320,7 @@ static void reciprocals(void)
     gains[bin] = reciprocal[(first & 0x7FFFu) >> 4];
     gains[bin + 1u] = reciprocal[(second & 0x7FFFu) >> 4];
     bin = (bin == 103u) ? 152u : bin + 2u;
-    if ((pair & 15u) == 15u) {
+    if ((pair & 1u) == 1u) {
       ak_yield();
     }
   }
@@ -549,6 +556,9 @@ static void merge(uint32_t position, uint32_t bits)
     if (offset) {
       out[word + 1u] |= value >> (32u - offset);
     }
+    if ((word & 3u) == 3u) {
+      ak_yield();
+    }
   }
 }
 
@@ -612,7 +622,7 @@ void wl_ofdm_back_task(void)
       position = 0;
       for (word = 0; word < T_BITS_WORDS; word++) {
         AK_BANK_WORD(WL_B_TABLE, T_BITS + word) = 0;
-        if ((word & 63u) == 63u) {
+        if ((word & 15u) == 15u) {
           ak_yield();
         }
       }

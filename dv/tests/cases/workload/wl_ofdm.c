@@ -75,10 +75,17 @@ static uint32_t packets __attribute__((section(".data"))) = 0;
 static uint32_t last_end __attribute__((section(".data"))) = 0;
 static uint32_t have_last __attribute__((section(".data"))) = 0;
 
-/* 2^GAIN_ONE / (16 i + 8), so that a bin's reciprocal is one table read */
+/* 2^GAIN_ONE / (16 i + 8), so that a bin's reciprocal is one table read.
+ * The compiler fills the table, because 2,048 divides at start-up take
+ * about 90,000 cycles of the iterative divider. */
 #define RECIPROCALS  2048u
-static uint16_t reciprocal[RECIPROCALS];
-static uint32_t reciprocal_ready __attribute__((section(".data"))) = 0;
+#define RECIP(i)     ((1u << GAIN_ONE) / (16u * (i) + 8u) > 32767u ? 32767u : (1u << GAIN_ONE) / (16u * (i) + 8u))
+#define RECIP4(i)    RECIP(i), RECIP((i) + 1u), RECIP((i) + 2u), RECIP((i) + 3u)
+#define RECIP16(i)   RECIP4(i), RECIP4((i) + 4u), RECIP4((i) + 8u), RECIP4((i) + 12u)
+#define RECIP64(i)   RECIP16(i), RECIP16((i) + 16u), RECIP16((i) + 32u), RECIP16((i) + 48u)
+#define RECIP256(i)  RECIP64(i), RECIP64((i) + 64u), RECIP64((i) + 128u), RECIP64((i) + 192u)
+#define RECIP1024(i) RECIP256(i), RECIP256((i) + 256u), RECIP256((i) + 512u), RECIP256((i) + 768u)
+static const uint16_t reciprocal[RECIPROCALS] = {RECIP1024(0u), RECIP1024(1024u)};
 static uint32_t tables_ready __attribute__((section(".data"))) = 0;
 
 /* Exponents: antenna 0 of the first long symbol, the largest long one, and
@@ -126,15 +133,6 @@ static void build_tables(void)
   uint32_t used;
   uint32_t data = 0;
   uint32_t bin;
-
-  /* once only: an abort restart must not spend 2,048 divides */
-  if (!reciprocal_ready) {
-    for (bin = 0; bin < RECIPROCALS; bin++) {
-      uint32_t value = (1u << GAIN_ONE) / (16u * bin + 8u);
-      reciprocal[bin] = (uint16_t)(value > 32767u ? 32767u : value);
-    }
-    reciprocal_ready = 1u;
-  }
 
   /* The table bank keeps its contents through an abort, which only returns
    * it to the free pool, and no other group claims it; so an abort restart
@@ -556,9 +554,6 @@ static void merge(uint32_t position, uint32_t bits)
     if (offset) {
       out[word + 1u] |= value >> (32u - offset);
     }
-    if ((word & 3u) == 3u) {
-      ak_yield();
-    }
   }
 }
 
@@ -622,7 +617,7 @@ void wl_ofdm_back_task(void)
       position = 0;
       for (word = 0; word < T_BITS_WORDS; word++) {
         AK_BANK_WORD(WL_B_TABLE, T_BITS + word) = 0;
-        if ((word & 15u) == 15u) {
+        if ((word & 63u) == 63u) {
           ak_yield();
         }
       }

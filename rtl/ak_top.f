@@ -61,4 +61,10 @@ rtl/vit/ak_vit_best.sv
 rtl/vit/ak_vit_trace.sv
 rtl/vit/ak_vit_ctl.sv
 rtl/vit/ak_vit.sv
+rtl/dma/ak_dma_pkg.sv
+rtl/dma/ak_dma_ctx.sv
+rtl/dma/ak_dma_arb.sv
+rtl/dma/ak_dma_rd.sv
+rtl/dma/ak_dma_wr.sv
+rtl/dma/ak_dma.sv
 rtl/top/ak_top.sv

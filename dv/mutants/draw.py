@@ -50,6 +50,7 @@ UNIT_TEST = {
     "bit":   "bit_random_amber",
     "calu":  "calu_suite_seed_amber",
     "vit":   "vit_random_seed_amber",
+    "dma":   "dma_kills_seed_birch",
 }
 
 # -----------------------------------------------------------------------------

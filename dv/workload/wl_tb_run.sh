@@ -9,7 +9,8 @@ set -uo pipefail
 
 program=${1%.elf}
 folder=$(cd "$2" && pwd)
-name=wl_$(basename "$folder")${WL_DEADLINE_SCALE:+_relaxed}
+name=$(basename "$folder")${WL_DEADLINE_SCALE:+_relaxed}
+[[ $name == wl_* ]] || name=wl_$name
 run=build/tb/run/$name
 
 # Watchdog: the longer stream, program load and the drain limit

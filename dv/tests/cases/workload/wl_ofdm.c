@@ -1,0 +1,885 @@
+/* =============================================================================
+ * wl_ofdm.c : four-antenna OFDM receive program
+ * ============================================================================= */
+
+#include <stdint.h>
+
+#include "wl_fw.h"
+
+#define N            256u
+#define CP           32u
+#define SYMBOL       (N + CP)
+#define ANTENNAS     4u
+#define SHORT_PERIOD 32u
+#define USED         208u
+#define DATA         200u
+#define PILOTS       8u
+#define BACKOFF      4u
+#define HEADER_STEPS 38u
+/* The first long symbol is transformed at this offset from the trigger
+ * index. The trigger lands 30 to 90 samples into the short training with
+ * the detector settings below (fires measured on 30 seeds), so
+ * the window starts within 50 samples of the long symbol, inside the part
+ * where the training repeats, and the timing error is measured from the
+ * phase slope of the estimate. */
+#define LONG_GUESS   270u
+#define COHERENT_MIN 4096u
+#define COARSE_FROM  64u     /* before the trigger index, inside the history */
+#define COARSE_COUNT 160u
+#define PRE          96u
+#define CYCLES_PER_SAMPLE 9u
+/* Each symbol must be demapped two symbol times after its last sample
+ * arrives, and the packet delivered three symbol times after its last one */
+/* A diagnostic build stretches the deadlines to see the rest of the chain
+ * run when the first deadline cannot be met */
+#ifndef WL_LATENCY_SCALE
+#define WL_LATENCY_SCALE  1u
+#endif
+#define SYMBOL_LATENCY    (2u * SYMBOL * CYCLES_PER_SAMPLE * WL_LATENCY_SCALE)
+#define PACKET_LATENCY    (3u * SYMBOL * CYCLES_PER_SAMPLE * WL_LATENCY_SCALE)
+
+/* Bank layout */
+#define T_SIGN       0u      /* TABLE: long training value per bin, Q14 */
+#define T_DATA_IDX   328u    /* TABLE: data bins, offsets from T_FULL */
+#define T_BITS       528u    /* TABLE: decoded bits of the packet */
+#define T_BITS_WORDS 240u
+#define T_FULL       768u    /* TABLE: sum |H|^2, its reciprocal, then each symbol's bins */
+#define F_SECOND     512u    /* FFT0, FFT1: second long symbol's estimate, turned */
+#define C_FIRST      0u      /* COMB: first long symbol's estimates, 256 a apart */
+#define C_DEINT      512u    /* COMB: deinterleaved LLRs */
+#define L_BUFFER     320u    /* LLR: two symbol buffers, 320 words apart */
+#define K_OUT        0u      /* BACK: decoded bits of one job */
+#define K_STATE      64u     /* BACK: decoder state area */
+#define K_PLAIN      256u    /* BACK: descrambled bits, payload from the next word */
+
+/* Right shifts of the fixed-point chain */
+#define SHIFT_CHAN   14u
+#define SHIFT_GAIN   13u
+#define SHIFT_COMB   14u
+#define SHIFT_NORM   12u
+#define GAIN_ONE     24u
+
+static const uint8_t  rate_bits[7]  = {1, 2, 2, 4, 4, 6, 6};
+static const uint8_t  rate_mod[7]   = {CALU_MOD_BPSK, CALU_MOD_QPSK, CALU_MOD_QPSK, CALU_MOD_QAM16,
+                                       CALU_MOD_QAM16, CALU_MOD_QAM64, CALU_MOD_QAM64};
+static const uint32_t rate_punct[7] = {VIT_PUNCT_12, VIT_PUNCT_12, VIT_PUNCT_34, VIT_PUNCT_12,
+                                       VIT_PUNCT_34, VIT_PUNCT_23, VIT_PUNCT_34};
+static const uint16_t rate_dbps[7]  = {100, 200, 300, 400, 600, 800, 900};
+/* 1 / RMS of the constellation's odd levels, Q15, by bits a subcarrier */
+static const uint16_t level_scale[7] = {32767, 32767, 23170, 0, 10362, 0, 5056};
+static const uint16_t pilot_bin[PILOTS] = {13, 39, 65, 91, 165, 191, 217, 243};
+
+static uint32_t packets __attribute__((section(".data"))) = 0;
+
+/* Ring index just past the last packet received, and whether there is one */
+static uint32_t last_end __attribute__((section(".data"))) = 0;
+static uint32_t have_last __attribute__((section(".data"))) = 0;
+
+/* 2^GAIN_ONE / (16 i + 8), so that a bin's reciprocal is one table read.
+ * The compiler fills the table, because 2,048 divides at start-up take
+ * about 90,000 cycles of the iterative divider. */
+#define RECIPROCALS  2048u
+#define RECIP(i)     ((1u << GAIN_ONE) / (16u * (i) + 8u) > 32767u ? 32767u : (1u << GAIN_ONE) / (16u * (i) + 8u))
+#define RECIP4(i)    RECIP(i), RECIP((i) + 1u), RECIP((i) + 2u), RECIP((i) + 3u)
+#define RECIP16(i)   RECIP4(i), RECIP4((i) + 4u), RECIP4((i) + 8u), RECIP4((i) + 12u)
+#define RECIP64(i)   RECIP16(i), RECIP16((i) + 16u), RECIP16((i) + 32u), RECIP16((i) + 48u)
+#define RECIP256(i)  RECIP64(i), RECIP64((i) + 64u), RECIP64((i) + 128u), RECIP64((i) + 192u)
+#define RECIP1024(i) RECIP256(i), RECIP256((i) + 256u), RECIP256((i) + 512u), RECIP256((i) + 768u)
+static const uint16_t reciprocal[RECIPROCALS] = {RECIP1024(0u), RECIP1024(1024u)};
+static uint32_t tables_ready __attribute__((section(".data"))) = 0;
+
+/* Exponents: antenna 0 of the first long symbol, the largest long one, and
+ * those of the transforms last waited for */
+static int32_t exp_ref;
+static int32_t exp_long;
+static int32_t exp_fft[ANTENNAS];
+
+/* Shared by the two contexts of the group. The front counts symbols
+ * demapped, the back symbols decoded; each posts SW to the other after a
+ * change, and each re-reads the counts after every wake. */
+static volatile uint32_t produced;
+static volatile uint32_t consumed;
+static volatile uint32_t packet_rate;
+static volatile uint32_t packet_symbols;
+static volatile uint32_t gain_request;
+static volatile uint32_t gain_ready;
+static volatile uint32_t back_busy;
+static volatile uint32_t front_idle;
+static volatile uint32_t packet_index;
+static volatile uint32_t packet_trig;
+static volatile uint32_t packet_start;
+static volatile uint32_t packet_length;
+
+/* ============================================================================
+ * Tables
+ * ============================================================================ */
+
+static int carrier_of(uint32_t used)
+{
+  return (used < 104u) ? (int)used - 104 : (int)used - 103;
+}
+
+static int is_pilot(int carrier)
+{
+  int magnitude = carrier < 0 ? -carrier : carrier;
+  return magnitude == 13 || magnitude == 39 || magnitude == 65 || magnitude == 91;
+}
+
+/* Long training signs from the x^7 + x^4 + 1 sequence with seed 0x2B and
+ * the data-bin index table */
+static void build_tables(void)
+{
+  uint32_t state = 0x2Bu;
+  uint32_t used;
+  uint32_t data = 0;
+  uint32_t bin;
+
+  /* The table bank keeps its contents through an abort, which only returns
+   * it to the free pool, and no other group claims it; so an abort restart
+   * does not rebuild it. */
+  if (tables_ready) {
+    return;
+  }
+  tables_ready = 1u;
+
+  for (bin = 0; bin < N; bin++) {
+    AK_BANK_WORD(WL_B_TABLE, T_SIGN + bin) = 0;
+  }
+  for (used = 0; used < USED; used++) {
+    uint32_t bit = ((state >> 6) ^ (state >> 3)) & 1u;
+    int carrier = carrier_of(used);
+
+    state = ((state << 1) | bit) & 0x7Fu;
+    bin = (uint32_t)carrier & (N - 1u);
+    AK_BANK_WORD(WL_B_TABLE, T_SIGN + bin) = bit ? 0x0000C000u : 0x00004000u;
+    if (!is_pilot(carrier)) {
+      AK_BANK_WORD(WL_B_TABLE, T_DATA_IDX + data) = bin;
+      data++;
+    }
+  }
+
+}
+
+/* ============================================================================
+ * Job helpers
+ * ============================================================================ */
+
+static uint32_t fft_bank(uint32_t antenna)
+{
+  return (antenna < 2u) ? WL_B_FFT0 : WL_B_FFT1;
+}
+
+static uint32_t work_bank(uint32_t antenna)
+{
+  return (antenna < 2u) ? WL_B_WORK0 : WL_B_WORK1;
+}
+
+static uint32_t cluster(uint32_t antenna)
+{
+  return (antenna < 2u) ? AK_UNIT_CMAC0 : AK_UNIT_CMAC1;
+}
+
+static uint32_t clamp_shift(int32_t shift)
+{
+  return shift < 0 ? 0u : (shift > 31 ? 31u : (uint32_t)shift);
+}
+
+static void vmul(uint32_t unit, uint32_t a_bank, uint32_t a_base, uint32_t b_bank, uint32_t b_base,
+                 uint32_t d_bank, uint32_t d_base, uint32_t param)
+{
+  AK_SETDESC(0, wl_w0(a_base, 0u, N), wl_lin(a_bank, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(b_base, 0u, N), wl_lin(b_bank, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(d_base, 0u, N), wl_lin(d_bank, AK_DIR_WRITE));
+  AK_SETPARAM(0, param);
+  if (unit == AK_UNIT_CMAC0) {
+    AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 1, 7);
+  } else {
+    AK_ISSUE(AK_UNIT_CMAC1, CMAC_VMUL, 1, 7);
+  }
+}
+
+/* ADD to slot 1, or to slot 0 when its completion is polled */
+static void add(uint32_t a_bank, uint32_t a_base, uint32_t b_bank, uint32_t b_base, uint32_t d_bank,
+                uint32_t d_base, uint32_t slot0)
+{
+  AK_SETDESC(0, wl_w0(a_base, 0u, N), wl_lin(a_bank, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(b_base, 0u, N), wl_lin(b_bank, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(d_base, 0u, N), wl_lin(d_bank, AK_DIR_WRITE));
+  if (slot0) {
+    AK_ISSUE(AK_UNIT_CALU, CALU_ADD, 0, 7);
+  } else {
+    AK_ISSUE(AK_UNIT_CALU, CALU_ADD, 1, 7);
+  }
+}
+
+/* ============================================================================
+ * Per-antenna front: prefix removal, rotation and FFT
+ * ============================================================================ */
+
+/* Antennas 0 and 1 go to CMAC0, 2 and 3 to CMAC1. The FFT input of antenna
+ * a sits at 256 (a & 1) of its cluster's bank, and the output lands there
+ * because a 256-point transform has an even number of stages. Each FFT
+ * waits for its rotation through the bank's tickets, so nothing here waits.
+ * Antennas 0 and 2 go first, because the rotation of antenna 1 (3) waits
+ * for the FFT of antenna 0 (2) on the same banks. A rotation reports to
+ * its FFT's slot, which the FFT then overwrites. */
+static void front_issue(uint32_t first, uint32_t freq, uint32_t phase)
+{
+  static const uint8_t order[ANTENNAS] = {0, 2, 1, 3};
+  uint32_t k;
+
+  for (k = 0; k < ANTENNAS; k++) {
+    uint32_t antenna = order[k];
+    uint32_t base = N * (antenna & 1u);
+
+    wl_rot_ring(WL_RING(antenna), first, 1u, fft_bank(antenna), base, N, freq, phase, antenna);
+    /* No headroom pass: the rotated samples may use all 16 bits, so the
+     * first stage assumes none (h_in 0), and A is issued in the form of
+     * stage 0 (ak_cmac unit document, 5.2). */
+    AK_SETDESC(0, wl_w0(base, AK_FFT_STEP(4u, 0u, 1u), N),
+               AK_DESC_W1(base, base + N - 1u, fft_bank(antenna), AK_AM_FFT, AK_DIR_READ));
+    AK_SETDESC(1, wl_w0(base, AK_FFT_STEP(4u, 0u, 0u), N),
+               AK_DESC_W1(base, base + N - 1u, work_bank(antenna), AK_AM_FFT, AK_DIR_WRITE));
+    AK_SETPARAM(0, CMAC_FFT_256);
+    switch (antenna) {
+      case 0: AK_ISSUE(AK_UNIT_CMAC0, CMAC_FFT, 0, 3); break;
+      case 1: AK_ISSUE(AK_UNIT_CMAC0, CMAC_FFT, 1, 3); break;
+      case 2: AK_ISSUE(AK_UNIT_CMAC1, CMAC_FFT, 2, 3); break;
+      default: AK_ISSUE(AK_UNIT_CMAC1, CMAC_FFT, 3, 3); break;
+    }
+  }
+}
+
+static void front_wait(void)
+{
+  ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
+  exp_fft[0] = WL_RES(0, 0);
+  exp_fft[1] = WL_RES(1, 0);
+  exp_fft[2] = WL_RES(2, 0);
+  exp_fft[3] = WL_RES(3, 0);
+}
+
+/* ============================================================================
+ * Channel estimate
+ * ============================================================================ */
+
+/* Each spectrum times the known value of each bin: into COMB at 256 a for
+ * the first long symbol, into the cluster's work bank for the second */
+static void long_estimate(uint32_t second)
+{
+  uint32_t antenna;
+
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    uint32_t shift = clamp_shift((int32_t)SHIFT_CHAN + exp_ref - exp_fft[antenna]);
+
+    exp_long = exp_fft[antenna] > exp_long ? exp_fft[antenna] : exp_long;
+    vmul(cluster(antenna), fft_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_SIGN,
+         second ? work_bank(antenna) : WL_B_COMB, second ? N * (antenna & 1u) : C_FIRST + N * antenna,
+         CMAC_SHIFT(shift));
+  }
+}
+
+/* Sum over antennas of |H|^2 of the first long symbol into T_FULL; the back
+ * turns it into reciprocals while the second long symbol is received */
+static void gain(void)
+{
+  static const uint8_t temp_bank[ANTENNAS] = {WL_B_FFT0, WL_B_FFT1, WL_B_WORK0, WL_B_WORK1};
+  uint32_t antenna;
+
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    AK_SETDESC(0, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_READ));
+    AK_SETDESC(2, wl_w0(0u, 0u, N), wl_lin(temp_bank[antenna], AK_DIR_WRITE));
+    AK_SETPARAM(0, CALU_K(SHIFT_GAIN));
+    AK_ISSUE(AK_UNIT_CALU, CALU_MAG2, 1, 5);
+  }
+  add(WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_WORK0, N, 0u);
+  add(WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, N, 0u);
+  add(WL_B_WORK0, N, WL_B_FFT0, N, WL_B_TABLE, T_FULL, 0u);
+  ak_vwait(1u << AK_UNIT_CALU);
+  gain_ready = 0;
+  gain_request = 1;
+  ak_post(WL_CTX_OFDM_BACK);
+}
+
+static void reciprocals(void)
+{
+  volatile uint32_t *gains = &AK_BANK_WORD(WL_B_TABLE, T_FULL);
+  uint32_t bin = 1;
+  uint32_t pair;
+
+  /* Used bins only, two at a time, with a yield after every second pair.
+   * The controller switches only at a yield or wait, and each pair costs
+   * about 40 cycles of scalar bank accesses, so a longer run would hold
+   * up the front, which has the nearer work. */
+  for (pair = 0; pair < USED / 2u; pair++) {
+    uint32_t first = gains[bin];
+    uint32_t second = gains[bin + 1u];
+
+    gains[bin] = reciprocal[(first & 0x7FFFu) >> 4];
+    gains[bin + 1u] = reciprocal[(second & 0x7FFFu) >> 4];
+    bin = (bin == 103u) ? 152u : bin + 2u;
+    if ((pair & 1u) == 1u) {
+      ak_yield();
+    }
+  }
+}
+
+/* Sum over antennas of A times conj(B), from bin offset of A and bin 0 of
+ * B. A bank of WORK means each cluster's work bank at 256 (a & 1), any
+ * other bank holds antenna a at 256 a. Returns the angle of the sum and
+ * its magnitude. */
+static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset, uint32_t *magnitude)
+{
+  uint32_t antenna;
+  int32_t re = 0;
+  int32_t im = 0;
+  uint32_t result[ANTENNAS];
+
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    uint32_t a = a_bank == WL_B_WORK0 ? work_bank(antenna) : a_bank;
+    uint32_t b = b_bank == WL_B_WORK0 ? work_bank(antenna) : b_bank;
+    uint32_t a_base = a_bank == WL_B_WORK0 ? N * (antenna & 1u) : N * antenna;
+    uint32_t b_base = b_bank == WL_B_WORK0 ? N * (antenna & 1u) : N * antenna;
+
+    AK_SETDESC(0, wl_w0(a_base + offset, 0u, N - offset), wl_lin(a, AK_DIR_READ));
+    AK_SETDESC(1, wl_w0(b_base, 0u, N - offset), wl_lin(b, AK_DIR_READ));
+    AK_SETPARAM(0, CMAC_SHIFT(20) | CMAC_CONJ);
+    switch (antenna) {
+      case 0: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3); break;
+      case 1: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 1, 3); break;
+      case 2: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 2, 3); break;
+      default: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 3, 3); break;
+    }
+  }
+  ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
+  result[0] = AK_VRES(0, 1, 0);
+  result[1] = AK_VRES(1, 1, 0);
+  result[2] = AK_VRES(2, 1, 0);
+  result[3] = AK_VRES(3, 1, 0);
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    re += (int16_t)(result[antenna] & 0xFFFFu);
+    im += (int16_t)(result[antenna] >> 16);
+  }
+  *magnitude = wl_magnitude(re, im);
+  return wl_atan2(im, re);
+}
+
+/* H of antenna a at 256 a of COMB, from both long symbols. The first is
+ * transformed at a
+ * guessed start, and the phase slope of its estimate gives the true one;
+ * a rotation across the bins then moves that estimate to the true window.
+ * The second is turned back by the phase it gained over one symbol.
+ * Returns the start of the first long symbol less the back-off, or all
+ * ones for a detect that is no long training, and the frequency
+ * correction through freq_fix. */
+static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
+{
+  uint32_t antenna;
+  int32_t slope;
+  int32_t turn;
+  int32_t shift;
+  uint32_t coherent;
+  uint32_t long_first;
+
+  /* first long symbol at the guess: COMB at 256 a, and a copy in the
+   * cluster's work bank for the slope */
+  front_issue(guess, freq, 0u);
+  front_wait();
+  exp_ref = exp_fft[0];
+  exp_long = exp_fft[0];
+  long_estimate(0u);
+  long_estimate(1u);
+  slope = correlate(WL_B_COMB, WL_B_WORK0, 1u, &coherent);
+  if (coherent < COHERENT_MIN) {
+    /* Neighbouring bins of a long training agree in phase; a tone or noise
+     * that passed the detector does not, and is rejected here rather than
+     * at the header. The transforms scale their output to the full 16
+     * bits, so the sum is about 26,000 for a long training whatever the
+     * input level, below 500 for noise and near zero for a tone. */
+    return 0xFFFFFFFFu;
+  }
+  shift = (slope + (1 << 23)) >> 24;
+  long_first = guess - (uint32_t)shift - BACKOFF;
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    AK_SETDESC(0, wl_w0(C_FIRST + N * antenna, 0u, N), wl_lin(WL_B_COMB, AK_DIR_READ));
+    AK_SETDESC(2, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_WRITE));
+    AK_SETPARAM(1, (long_first - guess) << 24);
+    AK_SETPARAM(2, 0u);
+    AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5);
+  }
+  gain();
+
+  /* second long symbol at the true start, and the residual offset */
+  (void)wl_ring_wait(WL_CHAN_OFDM, long_first + N, N, AK_EV_WMARK0);
+  front_issue(long_first + N, freq, freq * (long_first + N - guess));
+  front_wait();
+  AK_CAP_REL(WL_CHAN_OFDM) = (long_first + 2u * N) & 0xFFFFu;
+  long_estimate(1u);
+  turn = correlate(WL_B_WORK0, WL_B_CHAN, 0u, &coherent);
+
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    uint32_t base = N * (antenna & 1u);
+
+    AK_SETDESC(0, wl_w0(base, 0u, N), wl_lin(work_bank(antenna), AK_DIR_READ));
+    AK_SETDESC(2, wl_w0(F_SECOND + base, 0u, N), wl_lin(fft_bank(antenna), AK_DIR_WRITE));
+    AK_SETPARAM(1, 0u);
+    AK_SETPARAM(2, (uint32_t)-turn);
+    AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5);
+    add(WL_B_CHAN, N * antenna, fft_bank(antenna), F_SECOND + base, WL_B_COMB, N * antenna, 0u);
+  }
+
+  *freq_fix = (uint32_t)(-(turn / (int32_t)N));
+  return long_first;
+}
+
+/* Each estimate times the per-bin reciprocal gain, once a packet, so that
+ * the sum over antennas is the equalized symbol */
+static void normalize(void)
+{
+  uint32_t antenna;
+
+  while (!gain_ready) {
+    (void)ak_wait(AK_EV_SW);
+  }
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    vmul(cluster(antenna), WL_B_COMB, N * antenna, WL_B_TABLE, T_FULL, WL_B_CHAN, N * antenna,
+         CMAC_SHIFT(SHIFT_NORM));
+  }
+}
+
+/* ============================================================================
+ * Combining and demapping of one symbol
+ * ============================================================================ */
+
+/* Sum over antennas of conj(H) Y, each product at the exponent of the long
+ * symbols, into T_FULL. The last add reports to slot 0, which is cleared
+ * first, so that its completion can be polled while later jobs run. */
+static void combine_issue(void)
+{
+  uint32_t antenna;
+
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    uint32_t shift = clamp_shift((int32_t)SHIFT_COMB + exp_long - exp_fft[antenna]);
+    vmul(cluster(antenna), fft_bank(antenna), N * (antenna & 1u), WL_B_CHAN, N * antenna, work_bank(antenna),
+         N * (antenna & 1u), CMAC_SHIFT(shift) | CMAC_CONJ);
+  }
+  add(WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, 0u, 0u);
+  add(WL_B_WORK0, N, WL_B_WORK1, N, WL_B_FFT1, 0u, 0u);
+  (void)AK_VRES(0, 0, 1);
+  add(WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_TABLE, T_FULL, 1u);
+}
+
+/* Every completion posts JOB, so the context sleeps between checks */
+static void combine_wait(void)
+{
+  while (!(AK_VRES(0, 0, 0) & AK_RES_VALID)) {
+    (void)ak_wait(AK_EV_JOB);
+  }
+}
+
+/* Common phase and amplitude from the pilots, which are all +1. Returns the
+ * phase, and the level spacing d through spacing. */
+static int32_t pilots(uint32_t bits_per, uint32_t *spacing)
+{
+  uint32_t pilot;
+  int32_t re = 0;
+  int32_t im = 0;
+
+  for (pilot = 0; pilot < PILOTS; pilot++) {
+    uint32_t word = AK_BANK_WORD(WL_B_TABLE, T_FULL + pilot_bin[pilot]);
+    re += (int16_t)(word & 0xFFFFu);
+    im += (int16_t)(word >> 16);
+  }
+  *spacing = ((wl_magnitude(re, im) / PILOTS) * level_scale[bits_per]) >> 15;
+  return wl_atan2(im, re);
+}
+
+/* LLRs of the data bins, read through the index table, into a buffer of
+ * the LLR bank */
+static void demap(uint32_t rate, uint32_t spacing, uint32_t buffer)
+{
+  uint32_t llrs = DATA * rate_bits[rate];
+  uint32_t log_spacing = wl_log2(spacing + 1u);
+  uint32_t k = log_spacing > 2u ? log_spacing - 2u : 0u;
+
+  AK_SETDESC(0, wl_w0(T_FULL, T_DATA_IDX, DATA), AK_DESC_W1(0u, 1023u, WL_B_TABLE, AK_AM_INDIRECT, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(L_BUFFER * buffer, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_WRITE));
+  AK_SETPARAM(0, rate_mod[rate] | CALU_K(k));
+  AK_SETPARAM(1, (spacing & 0xFFFFu) | (1u << 16));
+  AK_ISSUE(AK_UNIT_CALU, CALU_DEMAP, 1, 5);
+}
+
+/* ============================================================================
+ * Back: deinterleaving, Viterbi and the packet's bits
+ * ============================================================================ */
+
+/* One Viterbi job; returns the bits written, or 0 on a failed job */
+static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t flags)
+{
+  AK_SETDESC(0, wl_w0(C_DEINT, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(K_OUT, 0u, K_STATE - K_OUT), AK_DESC_W1(K_OUT, 1023u, WL_B_BACK, AK_AM_LINEAR, AK_DIR_WRITE));
+  AK_SETPARAM(0, VIT_POLY_133_171 | flags);
+  AK_SETPARAM(1, steps | (K_STATE << 16));
+  AK_SETPARAM(2, punct);
+  AK_ISSUE(AK_UNIT_VIT, VIT_DECODE, 0, 3);
+  ak_vwait(1u << AK_UNIT_VIT);
+  if (((AK_VRES(0, 0, 0) >> 4) & 7u) != 0u) {
+    return 0u;
+  }
+  return (uint32_t)WL_RES(0, 0);
+}
+
+static void deinterleave(uint32_t llrs, uint32_t buffer)
+{
+  AK_SETDESC(0, wl_w0(L_BUFFER * buffer, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(C_DEINT, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_WRITE));
+  AK_SETPARAM(0, (llrs / 8u) | (8u << 11));
+  AK_ISSUE(AK_UNIT_BIT, BIT_DEINT_RC, 0, 3);
+}
+
+/* A chained job's bits start on any multiple of eight, so they are merged
+ * into the packet's bit array by the controller. */
+static void merge(uint32_t position, uint32_t bits)
+{
+  uint32_t word;
+  uint32_t offset = position & 31u;
+  volatile uint32_t *out = &AK_BANK_WORD(WL_B_TABLE, T_BITS + position / 32u);
+
+  for (word = 0; word < (bits + 31u) / 32u; word++) {
+    uint32_t value = AK_BANK_WORD(WL_B_BACK, K_OUT + word);
+    if (word == bits / 32u) {
+      value &= (1u << (bits & 31u)) - 1u;
+    }
+    out[word] |= value << offset;
+    if (offset) {
+      out[word + 1u] |= value >> (32u - offset);
+    }
+  }
+}
+
+/* Descrambling with seed recovery, CRC-32 over the payload, and the DMA to
+ * system memory */
+static void packet_end(uint32_t position, uint32_t rate, uint32_t length, uint32_t index, uint32_t trig,
+                       uint32_t start)
+{
+  uint32_t crc_ok;
+
+  AK_SETDESC(0, wl_w0(T_BITS, 0u, (position + 31u) / 32u), wl_lin(WL_B_TABLE, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(K_PLAIN, 0u, (position + 31u) / 32u), wl_lin(WL_B_BACK, AK_DIR_WRITE));
+  AK_SETPARAM(0, position | BIT_RECOVER);
+  AK_SETPARAM(1, BIT_POLY_X7_X4);
+  AK_SETPARAM(2, 0u);
+  AK_ISSUE(AK_UNIT_BIT, BIT_DESCRAMBLE, 0, 3);
+  ak_vwait(1u << AK_UNIT_BIT);
+  crc_ok = wl_crc_check(WL_B_BACK, K_PLAIN + 1u, 8u * length, 32u, 0x04C11DB7u, 0xFFFFFFFFu, 0xFFFFFFFFu);
+  if (crc_ok) {
+    crc_ok = wl_dma_out(WL_B_BACK, K_PLAIN + 1u, length, WL_SYS_OFDM + WL_SYS_SLOT * (index % WL_RECORD_MAX)) == 0u;
+  }
+  wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DONE, rate, length, crc_ok, start);
+}
+
+/* Symbol 0 is the header, decoded by the front itself. The back takes data
+ * symbols 1 to packet_symbols and finishes the packet, while the front may
+ * already receive the next one. It also computes the reciprocal gains. */
+void wl_ofdm_back_task(void)
+{
+  uint32_t position = 0;
+  uint32_t rate = 0;
+  uint32_t symbols = 0;
+  uint32_t length = 0;
+  uint32_t index = 0;
+  uint32_t trig = 0;
+  uint32_t start = 0;
+
+  for (;;) {
+    uint32_t symbol;
+    uint32_t bits;
+    uint32_t word;
+
+    while (consumed >= produced) {
+      if (gain_request) {
+        gain_request = 0;
+        reciprocals();
+        gain_ready = 1;
+        ak_post(WL_CTX_OFDM);
+        continue;
+      }
+      (void)ak_wait(AK_EV_SW);
+    }
+    symbol = consumed + 1u;
+    if (symbol == 1u) {
+      rate = packet_rate;
+      symbols = packet_symbols;
+      length = packet_length;
+      index = packet_index;
+      trig = packet_trig;
+      start = packet_start;
+      position = 0;
+      for (word = 0; word < T_BITS_WORDS; word++) {
+        AK_BANK_WORD(WL_B_TABLE, T_BITS + word) = 0;
+        if ((word & 63u) == 63u) {
+          ak_yield();
+        }
+      }
+    }
+
+    deinterleave(DATA * rate_bits[rate], symbol & 1u);
+    bits = decode(DATA * rate_bits[rate], rate_dbps[rate], rate_punct[rate],
+                  (symbol == 1u ? VIT_FIRST : VIT_CONT) | (symbol == symbols ? (VIT_LAST | VIT_TRUNC) : 0u));
+
+    /* the LLR buffer is free once the decoder has read it */
+    consumed = symbol;
+    ak_post(WL_CTX_OFDM);
+    merge(position, bits);
+    position += bits;
+    if (symbol == symbols) {
+      packet_end(position, rate, length, index, trig, start);
+      /* The group is marked done only while the front waits for a detect,
+       * because a detect meanwhile has armed the deadline of the next
+       * packet. */
+      back_busy = 0;
+      if (front_idle) {
+        ak_done();
+      }
+      ak_post(WL_CTX_OFDM);
+    }
+  }
+}
+
+/* ============================================================================
+ * Packet
+ * ============================================================================ */
+
+static void rearm_for(uint32_t last_sample, uint32_t latency)
+{
+  uint32_t wr = AK_CAP_WRIDX(WL_CHAN_OFDM) & 0xFFFFu;
+  int32_t ahead = (int16_t)(last_sample - wr);
+  int32_t cycles = ahead * (int32_t)CYCLES_PER_SAMPLE + (int32_t)latency;
+
+  ak_rearm(cycles > 0 ? (uint32_t)cycles : 1u);
+}
+
+/* A header that fails its check is a false detect, and lost samples leave
+ * the packet unreadable. Either way the group is aborted, its banks go home
+ * and the channel is re-armed. */
+static void reject(uint32_t index, uint32_t trig, uint32_t stage, uint32_t rate, uint32_t length, uint32_t start)
+{
+  /* The abort restarts the back too, so it must first finish the packet
+   * before this one. */
+  while (back_busy && packet_index != index) {
+    (void)ak_wait(AK_EV_SW);
+  }
+  wl_record(WL_CHAN_OFDM, index, trig, stage, rate, length, 0u, start);
+  ak_abort(WL_GROUP_OFDM);
+}
+
+static void packet(void)
+{
+  uint32_t start;
+  uint32_t trig;
+  uint32_t antenna;
+  int32_t re = 0;
+  int32_t im = 0;
+  uint32_t freq;
+  uint32_t fix = 0;
+  uint32_t phase;
+  uint32_t long_first;
+  uint32_t header;
+  uint32_t rate;
+  uint32_t length;
+  uint32_t symbols;
+  uint32_t symbol;
+  uint32_t first;
+  uint32_t bits;
+  uint32_t spacing;
+  uint32_t crc_ok;
+  uint32_t index;
+  uint32_t drops = AK_CAP_DROP(WL_CHAN_OFDM);
+
+  /* A fire inside the packet just received was held while the ring was
+   * out; it is dropped here instead of being rejected by an abort. */
+  trig = AK_CAP_TRIGIDX(WL_CHAN_OFDM) & 0xFFFFu;
+  if (have_last && (int16_t)(trig - last_end) < 0) {
+    for (antenna = 0; antenna < ANTENNAS; antenna++) {
+      ak_release(WL_RING(antenna));
+    }
+    return;
+  }
+  index = packets++;
+  __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(start));
+  wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DETECT, 0u, 0u, 0u, start);
+
+  /* coarse offset over the short training, all antennas; a job may not
+   * name one bank twice, so the earlier samples are copied first */
+  (void)wl_ring_wait(WL_CHAN_OFDM, trig - COARSE_FROM, COARSE_COUNT + SHORT_PERIOD, AK_EV_WMARK0);
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    wl_rot_ring(WL_RING(antenna), trig - COARSE_FROM, 1u, work_bank(antenna), N * (antenna & 1u), COARSE_COUNT,
+                0u, 0u, 1u);
+  }
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    AK_SETDESC(0, wl_w0((trig - COARSE_FROM + SHORT_PERIOD) & 1023u, 1u, COARSE_COUNT), wl_ring(WL_RING(antenna)));
+    AK_SETDESC(1, wl_w0(N * (antenna & 1u), 0u, COARSE_COUNT), wl_lin(work_bank(antenna), AK_DIR_READ));
+    AK_SETPARAM(0, CMAC_SHIFT(19) | CMAC_CONJ);
+    switch (antenna) {
+      case 0: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3); break;
+      case 1: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 1, 3); break;
+      case 2: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 2, 3); break;
+      default: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 3, 3); break;
+    }
+  }
+  ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    uint32_t result;
+    switch (antenna) {
+      case 0: result = AK_VRES(0, 1, 0); break;
+      case 1: result = AK_VRES(1, 1, 0); break;
+      case 2: result = AK_VRES(2, 1, 0); break;
+      default: result = AK_VRES(3, 1, 0); break;
+    }
+    re += (int16_t)(result & 0xFFFFu);
+    im += (int16_t)(result >> 16);
+  }
+  freq = (uint32_t)(-(wl_atan2(im, re) / (int32_t)SHORT_PERIOD));
+
+  /* channel estimate, timing and the residual offset from the long symbols */
+  (void)wl_ring_wait(WL_CHAN_OFDM, trig + LONG_GUESS, N, AK_EV_WMARK0);
+  long_first = estimate(trig + LONG_GUESS, freq, &fix);
+  if (long_first == 0xFFFFFFFFu) {
+    reject(index, trig, WL_STAGE_REJECT, 0u, 0u, start);
+  }
+  freq += fix;
+  wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
+
+  /* header symbol: BPSK, rate 1/2, decoded here up to the tail after the
+   * CRC; the fill bits after it are not decoded */
+  first = long_first + 2u * N + CP;
+  rearm_for(first + N, SYMBOL_LATENCY);
+  (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
+  front_issue(first, freq, freq * (first - long_first));
+  normalize();
+  front_wait();
+  combine_issue();
+  combine_wait();
+  phase = (uint32_t)-pilots(1u, &spacing);
+  demap(0u, spacing, 0u);
+  deinterleave(DATA, 0u);
+  bits = decode(DATA, HEADER_STEPS, VIT_PUNCT_12, VIT_FIRST | VIT_LAST);
+  crc_ok = bits == HEADER_STEPS && wl_crc_check(WL_B_BACK, K_OUT, 16u, 16u, 0x1021u, 0xFFFFu, 0u);
+  header = AK_BANK_WORD(WL_B_BACK, K_OUT);
+  rate = header & 0xFu;
+  length = (header >> 4) & 0xFFFu;
+  if (!crc_ok || rate > 6u || length == 0u) {
+    reject(index, trig, WL_STAGE_REJECT, rate, length, start);
+  }
+  symbols = (32u + 8u * length + 32u + 6u + rate_dbps[rate] - 1u) / rate_dbps[rate];
+  if (symbols * rate_dbps[rate] > 32u * T_BITS_WORDS) {
+    /* longer than this program's bit array */
+    reject(index, trig, WL_STAGE_REJECT, rate, length, start);
+  }
+  wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_HEADER, rate, length, 0u, start);
+  while (back_busy) {
+    (void)ak_wait(AK_EV_SW);
+  }
+  packet_rate = rate;
+  packet_symbols = symbols;
+  packet_length = length;
+  packet_index = index;
+  packet_trig = trig;
+  packet_start = start;
+  produced = 0;
+  consumed = 0;
+  back_busy = 1;
+
+  /* Data symbols. The transforms of the next symbol are issued while this
+   * one's sums and demapping run, and the pilots' phase of each symbol
+   * turns the next one's rotation. Every job of this symbol that reports to
+   * a slot is issued before the next transforms, whose exponents are read
+   * from slots 0 to 3, so that no later completion overwrites them. */
+  first += SYMBOL;
+  rearm_for(first + N, SYMBOL_LATENCY);
+  (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
+  front_issue(first, freq, freq * (first - long_first) + phase);
+  for (symbol = 1; symbol <= symbols; symbol++) {
+    front_wait();
+    AK_CAP_REL(WL_CHAN_OFDM) = (first + N - PRE) & 0xFFFFu;
+    combine_issue();
+    if (symbol < symbols) {
+      first += SYMBOL;
+      rearm_for(first + N, SYMBOL_LATENCY);
+      (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
+    } else {
+      rearm_for(first + N, PACKET_LATENCY);
+    }
+    combine_wait();
+    if (AK_CAP_DROP(WL_CHAN_OFDM) != drops) {
+      /* samples were dropped, so the ring indexes no longer follow the air */
+      reject(index, trig, WL_STAGE_OVERFLOW, rate, length, start);
+    }
+    phase -= (uint32_t)pilots(rate_bits[rate], &spacing);
+    while (symbol > consumed + 2u) {
+      (void)ak_wait(AK_EV_SW);
+    }
+    demap(rate, spacing, symbol & 1u);
+    produced = symbol;
+    ak_post(WL_CTX_OFDM_BACK);
+    if (symbol < symbols) {
+      front_issue(first, freq, freq * (first - long_first) + phase);
+    }
+  }
+
+  last_end = (first + N) & 0xFFFFu;
+  have_last = 1u;
+
+  /* The ring goes back as soon as its samples are read, so that a packet
+   * right behind this one finds room while the back finishes this one. */
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    ak_release(WL_RING(antenna));
+  }
+}
+
+/* ============================================================================
+ * Task
+ * ============================================================================ */
+
+void wl_ofdm_task(void)
+{
+  uint32_t bank;
+
+  produced = 0;
+  consumed = 0;
+  gain_request = 0;
+  gain_ready = 0;
+  back_busy = 0;
+  front_idle = 1;
+  for (bank = WL_B_FFT0; bank <= WL_B_TABLE; bank++) {
+    ak_claim(bank);
+  }
+  build_tables();
+
+  /* The channel is configured on the first start only, because an abort
+   * restart finds it re-armed by the abort itself. */
+  if ((AK_CAP_STAT(WL_CHAN_OFDM) & 7u) == 0u) {
+    AK_CAP_CFG(WL_CHAN_OFDM) = 0xFu | (WL_GROUP_OFDM << 8);
+    AK_CAP_BANKS(WL_CHAN_OFDM) = 0x3210u;
+    AK_CAP_PRE(WL_CHAN_OFDM) = PRE;
+    AK_CAP_WMARK(WL_CHAN_OFDM) = 0u;
+    /* Port 0, delay 32 and window 32 (field value 0 for both). The power
+     * gate is off (GATE 0) because the noise floor is not frozen during a
+     * packet and would block the next back-to-back preamble; noise that
+     * passes the thresholds is a false detect that the header check
+     * rejects. */
+    AK_REG(AK_CAP_BASE(WL_CHAN_OFDM) + 0x30u) = 0u | (1u << 4) | (8u << 24);
+    AK_REG(AK_CAP_BASE(WL_CHAN_OFDM) + 0x34u) = 150u | (120u << 8) | (0u << 16) | (32u << 24);
+    AK_CAP_CTRL(WL_CHAN_OFDM) = 1u;
+  }
+
+  /* Giving the ring back at the end of a packet puts the channel in
+   * overwrite, or applies a trigger held meanwhile, whose history is still
+   * in the ring. */
+  for (;;) {
+    front_idle = 1;
+    (void)ak_wait(AK_EV_DETECT0);
+    front_idle = 0;
+    packet();
+  }
+}

@@ -10,6 +10,7 @@ rtl/ctl/ak_ctl_ctx.sv
 rtl/ctl/ak_ctl_issue.sv
 rtl/ctl/ak_ctl_ex.sv
 rtl/ctl/ak_ctl_mem.sv
+rtl/ctl/ak_ctl_leave.sv
 rtl/ctl/ak_ctl.sv
 rtl/sched/ak_sched_pkg.sv
 rtl/sched/ak_sched_group.sv
@@ -61,4 +62,10 @@ rtl/vit/ak_vit_best.sv
 rtl/vit/ak_vit_trace.sv
 rtl/vit/ak_vit_ctl.sv
 rtl/vit/ak_vit.sv
+rtl/dma/ak_dma_pkg.sv
+rtl/dma/ak_dma_ctx.sv
+rtl/dma/ak_dma_arb.sv
+rtl/dma/ak_dma_rd.sv
+rtl/dma/ak_dma_wr.sv
+rtl/dma/ak_dma.sv
 rtl/top/ak_top.sv

@@ -1,0 +1,183 @@
+/* =============================================================================
+ * wl_common.c : helpers shared by the two receive programs
+ * ============================================================================= */
+
+#include <stdint.h>
+
+#include "wl_fw.h"
+
+/* ============================================================================
+ * Angle of a complex value by CORDIC, 2^32 a turn
+ * ============================================================================ */
+
+static const int32_t cordic_angle[16] = {
+  536870912, 316933406, 167458907, 85004756, 42667331, 21354465, 10679838, 5340245,
+  2670163,   1335087,   667544,    333772,   166886,   83443,    41722,    20861,
+};
+
+int32_t wl_atan2(int32_t y, int32_t x)
+{
+  int32_t angle = 0;
+  int32_t step;
+  int k;
+
+  /* Fold into the right half plane, then scale down to keep the
+   * CORDIC gain of about 1.65 inside 32 bits */
+  if (x < 0) {
+    angle = (int32_t)0x80000000u;
+    x = -x;
+    y = -y;
+  }
+  x >>= 2;
+  y >>= 2;
+  for (k = 0; k < 16; k++) {
+    if (y > 0) {
+      step = x + (y >> k);
+      y -= x >> k;
+      x = step;
+      angle += cordic_angle[k];
+    } else {
+      step = x - (y >> k);
+      y += x >> k;
+      x = step;
+      angle -= cordic_angle[k];
+    }
+  }
+  return angle;
+}
+
+/* ============================================================================
+ * Capture ring
+ * ============================================================================ */
+
+/* Releases the ring up to first (or up to the write index if the samples
+ * have not arrived yet), then waits until count samples from first are
+ * held. Returns the write index seen last. */
+uint32_t wl_ring_wait(uint32_t chan, uint32_t first, uint32_t count, uint32_t event)
+{
+  uint32_t wr = AK_CAP_WRIDX(chan) & 0xFFFFu;
+  uint32_t release = ((int16_t)(first - wr) <= 0) ? first : wr;
+
+  AK_CAP_REL(chan) = release & 0xFFFFu;
+  for (;;) {
+    wr = AK_CAP_WRIDX(chan) & 0xFFFFu;
+    if ((int16_t)(wr - (first + count)) >= 0) {
+      return wr;
+    }
+    AK_CAP_WMARK(chan) = (first + count - release) & 0x7FFu;
+    ak_wait(event);
+  }
+}
+
+/* ============================================================================
+ * Jobs used by both programs
+ * ============================================================================ */
+
+/* Correlation of the ring with itself at a delay. A job may not name one
+ * bank twice, so the earlier samples are first copied to copy_bank at 0. */
+void wl_dot_ring(uint32_t unit, uint32_t ring, uint32_t first, uint32_t delay, uint32_t copy_bank,
+                 uint32_t count, uint32_t shift, int32_t *re, int32_t *im)
+{
+  uint32_t result;
+
+  wl_rot_ring(ring, first, 1u, copy_bank, 0u, count, 0u, 0u, 0u);
+  ak_vwait(1u << AK_UNIT_CALU);
+  AK_SETDESC(0, wl_w0((first + delay) & 1023u, 1u, count), wl_ring(ring));
+  AK_SETDESC(1, wl_w0(0u, 0u, count), wl_lin(copy_bank, AK_DIR_READ));
+  AK_SETPARAM(0, CMAC_SHIFT(shift) | CMAC_CONJ);
+  if (unit == AK_UNIT_CMAC0) {
+    AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3);
+  } else {
+    AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 0, 3);
+  }
+  ak_vwait(1u << unit);
+  result = AK_VRES(0, 1, 1);
+  *re = (int16_t)(result & 0xFFFFu);
+  *im = (int16_t)(result >> 16);
+}
+
+/* Rotation of ring samples first, first + step, ... by the NCO into a
+ * linear area; the caller waits */
+void wl_rot_ring(uint32_t ring, uint32_t first, uint32_t step, uint32_t dst_bank, uint32_t dst_base,
+                 uint32_t count, uint32_t freq, uint32_t phase, uint32_t slot)
+{
+  AK_SETDESC(0, wl_w0(first & 1023u, step, count), wl_ring(ring));
+  AK_SETDESC(2, wl_w0(dst_base, 0u, count), wl_lin(dst_bank, AK_DIR_WRITE));
+  AK_SETPARAM(1, freq);
+  AK_SETPARAM(2, phase);
+  switch (slot) {
+    case 0: AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 0, 5); break;
+    case 1: AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5); break;
+    case 2: AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 2, 5); break;
+    default: AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 3, 5); break;
+  }
+}
+
+/* CRC over bits of a bit stream, the received CRC following them with its
+ * highest coefficient first; returns the match flag */
+uint32_t wl_crc_check(uint32_t bank, uint32_t base, uint32_t bits, uint32_t width, uint32_t poly,
+                      uint32_t init, uint32_t xorout)
+{
+  AK_SETDESC(0, wl_w0(base, 0u, (bits + width + 31u) / 32u), wl_lin(bank, AK_DIR_READ));
+  AK_SETPARAM(0, bits | (width << 16) | BIT_CRC_REFIN | BIT_CRC_REFOUT);
+  AK_SETPARAM(1, poly);
+  AK_SETPARAM(2, init);
+  AK_SETPARAM(3, xorout);
+  AK_ISSUE(AK_UNIT_BIT, BIT_CRC, 0, 1);
+  ak_vwait(1u << AK_UNIT_BIT);
+  return ((AK_VRES(0, 0, 0) >> 4) & 7u) == 0u && (AK_VRES(0, 2, 1) & 1u);
+}
+
+/* Bytes from a bank to system memory; returns the completion status */
+uint32_t wl_dma_out(uint32_t bank, uint32_t base, uint32_t bytes, uint32_t address)
+{
+  AK_SETDESC(0, wl_w0(base, 0u, (bytes + 3u) / 4u), wl_lin(bank, AK_DIR_READ));
+  AK_SETPARAM(0, address);
+  AK_ISSUE(AK_UNIT_DMA, DMA_MOVE, 2, 1);
+  ak_vwait(1u << AK_UNIT_DMA);
+  return (AK_VRES(2, 0, 1) >> 4) & 7u;
+}
+
+/* ============================================================================
+ * Magnitude and logarithm
+ * ============================================================================ */
+
+uint32_t wl_magnitude(int32_t re, int32_t im)
+{
+  uint32_t a = (uint32_t)(re < 0 ? -re : re);
+  uint32_t b = (uint32_t)(im < 0 ? -im : im);
+  uint32_t large = a > b ? a : b;
+  uint32_t small = a > b ? b : a;
+
+  /* max + 3/8 min, within 7 % */
+  return large + ((3u * small) >> 3);
+}
+
+uint32_t wl_log2(uint32_t value)
+{
+  uint32_t bits = 0;
+
+  if (value >= 1u << 16) { value >>= 16; bits += 16u; }
+  if (value >= 1u << 8)  { value >>= 8;  bits += 8u; }
+  if (value >= 1u << 4)  { value >>= 4;  bits += 4u; }
+  if (value >= 1u << 2)  { value >>= 2;  bits += 2u; }
+  if (value >= 1u << 1)  { bits += 1u; }
+  return bits;
+}
+
+/* ============================================================================
+ * Packet records
+ * ============================================================================ */
+
+void wl_record(uint32_t stream, uint32_t index, uint32_t trig, uint32_t stage, uint32_t rate,
+               uint32_t length, uint32_t crc_ok, uint32_t start)
+{
+  volatile uint32_t *record = (volatile uint32_t *)(uintptr_t)(WL_RECORDS(stream) + 16u * (index % WL_RECORD_MAX));
+  uint32_t now;
+
+  __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(now)); /* cycle CSR 0xC00 */
+  record[0] = trig;
+  record[1] = stage | (rate << 8) | (crc_ok << 16);
+  record[2] = length;
+  record[3] = now - start;
+}

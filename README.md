@@ -28,21 +28,25 @@ reconnecting a crossbar, never by copying, and every bank has one owner.
 
 ## Features
 
-The following table lists the units and which of them are built. Only built
-units are in `rtl/ak_top.f`.
+The following table lists the units. Every unit is built and runs at the top
+level, and every one is in `rtl/ak_top.f`.
 
 | Unit | Function | Built |
 |---|---|---|
 | ak_ctl | RV32IMC five-stage controller, eight contexts, two-level zero-overhead loops, 16 KB ITCM, 8 KB DTCM, vector issue | yes |
-| ak_sched | Eight contexts, 32 task groups, EDF pick, events, timers, abort, deadline watchdog | yes |
+| ak_sched | Eight contexts, 32 task groups, EDF pick, events, timers, abort of a set of groups in one sequence, deadline watchdog | yes |
 | ak_mem | 16 banks with sub-bank skew, address generators, ownership and tickets, crossbar | yes |
-| ak_cmac (x2) | Radix-4 FFT, dot product, correlation, complex vector multiply, matrix-vector | one instance (CMAC0) |
-| ak_calu | Complex add and subtract, magnitude, max search, NCO rotation, CORDIC, soft demapper | no |
+| ak_cmac (x2) | Radix-4 FFT, dot product, correlation, complex vector multiply, matrix-vector | yes (CMAC0 and CMAC1) |
+| ak_calu | Complex add, subtract, copy, squared magnitude, max search with index, NCO rotation, CORDIC, soft demapper (BPSK to 256-QAM, 6-bit LLRs) | yes |
 | ak_dfe | Five sample ports, two capture channels with detector, AGC and noise floor | yes |
-| ak_vit | K=7 64-state soft Viterbi decoder | no |
-| ak_bit | Deinterleaver, descrambler, CRC, bit packing | no |
-| ak_dma | 128-bit AXI4 manager with per-context descriptor queues | no (AXI outputs held idle) |
+| ak_vit | K=7 64-state soft Viterbi decoder, programmable generators and puncturing, modulo metrics, sliding traceback, chained blocks | yes |
+| ak_bit | Deinterleaver, descrambler with seed recovery, CRC, bit packing | yes |
+| ak_dma | 128-bit AXI4 manager with per-context descriptor queues | yes |
 | ak_cfg | APB4 registers, interrupts, run control, per-task counters | yes |
+
+A job whose configuration a unit refuses completes at once with status 4
+and never holds the unit. Open items, failing tests and missed targets are
+listed in `dv/tests/known_issues.txt`.
 
 ## Build and test
 
@@ -55,11 +59,18 @@ make lint test elab
 `make lint` runs Verilator and slang on the whole design and on each unit,
 `make test` runs every test list in parallel and prints `N passed, N failed`,
 and `make elab` has synthesis read the whole design and refuse latches,
-combinational loops and undriven or multiply driven nets. Outside CI,
-`make model` runs the protocol models, `make formal` the proofs,
-`make sqnr` the FFT SQNR sweep, `make mutants` the mutant table and
-`make synth` the synthesis of the whole design. `.ci/run` installs what the
-checks need and runs the three CI targets.
+combinational loops and undriven or multiply driven nets. `.ci/run` installs
+what the checks need and runs the three CI targets.
+
+Outside CI, `make model` runs the protocol models, `make formal` the proofs,
+`make sqnr` the FFT SQNR sweep, `make mutants` the mutant table, `make synth`
+the synthesis of the whole design and `make timing` its path report.
+`make vit-ber` runs the Viterbi bit-error-rate sweep, `make calu-bounds` the
+ALU cluster's error bounds, and `make vit-synth`, `make calu-synth`,
+`make synth-bit` and `make dma-synth` synthesize one unit alone.
+`make workload` runs the combined workload's 200 seeds on the reference model,
+and `make workload-design` runs them on the design through the testbench
+(dv/workload/README.rst).
 
 The tools, their versions and the tool that runs each step are listed in
 `tools/README.rst`.
@@ -79,19 +90,34 @@ The tools, their versions and the tool that runs each step are listed in
 ## Measured results
 
 The following table gives measured figures against the requirements'
-targets, with the make target that measured each.
+targets and the units' own stated figures, with the make target that
+measured each. Synthesis figures are the synthesis tool's estimates at the
+ASAP7 slow corner. Layout (`make pnr`) and the equivalence check have not
+been run.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
 | Yield in ID to the next context's first instruction in EX | 4 cycles | 3 cycles, both resume alignments | `make test TESTS=top_yield_latency` |
 | Yield in ID to the live crossbar connection of that context's first job | 4 cycles | 4 cycles | `make test TESTS=top_yield_latency` |
-| Abort request to every bank, unit slot and context released | 64 cycles | 12 cycles at most | `make test TESTS='top_*'` |
-| FFT SQNR, every size, full scale to 48 dB below | 60 dB | 65.0 dB worst case | `make sqnr` |
-| Combined workload, 200 seeds | 0 deadline misses | not run (accelerators not built) | |
-| Clock at the ASAP7 slow corner, whole design | 360 MHz (2.78 ns) | met by 8 ps, synthesis estimate only, no layout | `make synth` |
+| Abort request to every bank, unit slot and context released | 64 cycles | 11 cycles at most at the top level with 18 groups failing in one cycle; 48 cycles in the scheduler testbench with 26 groups in one sequence and acknowledges at their bound | `make test TESTS='top_*'`, `make test TESTS='sched_abort*'` |
+| Abort with eight DMA reads in flight | 64 cycles | 11 cycles, the other context issued 10 bursts meanwhile | `make test TESTS=top_dma_dr11_abort_eight_reads` |
+| FFT SQNR, every size, full scale to 48 dB below | 60 dB | 65.0 dB worst case (the MAC datapath is unchanged since this run) | `make sqnr` |
+| Other stream's job after a refused job on CMAC0 | on time | 39 cycles, the same as on an idle cluster | `make test TESTS='top_bad_job*'` |
+| Viterbi job of 900 bits at rate 3/4, save and restore included | 1,000 cycles | 983 cycles in the unit, 988 to 991 from issue to `vwait` at the top | `make test TESTS='vit_throughput'`, `make test TESTS='vit_top_decode*'` |
+| Viterbi bit-error rate against a floating-point decoder | within 0.5 dB (ak_vit.rst) | within it at all 12 points, rate 5/6 at 4.5 dB by 4 % | `make vit-ber` |
+| Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 282 cycles, first issue to last completion | `make test TESTS=bit_budget` |
+| DMA, 1,024 words, subordinate always ready | one 128-bit beat per cycle | 256 beats in 255 cycles each way | `make test TESTS=dma_rate_seed_amber` |
+| NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB | `make calu-bounds` |
+| Combined workload, 200 seeds | 0 deadline misses | not met: on the design 10 seeds were run and all miss OFDM deadlines, every narrowband burst delivered; on the reference model with estimated job timing 154 of 200 seeds pass | `make workload-design WL_DESIGN_SEEDS=0:10`, `make workload` |
+| OFDM cycles per symbol, unit by unit | 2,304 cycles | with the program's deadlines stretched four times: CMAC0 1,212, CMAC1 1,378, CALU 1,394, VIT 392, BIT 171, DMA 13, and 2,584 controller instructions | `make workload-design-relaxed WL_CASE=dv/tests/cases/workload/tb_ofdm_single.json` |
+| Clock, whole design | 360 MHz (2.78 ns) | met by 93 ps, 767,882 cells | `make synth` |
+| Clock, whole design aimed 278 ps (10 %) below the period | 2.78 ns with 278 ps to spare | met by 296 ps by the estimate; the netlist timing still finds endpoints under 278 ps in every unit, two of them negative (ak_cmac -153 ps, ak_dfe -138 ps) | `make synth-margin`, `make timing-margin` |
+| Clock, units alone | 2.78 ns | ak_vit met by 22 ps, ak_calu by 31 ps, ak_bit by 59 ps, ak_dma by 67 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
 
-`make synth` reports about 430,000 cells, 75,000 of them registers, with the
-64 sub-bank macros and the three ITCM and DTCM macros placed. Layout
-(`make pnr`) and the equivalence check have not been run. Failing and open
-items are listed in `dv/tests/known_issues.txt`, which `doc/verification.rst`
-includes.
+The narrowband receive chain runs end to end on the design, with its
+payload in system memory equal to the reference receiver's
+(`make workload-design-seed WL_CASE=dv/tests/cases/workload/tb_nb_single.json`).
+The OFDM chain decodes a packet bit-exactly on the design only with its
+deadlines stretched four times, because its receive program does too much
+scalar work per symbol. Failing and open items are listed in
+`dv/tests/known_issues.txt`, which `doc/verification.rst` includes.

@@ -79,8 +79,8 @@ configuration, and the unit streams data from and to its banks through the
 crossbar. Results that are not vectors (a dot product, a maximum and its
 index, a CRC verdict, a block exponent) return in the job's completion record.
 
-The state of the build is given in the README. Units that are not yet built
-are absent from the top level, and their ports are tied to idle values.
+The state of the build is given in the README. Every unit is built and
+connected at the top level.
 
 2 Block diagram
 ===============

@@ -462,14 +462,16 @@ yet.
      - ``tb_reset_mid_traffic_*``, ``cmac_reset_mid_job_*``, ``ctl_reset_mid``
    * - False detect aborted while the narrowband task holds the Viterbi
        decoder
-     - not run; the Viterbi unit is not built
+     - ``vit_false_detect_seed_*``, ``vit_top_false_detect_amber``,
+       ``vit_top_false_detect_model_amber``
    * - Packet arriving during the longest narrowband task with the capture
        ring near full
      - ``tb_dfe_narrowband_full_*`` (a correlation of 1,008 lags on CMAC0
        as the narrowband task, 1,000 samples of history in the ring at each
-       trigger); the combined workload is not run
+       trigger); the combined workload on the design is in the known issues
    * - All-maximum soft inputs across path-metric renormalization
-     - not run; the Viterbi unit is not built
+     - ``vit_wrap_seed_amber`` (metrics wrap several times and are never
+       renormalized)
 
 5 Mutants
 =========

@@ -10,10 +10,10 @@ ak_top Top Level
 ========
 
 ak_top connects the controller, the scheduler, the configuration block, the
-data memory with its crossbar, one MAC cluster and the front end. Every port
-of a unit is connected by name to one signal of the top level. The top level
-holds no logic of its own apart from the ties of the units that are not
-built.
+data memory with its crossbar, the two MAC clusters, the ALU cluster, the
+Viterbi decoder, the bit accelerator, the DMA unit and the front end. Every
+port of a unit is connected by name to one signal of the top level. The top
+level holds no logic of its own.
 
 The block diagram below shows the main paths.
 
@@ -40,12 +40,11 @@ The block diagram below shows the main paths.
              |  ak_mem: 16 banks, address generators, tickets, |
              |  ownership, crossbar                            |
              +-------------------------------------------------+
-                      | streams A, B, D
-                      v
-                 +---------+       CMAC1, CALU, VIT, BIT, DMA
-                 | ak_cmac |       not built, ports tied
-                 | CMAC0   |
-                 +---------+
+               | streams (16 ports)
+               v
+       +-------+-------+-------+-------+-------+--------+
+       | CMAC0 | CMAC1 | CALU  |  VIT  |  BIT  |  DMA   |---> AXI4
+       +-------+-------+-------+-------+-------+--------+
 
 2 Instances
 ===========
@@ -60,7 +59,7 @@ The instances are listed below.
      - Parameters
    * - ``u_ctl``
      - ak_ctl
-     - ``UNITS_BUILT``, a local parameter of ak_top naming CMAC0 only
+     - ``UNITS_BUILT``, a local parameter of ak_top naming every unit
    * - ``u_sched``
      - ak_sched
      -
@@ -73,6 +72,21 @@ The instances are listed below.
    * - ``u_cmac0``
      - ak_cmac
      - ``UNIT = UNIT_CMAC0``
+   * - ``u_cmac1``
+     - ak_cmac
+     - ``UNIT = UNIT_CMAC1``
+   * - ``u_calu``
+     - ak_calu
+     -
+   * - ``u_vit``
+     - ak_vit
+     -
+   * - ``u_bit``
+     - ak_bit
+     -
+   * - ``u_dma``
+     - ak_dma
+     -
    * - ``u_dfe``
      - ak_dfe
      -
@@ -101,18 +115,18 @@ per unit, port or channel is indexed in the order of the shared package.
    * - ``kill``
      - ``kill_t``
      - ak_sched
-     - ak_ctl, ak_mem, ak_cmac, ak_dfe
+     - ak_ctl, ak_mem, every unit, ak_dfe
    * - ``kill_ack``
      - ``[7]``
-     - ak_cmac (bit 0), absent units (bits 1 to 5), ak_mem (bit 6)
+     - the units in unit order (bits 0 to 5), ak_mem (bit 6)
      - ak_sched
    * - ``job_valid``, ``job``
      - ``[6]``, ``job_t``
      - ak_ctl
-     - ak_mem, ak_cmac (bit 0)
+     - ak_mem, the unit of each bit
    * - ``job_ready``, ``unit_idle``
      - ``[6]``, ``[6]``
-     - ak_cmac (bit 0), absent units
+     - the units
      - ak_ctl, ak_mem (``job_ready`` only)
    * - ``unit_cpl_valid``, ``unit_cpl``, ``unit_cpl_ready``
      - ``[6]``, ``cpl_t [6]``, ``[6]``
@@ -129,14 +143,14 @@ per unit, port or channel is indexed in the order of the shared package.
    * - ``bank_stat``
      - ``bank_stat_t [16]``
      - ak_mem
-     - ak_ctl, ak_cmac, ak_dfe
+     - ak_ctl, the units, ak_dfe
    * - ``mem_ev``
      - ``ev_post_t [16]``
      - ak_mem
      - ak_sched
    * - ``strm_req``, ``strm_rsp``, ``strm_ctl``
      - ``[16]`` each
-     - ak_cmac (ports 0 to 2), absent units
+     - the units, each on its own ports in ``port_e`` order
      - ak_mem, and back
    * - ``ctl_scalar_req``, ``ctl_scalar_rsp``
      - ``scalar_req_t``, ``scalar_rsp_t``
@@ -198,63 +212,37 @@ per unit, port or channel is indexed in the order of the shared package.
 The top-level ports go straight to one unit each. The sample ports and gain
 words belong to ak_dfe, APB4 and ``o_irq`` to ak_cfg.
 
-4 Absent units
-==============
+4 DMA connections
+=================
 
-CMAC1, CALU, VIT, BIT and DMA are not built. Their connections are tied as
-listed below, so the rest of the design sees units that never accept work.
-The controller is built with ``UNITS_BUILT`` naming CMAC0 only, so a job
-issued to an absent unit is an illegal instruction there.
+The AXI4 ports go straight to ak_dma. Besides its job, stream and kill
+connections, ak_dma drives the signals listed below.
 
-.. list-table:: Ties of absent units
+.. list-table:: DMA connections
    :header-rows: 1
 
-   * - Connection
-     - Value
-   * - ``job_ready[u]``, ``unit_idle[u]``
-     - 0
-   * - ``unit_cpl_valid[u]``, ``unit_cpl[u]``
-     - 0
-   * - ``kill_ack[u]``
-     - ``kill.valid``, so every kill is acknowledged at once
-   * - ``strm_req[p]``, ``strm_ctl[p]`` for ports 3 to 15
-     - 0 (no read ready, no write, no load or drop)
-   * - ak_sched ``i_abort_dma``
-     - 0
-   * - ak_mem ``i_dma_wr_bank``
-     - 0
-   * - ak_cfg ``i_dma_idle``
-     - 1
-
-The AXI4 outputs hold their idle values: every valid low, ``o_axi_bready``
-and ``o_axi_rready`` high, every other output zero. The AXI4 inputs are not
-read.
+   * - Signal
+     - To
+     - Use
+   * - ``dma_wr_bank``
+     - ak_mem ``i_dma_wr_bank``
+     - Bank of the beat offered on the DMA to-bank port
+   * - ``dma_abort``
+     - ak_sched ``i_abort_dma``
+     - Abort request of an error response, with the epoch of its transfer
+   * - ``dma_idle``
+     - ak_cfg ``i_dma_idle``
+     - No AXI transfer outstanding (``STATUS.DMA_IDLE``)
+   * - ``dma_stop``
+     - ak_dma ``i_stop``, from ak_cfg
+     - ``CTRL.DMA_STOP``, no new burst is started
 
 5 Unused signals
 ================
 
-Some outputs have no load until the absent units are built. They are gathered
-into two sink signals whose names start with ``unused_``, which Verilator
-does not report as unused. Synthesis removes them. The signals are listed
-below with their reasons.
-
-.. list-table:: Unused signals
-   :header-rows: 1
-
-   * - Signal
-     - Reason
-   * - ``unit_cpl_ready[5:1]``
-     - Completion ready of absent units
-   * - ``strm_rsp[15:3]``
-     - Stream responses to absent units
-   * - ``dma_stop``
-     - DMA stop control, DMA not built
-   * - ``chan_home``
-     - ak_dfe reads the ring owners from ``bank_stat`` instead
-   * - ``retire_trace``, ``cpl_trace``, ``abort_trace``
-     - Read by testbenches only
-   * - every ``i_axi_*`` input
-     - DMA not built
+The three trace signals have no load in the design. They are gathered into
+the sink signal ``unused_trace``, which Verilator does not report as unused,
+and synthesis removes them.
 
 6 File list
 ===========

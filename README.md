@@ -101,7 +101,7 @@ been run.
 | Yield in ID to the live crossbar connection of that context's first job | 4 cycles | 4 cycles | `make test TESTS=top_yield_latency` |
 | Abort request to every bank, unit slot and context released | 64 cycles | 11 cycles at most at the top level with 18 groups failing in one cycle; 48 cycles in the scheduler testbench with 26 groups in one sequence and acknowledges at their bound | `make test TESTS='top_*'`, `make test TESTS='sched_abort*'` |
 | Abort with eight DMA reads in flight | 64 cycles | 11 cycles, the other context issued 10 bursts meanwhile | `make test TESTS=top_dma_dr11_abort_eight_reads` |
-| FFT SQNR, every size, full scale to 48 dB below | 60 dB | 65.0 dB worst case (the MAC datapath is unchanged since this run) | `make sqnr` |
+| FFT SQNR, every size, full scale to 48 dB below | 60 dB | 65.0 dB worst case | `make sqnr` |
 | Other stream's job after a refused job on CMAC0 | on time | 39 cycles, the same as on an idle cluster | `make test TESTS='top_bad_job*'` |
 | Viterbi job of 900 bits at rate 3/4, save and restore included | 1,000 cycles | 983 cycles in the unit, 988 to 991 from issue to `vwait` at the top | `make test TESTS='vit_throughput'`, `make test TESTS='vit_top_decode*'` |
 | Viterbi bit-error rate against a floating-point decoder | within 0.5 dB (ak_vit.rst) | within it at all 12 points, rate 5/6 at 4.5 dB by 4 % | `make vit-ber` |

@@ -507,7 +507,7 @@ class Model {
   bool     last_stop_   = false;
   uint32_t irq_status_  = 0;
   uint32_t irq_enable_  = 0;
-  uint32_t units_built_ = 0x1f;
+  uint32_t units_built_ = 0x3f;
   std::array<bool, kContexts>   div_pending_{};
   std::array<Retire, kContexts> div_record_{};
   int      check_pick_  = 1;

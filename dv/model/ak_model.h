@@ -46,6 +46,12 @@ constexpr uint32_t kFaultSettle = 16;
 // before it is reported
 constexpr uint32_t kCtrlLag = 6;
 
+// A HALT that the model applies at once to a READY or WAITING context may
+// meet a context the design has already picked; its records of this many
+// cycles after the HALT are taken as a running context's, with the halt
+// pending
+constexpr uint32_t kHaltPicked = 12;
+
 constexpr uint32_t kItcmBase  = 0x00000;
 constexpr uint32_t kItcmBytes = 0x04000;
 constexpr uint32_t kDtcmBase  = 0x10000;
@@ -491,6 +497,8 @@ class Model {
   std::array<uint32_t, 4>         timer_due_{};
   std::vector<std::array<uint32_t, 3>> timer_posts_;
   std::array<uint32_t, 4>         bp_ctrl_{};
+  std::array<uint32_t, kContexts> halted_at_{};
+  uint32_t                        halted_idle_ = 0;
   uint32_t                        dma_stop_     = 0;
   uint32_t                        halt_pending_ = 0;
   uint32_t                        step_pending_ = 0;

@@ -261,6 +261,8 @@ void Model::cfg_write(uint32_t offset, uint32_t value) {
           if (c.state == kReady || c.state == kWaiting) {
             c.state = kHalted;
             irq_status_ |= kIrqDebug;
+            halted_at_[n] = now_;
+            halted_idle_ |= 1u << n;
           }
           else if (c.state == kRunning) halt_pending_ |= 1u << n;
         }

@@ -37,6 +37,7 @@ void Model::reset() {
   ticket_next_.fill(0);
   expected_aborts_.clear();
   deferred_.clear();
+  halted_idle_ = 0;
   running_ = -1;
   resumed_ = 0;
   parked_ = 0;
@@ -229,7 +230,11 @@ int Model::retire(int ctx, const Retire &seen) {
       if (ctx_[running_].state == kRunning) make_ready(running_);
     }
     if (c.state == kIdle) mismatch("context " + std::to_string(ctx) + " retired while IDLE");
-    if (c.state == kHalted) defer(ctx, Deferred::kRun, "context " + std::to_string(ctx) + " retired while HALTED");
+    if (c.state == kHalted && (halted_idle_ >> ctx & 1) && now_ - halted_at_[ctx] <= kHaltPicked) {
+      halt_pending_ |= 1u << ctx;
+    } else if (c.state == kHalted) {
+      defer(ctx, Deferred::kRun, "context " + std::to_string(ctx) + " retired while HALTED");
+    }
     running_ = ctx;
   } else if (last_yield_ && check_pick_) {
     // the yielding context kept the controller, so no READY context that
@@ -254,6 +259,7 @@ int Model::retire(int ctx, const Retire &seen) {
     mismatch("context " + std::to_string(ctx) + " retired pc " + hex32(c.pc) + " at an enabled breakpoint");
   }
   resumed_ &= ~(1u << ctx);
+  halted_idle_ &= ~(1u << ctx);
   c.state = kRunning;
   c.retired_at = now_;
   last_yield_ = false;
@@ -294,6 +300,7 @@ int Model::retire(int ctx, const Retire &seen) {
     step_pending_ &= ~(1u << ctx);
     c.state = kHalted;
     irq_status_ |= kIrqDebug;
+    running_ = -1;
   }
   return error_.empty() ? 0 : 1;
 }

@@ -271,9 +271,10 @@ void test_retire_checks() {
   t.place(0, 0, 0x100, {addi(a0, zero, 1), addi(a0, zero, 2), addi(a0, zero, 3)});
   t.place(1, 1, 0x200, {addi(a1, zero, 1), addi(a1, zero, 2), addi(a1, zero, 3), addi(a1, zero, 4)});
   t.model.apb_write(0x20100, 2, 0xf);      // context 0 halted before it runs
+  t.model.set_time(ak::kHaltPicked + 1);
   check(t.retire_next(1) == 0, "step: context 1 runs");
   check(t.retire_next(0) == 0, "step: the stepped record comes before the STEP write");
-  t.model.set_time(2);
+  t.model.set_time(ak::kHaltPicked + 3);
   check(t.retire_next(1) == 0, "step: context 1 runs again");
   t.model.apb_write(0x20100, 8, 0xf);
   check(t.model.context(0).state == ak::kHalted, "step: the late STEP leaves context 0 HALTED after one record");
@@ -286,6 +287,19 @@ void test_retire_checks() {
   check(h.retire_next(1) == 0, "halt: context 1 retires after context 0 left with no reason seen yet");
   h.model.apb_write(0x20100, 2, 0xf);
   check(h.model.context(0).state == ak::kHalted, "halt: the late HALT explains the leave");
+
+  // a HALT of a context the model holds READY, whose records follow because
+  // the design had already picked it
+  Bench r;
+  r.place(0, 0, 0x100, {addi(a0, zero, 1), addi(a0, zero, 2), wait(zero, zero)});
+  r.place(1, 1, 0x200, {addi(a1, zero, 1), addi(a1, zero, 2)});
+  r.model.apb_write(0x20100, 2, 0xf);
+  check(r.retire_next(0) == 0 && r.retire_next(0) == 0, "halt of a picked context: its records run on");
+  r.model.set_time(4);
+  check(r.retire_next(1) == 0, "halt of a picked context: it leaves at its wait");
+  check(r.model.context(0).state == ak::kHalted, "halt of a picked context: HALTED when it leaves");
+  r.model.set_time(30);
+  check(r.retire_next(1) == 0, "halt of a picked context: nothing held to report: " + r.model.error());
   h.model.set_time(20);
   check(h.retire_next(1) == 0, "halt: nothing is left to report: " + h.model.error());
 

@@ -536,7 +536,7 @@ module ak_fv_mem
           p_shadow_target : assert (mine.kind == SK_JOB || theirs.target == GROUP_W'(mine.target));
           p_shadow_port :
           assert (mine.kind != SK_JOB ||
-                  (theirs.has_port == mine.has_port &&
+                  (theirs.has_port == mine.has_port && (mine.has_port || !mine.started) &&
                    (!mine.has_port || theirs.port == port_number(mine.port))));
           p_shadow_marks :
           assert (theirs.void_tk == mine.void_tk && theirs.to_home == mine.to_home &&
@@ -666,7 +666,7 @@ module ak_fv_mem
       assert property (TICKET_W'(t) < used[b] |->
                        2'(theirs.kind) == 2'(mine.kind) && theirs.group == GROUP_W'(mine.group) &&
                        (mine.kind == SK_JOB || theirs.target == GROUP_W'(mine.target)) &&
-                       (mine.kind != SK_JOB || (theirs.has_port == mine.has_port &&
+                       (mine.kind != SK_JOB || (theirs.has_port == mine.has_port && (mine.has_port || !mine.started) &&
                         (!mine.has_port || theirs.port == port_number(mine.port)))) &&
                        theirs.void_tk == mine.void_tk && theirs.to_home == mine.to_home &&
                        theirs.started == mine.started);

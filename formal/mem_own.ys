@@ -5,7 +5,10 @@
 read_slang -D FORMAL -D SYNTHESIS --blackboxed-module ak_mem_bank --blackboxed-module ak_mem_xbar --top ak_fv_mem -f rtl/mem/ak_mem.f formal/ak_fv_mem.sv
 hierarchy -top ak_fv_mem
 cutpoint -blackbox
-prep -top ak_fv_mem
+
+# proc only, because prep takes minutes on the unrolled bank loops and the
+# proof tool prepares the netlist again anyway
+proc
 flatten
 opt_clean
 write_rtlil build/formal/mem_own.il

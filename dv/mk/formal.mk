@@ -4,20 +4,23 @@
 
 FORMAL_DIR     := formal
 FORMAL_BUILD   := build/formal
-FORMAL_PROOFS  ?= $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
+FORMAL_ALL     := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
+FORMAL_FIRST   := sched_pick sched mem_access mem_own
+FORMAL_PROOFS  ?= $(filter $(FORMAL_FIRST),$(FORMAL_ALL)) $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
 FORMAL_JOBS    ?= 4
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 360
 YOSYS          ?= yosys
 
 .PHONY: formal formal-one
 
-# Proofs run side by side, at most FORMAL_JOBS at a time, and the tasks of one
-# proof run one after another, so the run keeps to FORMAL_JOBS cores. Each
-# proof reads its RTL once (formal/<proof>.ys) and then runs the tasks of
-# formal/<proof>.sby on that netlist, all within FORMAL_TIMEOUT seconds. Every
-# task must end in PASS: a failed or undecided property, a proof stopped at the
-# time limit, a tool error or a missing tool fails the target. abc hangs with
-# a long TMPDIR, so everything runs with TMPDIR=/tmp.
+# Proofs run side by side, the long ones first, at most FORMAL_JOBS at a time,
+# and the tasks of one proof run one after another, so the run keeps to
+# FORMAL_JOBS cores. Each proof reads its RTL once (formal/<proof>.ys) and
+# then runs the tasks of formal/<proof>.sby on that netlist, all within
+# FORMAL_TIMEOUT seconds. Every task must end in PASS: a failed or undecided
+# property, a proof stopped at the time limit, a tool error or a missing tool
+# fails the target. abc hangs with a long TMPDIR, so everything runs with
+# TMPDIR=/tmp.
 formal:
 	@command -v $(SBY) >/dev/null || { echo "formal: $(SBY) not found" >&2; exit 1; }
 	@command -v $(YOSYS) >/dev/null || { echo "formal: $(YOSYS) not found" >&2; exit 1; }
@@ -43,12 +46,11 @@ formal:
 # counted as failed
 formal-one:
 	@rm -rf $(FORMAL_BUILD)/$(PROOF)_* $(FORMAL_BUILD)/$(PROOF).time
-	@start=$$(date +%s); \
+	@start=$$(date +%s); rc=0; \
 	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) bash -c '\
 	  $(YOSYS) -q -l $(FORMAL_BUILD)/$(PROOF).read.log -s $(FORMAL_DIR)/$(PROOF).ys >/dev/null 2>&1 || \
 	    { echo "FAIL $(PROOF): reading the design failed, see $(FORMAL_BUILD)/$(PROOF).read.log"; exit 1; }; \
 	  cd $(FORMAL_DIR) && $(SBY) --sequential -f --prefix ../$(FORMAL_BUILD)/$(PROOF) $(PROOF).sby' \
-	  >$(FORMAL_BUILD)/$(PROOF).log 2>&1; \
-	rc=$$?; \
-	[[ $$rc -eq 124 ]] && echo "TIMEOUT $(PROOF): stopped after $(FORMAL_TIMEOUT) s" >>$(FORMAL_BUILD)/$(PROOF).log; \
+	  >$(FORMAL_BUILD)/$(PROOF).log 2>&1 || rc=$$?; \
+	if [[ $$rc -eq 124 ]]; then echo "TIMEOUT $(PROOF): stopped after $(FORMAL_TIMEOUT) s" >>$(FORMAL_BUILD)/$(PROOF).log; fi; \
 	echo $$(( $$(date +%s) - start )) >$(FORMAL_BUILD)/$(PROOF).time

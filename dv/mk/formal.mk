@@ -11,7 +11,7 @@ FORMAL_JOBS    ?= 4
 FORMAL_TIMEOUT ?= 360
 YOSYS          ?= yosys
 
-.PHONY: formal formal-one
+.PHONY: formal formal-one formal-summary
 
 # Proofs run side by side, the long ones first, at most FORMAL_JOBS at a time,
 # and the tasks of one proof run one after another, so the run keeps to
@@ -28,12 +28,19 @@ formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} \
 	  $(MAKE) --no-print-directory formal-one PROOF={} || true
+	@$(MAKE) --no-print-directory formal-summary
+
+# Status of every task of the last run
+formal-summary:
 	@failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  echo "$$proof: $$(cat $(FORMAL_BUILD)/$$proof.time 2>/dev/null || echo '?') s"; \
 	  tasks=$$(sed -n '/^\[tasks\]/,/^\[/p' $(FORMAL_DIR)/$$proof.sby | grep -v '^\[' | grep -v '^ *$$'); \
 	  for task in $$tasks; do \
-	    status=$$(cat $(FORMAL_BUILD)/$${proof}_$$task/status 2>/dev/null | cut -d' ' -f1); \
+	    status=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$${proof}_$$task/status 2>/dev/null || true); \
+	    if [[ -z "$$status" ]] && grep -q '^TIMEOUT' $(FORMAL_BUILD)/$$proof.log 2>/dev/null; then \
+	      status=TIMEOUT; \
+	    fi; \
 	    [[ "$$status" == PASS ]] || { failed=1; status=$${status:-NO_STATUS}; }; \
 	    echo "  $$status $${proof}_$$task"; \
 	    grep -E '\] summary: +(failed|unreached|unknown)|\] summary: .*(returned|proved|reached)' \

@@ -1,10 +1,9 @@
 # =============================================================================
-# sched.sby : parked contexts and abort time, two contexts
+# sched.sby : parked contexts, two contexts
 # =============================================================================
 
 [tasks]
 parked
-abort
 
 [options]
 mode prove
@@ -14,8 +13,7 @@ abc --keep-going pdr
 
 [script]
 read_rtlil sched.il
-parked: chformal -assert -remove c:*p_pick_* c:*p_abort_bound*
-abort:  chformal -assert -remove c:*p_pick_* c:*p_parked*
+chformal -assert -remove c:*p_pick_* c:*p_abort_bound*
 
 [files]
 ../build/formal/sched.il

@@ -5,7 +5,7 @@
 FORMAL_DIR     := formal
 FORMAL_BUILD   := build/formal
 FORMAL_ALL     := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
-FORMAL_FIRST   := sched_pick sched mem_access mem_own
+FORMAL_FIRST   := sched_abort sched_pick mem_access mem_own
 FORMAL_PROOFS  ?= $(filter $(FORMAL_FIRST),$(FORMAL_ALL)) $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
 FORMAL_JOBS    ?= 4
 FORMAL_TIMEOUT ?= 360
@@ -52,7 +52,8 @@ formal-summary:
 # One proof, stopped at FORMAL_TIMEOUT seconds with its unfinished tasks
 # counted as failed
 formal-one:
-	@rm -rf $(FORMAL_BUILD)/$(PROOF)_* $(FORMAL_BUILD)/$(PROOF).time
+	@rm -rf $(FORMAL_BUILD)/$(PROOF).time $(addprefix $(FORMAL_BUILD)/$(PROOF)_,$(shell \
+	  sed -n '/^\[tasks\]/,/^\[/p' $(FORMAL_DIR)/$(PROOF).sby | grep -v '^\[' | grep -v '^ *$$'))
 	@start=$$(date +%s); rc=0; \
 	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) bash -c '\
 	  $(YOSYS) -q -l $(FORMAL_BUILD)/$(PROOF).read.log -s $(FORMAL_DIR)/$(PROOF).ys >/dev/null 2>&1 || \

@@ -53,7 +53,7 @@ The proof sizes are listed below.
      - As ``mem_own``, with ring and BANK_CTRL changes never in the cycle of
        a job or operation issue (``FV_RING_APART``)
      - As ``mem_own``
-   * - ``sched``, ``sched_pick``
+   * - ``sched``, ``sched_abort``, ``sched_pick``
      - ak_sched
      - Contexts 0 and 1, groups 0 and 1, controller leave and run records,
        software posts, re-arm, detects on one channel, controller and DMA
@@ -194,7 +194,7 @@ unit testbench.
 
 The assumptions of the scheduler proofs are listed below.
 
-.. list-table:: Assumptions of ``sched``, ``sched_pick`` and ``pick``
+.. list-table:: Assumptions of the scheduler proofs
    :header-rows: 1
 
    * - Input
@@ -247,7 +247,7 @@ cycles before. The properties are listed below.
        the other context or the other is not READY
    * - ``p_parked`` (``sched``)
      - A parked context is named by neither pick
-   * - ``p_abort_bound`` (``sched``)
+   * - ``p_abort_bound`` (``sched_abort``)
      - An accepted abort request reaches its restart step within 64 cycles
 
 Deadlines exactly 2^31 apart make ``(a - b)`` negative both ways, so the rule
@@ -317,8 +317,8 @@ cycle 55 (restart stage). The release is therefore at most
 ``p_release_bound`` (55) and ``p_abort_bound`` (64) prove the sum directly in
 the task ``abort_release``.
 
-The scheduler proof ``sched_abort`` proves the 64-cycle bound once more
-inside ak_sched, with the acknowledge bound of 20 cycles of section 3.1.
+The proof ``sched_abort`` proves the 64-cycle bound once more inside
+ak_sched, with the acknowledge bound of 20 cycles of section 3.1.
 
 5 Results
 =========
@@ -329,8 +329,8 @@ fails on any task that does not end in PASS, so a failed or undecided
 property or a proof stopped at the limit is a failure. ``make formal
 FORMAL_PROOFS=<proof>`` runs one. The results below were taken with
 ``make formal`` on the RTL of this release, on a shared machine with a load
-of 40 to 60 on 8 cores, except where a row says the proof was run alone. The run time is the wall-clock time of the proof,
-read step included.
+of 25 to 35 on 8 cores, except where a row says the proof was run alone. The
+run time is the wall-clock time of the proof, read step included.
 
 .. list-table:: Proof results
    :header-rows: 1
@@ -344,12 +344,12 @@ read step included.
      - ``p_pick_*``, ``p_run_first``
      - k-induction, depth 6
      - Proved
-     - 4 s
+     - 2 s
    * - ``abort_kill``
      - ``p_kill_*``, ``p_restart_*``, ``p_rearm_*``
      - abc pdr
      - Proved
-     - 15 s, three tasks
+     - 13 s, three tasks
    * - ``abort_queue``
      - ``p_take_idle``, ``p_owed``, ``p_queue_*``
      - abc pdr
@@ -364,29 +364,29 @@ read step included.
      - ``p_parked``
      - abc pdr
      - Proved
-     - 360 s with ``sched_abort``
-   * - ``sched_abort``
+     - 27 s
+   * - ``sched_abort_bound``
      - ``p_abort_bound`` in ak_sched
      - abc pdr
-     - Stopped at the limit, so failed. Proved when run alone, in 175 s
-     - (in ``sched``)
+     - Proved
+     - 296 s
    * - ``sched_pick_progress``
      - ``p_pick_some``, ``p_pick_ready``, ``p_pick_second``,
        ``p_pick_other``
      - abc pdr
      - Proved
-     - 359 s
+     - 293 s
    * - ``mem_access_access``
      - ``p_scalar_owner``, ``p_capture_home``
      - abc pdr
-     - Stopped at the limit while the model was prepared, so failed.
-       Proved when run alone with a 10-minute limit
-     - 360 s
+     - Proved
+     - 339 s
    * - ``mem_own_tickets``
      - ``p_ticket_*``, ``p_shadow_*``, ``p_serve_*``, ``p_op_effect``
      - abc pdr
-     - Stopped at the limit while the model was prepared, so failed.
-       Run alone for 10 minutes before ``p_shadow_*`` was added, 12 of 20
+     - Stopped at the limit 50 s into abc pdr, after about 5 minutes of
+       model preparation, with 4 assertion outputs proved, so failed. Run
+       alone for 10 minutes before ``p_shadow_*`` was added, 12 of 20
        assertion outputs proved and the rest undecided
      - 360 s for ``mem_own``
    * - ``mem_own_owners``
@@ -404,12 +404,16 @@ read step included.
    * - ``mem_apart_*``
      - As ``mem_own_tickets`` and ``mem_own_owners``
      - abc pdr
-     - Stopped at the limit with pdr unfinished, so failed
+     - Stopped at the limit, so failed. ``mem_apart_tickets`` had proved
+       92 of 100 assertion outputs, ``p_shadow_*`` among them, with 8
+       undecided. ``mem_apart_owners`` was not reached
      - 360 s
 
-``make formal`` as a whole took 12 minutes of wall-clock time on that
-machine, against the aim of about 5 minutes, while all its processes used
-2.5 minutes of processor time. The proofs of ak_mem spend most of their time
+``make formal`` as a whole took 11 minutes of wall-clock time on that
+machine, against the aim of about 5 minutes. Two ownership proofs use their
+whole limit of 6 minutes each, and ``mem_apart`` starts only when a slot is
+free. The passing proofs alone take about 5 minutes side by side, and all the
+processes of the run used 5.5 minutes of processor time. The proofs of ak_mem spend most of their time
 in preparing the model, because ak_mem_own unrolls all 16 banks in one
 process. Two other engines were tried on the ownership netlist and left out
 of ``make formal``. abc pdr with all properties in one task proved 20 and

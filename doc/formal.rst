@@ -412,16 +412,18 @@ run time is the wall-clock time of the proof, read step included.
 ``make formal`` as a whole took 11 minutes of wall-clock time on that
 machine, against the aim of about 5 minutes. Two ownership proofs use their
 whole limit of 6 minutes each, and ``mem_apart`` starts only when a slot is
-free. The passing proofs alone take about 5 minutes side by side, and all the
-processes of the run used 5.5 minutes of processor time. The proofs of ak_mem spend most of their time
-in preparing the model, because ak_mem_own unrolls all 16 banks in one
-process. Two other engines were tried on the ownership netlist and left out
-of ``make formal``. abc pdr with all properties in one task proved 20 and
-left 128 undecided after 150 seconds. k-induction to depth 3 passed the base
-case, and its step failed on ``p_quiet_final`` and ``p_serve_order`` from
-states that the harness does not yet rule out. Closing the step needs
-invariants that tie the final owner and the serving count to the shadow
-tickets.
+free. The passing proofs alone take about 6 minutes side by side, and all the
+processes of the run used 5.5 minutes of processor time. The proofs of ak_mem
+spend most of their time in preparing the model, because ak_mem_own unrolls
+all 16 banks in one process.
+
+Two other runs were made on the ownership netlist and left out of
+``make formal``. abc pdr with all properties in one task proved 20 assertion
+outputs and left 128 undecided after 150 seconds. k-induction to depth 3
+passed the base case, and its step failed on ``p_quiet_final`` and
+``p_serve_order`` from states that the harness does not yet rule out. Closing
+the step needs invariants that tie the final owner and the serving count to
+the shadow tickets.
 
 6 Simulation repeats
 ====================

@@ -56,7 +56,9 @@ The following table lists the make targets that run checks.
        variants
      - no
    * - ``make formal``
-     - The proofs of ``doc/formal.rst``
+     - The proofs of ``doc/formal.rst``. The abort, pick, scheduler and
+       memory-access proofs pass, and the ownership and ticket proofs of
+       ak_mem fail (known issues)
      - no
    * - ``make sqnr``
      - FFT SQNR at every size and scaling point
@@ -157,6 +159,13 @@ them. Unit documents describe the individual tests.
    * - Formal repeats
      - ``formal.list``
      - The proof properties as concurrent assertions in random simulation
+
+The reference model runs every unit's jobs bit-exact from the unit
+documents. Each accelerator model is also checked against a separate NumPy
+implementation (a floating-point Viterbi decoder for the bit-error rate,
+catalogue and bitwise CRCs, a register LFSR, a floating-point max-log
+demapper within its bound) and against the model that its unit testbench
+uses (``model_*_cross_*``).
 
 3.2 Targets
 -----------

@@ -86,6 +86,9 @@ The tools, their versions and the tool that runs each step are listed in
 | `doc/formal.rst` | Formal proofs |
 | `doc/verification.rst` | Test plan, cover points and known issues |
 | `doc/design_review.rst` | Design review findings and their tests |
+| `dv/model/README.rst` | Reference model, its job entry points and its tests |
+| `dv/tb/README.rst` | Class-based top-level testbench |
+| `dv/workload/README.rst` | Framings, reference receivers, receive programs and workload runs |
 
 ## Measured results
 

@@ -783,6 +783,34 @@ groups that fail at once. A sequence aborts its set G as follows:
   ABORT interrupt status bit is set,
 * finally any capture channel whose packet group is in G is re-armed.
 
+The first cycle of the sequence, t0, is the cycle in which the kill is
+raised and ``abort_trace.first_valid`` is high. The controller squashes the
+instructions of G as follows, and the model and testbenches rely on exactly
+this rule.
+
+* In t0 every instruction of a context of G in IF, ID and EX is squashed. A
+  bank or register window access of G in MEM whose request has not been
+  accepted by ak_mem or ak_cfg before t0 is squashed as well, because the
+  controller withdraws the request in t0, so the access has no effect.
+* Every other instruction of G in MEM, a bank or register window access
+  accepted before t0 included, and every instruction in WB completes and
+  retires. No instruction younger than these retires.
+* A bank access accepted before t0 makes its bank cycle by t0 + 1 and is
+  checked against the owner at that time. A bank of G shows another owner in
+  the bank status no earlier than t0 + 3, when its return to home is served,
+  so such an access always sees the group as owner. A fault or retry answered
+  to an accepted access in t0 or later is dropped with its instruction (no
+  fault record, no event, no abort request).
+* The retire records of these instructions appear from t0 + 1 on, and all of
+  them before ``abort_trace.restart_valid``, because the restart waits until
+  MEM holds no bank or register window access of G. A record of a context of
+  G between t0 + 1 and the restart therefore belongs to an instruction older
+  than the squash point, and its bank access was served under the ownership
+  before the abort.
+* The final owner of a bank of G (``owner_final``) becomes its home in
+  t0 + 2. An ownership check in EX (``issue``, ``claim``, ``give``,
+  ``release``) of another group in t0 or t0 + 1 still sees G.
+
 Every unit acknowledges the kill within a bound stated in its document, and
 the sequence waits for every acknowledge without a time-out. A unit's bound,
 counted from the first kill cycle and including the drops of a stopped job,

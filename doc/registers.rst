@@ -308,6 +308,27 @@ offsets 0x340 to 0x3FF are unmapped. The breakpoints are exported to the
 controller, which halts a context whose PC matches an enabled breakpoint
 before that instruction executes.
 
+The controller compares each enabled breakpoint with the address of each
+instruction as it is fetched, and the result travels with the instruction
+into the decode stage. With ``CTX_MATCH`` clear every context matches, and
+with it set only context ``CTX`` does. The timing is the same
+in both cases, and a context that does not match runs through the address
+as if the breakpoint were disabled. The matching instruction does not
+execute. Its context leaves the controller HALTED in the first cycle in
+which the instruction could leave decode, after the context's older
+instructions have completed (a load or store that can still retry or fault
+is waited for). The saved PC is that of the matching instruction and the
+DEBUG interrupt status bit is set.
+
+Every halt sets a skip flag of the context, which is cleared when its next
+instruction leaves decode and by an abort restart. While the flag is set no
+breakpoint halts the context, so after ``RESUME`` or ``STEP`` the instruction
+at the breakpoint executes once and the context halts again only the next
+time it reaches that address. The same holds after a halt request or a step
+that stopped the context at an enabled breakpoint address. A breakpoint
+written while the matching instruction has already been fetched takes effect
+the next time that address is fetched.
+
 .. list-table:: Breakpoint registers
    :header-rows: 1
 

@@ -27,7 +27,14 @@ The controller contains the following blocks.
      - Contents
    * - Pipeline
      - ``ak_ctl.sv``
-     - Fetch, hazards, stage registers, WB, scheduler outputs, trace
+     - Connection of the blocks, stall and squash, kill of jobs in EX
+   * - Fetch and decode stage
+     - ``ak_ctl_fetch.sv``
+     - Running context, fetch address and redirect, ID register, loop back
+       edge, data and late-event hazards, breakpoints, halt and step
+   * - Stage registers
+     - ``ak_ctl_stages.sv``
+     - EX, MEM and WB registers, retire trace, kill acknowledge
    * - Execute
      - ``ak_ctl_ex.sv``
      - Forwarding, ALU, branches, addresses, EX checks, CSRs, results,
@@ -35,11 +42,12 @@ The controller contains the following blocks.
    * - Memory stage
      - ``ak_ctl_mem.sv``
      - DTCM port, sub-word store merge, load alignment, product sum, bank
-       and register window requests
+       and register window requests, MEM wait, events and squash
    * - Leave and switch
      - ``ak_ctl_leave.sv``
      - Which context leaves in a cycle and why, the next context from the
-       scheduler's choices, the fault of the cycle
+       scheduler's choices, the fault of the cycle, messages and abort
+       requests to the scheduler
    * - Issue
      - ``ak_ctl_issue.sv``
      - Job and ownership checks, job and ownership messages, fast start
@@ -56,7 +64,7 @@ The controller contains the following blocks.
        through, one write port, restart load
    * - Divider
      - ``ak_ctl_div.sv``
-     - Radix-2 restoring divider tagged with its context
+     - Radix-2 restoring divider tagged with its context, reservation
    * - Memories
      - ``ak_ctl_tcm.sv``
      - ITCM as even and odd word RAMs, DTCM, debug word port
@@ -104,6 +112,11 @@ The ports are listed below. Types are those of ``ak_pkg``.
      - ``kill_t``
      - Group being aborted. No job or ownership operation of that group
        leaves EX while it is valid.
+   * - ``o_kill_ack``
+     - out
+     - logic
+     - Registered. No bank or register window access of a killed group is
+       left in MEM (section 5.4)
    * - ``i_cpl_valid``, ``i_cpl``
      - in
      - ``cpl_t``
@@ -402,9 +415,23 @@ fault always belongs to the running context.
 5.4 Abort
 ---------
 
-``park[c]`` squashes the context's instructions in IF, ID and EX in the cycle
-it is seen and stops its fetch. Instructions of the context already in MEM
-and WB complete. The divider drops a divide of a parked context.
+``park[c]`` is raised with the kill in the first cycle of an abort sequence
+(interface specification, section 8). It squashes the context's instructions
+in IF, ID and EX in the cycle it is seen and stops its fetch. A bank or
+register window access of the context in MEM whose request has not yet been
+accepted is squashed too: the request is withdrawn in that cycle and the
+access has no effect. Every other instruction of the context in MEM,
+including an access already accepted by ak_mem or ak_cfg, and every
+instruction in WB completes and retires. An accepted access waits for its
+response as usual. If that response is a fault or a retry it is dropped
+with the instruction, and no fault record, event or abort request follows.
+The divider drops a divide of a parked context.
+
+``o_kill_ack`` is registered and is high while the kill is up and the
+previous cycle found no bank or register window access of a killed group in
+MEM. ak_top joins it to the acknowledge of ak_mem, so the restart never
+meets such an access. The bound is ``KILL_UNIT_MAX`` (8) cycles from the
+first kill cycle, asserted in the unit.
 ``restart[c]`` loads the PC with ``restart_pc``, x2 with ``restart_sp``,
 zeroes x1 and x3 to x31, and clears loops, descriptors, parameters, result
 slots and the retired-instruction count. It also drops the context's
@@ -517,7 +544,9 @@ The CSRs of the interface specification (section 5.5) are read in EX.
 ``cycle`` and ``time`` return ``i_from_sched.now`` and their high halves
 return zero. The ``instret`` count is incremented as each instruction of the
 context leaves EX and decremented again when a bank access retries in MEM,
-so a read sees every older instruction and not itself. A divide counts at its
+so a read sees every older instruction and not itself. The counter register
+takes each change one cycle after its event, and a read in that cycle is
+given the changed value. A divide counts at its
 own place in program order. Every ``restart`` pulse clears the count.
 
 12 Reset

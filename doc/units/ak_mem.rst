@@ -390,7 +390,11 @@ the other.
 
 The controller and APB reach a bank one word at a time. A request is held
 with ``valid`` until ``ready``, and every taken request, a write too, gets
-exactly one ``rvalid`` later, with ``rdata`` for a read. A controller request
+exactly one ``rvalid`` later, with ``rdata`` for a read. The one exception is
+a controller request whose group is killed, which the controller withdraws
+in the first kill cycle if it has not been taken (interface specification,
+section 8). A request taken before the kill is served as usual, and its bank
+cycle falls before any bank of the group has gone home. A controller request
 (``debug`` = 0) is served when its group is the bank's current owner. If the
 group is only the owner after pending operations, the response has
 ``wait_handover`` set and the access is not made, so the context retries. In

@@ -3,6 +3,7 @@ rtl/ctl/ak_ctl_pkg.sv
 rtl/common/ak_ram_sp.sv
 rtl/ctl/ak_ctl_rvc.sv
 rtl/ctl/ak_ctl_decode.sv
+rtl/ctl/ak_ctl_fetch.sv
 rtl/ctl/ak_ctl_regfile.sv
 rtl/ctl/ak_ctl_div.sv
 rtl/ctl/ak_ctl_tcm.sv
@@ -11,4 +12,5 @@ rtl/ctl/ak_ctl_issue.sv
 rtl/ctl/ak_ctl_ex.sv
 rtl/ctl/ak_ctl_mem.sv
 rtl/ctl/ak_ctl_leave.sv
+rtl/ctl/ak_ctl_stages.sv
 rtl/ctl/ak_ctl.sv

@@ -18,6 +18,7 @@ module ak_ctl
     output abort_req_t               o_abort_req,
     output fault_rec_t [NUM_CTX-1:0] o_fault_rec,
     input  kill_t                    i_kill,
+    output logic                     o_kill_ack,
 
     // Completions
     input logic i_cpl_valid,
@@ -56,48 +57,35 @@ module ak_ctl
   // ===========================================================================
 
   // Per-context state
-  logic       [ NUM_CTX-1:0][     XLEN-1:0]                     pc_save_r;
-  logic       [ NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_start_r;
-  logic       [ NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_end_r;
-  logic       [ NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_count_r;
-  sdesc_t     [ NUM_CTX-1:0][ NUM_DESC-1:0]                     desc_r;
-  logic       [ NUM_CTX-1:0][NUM_PARAM-1:0][XLEN-1:0]           param_r;
-  logic       [ NUM_CTX-1:0][ NUM_SLOT-1:0][     2:0][XLEN-1:0] slot_r;
-  fault_rec_t [ NUM_CTX-1:0]                                    fault_r;
-  logic       [ NUM_CTX-1:0][         63:0]                     instret_r;
-  logic       [ NUM_CTX-1:0]                                    bp_skip_r;
+  logic       [NUM_CTX-1:0][     XLEN-1:0]                     pc_save_r;
+  logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_start_r;
+  logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_end_r;
+  logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_count_r;
+  sdesc_t     [NUM_CTX-1:0][ NUM_DESC-1:0]                     desc_r;
+  logic       [NUM_CTX-1:0][NUM_PARAM-1:0][XLEN-1:0]           param_r;
+  logic       [NUM_CTX-1:0][ NUM_SLOT-1:0][     2:0][XLEN-1:0] slot_r;
+  fault_rec_t [NUM_CTX-1:0]                                    fault_r;
+  logic       [NUM_CTX-1:0][         63:0]                     instret_r;
+  logic       [NUM_CTX-1:0]                                    bp_skip_r;
 
-  // Running context and fetch redirect
-  logic                                                         run_valid_r;
-  logic       [   CTX_W-1:0]                                    run_ctx_r;
-  logic                                                         redir_valid_r;
-  logic       [    XLEN-1:0]                                    redir_pc_r;
-  logic                                                         step_done_r;
+  // Running context, registered in ak_ctl_fetch
+  logic                                                        run_valid_r;
+  logic       [  CTX_W-1:0]                                    run_ctx_r;
 
-  // ID stage
-  logic                                                         id_valid_r;
-  logic       [   CTX_W-1:0]                                    id_ctx_r;
-  logic       [    XLEN-1:0]                                    id_pc_r;
-  logic       [NUM_LOOP-1:0]                                    id_at_end_r;
-  logic                                                         id_fetch_fault_r;
+  // ID stage, registered in ak_ctl_fetch
+  logic                                                        id_valid_r;
+  logic       [  CTX_W-1:0]                                    id_ctx_r;
+  logic       [   XLEN-1:0]                                    id_pc_r;
 
   // Later stages
-  ex_t                                                          ex_r;
-  mem_t                                                         mem_r;
-  wb_t                                                          wb_r;
-  retire_t                                                      retire_r;
-
-  // Bus access of the MEM stage
-  logic                                                         bus_done;
-  logic                                                         bus_dead_r;
-  logic                                                         bus_deny_r;
-  logic                                                         bus_handover_r;
-  logic                                                         bus_err_r;
+  ex_t                                                         ex_r;
+  mem_t                                                        mem_r;
+  wb_t                                                         wb_r;
 
   // Scheduler inputs
-  logic       [ NUM_CTX-1:0]                                    park;
-  logic       [ NUM_CTX-1:0]                                    restart;
-  logic       [ NUM_CTX-1:0]                                    gone;
+  logic       [NUM_CTX-1:0]                                    park;
+  logic       [NUM_CTX-1:0]                                    restart;
+  logic       [NUM_CTX-1:0]                                    gone;
 
   assign park    = i_from_sched.park;
   assign restart = i_from_sched.restart;
@@ -108,7 +96,7 @@ module ak_ctl
   // ===========================================================================
 
   logic              fetch_en;
-  logic [  XLEN-1:0] fetch_pc;
+  logic [      11:0] fetch_word;
   logic [      63:0] fetch_data;
   logic              itcm_steal;
   logic              dtcm_en;
@@ -125,7 +113,7 @@ module ak_ctl
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_fetch_en     (fetch_en),
-      .i_fetch_pc     (fetch_pc[13:2]),
+      .i_fetch_pc     (fetch_word),
       .o_fetch_data   (fetch_data),
       .o_itcm_steal   (itcm_steal),
       .i_dtcm_en      (dtcm_en),
@@ -144,7 +132,8 @@ module ak_ctl
   // ===========================================================================
 
   // IF, ID and EX hold together. Every term is taken from registers so that
-  // the fetch address does not wait for the EX adders.
+  // the fetch address does not wait for the EX adders. MEM's terms come from
+  // ak_ctl_mem.
   logic mem_wait;
   logic mem_evt;
   logic mem_evt_retry;
@@ -152,11 +141,6 @@ module ak_ctl
   logic dtcm_clash;
   logic front_hold;
 
-  assign mem_wait = mem_r.valid && mem_r.kind == M_BUS && !bus_done;
-  assign mem_dead = bus_dead_r || gone[mem_r.ctx];
-  assign mem_evt    = i_rst_n && mem_r.valid && mem_r.kind == M_BUS && bus_done &&
-                      !mem_dead && (bus_deny_r || bus_handover_r || bus_err_r);
-  assign mem_evt_retry = !mem_r.bus_reg && bus_handover_r && !bus_deny_r;
   assign dtcm_clash = mem_rmw && ex_r.valid &&
                       (ex_r.dec.kind == K_LOAD || ex_r.dec.kind == K_STORE);
   assign front_hold = mem_wait || mem_evt || dtcm_clash || dtcm_force;
@@ -165,46 +149,23 @@ module ak_ctl
   // ID stage
   // ===========================================================================
 
-  logic [    31:0] id_raw;
   dec_t            id_dec;
   logic            id_compressed;
   logic [XLEN-1:0] id_insn;
-  logic [XLEN-1:0] id_seq_pc;
   logic [XLEN-1:0] id_next_pc;
   logic            id_take1;
   logic            id_take0;
   logic [XLEN-1:0] id_rs1_val;
   logic [XLEN-1:0] id_rs2_val;
   logic            id_fault;
-
-  // An instruction that starts in the first word never reaches bits 63:48
-  logic            unused_fetch_top;
-
-  assign unused_fetch_top = ^fetch_data[63:48];
-  assign id_raw           = id_pc_r[1] ? fetch_data[47:16] : fetch_data[31:0];
-
-  ak_ctl_decode #(
-      .UNITS_BUILT(UNITS_BUILT)
-  ) u_decode (
-      .i_insn      (id_raw),
-      .o_dec       (id_dec),
-      .o_compressed(id_compressed)
-  );
-
-  assign id_insn = id_compressed ? {16'h0, id_raw[15:0]} : id_raw;
-  assign id_seq_pc = id_pc_r + (id_compressed ? 32'd2 : 32'd4);
-
-  // A 32-bit instruction in the last halfword of ITCM would wrap
-  assign id_fault = id_fetch_fault_r || (!id_compressed && id_pc_r[13:1] == 13'h1FFF);
-
-  // Loop back edge, level 1 first
-  assign id_take1 = id_at_end_r[1] && loop_count_r[id_ctx_r][1] > 32'd1;
-  assign id_take0 = !id_take1 && id_at_end_r[0] && loop_count_r[id_ctx_r][0] > 32'd1;
-  assign id_next_pc = id_take1 ? loop_start_r[id_ctx_r][1] :
-                      id_take0 ? loop_start_r[id_ctx_r][0] : id_seq_pc;
+  logic            id_late_risk;
+  logic            id_stall;
+  logic            bp_match;
+  logic            id_halt_req;
+  logic            id_is_yield;
 
   // Register file
-  logic wb_we;
+  logic            wb_we;
 
   assign wb_we = wb_r.valid && wb_r.rd_we;
 
@@ -224,72 +185,16 @@ module ak_ctl
   );
 
   // Divider status
-  logic             div_busy;
-  logic             div_done;
-  logic [CTX_W-1:0] div_ctx;
-  logic [      4:0] div_rd;
-  logic [ XLEN-1:0] div_pc;
-  logic [ XLEN-1:0] div_insn;
-  logic [ XLEN-1:0] div_result;
-  logic             div_start;
-  logic             div_blocked;
-  logic             div_take;
-
-  // Data hazards. Loads and multiplies forward from WB only.
-  logic             id_reads    [32];
-
-  always_comb begin
-    for (int r = 0; r < 32; r++) begin
-      id_reads[r] = r != 0 && ((id_dec.use_rs1 && id_dec.rs1 == 5'(r)) ||
-                               (id_dec.use_rs2 && id_dec.rs2 == 5'(r)));
-    end
-  end
-
-  logic id_late_hazard;
-  logic id_div_hazard;
-  logic id_late_risk;
-  logic id_stall;
-
-  // A divide in EX has not yet reached the divider's scoreboard
-  assign id_late_hazard = ex_r.valid && !ex_r.pseudo && ex_r.ctx == id_ctx_r && ex_r.dec.rd_we &&
-                          (((ex_r.dec.kind == K_LOAD || ex_r.dec.kind == K_MUL ||
-                             ex_r.dec.kind == K_DIV) && id_reads[ex_r.dec.rd]) ||
-                           (ex_r.dec.kind == K_DIV && id_dec.rd_we && id_dec.rd == ex_r.dec.rd));
-
-  assign id_div_hazard = (div_busy && div_ctx == id_ctx_r &&
-                          (id_reads[div_rd] ||
-                           (id_dec.rd_we && id_dec.rd == div_rd) ||
-                           id_dec.kind == K_DIV)) ||
-                         (id_dec.kind == K_DIV && ex_r.valid && !ex_r.pseudo &&
-                          ex_r.ctx == id_ctx_r && ex_r.dec.kind == K_DIV);
-
-  // An older load or store of this context may still retry or fault in MEM
-  assign id_late_risk = (ex_r.valid && !ex_r.pseudo && ex_r.ctx == id_ctx_r &&
-                         (ex_r.dec.kind == K_LOAD || ex_r.dec.kind == K_STORE)) ||
-                        (mem_r.valid && mem_r.ctx == id_ctx_r && mem_r.kind == M_BUS);
-
-  // Run control in ID
-  logic bp_match;
-  logic id_halt_req;
-  logic id_is_yield;
-
-  always_comb begin
-    bp_match = 1'b0;
-    for (int k = 0; k < NUM_BP; k++) begin
-      if (i_bp_cfg.enable[k] && i_bp_cfg.pc[k] == id_pc_r &&
-          (!i_bp_cfg.ctx_match[k] || i_bp_cfg.ctx[k] == id_ctx_r)) begin
-        bp_match = 1'b1;
-      end
-    end
-  end
-
-  assign id_halt_req = i_from_sched.halt_req[id_ctx_r] ||
-                       (i_from_sched.step[id_ctx_r] && step_done_r) ||
-                       (bp_match && !bp_skip_r[id_ctx_r]);
-  assign id_is_yield = id_dec.kind == K_YIELD && !id_fault;
-
-  assign id_stall = id_late_hazard || id_div_hazard ||
-                    ((id_halt_req || id_is_yield) && id_late_risk);
+  logic                                     div_busy;
+  logic                                     div_done;
+  logic         [    CTX_W-1:0]             div_ctx;
+  logic         [          4:0]             div_rd;
+  logic         [     XLEN-1:0]             div_pc;
+  logic         [     XLEN-1:0]             div_insn;
+  logic         [     XLEN-1:0]             div_result;
+  logic                                     div_start;
+  logic                                     div_blocked;
+  logic                                     div_take;
 
   // Job and ownership checks
   logic                                     id_fast;
@@ -447,6 +352,8 @@ module ak_ctl
       .i_rd      (ex_r.dec.rd),
       .i_pc      (ex_r.pc),
       .i_insn    (ex_r.insn),
+      .i_request (ex_go && !ex_r.pseudo && ex_r.dec.kind == K_DIV),
+      .o_blocked (div_blocked),
       .i_cancel  (gone),
       .o_busy    (div_busy),
       .o_done    (div_done),
@@ -461,40 +368,6 @@ module ak_ctl
   // The quotient takes the EX slot of the instruction in ID for one cycle and
   // then flows to WB like an ALU result, so forwarding and the trace see it.
   assign div_take = div_done && !front_hold && !gone[div_ctx];
-
-  // A context whose divide found the divider busy reserves it, and divides of
-  // other contexts retry until it has started. Without this a context that
-  // divides at every turn could keep another one out for ever. The
-  // reservation lapses after RESERVE_CYCLES in case its owner stays away.
-  localparam int unsigned RESERVE_CYCLES = 64;
-
-  logic             div_reserve_r;
-  logic [CTX_W-1:0] div_reserve_ctx_r;
-  logic [      6:0] div_reserve_age_r;
-  logic             div_refused;
-
-  assign div_blocked = div_busy || (div_reserve_r && div_reserve_ctx_r != ex_r.ctx);
-  assign div_refused = ex_go && !ex_r.pseudo && ex_r.dec.kind == K_DIV && div_busy &&
-                       div_ctx != ex_r.ctx;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      div_reserve_r     <= 1'b0;
-      div_reserve_ctx_r <= '0;
-      div_reserve_age_r <= '0;
-    end else if (div_reserve_r) begin
-      div_reserve_age_r <= div_reserve_age_r + 7'd1;
-      if ((div_start && ex_r.ctx == div_reserve_ctx_r) || gone[div_reserve_ctx_r] ||
-          div_reserve_age_r == 7'(RESERVE_CYCLES - 1)) begin
-        div_reserve_r <= 1'b0;
-      end
-    end else if (div_refused) begin
-      div_reserve_r     <= 1'b1;
-      div_reserve_ctx_r <= ex_r.ctx;
-      div_reserve_age_r <= '0;
-    end
-  end
-
 
   // ===========================================================================
   // MEM stage
@@ -529,11 +402,10 @@ module ak_ctl
       .i_scalar_rsp  (i_scalar_rsp),
       .o_reg_req     (o_reg_req),
       .i_reg_rsp     (i_reg_rsp),
-      .o_bus_done    (bus_done),
-      .o_bus_dead    (bus_dead_r),
-      .o_bus_deny    (bus_deny_r),
-      .o_bus_handover(bus_handover_r),
-      .o_bus_err     (bus_err_r),
+      .o_mem_wait    (mem_wait),
+      .o_mem_evt     (mem_evt),
+      .o_mem_retry   (mem_evt_retry),
+      .o_mem_dead    (mem_dead),
       .o_value       (mem_value),
       .o_strobe_mask (mem_strobe_mask)
   );
@@ -544,25 +416,22 @@ module ak_ctl
   // Leaving and switching
   // ===========================================================================
 
-  logic                         leave_now;
-  leave_e                       leave_kind;
-  logic         [     XLEN-1:0] leave_pc;
-  logic         [NUM_EVENT-1:0] leave_mask;
-  logic         [ NUM_UNIT-1:0] leave_units;
-  logic                         leave_bp;
-  logic                         id_halt_now;
-  logic                         id_advance;
-  logic                         drop_running;
-  logic                         need_pick;
-  logic                         start_now;
-  logic         [    CTX_W-1:0] start_ctx;
-  logic                         fault_now;
-  logic         [    CTX_W-1:0] fault_ctx;
-  fault_cause_e                 fault_cause;
-  logic         [     XLEN-1:0] fault_pc;
-  logic         [     XLEN-1:0] fault_value;
+  logic                     leave_now;
+  logic         [ XLEN-1:0] leave_pc;
+  logic                     id_halt_now;
+  logic                     id_advance;
+  logic                     drop_running;
+  logic                     need_pick;
+  logic                     start_now;
+  logic         [CTX_W-1:0] start_ctx;
+  logic                     fault_now;
+  logic         [CTX_W-1:0] fault_ctx;
+  fault_cause_e             fault_cause;
+  logic         [ XLEN-1:0] fault_pc;
+  logic         [ XLEN-1:0] fault_value;
 
   ak_ctl_leave u_leave (
+      .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_run_valid    (run_valid_r),
       .i_run_ctx      (run_ctx_r),
@@ -585,6 +454,7 @@ module ak_ctl
       .i_front_hold   (front_hold),
       .i_div_take     (div_take),
       .i_ex_go        (ex_go),
+      .i_ex_pseudo    (ex_r.pseudo),
       .i_ex_complete  (ex_complete),
       .i_ex_leave     (ex_leave),
       .i_ex_redirect  (ex_redirect),
@@ -595,9 +465,16 @@ module ak_ctl
       .i_ex_ctx       (ex_r.ctx),
       .i_ex_pc        (ex_r.pc),
       .i_ex_link      (ex_link),
-      .i_ex_rs1       (ex_rs1[NUM_EVENT-1:0]),
+      .i_ex_rs1       (ex_rs1),
       .i_ex_cause     (ex_cause),
       .i_ex_value     (ex_value),
+      .i_ex_kind      (ex_r.dec.kind),
+      .i_ex_unit      (ex_r.dec.funct3),
+      .i_ex_pending   (ex_pending),
+      .i_job_send     (job_send),
+      .i_id_ctx       (id_ctx_r),
+      .i_group        (i_from_sched.group),
+      .i_epoch        (i_from_sched.epoch),
       .i_mem_evt      (mem_evt),
       .i_mem_evt_retry(mem_evt_retry),
       .i_mem_ctx      (mem_r.ctx),
@@ -608,11 +485,7 @@ module ak_ctl
       .o_id_advance   (id_advance),
       .o_id_halt_now  (id_halt_now),
       .o_leave_now    (leave_now),
-      .o_leave_kind   (leave_kind),
       .o_leave_pc     (leave_pc),
-      .o_leave_mask   (leave_mask),
-      .o_leave_units  (leave_units),
-      .o_leave_bp     (leave_bp),
       .o_need_pick    (need_pick),
       .o_start_now    (start_now),
       .o_start_ctx    (start_ctx),
@@ -620,186 +493,122 @@ module ak_ctl
       .o_fault_ctx    (fault_ctx),
       .o_fault_cause  (fault_cause),
       .o_fault_pc     (fault_pc),
-      .o_fault_value  (fault_value)
+      .o_fault_value  (fault_value),
+      .o_to_sched     (o_to_sched),
+      .o_abort_req    (o_abort_req)
   );
 
   // ===========================================================================
-  // Fetch
+  // Fetch and ID
   // ===========================================================================
 
-  logic squash_fetch;
-
-  // The fetch address ignores squashes from EX and MEM, which discard the
-  // fetched word anyway, to keep the EX checks off the RAM address path.
-  logic fetch_next;
-
-  assign fetch_next   = id_valid_r && !front_hold && !id_halt_req && !id_stall && !div_take;
-  assign squash_fetch = leave_now || drop_running || ex_redirect;
-  assign fetch_en     = run_valid_r && (redir_valid_r || id_valid_r);
-  assign fetch_pc     = redir_valid_r ? redir_pc_r : (fetch_next ? id_next_pc : id_pc_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_valid_r   <= 1'b0;
-      run_ctx_r     <= '0;
-      redir_valid_r <= 1'b0;
-      redir_pc_r    <= '0;
-      id_valid_r    <= 1'b0;
-      step_done_r   <= 1'b0;
-    end else begin
-      id_valid_r <= fetch_en && !itcm_steal && !squash_fetch;
-      if (need_pick) begin
-        run_valid_r <= start_now;
-        run_ctx_r <= start_now ? start_ctx : run_ctx_r;
-        redir_valid_r <= start_now;
-        redir_pc_r    <= restart[start_ctx] ? i_from_sched.restart_pc[start_ctx]
-                                            : pc_save_r[start_ctx];
-      end else if (ex_redirect) begin
-        redir_valid_r <= 1'b1;
-        redir_pc_r    <= ex_target;
-      end else if (fetch_en && itcm_steal) begin
-        redir_valid_r <= 1'b1;
-        redir_pc_r    <= fetch_pc;
-      end else begin
-        redir_valid_r <= 1'b0;
-      end
-      if (need_pick) begin
-        step_done_r <= 1'b0;
-      end else if (id_advance) begin
-        step_done_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fetch_en) begin
-      id_ctx_r         <= run_ctx_r;
-      id_pc_r          <= fetch_pc;
-      id_fetch_fault_r <= fetch_pc[XLEN-1:14] != '0;
-      for (int l = 0; l < NUM_LOOP; l++) begin
-        id_at_end_r[l] <= fetch_pc == loop_end_r[run_ctx_r][l];
-      end
-    end
-  end
+  ak_ctl_fetch #(
+      .UNITS_BUILT(UNITS_BUILT)
+  ) u_fetch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_fetch_en     (fetch_en),
+      .o_fetch_word   (fetch_word),
+      .i_fetch_data   (fetch_data),
+      .i_itcm_steal   (itcm_steal),
+      .i_need_pick    (need_pick),
+      .i_start_now    (start_now),
+      .i_start_ctx    (start_ctx),
+      .i_leave_now    (leave_now),
+      .i_drop_running (drop_running),
+      .i_restart      (restart),
+      .i_restart_pc   (i_from_sched.restart_pc),
+      .i_pc_save      (pc_save_r),
+      .o_run_valid    (run_valid_r),
+      .o_run_ctx      (run_ctx_r),
+      .i_loop_start   (loop_start_r),
+      .i_loop_end     (loop_end_r),
+      .i_loop_count   (loop_count_r),
+      .i_front_hold   (front_hold),
+      .i_id_advance   (id_advance),
+      .i_ex_redirect  (ex_redirect),
+      .i_ex_target    (ex_target),
+      .i_ex           (ex_r),
+      .i_mem          (mem_r),
+      .i_div_busy     (div_busy),
+      .i_div_ctx      (div_ctx),
+      .i_div_rd       (div_rd),
+      .i_div_take     (div_take),
+      .i_bp_cfg       (i_bp_cfg),
+      .i_halt_req     (i_from_sched.halt_req),
+      .i_step         (i_from_sched.step),
+      .i_bp_skip      (bp_skip_r),
+      .o_id_valid     (id_valid_r),
+      .o_id_ctx       (id_ctx_r),
+      .o_id_pc        (id_pc_r),
+      .o_id_insn      (id_insn),
+      .o_id_dec       (id_dec),
+      .o_id_compressed(id_compressed),
+      .o_id_fault     (id_fault),
+      .o_id_take1     (id_take1),
+      .o_id_take0     (id_take0),
+      .o_id_next_pc   (id_next_pc),
+      .o_id_halt_req  (id_halt_req),
+      .o_id_is_yield  (id_is_yield),
+      .o_id_stall     (id_stall),
+      .o_id_late_risk (id_late_risk),
+      .o_bp_match     (bp_match)
+  );
 
   // ===========================================================================
   // Pipeline registers
   // ===========================================================================
 
-  ex_t  ex_nxt;
-  mem_t mem_nxt;
-  wb_t  wb_nxt;
-
-  always_comb begin
-    ex_nxt = ex_r;
-    if (!front_hold) ex_nxt.valid = 1'b0;
-
-    // A held instruction keeps its forwarded operands, because the producer
-    // may retire while it waits.
-    if (!ex_r.pseudo) begin
-      ex_nxt.rs1_val = ex_rs1;
-      ex_nxt.rs2_val = ex_rs2;
-    end
-    if (ex_r.valid && gone[ex_r.ctx]) ex_nxt.valid = 1'b0;
-    if (mem_evt && ex_r.ctx == mem_r.ctx && !ex_r.pseudo) ex_nxt.valid = 1'b0;
-
-    if (div_take) begin
-      ex_nxt           = '0;
-      ex_nxt.valid     = 1'b1;
-      ex_nxt.pseudo    = 1'b1;
-      ex_nxt.ctx       = div_ctx;
-      ex_nxt.pc        = div_pc;
-      ex_nxt.insn      = div_insn;
-      ex_nxt.rs1_val   = div_result;
-      ex_nxt.dec.kind  = K_ALU;
-      ex_nxt.dec.rd    = div_rd;
-      ex_nxt.dec.rd_we = div_rd != 5'd0;
-    end else if (id_advance) begin
-      ex_nxt.valid       = 1'b1;
-      ex_nxt.pseudo      = 1'b0;
-      ex_nxt.ctx         = id_ctx_r;
-      ex_nxt.pc          = id_pc_r;
-      ex_nxt.insn        = id_insn;
-      ex_nxt.compressed  = id_compressed;
-      ex_nxt.fetch_fault = id_fault;
-      ex_nxt.dec         = id_dec;
-      ex_nxt.rs1_val     = id_rs1_val;
-      ex_nxt.rs2_val     = id_rs2_val;
-      ex_nxt.fast        = id_fast;
-      ex_nxt.loop_dec    = id_take1 || id_take0;
-      ex_nxt.loop_level  = id_take1;
-    end
-  end
-
-  always_comb begin
-    mem_nxt = mem_r;
-    if (mem_advance || (mem_r.valid && mem_evt)) mem_nxt.valid = 1'b0;
-
-    if (ex_complete && !(ex_r.dec.kind == K_DIV && !ex_r.pseudo)) begin
-      mem_nxt.valid = 1'b1;
-      mem_nxt.ctx = ex_r.ctx;
-      mem_nxt.pc = ex_r.pc;
-      mem_nxt.insn = ex_r.insn;
-      mem_nxt.rd_we = ex_r.dec.rd_we;
-      mem_nxt.rd = ex_r.dec.rd;
-      mem_nxt.result = ex_result;
-      mem_nxt.funct3 = ex_r.dec.funct3;
-      mem_nxt.addr = ex_addr;
-      mem_nxt.write = ex_r.dec.kind == K_STORE;
-      mem_nxt.strobe = ex_r.dec.kind == K_STORE ? ex_strobe : 4'h0;
-      mem_nxt.wdata = ex_store_data;
-      mem_nxt.bus_reg = ex_region == RG_REG;
-      mem_nxt.partial = mul_partial;
-      mem_nxt.loop_dec = ex_r.loop_dec;
-      mem_nxt.loop_level = ex_r.loop_level;
-      mem_nxt.is_issue = ex_r.dec.kind == K_ISSUE;
-      mem_nxt.unit = ex_r.dec.funct3;
-      mem_nxt.bank_valid = ex_r.dec.kind == K_ISSUE ? ex_bank_valid :
-                           ex_r.dec.kind == K_OWN ? 4'b0001 : 4'b0000;
-      mem_nxt.banks = ex_r.dec.kind == K_ISSUE ? ex_banks : {NUM_DESC{own_bank}};
-
-      if (ex_r.pseudo) begin
-        mem_nxt.kind = M_ALU;
-      end else if (ex_r.dec.kind == K_MUL) begin
-        mem_nxt.kind = M_MUL;
-      end else if (ex_is_mem && ex_region != RG_DTCM) begin
-        mem_nxt.kind = M_BUS;
-      end else if (ex_r.dec.kind == K_LOAD) begin
-        mem_nxt.kind = M_LOAD;
-      end else if (ex_r.dec.kind == K_STORE) begin
-        mem_nxt.kind = (ex_r.dec.funct3[1:0] == 2'b10) ? M_STORE : M_RMW;
-      end else begin
-        mem_nxt.kind = M_ALU;
-      end
-    end
-  end
-
-  always_comb begin
-    wb_nxt        = wb_r;
-    wb_nxt.valid  = mem_advance && !(mem_r.kind == M_BUS && mem_dead) && !restart[mem_r.ctx];
-    wb_nxt.ctx    = mem_r.ctx;
-    wb_nxt.pc     = mem_r.pc;
-    wb_nxt.insn   = mem_r.insn;
-    wb_nxt.rd_we  = mem_r.rd_we;
-    wb_nxt.rd     = mem_r.rd;
-    wb_nxt.value  = mem_value;
-    wb_nxt.mem_we = mem_r.write;
-    wb_nxt.addr   = mem_r.addr;
-    wb_nxt.strobe = mem_r.strobe;
-    wb_nxt.wdata  = mem_r.wdata & mem_strobe_mask;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ex_r.valid  <= 1'b0;
-      mem_r.valid <= 1'b0;
-      wb_r.valid  <= 1'b0;
-    end else begin
-      ex_r  <= ex_nxt;
-      mem_r <= mem_nxt;
-      wb_r  <= wb_nxt;
-    end
-  end
+  ak_ctl_stages u_stages (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_front_hold     (front_hold),
+      .i_gone           (gone),
+      .i_restart        (restart),
+      .i_div_take       (div_take),
+      .i_div_ctx        (div_ctx),
+      .i_div_pc         (div_pc),
+      .i_div_insn       (div_insn),
+      .i_div_result     (div_result),
+      .i_div_rd         (div_rd),
+      .i_id_advance     (id_advance),
+      .i_id_ctx         (id_ctx_r),
+      .i_id_pc          (id_pc_r),
+      .i_id_insn        (id_insn),
+      .i_id_compressed  (id_compressed),
+      .i_id_fault       (id_fault),
+      .i_id_dec         (id_dec),
+      .i_id_rs1_val     (id_rs1_val),
+      .i_id_rs2_val     (id_rs2_val),
+      .i_id_fast        (id_fast),
+      .i_id_take1       (id_take1),
+      .i_id_take0       (id_take0),
+      .i_ex_complete    (ex_complete),
+      .i_ex_rs1         (ex_rs1),
+      .i_ex_rs2         (ex_rs2),
+      .i_ex_result      (ex_result),
+      .i_ex_addr        (ex_addr),
+      .i_ex_strobe      (ex_strobe),
+      .i_ex_store_data  (ex_store_data),
+      .i_ex_is_mem      (ex_is_mem),
+      .i_ex_region      (ex_region),
+      .i_mul_partial    (mul_partial),
+      .i_ex_banks       (ex_banks),
+      .i_ex_bank_valid  (ex_bank_valid),
+      .i_own_bank       (own_bank),
+      .i_mem_advance    (mem_advance),
+      .i_mem_evt        (mem_evt),
+      .i_mem_dead       (mem_dead),
+      .i_mem_value      (mem_value),
+      .i_mem_strobe_mask(mem_strobe_mask),
+      .i_kill           (i_kill),
+      .i_group          (i_from_sched.group),
+      .o_kill_ack       (o_kill_ack),
+      .o_retire         (o_retire),
+      .o_ex             (ex_r),
+      .o_mem            (mem_r),
+      .o_wb             (wb_r)
+  );
 
   // ===========================================================================
   // Per-context state
@@ -883,77 +692,6 @@ module ak_ctl
   assign own_send = ex_complete && !ex_r.pseudo && ex_r.dec.kind == K_OWN && !ex_killed_group;
 
   // ===========================================================================
-  // Scheduler and abort outputs
-  // ===========================================================================
-
-  logic ex_task;
-
-  assign ex_task = ex_complete && !ex_r.pseudo;
-
-  always_comb begin
-    o_to_sched                = '0;
-    o_to_sched.leave_valid    = leave_now;
-    o_to_sched.leave_kind     = leave_kind;
-    o_to_sched.leave_ctx      = run_ctx_r;
-    o_to_sched.leave_mask     = leave_mask;
-    o_to_sched.leave_units    = leave_units;
-    o_to_sched.ev_clear_valid = ex_task && ex_r.dec.kind == K_WAIT;
-    o_to_sched.ev_clear_ctx   = ex_r.ctx;
-    o_to_sched.ev_clear_mask  = ex_pending;
-    o_to_sched.post_valid     = ex_task && ex_r.dec.kind == K_POST;
-    o_to_sched.post_ctx       = ex_rs1[CTX_W-1:0];
-    o_to_sched.done_valid     = ex_task && ex_r.dec.kind == K_DONE;
-    o_to_sched.done_group     = i_from_sched.group[ex_r.ctx];
-    o_to_sched.rearm_valid    = ex_task && ex_r.dec.kind == K_REARM;
-    o_to_sched.rearm_group    = i_from_sched.group[ex_r.ctx];
-    o_to_sched.rearm_rel      = ex_rs1;
-    o_to_sched.issue_valid    = job_send;
-    o_to_sched.issue_ctx      = ex_r.ctx;
-    o_to_sched.issue_unit     = unit_e'(ex_r.dec.funct3);
-    o_to_sched.bp_hit         = leave_now && leave_bp;
-    o_to_sched.bp_ctx         = id_ctx_r;
-    o_to_sched.run_valid      = start_now;
-    o_to_sched.run_ctx        = start_ctx;
-
-    o_abort_req               = '0;
-    if (fault_now && fault_cause != FC_EBREAK) begin
-      o_abort_req.valid = 1'b1;
-      o_abort_req.group = i_from_sched.group[fault_ctx];
-      o_abort_req.epoch = i_from_sched.epoch[fault_ctx];
-      o_abort_req.cause = AC_FAULT;
-    end else if (ex_task && ex_r.dec.kind == K_ABORT) begin
-      o_abort_req.valid = 1'b1;
-      o_abort_req.group = ex_rs1[GROUP_W-1:0];
-      o_abort_req.epoch = i_from_sched.epoch[ex_r.ctx];
-      o_abort_req.cause = AC_SW;
-    end
-  end
-
-  // ===========================================================================
-  // Retire trace
-  // ===========================================================================
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retire_r <= '0;
-    end else begin
-      retire_r.valid      <= wb_r.valid;
-      retire_r.ctx        <= wb_r.ctx;
-      retire_r.pc         <= wb_r.pc;
-      retire_r.insn       <= wb_r.insn;
-      retire_r.rd_we      <= wb_r.rd_we;
-      retire_r.rd         <= wb_r.rd;
-      retire_r.rd_value   <= wb_r.value;
-      retire_r.mem_we     <= wb_r.mem_we;
-      retire_r.mem_addr   <= wb_r.addr;
-      retire_r.mem_strobe <= wb_r.strobe;
-      retire_r.mem_wdata  <= wb_r.wdata;
-    end
-  end
-
-  assign o_retire = retire_r;
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -972,17 +710,11 @@ module ak_ctl
   a_start_not_leaver :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start_now && leave_now |-> start_ctx != run_ctx_r);
-  a_one_abort_source :
+  a_kill_ack_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(fault_now && ex_task && ex_r.dec.kind == K_ABORT));
-  a_redirect_empty_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) redir_valid_r |-> !id_valid_r);
-  a_leave_mask_kind :
+    i_kill.valid [* KILL_UNIT_MAX] |-> o_kill_ack);
+  a_restart_mem_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_to_sched.leave_valid && !(o_to_sched.leave_kind inside {LV_WAIT, LV_RETRY})
-      |-> o_to_sched.leave_mask == '0);
-  a_leave_units_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_to_sched.leave_valid && o_to_sched.leave_kind != LV_VWAIT |-> o_to_sched.leave_units == '0);
+    mem_r.valid && mem_r.kind == M_BUS |-> !restart[mem_r.ctx] || mem_dead);
 
 endmodule

@@ -95,6 +95,26 @@ module ak_ctl_ctx
     return valid && ctx == c;
   endfunction
 
+  // Retired count event of the previous cycle
+  logic             count_r;
+  logic             count_down_r;
+  logic [CTX_W-1:0] count_ctx_r;
+  logic [     63:0] count_value;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r      <= 1'b0;
+      count_down_r <= 1'b0;
+      count_ctx_r  <= '0;
+    end else begin
+      count_r      <= i_count_up || i_count_down;
+      count_down_r <= !i_count_up;
+      count_ctx_r  <= i_count_up ? i_count_up_ctx : i_count_down_ctx;
+    end
+  end
+
+  assign count_value = count_down_r ? instret_r[count_ctx_r] - 64'd1 : instret_r[count_ctx_r] + 64'd1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pc_save_r    <= '0;
@@ -163,13 +183,11 @@ module ak_ctl_ctx
         // Fault record, kept across restart
         if (hits(i_fault, i_fault_ctx, CTX_W'(c))) fault_r[c] <= i_fault_rec;
 
-        // Retired count
+        // Retired count, one cycle after the event
         if (i_restart[c]) begin
           instret_r[c] <= '0;
-        end else if (hits(i_count_up, i_count_up_ctx, CTX_W'(c))) begin
-          instret_r[c] <= instret_r[c] + 64'd1;
-        end else if (hits(i_count_down, i_count_down_ctx, CTX_W'(c))) begin
-          instret_r[c] <= instret_r[c] - 64'd1;
+        end else if (hits(count_r, count_ctx_r, CTX_W'(c))) begin
+          instret_r[c] <= count_value;
         end
 
         // Breakpoint skip
@@ -197,8 +215,14 @@ module ak_ctl_ctx
   assign o_param        = param_r;
   assign o_slot         = slot_r;
   assign o_fault_rec    = fault_r;
-  assign o_instret      = instret_r;
-  assign o_bp_skip      = bp_skip_r;
+  // A count is applied in the cycle after its event, so that the event does
+  // not reach the 64-bit adder. A read in that cycle sees the new value.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      o_instret[c] = hits(count_r, count_ctx_r, CTX_W'(c)) ? count_value : instret_r[c];
+    end
+  end
+  assign o_bp_skip = bp_skip_r;
 
   // ===========================================================================
   // Assertions

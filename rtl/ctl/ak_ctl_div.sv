@@ -19,6 +19,10 @@ module ak_ctl_div
     input logic    [ XLEN-1:0] i_pc,
     input logic    [ XLEN-1:0] i_insn,
 
+    // Divide in EX, started or not, for the reservation
+    input  logic i_request,
+    output logic o_blocked,
+
     // Drop the operation of a parked or restarted context
     input logic [NUM_CTX-1:0] i_cancel,
 
@@ -145,6 +149,42 @@ module ak_ctl_div
   assign o_pc     = pc_r;
   assign o_insn   = insn_r;
   assign o_result = result_r;
+
+  // ===========================================================================
+  // Reservation
+  // ===========================================================================
+
+  // A context whose divide found the divider busy reserves it, and divides of
+  // other contexts retry until it has started. Without this a context that
+  // divides at every turn could keep another one out for ever. The
+  // reservation lapses after RESERVE_CYCLES in case its owner stays away.
+  localparam int unsigned RESERVE_CYCLES = 64;
+
+  logic             reserve_r;
+  logic [CTX_W-1:0] reserve_ctx_r;
+  logic [      6:0] reserve_age_r;
+  logic             refused;
+
+  assign o_blocked = o_busy || (reserve_r && reserve_ctx_r != i_ctx);
+  assign refused   = i_request && o_busy && o_ctx != i_ctx;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserve_r     <= 1'b0;
+      reserve_ctx_r <= '0;
+      reserve_age_r <= '0;
+    end else if (reserve_r) begin
+      reserve_age_r <= reserve_age_r + 7'd1;
+      if ((i_start && i_ctx == reserve_ctx_r) || i_cancel[reserve_ctx_r] ||
+          reserve_age_r == 7'(RESERVE_CYCLES - 1)) begin
+        reserve_r <= 1'b0;
+      end
+    end else if (refused) begin
+      reserve_r     <= 1'b1;
+      reserve_ctx_r <= i_ctx;
+      reserve_age_r <= '0;
+    end
+  end
 
   // ===========================================================================
   // Assertions

@@ -1,11 +1,12 @@
 // =============================================================================
-// ak_ctl_leave.sv : leaving contexts, next context and faults of a cycle
+// ak_ctl_leave.sv : leaves, next context, faults and scheduler messages
 // =============================================================================
 
 module ak_ctl_leave
   import ak_pkg::*;
   import ak_ctl_pkg::*;
 (
+    input logic i_clk,
     input logic i_rst_n,
 
     // Running context and the scheduler's choices
@@ -34,6 +35,7 @@ module ak_ctl_leave
 
     // EX stage
     input logic                         i_ex_go,
+    input logic                         i_ex_pseudo,
     input logic                         i_ex_complete,
     input logic                         i_ex_leave,
     input logic                         i_ex_redirect,
@@ -44,9 +46,18 @@ module ak_ctl_leave
     input logic         [    CTX_W-1:0] i_ex_ctx,
     input logic         [     XLEN-1:0] i_ex_pc,
     input logic         [     XLEN-1:0] i_ex_link,
-    input logic         [NUM_EVENT-1:0] i_ex_rs1,
+    input logic         [     XLEN-1:0] i_ex_rs1,
     input fault_cause_e                 i_ex_cause,
     input logic         [     XLEN-1:0] i_ex_value,
+    input kind_e                        i_ex_kind,
+    input logic         [          2:0] i_ex_unit,
+    input logic         [NUM_EVENT-1:0] i_ex_pending,
+    input logic                         i_job_send,
+    input logic         [    CTX_W-1:0] i_id_ctx,
+
+    // Groups and epochs of the contexts
+    input logic [NUM_CTX-1:0][GROUP_W-1:0] i_group,
+    input logic [NUM_CTX-1:0][EPOCH_W-1:0] i_epoch,
 
     // MEM stage
     input logic              i_mem_evt,
@@ -57,15 +68,11 @@ module ak_ctl_leave
     input logic [ADDR_W-1:0] i_mem_addr,
 
     // Leave of this cycle
-    output logic                   o_drop_running,
-    output logic                   o_id_advance,
-    output logic                   o_id_halt_now,
-    output logic                   o_leave_now,
-    output leave_e                 o_leave_kind,
-    output logic   [     XLEN-1:0] o_leave_pc,
-    output logic   [NUM_EVENT-1:0] o_leave_mask,
-    output logic   [ NUM_UNIT-1:0] o_leave_units,
-    output logic                   o_leave_bp,
+    output logic            o_drop_running,
+    output logic            o_id_advance,
+    output logic            o_id_halt_now,
+    output logic            o_leave_now,
+    output logic [XLEN-1:0] o_leave_pc,
 
     // Next context
     output logic             o_need_pick,
@@ -77,7 +84,11 @@ module ak_ctl_leave
     output logic         [CTX_W-1:0] o_fault_ctx,
     output fault_cause_e             o_fault_cause,
     output logic         [ XLEN-1:0] o_fault_pc,
-    output logic         [ XLEN-1:0] o_fault_value
+    output logic         [ XLEN-1:0] o_fault_value,
+
+    // Scheduler and abort messages
+    output ctl2sched_t o_to_sched,
+    output abort_req_t o_abort_req
 );
 
   logic                         leave_now;
@@ -199,11 +210,7 @@ module ak_ctl_leave
   assign o_id_advance   = id_advance;
   assign o_id_halt_now  = id_halt_now;
   assign o_leave_now    = leave_now;
-  assign o_leave_kind   = leave_kind;
   assign o_leave_pc     = leave_pc;
-  assign o_leave_mask   = leave_mask;
-  assign o_leave_units  = leave_units;
-  assign o_leave_bp     = leave_bp;
   assign o_need_pick    = need_pick;
   assign o_start_now    = start_now;
   assign o_start_ctx    = start_ctx;
@@ -212,5 +219,67 @@ module ak_ctl_leave
   assign o_fault_cause  = fault_cause;
   assign o_fault_pc     = fault_pc;
   assign o_fault_value  = fault_value;
+
+  // ===========================================================================
+  // Scheduler and abort messages
+  // ===========================================================================
+
+  logic ex_task;
+
+  assign ex_task = i_ex_complete && !i_ex_pseudo;
+
+  always_comb begin
+    o_to_sched                = '0;
+    o_to_sched.leave_valid    = leave_now;
+    o_to_sched.leave_kind     = leave_kind;
+    o_to_sched.leave_ctx      = i_run_ctx;
+    o_to_sched.leave_mask     = leave_mask;
+    o_to_sched.leave_units    = leave_units;
+    o_to_sched.ev_clear_valid = ex_task && i_ex_kind == K_WAIT;
+    o_to_sched.ev_clear_ctx   = i_ex_ctx;
+    o_to_sched.ev_clear_mask  = i_ex_pending;
+    o_to_sched.post_valid     = ex_task && i_ex_kind == K_POST;
+    o_to_sched.post_ctx       = i_ex_rs1[CTX_W-1:0];
+    o_to_sched.done_valid     = ex_task && i_ex_kind == K_DONE;
+    o_to_sched.done_group     = i_group[i_ex_ctx];
+    o_to_sched.rearm_valid    = ex_task && i_ex_kind == K_REARM;
+    o_to_sched.rearm_group    = i_group[i_ex_ctx];
+    o_to_sched.rearm_rel      = i_ex_rs1;
+    o_to_sched.issue_valid    = i_job_send;
+    o_to_sched.issue_ctx      = i_ex_ctx;
+    o_to_sched.issue_unit     = unit_e'(i_ex_unit);
+    o_to_sched.bp_hit         = leave_now && leave_bp;
+    o_to_sched.bp_ctx         = i_id_ctx;
+    o_to_sched.run_valid      = start_now;
+    o_to_sched.run_ctx        = start_ctx;
+
+    o_abort_req               = '0;
+    if (fault_now && fault_cause != FC_EBREAK) begin
+      o_abort_req.valid = 1'b1;
+      o_abort_req.group = i_group[fault_ctx];
+      o_abort_req.epoch = i_epoch[fault_ctx];
+      o_abort_req.cause = AC_FAULT;
+    end else if (ex_task && i_ex_kind == K_ABORT) begin
+      o_abort_req.valid = 1'b1;
+      o_abort_req.group = i_ex_rs1[GROUP_W-1:0];
+      o_abort_req.epoch = i_epoch[i_ex_ctx];
+      o_abort_req.cause = AC_SW;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_one_abort_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(fault_now && ex_task && i_ex_kind == K_ABORT));
+  a_leave_mask_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_to_sched.leave_valid && !(o_to_sched.leave_kind inside {LV_WAIT, LV_RETRY})
+      |-> o_to_sched.leave_mask == '0);
+  a_leave_units_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_to_sched.leave_valid && o_to_sched.leave_kind != LV_VWAIT |-> o_to_sched.leave_units == '0);
 
 endmodule

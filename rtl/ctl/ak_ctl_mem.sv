@@ -35,11 +35,10 @@ module ak_ctl_mem
     input  bus_rsp_t    i_reg_rsp,
 
     // Bus status
-    output logic o_bus_done,
-    output logic o_bus_dead,
-    output logic o_bus_deny,
-    output logic o_bus_handover,
-    output logic o_bus_err,
+    output logic o_mem_wait,
+    output logic o_mem_evt,
+    output logic o_mem_retry,
+    output logic o_mem_dead,
 
     // Result
     output logic [XLEN-1:0] o_value,
@@ -96,7 +95,7 @@ module ak_ctl_mem
 
   always_comb begin
     o_scalar_req        = '0;
-    o_scalar_req.valid  = i_rst_n && state_r == BUS_REQ && !i_mem.bus_reg;
+    o_scalar_req.valid  = i_rst_n && state_r == BUS_REQ && !i_mem.bus_reg && !i_gone[i_mem.ctx];
     o_scalar_req.write  = i_mem.write;
     o_scalar_req.strobe = 4'hF;
     o_scalar_req.bank   = i_mem.addr[15:12];
@@ -106,7 +105,7 @@ module ak_ctl_mem
     o_scalar_req.group  = i_group[i_mem.ctx];
 
     o_reg_req           = '0;
-    o_reg_req.valid     = i_rst_n && state_r == BUS_REQ && i_mem.bus_reg;
+    o_reg_req.valid     = i_rst_n && state_r == BUS_REQ && i_mem.bus_reg && !i_gone[i_mem.ctx];
     o_reg_req.write     = i_mem.write;
     o_reg_req.addr      = i_mem.addr;
     o_reg_req.strobe    = 4'hF;
@@ -116,17 +115,24 @@ module ak_ctl_mem
   assign ready  = i_mem.bus_reg ? i_reg_rsp.ready : i_scalar_rsp.ready;
   assign rvalid = i_mem.bus_reg ? i_reg_rsp.rvalid : i_scalar_rsp.rvalid;
 
-  // A context parked or restarted while its access is out still takes the
-  // response, which is then dropped.
+  // A request of a parked context that has not been accepted is withdrawn
+  // and the access is squashed. One already accepted has taken effect, so it
+  // runs to its response and retires.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= BUS_IDLE;
       dead_r  <= 1'b0;
     end else begin
-      if (state_r != BUS_IDLE && i_gone[i_mem.ctx]) dead_r <= 1'b1;
       case (state_r)
         BUS_IDLE: if (i_bus_enter) state_r <= BUS_REQ;
-        BUS_REQ:  if (ready) state_r <= rvalid ? BUS_DONE : BUS_WAIT;
+        BUS_REQ: begin
+          if (i_gone[i_mem.ctx]) begin
+            state_r <= BUS_DONE;
+            dead_r  <= 1'b1;
+          end else if (ready) begin
+            state_r <= rvalid ? BUS_DONE : BUS_WAIT;
+          end
+        end
         BUS_WAIT: if (rvalid) state_r <= BUS_DONE;
         default:  state_r <= i_bus_enter ? BUS_REQ : BUS_IDLE;
       endcase
@@ -135,7 +141,7 @@ module ak_ctl_mem
   end
 
   always_ff @(posedge i_clk) begin
-    if (rvalid && (state_r == BUS_WAIT || (state_r == BUS_REQ && ready))) begin
+    if (rvalid && (state_r == BUS_WAIT || (state_r == BUS_REQ && ready && !i_gone[i_mem.ctx]))) begin
       rdata_r    <= i_mem.bus_reg ? i_reg_rsp.rdata : i_scalar_rsp.rdata;
       deny_r     <= !i_mem.bus_reg && i_scalar_rsp.deny;
       handover_r <= !i_mem.bus_reg && i_scalar_rsp.wait_handover;
@@ -143,11 +149,19 @@ module ak_ctl_mem
     end
   end
 
-  assign o_bus_done     = state_r == BUS_DONE;
-  assign o_bus_dead     = dead_r;
-  assign o_bus_deny     = deny_r;
-  assign o_bus_handover = handover_r;
-  assign o_bus_err      = err_r;
+  // A withdrawn access, and a fault or retry answered to a parked context,
+  // leave MEM without retiring and without an event
+  logic bus;
+  logic bus_done;
+  logic refused;
+
+  assign bus         = i_mem.valid && i_mem.kind == M_BUS;
+  assign bus_done    = state_r == BUS_DONE;
+  assign refused     = deny_r || handover_r || err_r;
+  assign o_mem_wait  = bus && !bus_done;
+  assign o_mem_dead  = dead_r || (i_gone[i_mem.ctx] && refused);
+  assign o_mem_evt   = i_rst_n && bus && bus_done && !dead_r && !i_gone[i_mem.ctx] && refused;
+  assign o_mem_retry = !i_mem.bus_reg && handover_r && !deny_r;
 
   // ===========================================================================
   // Result
@@ -189,16 +203,20 @@ module ak_ctl_mem
   // Assertions
   // ===========================================================================
 
+  // A request is withdrawn only when its context is parked
   a_scalar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_scalar_req.valid && !i_scalar_rsp.ready |=> $stable(
+    o_scalar_req.valid && !i_scalar_rsp.ready |=> i_gone[i_mem.ctx] || $stable(
       o_scalar_req
   ));
   a_reg_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_reg_req.valid && !i_reg_rsp.ready |=> $stable(
+    o_reg_req.valid && !i_reg_rsp.ready |=> i_gone[i_mem.ctx] || $stable(
       o_reg_req
   ));
+  a_withdrawn_unanswered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dead_r && state_r == BUS_DONE |-> !rvalid);
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_bus_enter |-> state_r == BUS_IDLE || state_r == BUS_DONE);

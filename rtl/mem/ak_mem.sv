@@ -160,8 +160,8 @@ module ak_mem
     cap_drop = '0;
     cap_lost = '0;
     for (int p = 0; p < NUM_SPORT; p++) begin
-      owner_t chan;
-      logic [1:0] sub;
+      owner_t       chan;
+      logic   [1:0] sub;
       chan.kind = OWN_CHAN;
       chan.id   = GROUP_W'(cap_chan_r[p]);
       sub       = sub_of(cap_r[p].word);
@@ -417,6 +417,14 @@ module ak_mem
   a_kill_ack_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_kill.valid && kill_len_r >= 8'(MEM_ACK_MAX) |-> o_kill_ack);
+
+  // The controller withdraws a waiting request only when its group is killed
+  a_ctl_scalar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ctl_scalar_req.valid && !o_ctl_scalar_rsp.ready |=> i_ctl_scalar_req.valid ||
+      (i_kill.valid && i_kill.groups[$past(
+      i_ctl_scalar_req.group
+  )]));
 `endif
 
 endmodule

@@ -154,9 +154,6 @@ module ak_mem_scalar
   assign unused_req = req_r.valid;
 
 `ifndef SYNTHESIS
-  a_ctl_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ctl_req.valid && !o_ctl_rsp.ready |=> i_ctl_req.valid);
   a_dbg_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dbg_req.valid && !o_dbg_rsp.ready |=> i_dbg_req.valid);

@@ -95,6 +95,8 @@ module ak_top
   fault_rec_t  [     NUM_CTX-1:0]             fault_rec;
   kill_t                                      kill;
   logic        [NUM_KILL_ACK-1:0]             kill_ack;
+  logic                                       ctl_kill_ack;
+  logic                                       mem_kill_ack;
   logic                                       cpl_valid;
   cpl_t                                       cpl;
 
@@ -171,6 +173,7 @@ module ak_top
       .o_abort_req (ctl_abort),
       .o_fault_rec (fault_rec),
       .i_kill      (kill),
+      .o_kill_ack  (ctl_kill_ack),
       .i_cpl_valid (cpl_valid),
       .i_cpl       (cpl),
       .o_job_valid (job_valid),
@@ -269,6 +272,10 @@ module ak_top
   // Data memory and crossbar
   // ===========================================================================
 
+  // The controller's acknowledge joins that of ak_mem, so the restart also
+  // waits for a bank or register access of the groups still in MEM
+  assign kill_ack[KILL_ACK_MEM] = mem_kill_ack && ctl_kill_ack;
+
   logic [NUM_CHAN-1:0] chan_home;
 
   ak_mem u_mem (
@@ -285,7 +292,7 @@ module ak_top
       .o_bank_stat     (bank_stat),
       .o_ev_post       (mem_ev),
       .i_kill          (kill),
-      .o_kill_ack      (kill_ack[KILL_ACK_MEM]),
+      .o_kill_ack      (mem_kill_ack),
       .i_cap_wr        (cap_wr),
       .i_cap_chan      (cap_chan),
       .i_cap_own       (cap_own),

@@ -90,6 +90,7 @@ module tb_ctl;
   abort_req_t                 abort_req;
   fault_rec_t  [ NUM_CTX-1:0] fault_rec;
   kill_t                      kill;
+  logic                       kill_ack;
   logic                       cpl_valid;
   cpl_t                       cpl;
   logic        [NUM_UNIT-1:0] job_valid;
@@ -117,6 +118,7 @@ module tb_ctl;
       .o_abort_req (abort_req),
       .o_fault_rec (fault_rec),
       .i_kill      (kill),
+      .o_kill_ack  (kill_ack),
       .i_cpl_valid (cpl_valid),
       .i_cpl       (cpl),
       .o_job_valid (job_valid),
@@ -356,7 +358,7 @@ module tb_ctl;
         end
       end else if (abort_timer > 1) begin
         abort_timer <= abort_timer - 1;
-      end else if (abort_timer == 1) begin
+      end else if (abort_timer == 1 && kill_ack) begin
         abort_timer <= 0;
         for (int c = 0; c < NUM_CTX; c++) begin
           if (park[c]) begin

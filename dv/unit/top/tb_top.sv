@@ -2313,6 +2313,174 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // Test: abort squash point, bank stores and loads in every stage
+  // ===========================================================================
+
+  // Stages at the first kill cycle, IF to WB with MEM split into a request
+  // not yet accepted and an accepted access
+  localparam int SQ_IF = 0;
+  localparam int SQ_ID = 1;
+  localparam int SQ_EX = 2;
+  localparam int SQ_MEM_REQ = 3;
+  localparam int SQ_MEM_TAKEN = 4;
+  localparam int SQ_WB = 5;
+  localparam int SQ_STAGES = 6;
+
+  bit           squash_on = 1'b0;
+  bit           squash_open = 1'b0;
+  int unsigned  squash_first;
+  int unsigned  squash_owner_moved;
+  logic  [31:0] squash_expect[$];
+  logic  [31:0] squash_seen[$];
+  int           squash_hits[2][SQ_STAGES];
+  logic  [31:0] squash_word[2];
+  int           squash_kind_at[int];
+  int unsigned  squash_moved_min = '1;
+  int unsigned  squash_final_moved;
+  int unsigned  squash_moved_max = 0;
+
+  // 1 for a bank store, 2 for a bank load, both with s0 as base
+  function automatic int squash_kind(logic [31:0] insn);
+    if (insn[1:0] != 2'b11 || insn[19:15] != 5'd8) return 0;
+    if (insn[6:0] == 7'h23) return 1;
+    if (insn[6:0] == 7'h03) return 2;
+    return 0;
+  endfunction
+
+  function automatic void squash_note(int stage, logic [31:0] insn);
+    int kind = squash_kind(insn);
+    if (kind != 0) squash_hits[kind-1][stage]++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && squash_on) begin
+      if (dut.u_ctl.id_valid_r && dut.u_ctl.id_ctx_r == 3'd0) begin
+        squash_kind_at[int'(dut.u_ctl.id_pc_r)] = squash_kind(dut.u_ctl.id_insn);
+      end
+
+      // A record in the restart cycle or later is past the sequence
+      if (squash_open && dut.abort_trace.restart_valid) squash_open = 1'b0;
+
+      // Bank words as the retired stores leave them, and the loads against them
+      if (dut.retire_trace.valid && dut.retire_trace.ctx == 3'd0) begin
+        automatic int kind = squash_kind(dut.retire_trace.insn);
+        automatic int word = int'(dut.retire_trace.mem_addr[2]);
+        if (kind == 1) squash_word[word] = dut.retire_trace.mem_wdata;
+        if (kind == 2 && squash_word[int'(dut.retire_trace.insn[22])] !== dut.retire_trace.rd_value) begin
+          fail($sformatf("bank load at pc %05h read %08h, the last retired store wrote %08h", dut.retire_trace.pc,
+                         dut.retire_trace.rd_value, squash_word[int'(dut.retire_trace.insn[22])]));
+        end
+        if (squash_open) squash_seen.push_back(32'(dut.retire_trace.pc));
+      end
+
+      if (squash_open && squash_owner_moved == 0 &&
+          (dut.bank_stat[13].owner.kind != OWN_GROUP || dut.bank_stat[13].owner.id != 5'd1)) begin
+        squash_owner_moved = cycle - squash_first;
+      end
+
+      if (squash_open && squash_final_moved == 0 &&
+          (dut.bank_stat[13].owner_final.kind != OWN_GROUP || dut.bank_stat[13].owner_final.id != 5'd1)) begin
+        squash_final_moved = cycle - squash_first;
+      end
+
+      // Stages of context 0 in the first kill cycle
+      if (dut.abort_trace.first_valid && dut.abort_trace.first_groups[1]) begin
+        squash_first = cycle;
+        squash_owner_moved = 0;
+        squash_final_moved = 0;
+        squash_open = 1'b1;
+        squash_expect.delete();
+        squash_seen.delete();
+        if (dut.u_ctl.fetch_en && dut.u_ctl.run_ctx_r == 3'd0 &&
+            squash_kind_at.exists(int'(dut.u_ctl.u_fetch.fetch_pc)) && squash_kind_at[int'(dut.u_ctl.u_fetch.fetch_pc)] != 0) begin
+          squash_hits[squash_kind_at[int'(dut.u_ctl.u_fetch.fetch_pc)]-1][SQ_IF]++;
+        end
+        if (dut.u_ctl.id_valid_r && dut.u_ctl.id_ctx_r == 3'd0) squash_note(SQ_ID, dut.u_ctl.id_insn);
+        if (dut.u_ctl.ex_r.valid && dut.u_ctl.ex_r.ctx == 3'd0) squash_note(SQ_EX, dut.u_ctl.ex_r.insn);
+        if (dut.u_ctl.wb_r.valid && dut.u_ctl.wb_r.ctx == 3'd0) begin
+          squash_note(SQ_WB, dut.u_ctl.wb_r.insn);
+          squash_expect.push_back(32'(dut.u_ctl.wb_r.pc));
+        end
+        if (dut.u_ctl.mem_r.valid && dut.u_ctl.mem_r.ctx == 3'd0) begin
+          if (dut.u_ctl.mem_r.kind == ak_ctl_pkg::M_BUS && dut.u_ctl.u_mem.state_r == 2'd1) begin
+            squash_note(SQ_MEM_REQ, dut.u_ctl.mem_r.insn);
+          end else begin
+            if (dut.u_ctl.mem_r.kind == ak_ctl_pkg::M_BUS) squash_note(SQ_MEM_TAKEN, dut.u_ctl.mem_r.insn);
+            squash_expect.push_back(32'(dut.u_ctl.mem_r.pc));
+          end
+        end
+      end
+    end
+  end
+
+  task automatic test_squash();
+    string       stage_name[SQ_STAGES] = '{"IF", "ID", "EX", "MEM before acceptance", "MEM accepted", "WB"};
+    logic [31:0] data;
+    int          runs = 40;
+
+    grp_setup(1, 32'h0, 1, 1);
+    ctx_setup(0, 1, 16'(1 << EV_SW));
+    bank_write(13, 0, 32'hFFFF_0000);
+    bank_write(13, 1, 32'hFFFF_0001);
+    squash_word[0] = 32'hFFFF_0000;
+    squash_word[1] = 32'hFFFF_0001;
+    cfg_write('h3c / 4, 0);
+    squash_on = 1'b1;
+
+    ctx_start(0);
+    for (int run = 0; run < runs; run++) begin
+      wait_mbox(1, 32'(run + 1));
+      wait_cycles(30 + run);
+      abort_group(1);
+      wait_kill_end();
+      wait_cycles(4);
+
+      // Exactly the instructions in WB and MEM retire, a bank access of MEM
+      // only if it was accepted before the first kill cycle
+      if (squash_open) fail($sformatf("run %0d: no restart seen after the kill", run));
+      if (squash_seen != squash_expect) begin
+        fail($sformatf("run %0d: retired after the first kill cycle %p, expected %p", run, squash_seen,
+                       squash_expect));
+      end
+      if (squash_owner_moved < squash_moved_min) squash_moved_min = squash_owner_moved;
+      if (squash_owner_moved > squash_moved_max) squash_moved_max = squash_owner_moved;
+      if (squash_final_moved != 2) begin
+        fail($sformatf("run %0d: final owner of bank 13 changed %0d cycles after the first kill cycle, not 2", run,
+                       squash_final_moved));
+      end
+      if (squash_owner_moved < 3) begin
+        fail($sformatf("run %0d: bank 13 left the group %0d cycles after the first kill cycle", run,
+                       squash_owner_moved));
+      end
+
+      // The bank holds what the retired stores wrote, and nothing of a squashed one
+      for (int w = 0; w < 2; w++) begin
+        bank_read(13, w, data);
+        if (data !== squash_word[w]) begin
+          fail($sformatf("run %0d: bank 13 word %0d holds %08h, the last retired store wrote %08h", run, w, data,
+                         squash_word[w]));
+        end
+      end
+      expect_reg(ctx_reg(0, CTX_FAULT), 32'hF, 32'h0, $sformatf("run %0d: fault cause of context 0", run));
+      expect_reg(grp_reg(1, GRP_ABORTS), 32'hFFFF, 32'(run + 1), $sformatf("run %0d: aborts of group 1", run));
+      post_sw(0);
+    end
+    squash_on = 1'b0;
+    $display("bank 13 left the group %0d to %0d cycles after the first kill cycle", squash_moved_min,
+             squash_moved_max);
+
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int stage = 0; stage < SQ_STAGES; stage++) begin
+        $display("%s in %s at the first kill cycle: %0d runs", kind == 0 ? "bank store" : "bank load",
+                 stage_name[stage], squash_hits[kind][stage]);
+        if (squash_hits[kind][stage] == 0) begin
+          fail($sformatf("no run met a %s in %s", kind == 0 ? "bank store" : "bank load", stage_name[stage]));
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -2341,6 +2509,7 @@ module tb_top;
       "giveabort": test_give_abort();
       "handover": test_handover_load();
       "abortissue": test_abort_issue();
+      "squash":  test_squash();
       "falsedetect": test_false_detect();
       "waitloops": test_wait_loops();
       "abortyield": test_abort_yield();

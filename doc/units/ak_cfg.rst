@@ -149,6 +149,16 @@ ready and answered in the cycle after the owner's ``rvalid``. The controller
 window gets exactly one ``rvalid`` for each request it handed over, with
 ``err`` set under the same rules as ``PSLVERR``.
 
+The scheduler, the front end and ak_mem are ready in every cycle, so a
+controller write that is forwarded to one of them is taken by its owner in
+the cycle after the engine takes it. The store's retire record (interface
+specification, section 10) appears exactly five cycles after the cycle in
+which the owner takes the write, and the register holds the new value from
+the fourth cycle before that record. Waits for the engine come before the
+engine takes the request and do not change these figures. The top-level
+testbench checks the five cycles on every such write
+(``make test TESTS='top_*'``).
+
 3.3 Interrupts
 --------------
 

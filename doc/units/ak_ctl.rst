@@ -664,11 +664,15 @@ tests named, not by a separate review.
 
 * A divide reservation that lapses after 64 cycles (its context halted or
   kept away by the scheduler) gives no further guarantee to that context.
-* Timing has only been estimated by a synthesis of the unit alone, outside
-  the make targets, and no layout has been run. The paths with least margin
-  run from the EX stage register through the EX checks to the abort, job and
-  leave outputs, which depend combinationally on ``i_bank_stat`` and
-  ``i_job_ready``.
+* The unit alone built with the margin (``make synth-margin-ctl``, then
+  ``tools/timing.sh ak_ctl 278`` on its netlist) meets the period with
+  104.8 ps of slack, but 72 endpoints stay under the 278 ps margin: EX
+  operand forwarding into the multiplier and adder results of MEM (104.8 ps)
+  and paths from the scheduler port, taken with 30 % of the period as input
+  delay, into the loop counters (119.1 ps). The breakpoint compare now sits
+  in fetch and the ``instret`` update one cycle after its event, which
+  removed the two worst groups of the earlier build (78.1 ps, 225 endpoints).
+  No layout has been run.
 * A restart while a bank access is outstanding is not exercised by a
   directed test.
 * Line and branch coverage has not been measured. The testbench builds and

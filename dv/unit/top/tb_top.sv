@@ -2480,6 +2480,47 @@ module tb_top;
     end
   endtask
 
+  // Register window writes of the controller: a write forwarded to the
+  // scheduler, front end or ak_mem is taken by its owner exactly five cycles
+  // before the store's retire record
+  localparam int REG_WRITE_TO_RETIRE = 5;
+
+  bit          regtrace;
+  logic [19:0] reg_write_addr[$];
+  int unsigned reg_write_cycle[$];
+  int unsigned reg_write_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // A write answered with an error never retires
+      while (reg_write_cycle.size() != 0 && cycle - reg_write_cycle[0] > REG_WRITE_TO_RETIRE) begin
+        void'(reg_write_addr.pop_front());
+        void'(reg_write_cycle.pop_front());
+      end
+      if (dut.retire_trace.valid && dut.retire_trace.mem_we && dut.retire_trace.mem_addr[19:16] == 4'h2) begin
+        if (regtrace) $display("%0d: regtrace retire record of the store to %05h", cycle, dut.retire_trace.mem_addr);
+        if (reg_write_addr.size() != 0 && reg_write_addr[0] == dut.retire_trace.mem_addr) begin
+          void'(reg_write_addr.pop_front());
+          if (cycle - reg_write_cycle[0] != REG_WRITE_TO_RETIRE) begin
+            fail($sformatf("register write to %05h taken %0d cycles before its retire record, not %0d",
+                           dut.retire_trace.mem_addr, cycle - reg_write_cycle[0], REG_WRITE_TO_RETIRE));
+          end
+          void'(reg_write_cycle.pop_front());
+          reg_write_checked++;
+        end
+      end
+      if (!dut.u_cfg.eng_from_apb_r &&
+          ((dut.dfe_reg_req.valid && dut.dfe_reg_rsp.ready && dut.dfe_reg_req.write) ||
+           (dut.sched_reg_req.valid && dut.sched_reg_rsp.ready && dut.sched_reg_req.write) ||
+           (dut.mem_reg_req.valid && dut.mem_reg_rsp.ready && dut.mem_reg_req.write))) begin
+        reg_write_addr.push_back(dut.u_cfg.eng_req_r.addr);
+        reg_write_cycle.push_back(cycle);
+        if (regtrace) $display("%0d: regtrace controller write taken by its owner, address %05h", cycle,
+                               dut.u_cfg.eng_req_r.addr);
+      end
+    end
+  end
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -2488,6 +2529,7 @@ module tb_top;
     string prog;
     if (!$value$plusargs("test=%s", test)) test = "none";
     trace_on = $test$plusargs("trace");
+    regtrace = $test$plusargs("regtrace");
     strict_yield = $test$plusargs("strict_yield");
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
     foreach (mbox[i]) mbox[i] = '0;
@@ -2536,6 +2578,10 @@ module tb_top;
     endcase
 
     wait_cycles(20);
+    if (reg_write_checked != 0) begin
+      $display("controller register writes taken %0d cycles before their retire records: %0d checked",
+               REG_WRITE_TO_RETIRE, reg_write_checked);
+    end
     if (release_count != 0) begin
       $display("abort release: %0d aborts, longest %0d cycles from request to the last bank, unit slot and context",
                release_count, release_max);

@@ -26,10 +26,12 @@ LINE_RE = re.compile(r"^([A-Za-z0-9][A-Za-z0-9_.+-]*)\s*:\s*(\S.*)$")
 # Parsing
 # -----------------------------------------------------------------------------
 
-def read_lists():
+def read_lists(only=None):
     """Return (tests, errors), tests as (name, command, origin)."""
     tests, errors, seen = [], [], {}
     for path in sorted(LISTS.glob("*.list")):
+        if only and path.stem not in only:
+            continue
         for number, raw in enumerate(path.read_text().splitlines(), 1):
             line = raw.strip()
             if not line or line.startswith("#"):
@@ -69,8 +71,8 @@ def read_known():
 # Running
 # -----------------------------------------------------------------------------
 
-def run_one(name, command, timeout):
-    log = LOGS / f"{name}.log"
+def run_one(name, command, timeout, logs):
+    log = logs / f"{name}.log"
     start = time.monotonic()
     with open(log, "w") as out:
         out.write(f"# {command}\n")
@@ -97,15 +99,20 @@ def main():
     parser.add_argument("--filter", default=None,
                         help="glob on test names")
     parser.add_argument("--timeout", type=int, default=TIMEOUT_S)
+    parser.add_argument("--lists", default=None,
+                        help="comma-separated list names, all lists if absent")
+    parser.add_argument("--logs", default=str(LOGS), help="folder of the run logs")
     args = parser.parse_args()
+    logs = Path(args.logs)
 
-    tests, errors = read_lists()
+    only = set(args.lists.split(",")) if args.lists else None
+    tests, errors = read_lists(only)
     known, known_errors = read_known()
     errors += known_errors
     if args.filter:
         tests = [t for t in tests if fnmatch.fnmatch(t[0], args.filter)]
 
-    LOGS.mkdir(parents=True, exist_ok=True)
+    logs.mkdir(parents=True, exist_ok=True)
     passed = failed = known_failed = 0
 
     # Parse errors
@@ -119,7 +126,7 @@ def main():
 
     # Test runs
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, name, command, args.timeout)
+        futures = [pool.submit(run_one, name, command, args.timeout, logs)
                    for name, command, _ in tests]
         for future in concurrent.futures.as_completed(futures):
             name, verdict, detail, seconds = future.result()
@@ -135,12 +142,12 @@ def main():
                 print(f"KNOWN {name:39s} {timing}  {detail}: {known[name]}")
             else:
                 failed += 1
-                print(f"FAIL {name:40s} {timing}  {detail}, log build/tests/{name}.log")
+                print(f"FAIL {name:40s} {timing}  {detail}, log {logs / name}.log")
             sys.stdout.flush()
 
     # Known issues that name no test
     names = {t[0] for t in tests}
-    if not args.filter:
+    if not args.filter and not only:
         for name in sorted(set(known) - names):
             print(f"NOTE known issue {name} names no test in the lists")
 

@@ -30,8 +30,9 @@ The controller contains the following blocks.
      - Connection of the blocks, stall and squash, kill of jobs in EX
    * - Fetch and decode stage
      - ``ak_ctl_fetch.sv``
-     - Running context, fetch address and redirect, ID register, loop back
-       edge, data and late-event hazards, breakpoints, halt and step
+     - Running context, fetch address and redirect, ID register, register
+       file instance, loop back edge, data and late-event hazards,
+       breakpoints, halt and step
    * - Stage registers
      - ``ak_ctl_stages.sv``
      - EX, MEM and WB registers, retire trace, kill acknowledge

@@ -149,40 +149,20 @@ module ak_ctl
   // ID stage
   // ===========================================================================
 
-  dec_t            id_dec;
-  logic            id_compressed;
-  logic [XLEN-1:0] id_insn;
-  logic [XLEN-1:0] id_next_pc;
-  logic            id_take1;
-  logic            id_take0;
-  logic [XLEN-1:0] id_rs1_val;
-  logic [XLEN-1:0] id_rs2_val;
-  logic            id_fault;
-  logic            id_late_risk;
-  logic            id_stall;
-  logic            bp_match;
-  logic            id_halt_req;
-  logic            id_is_yield;
-
-  // Register file
-  logic            wb_we;
-
-  assign wb_we = wb_r.valid && wb_r.rd_we;
-
-  ak_ctl_regfile u_regfile (
-      .i_clk       (i_clk),
-      .i_rd_ctx    (id_ctx_r),
-      .i_rs1       (id_dec.rs1),
-      .i_rs2       (id_dec.rs2),
-      .o_rs1_val   (id_rs1_val),
-      .o_rs2_val   (id_rs2_val),
-      .i_we        (wb_we),
-      .i_wr_ctx    (wb_r.ctx),
-      .i_rd        (wb_r.rd),
-      .i_wdata     (wb_r.value),
-      .i_restart   (restart),
-      .i_restart_sp(i_from_sched.restart_sp)
-  );
+  dec_t                                     id_dec;
+  logic                                     id_compressed;
+  logic         [     XLEN-1:0]             id_insn;
+  logic         [     XLEN-1:0]             id_next_pc;
+  logic                                     id_take1;
+  logic                                     id_take0;
+  logic         [     XLEN-1:0]             id_rs1_val;
+  logic         [     XLEN-1:0]             id_rs2_val;
+  logic                                     id_fault;
+  logic                                     id_late_risk;
+  logic                                     id_stall;
+  logic                                     bp_match;
+  logic                                     id_halt_req;
+  logic                                     id_is_yield;
 
   // Divider status
   logic                                     div_busy;
@@ -518,6 +498,8 @@ module ak_ctl
       .i_drop_running (drop_running),
       .i_restart      (restart),
       .i_restart_pc   (i_from_sched.restart_pc),
+      .i_restart_sp   (i_from_sched.restart_sp),
+      .i_wb           (wb_r),
       .i_pc_save      (pc_save_r),
       .o_run_valid    (run_valid_r),
       .o_run_ctx      (run_ctx_r),
@@ -543,6 +525,8 @@ module ak_ctl
       .o_id_pc        (id_pc_r),
       .o_id_insn      (id_insn),
       .o_id_dec       (id_dec),
+      .o_id_rs1_val   (id_rs1_val),
+      .o_id_rs2_val   (id_rs2_val),
       .o_id_compressed(id_compressed),
       .o_id_fault     (id_fault),
       .o_id_take1     (id_take1),

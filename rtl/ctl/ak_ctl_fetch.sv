@@ -25,6 +25,7 @@ module ak_ctl_fetch
     input  logic                         i_drop_running,
     input  logic [NUM_CTX-1:0]           i_restart,
     input  logic [NUM_CTX-1:0][XLEN-1:0] i_restart_pc,
+    input  logic [NUM_CTX-1:0][XLEN-1:0] i_restart_sp,
     input  logic [NUM_CTX-1:0][XLEN-1:0] i_pc_save,
     output logic                         o_run_valid,
     output logic [  CTX_W-1:0]           o_run_ctx,
@@ -41,6 +42,7 @@ module ak_ctl_fetch
     input logic [ XLEN-1:0] i_ex_target,
     input ex_t              i_ex,
     input mem_t             i_mem,
+    input wb_t              i_wb,
     input logic             i_div_busy,
     input logic [CTX_W-1:0] i_div_ctx,
     input logic [      4:0] i_div_rd,
@@ -58,6 +60,8 @@ module ak_ctl_fetch
     output logic [ XLEN-1:0] o_id_pc,
     output logic [ XLEN-1:0] o_id_insn,
     output dec_t             o_id_dec,
+    output logic [ XLEN-1:0] o_id_rs1_val,
+    output logic [ XLEN-1:0] o_id_rs2_val,
     output logic             o_id_compressed,
     output logic             o_id_fault,
     output logic             o_id_take1,
@@ -125,6 +129,25 @@ module ak_ctl_fetch
   assign id_take0 = !id_take1 && id_at_end_r[0] && i_loop_count[id_ctx_r][0] > 32'd1;
   assign id_next_pc = id_take1 ? i_loop_start[id_ctx_r][1] :
                       id_take0 ? i_loop_start[id_ctx_r][0] : id_seq_pc;
+
+  // ===========================================================================
+  // Register file
+  // ===========================================================================
+
+  ak_ctl_regfile u_regfile (
+      .i_clk       (i_clk),
+      .i_rd_ctx    (id_ctx_r),
+      .i_rs1       (id_dec.rs1),
+      .i_rs2       (id_dec.rs2),
+      .o_rs1_val   (o_id_rs1_val),
+      .o_rs2_val   (o_id_rs2_val),
+      .i_we        (i_wb.valid && i_wb.rd_we),
+      .i_wr_ctx    (i_wb.ctx),
+      .i_rd        (i_wb.rd),
+      .i_wdata     (i_wb.value),
+      .i_restart   (i_restart),
+      .i_restart_sp(i_restart_sp)
+  );
 
   // ===========================================================================
   // Hazards
@@ -279,7 +302,7 @@ module ak_ctl_fetch
   // The stage records are passed whole, and only some fields are needed here
   logic unused_stage_fields;
 
-  assign unused_stage_fields = ^{i_ex, i_mem};
+  assign unused_stage_fields = ^{i_ex, i_mem, i_wb};
 
   // ===========================================================================
   // Assertions

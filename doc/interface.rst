@@ -706,6 +706,13 @@ bit in every context bound to that group.
      - TIMER0 to TIMER3
      - Timer expiry, to the timer's group
 
+An event sets its pending bit at the clock edge that ends the cycle in which
+it is posted. A ``wait`` reads the pending bits in its EX cycle, so it takes
+an event posted in an earlier cycle and misses one posted in the same cycle.
+For a watermark this adds to the front end's own delay from its
+``CAP_WMARK`` write, which a controller store makes five cycles before its
+retire record (``doc/units/ak_cfg.rst`` section 3.2).
+
 6.8 Result slots
 ----------------
 

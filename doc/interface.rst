@@ -886,9 +886,22 @@ its 64 path metrics and the survivors of its unfinished traceback window to a
 124-word state area in its output bank, which its group owns, and a job that
 is not first starts by reading them back. The cycles of the save and restore
 count against the job. The decoded output of a chained block is then the same
-whatever runs on the decoder between its jobs. The unit document
-``doc/units/ak_vit.rst`` gives the parameters, the state area layout and the
-checks that refuse a chain job.
+whatever runs on the decoder between its jobs.
+
+The decoded bits of a chained block are contiguous. Block bit ``u`` is bit
+``u mod 32`` of word ``u div 32`` from the output base of the first job. A
+job that is not last writes only its complete output words and carries the
+bits of its last, partial word in word 2 of its state area. The next job
+restores them into the low bits of its own first word and continues after
+them. Result word 1 bits 15:6 of a job that is not last give ``A``, the
+number of words it wrote, and firmware issues the next job with the output
+descriptor's base moved on by exactly ``A`` words, so no word is merged by
+scalar accesses. A job that is first and last is unchained. It starts at
+bit 0 of its base and writes every word it decodes, the last one padded with
+zeros, and its result word 1 bits 15:6 are zero. The unit document
+``doc/units/ak_vit.rst`` gives the parameters, the output layout (section
+4.3), the state area layout (section 6) and the checks that refuse a chain
+job.
 
 11.2 Write responses of aborted DMA transfers
 ---------------------------------------------

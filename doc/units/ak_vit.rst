@@ -30,7 +30,11 @@ A code block longer than one job is decoded by a chain of jobs. A job that is
 not the last of its block saves its path metrics and the survivors that are
 not yet decoded to a state area in its output bank, and the next job of the
 chain restores them, so the decoded bits of a block do not depend on how it
-is cut into jobs or on what runs on the decoder between them.
+is cut into jobs or on what runs on the decoder between them. The decoded bits
+of a chain are also contiguous in the output bank. A job that is not last
+writes only complete output words and carries the bits of its last, partial
+word in the state area, and the next job writes them back as the low bits of
+its own first word (section 4.3).
 
 The unit is made of these modules. The file list is ``rtl/vit/ak_vit.f``.
 
@@ -227,7 +231,9 @@ the following fields.
        traceback for a last job, and ``best(tau_end)`` otherwise
    * - 1
      - 15:6
-     - Zero
+     - ``A``, the words by which descriptor 1 of the next job of the chain
+       moves on: ``Wout`` for a job that is not last, zero for a last job
+       (section 4.3)
    * - 1
      - 31:16
      - ``tau_end`` mod 65,536, the block step count at the end of the job
@@ -436,17 +442,45 @@ Every job of a chain must carry the same generators, pattern, ``TRUNC`` and
 Let ``tau_start`` be the block step at which the job starts (0 for a first
 job, the restored step count otherwise), ``tau_end = tau_start + L``, and
 ``u_start`` the first block step whose bit is not yet decoded at the start
-(0 for a first job, ``tau_start - U`` otherwise). The job writes the decoded
-bits of block steps ``u_start`` to ``u_end - 1``, where
+(0 for a first job, ``tau_start - U`` otherwise). The job decides the bits of
+block steps ``u_start`` to ``u_end - 1``, where
 
 * ``u_end = T = tau_end`` for a last job,
 * ``u_end = 8 * floor((tau_end - 40) / 8)`` for any other job with
   ``tau_end >= 48``, and 0 when ``tau_end < 48``.
 
-``Nout = u_end - u_start`` and ``Wout = ceil(Nout / 32)``. Bit ``i`` of the
-job's output, the bit of block step ``u_start + i``, is bit ``i mod 32`` of
-word ``desc[1].base + i div 32``. Bits of the last word above ``Nout`` are
-zero. Exactly ``Wout`` words are written.
+``Nout = u_end - u_start`` is the number of bits the job decides.
+
+The output of a block is one bit stream. Bit ``u`` of the block, the decoded
+bit of step ``u``, belongs in bit ``u mod 32`` of output word ``u div 32``,
+counted from the ``desc[1].base`` of the first job. A job starts in the
+middle of a word when ``u_start`` is not a multiple of 32. The
+``c = u_start mod 32`` bits of that word that earlier jobs decided are
+restored from the state area (section 6), so every job writes whole words.
+``c`` is 0 for a first job and one of 0, 8, 16 and 24 for any other job,
+because ``u_start`` is then a multiple of 8.
+
+Word ``j`` of a job's output is word ``desc[1].base + j`` of the bank and
+holds the block bits ``u_start - c + 32j`` to ``u_start - c + 32j + 31``.
+Bits 0 to ``c - 1`` of word 0 are the carried bits, and bit ``c + i`` of the
+output, counted from bit 0 of word 0, is the bit of block step
+``u_start + i``. The number of words written is
+
+* ``Wout = ceil((c + Nout) / 32)`` for a last job, with the bits of the last
+  word above ``c + Nout`` zero,
+* ``Wout = floor((c + Nout) / 32)`` for any other job, which writes only its
+  complete words and saves the ``c' = (c + Nout) mod 32`` bits that remain
+  in its state area as the next job's carried bits.
+
+Exactly ``Wout`` words are written, and none when ``Wout`` is 0. Result word 1
+gives ``A = Wout`` for a job that is not last. The next job of the chain must
+be issued with ``desc[1].base`` moved on by exactly ``A`` words, so that its
+first word is the word that holds the ``c'`` carried bits, and it continues
+at bit ``c'`` of that word. The whole block then occupies
+``ceil(T / 32)`` consecutive words from the first job's base, exactly as if
+one job had decoded it. An unchained job (``FIRST`` and ``LAST``) has
+``c = 0`` and writes ``ceil(Nout / 32)`` words from bit 0 of its base, and
+its result word 1 bits 15:6 are zero.
 
 5 Arithmetic
 ============
@@ -542,9 +576,9 @@ The block has steps 0 to ``T - 1``, over all the jobs of its chain. Segment
 
 The decoded bits depend only on the block's soft values, generators,
 pattern and modes. A job that is not last decides exactly the segments with
-``tau_k <= tau_end`` that were not decided before it, so the output of a
-chain, concatenated over its jobs, is the same as that of one job decoding
-the whole block. A terminated block must end with six zero tail bits,
+``tau_k <= tau_end`` that were not decided before it, so the output words of
+a chain, laid out as section 4.3 gives, are the same as those of one job
+decoding the whole block. A terminated block must end with six zero tail bits,
 which are decoded and written like any other bits.
 
 6 State area
@@ -570,7 +604,12 @@ partial survivor word. Lane ``m`` of beat ``j`` is word ``S0 + 4j + m``.
      - 1
      - ``tau_end``, the block step count
    * - 0
-     - 2, 3
+     - 2
+     - Carried word: bits 0 to ``c' - 1`` are the block bits
+       ``u_end - c'`` to ``u_end - 1``, with ``c' = u_end mod 32``, and the
+       bits above them are zero
+   * - 0
+     - 3
      - Zero
    * - 1 to 4
      - 0 to 3
@@ -599,7 +638,10 @@ are zero.
 The path metrics are ``PM_tau_end``, the metrics after the job's last step.
 A restoring job takes ``tau_start``, ``U`` and the phase from the header and
 the metrics and survivors from the rest, and continues as if the block had
-never been cut.
+never been cut. It takes its carried bit count as
+``c = (tau_start - U) mod 32`` and its carried bits from bits 0 to ``c - 1``
+of the carried word. The bits of the carried word at and above ``c`` are
+ignored.
 
 7 Timing
 ========

@@ -264,9 +264,10 @@ issued. A job that fails any of them is refused.
 A job that is not first makes two more checks when the restore has read the
 header and path metrics (beat 10), and is refused if either fails:
 
-* the header marker is not 0x7E11, ``U`` is above 47, or the phase is not
-  below ``P``. A continue or last job whose first job never ran finds no
-  marker and is refused this way,
+* the header marker is not 0x7E11, ``U`` is above 47, the phase is not
+  below ``P``, or ``tau_start - U`` is not a multiple of 8. A continue or
+  last job whose first job never ran finds no marker and is refused this
+  way,
 * ``Wout > N1``.
 
 A refused job writes nothing through VIT_OUT, drops the ports that were

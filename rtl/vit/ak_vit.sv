@@ -97,6 +97,7 @@ module ak_vit
   logic                                     last;
   logic                                     trunc;
   logic        [  COUNT_W-1:0]              out_words;
+  logic        [          1:0]              carry_bytes;
   logic                                     restore_done;
   logic                                     out_enable;
   logic                                     rs_valid;
@@ -166,6 +167,7 @@ module ak_vit
       .o_last           (last),
       .o_trunc          (trunc),
       .o_out_words      (out_words),
+      .o_carry_bytes    (carry_bytes),
       .o_restore_done   (restore_done),
       .o_out_enable     (out_enable),
       .o_rs_valid       (rs_valid),
@@ -252,6 +254,7 @@ module ak_vit
       .i_last        (last),
       .i_trunc       (trunc),
       .i_out_words   (out_words),
+      .i_carry_bytes (carry_bytes),
       .i_run         (run),
       .i_restore_done(restore_done),
       .i_out_enable  (out_enable),

@@ -65,6 +65,7 @@ module ak_vit_ctl
     output logic                             o_last,
     output logic                             o_trunc,
     output logic [ COUNT_W-1:0]              o_out_words,
+    output logic [         1:0]              o_carry_bytes,
     output logic                             o_restore_done,
     output logic                             o_out_enable,
     output logic                             o_rs_valid,
@@ -98,6 +99,15 @@ module ak_vit_ctl
 
   function automatic logic [WORD_AW:0] full_count(input logic [COUNT_W-1:0] count);
     return (count == '0) ? (WORD_AW + 1)'(BANK_WORDS) : count;
+  endfunction
+
+  // Output words of a job from its carried and decided bit counts: a job that
+  // is not last keeps its partial word for the next one
+  function automatic logic [COUNT_W-1:0] out_count(input logic [REL_W-1:0] bits,
+                                                   input logic [1:0] carried, input logic last);
+    logic [REL_W-1:0] total;
+    total = bits + REL_W'({carried, 3'd0}) + (last ? REL_W'(31) : '0);
+    return COUNT_W'(total >> 5);
   endfunction
 
   // Output bits of a job that ends at relative step e
@@ -206,7 +216,7 @@ module ak_vit_ctl
                     || ((WORD_AW + 2)'(cfg.state_off) < out_end
                         && (WORD_AW + 2)'(job_r.desc[VPORT_OUT].base) < state_end));
   assign first_bits = out_bits(REL_W'(cfg.len), cfg.last);
-  assign first_words = COUNT_W'((first_bits + REL_W'(31)) >> 5);
+  assign first_words = out_count(first_bits, 2'd0, cfg.last);
 
   assign check_bad = (job_r.op != VIT_OP_DECODE)
                   || !job_r.desc_valid[VPORT_IN] || !job_r.desc_valid[VPORT_OUT]
@@ -223,17 +233,23 @@ module ak_vit_ctl
   logic [  REL_W-1:0] cont_bits;
   logic [COUNT_W-1:0] cont_words;
   logic               rcheck_bad;
+  logic [        2:0] carry_pos;
+  logic [        4:0] carry_start;
+  logic [        1:0] carry_bytes;
 
-  assign header     = i_strm_rsp[VPORT_OUT].rd_data[0];
+  assign header      = i_strm_rsp[VPORT_OUT].rd_data[0];
 
-  assign cont_end   = REL_W'(undec_r) + REL_W'(cfg.len);
-  assign cont_bits  = out_bits(cont_end, cfg.last);
-  assign cont_words = COUNT_W'((cont_bits + REL_W'(31)) >> 5);
-  assign rcheck_bad = !header_ok_r || (cont_words > out_window);
+  assign cont_end    = REL_W'(undec_r) + REL_W'(cfg.len);
+  assign cont_bits   = out_bits(cont_end, cfg.last);
+  assign carry_pos   = i_strm_rsp[VPORT_OUT].rd_data[1][2:0] - header[2:0];
+  assign carry_start = tau_start_r[4:0] - undec_r[4:0];
+  assign carry_bytes = carry_start[4:3];
+  assign cont_words  = out_count(cont_bits, carry_bytes, cfg.last);
+  assign rcheck_bad  = !header_ok_r || (cont_words > out_window);
 
   // Reserved header bits are not checked
   logic unused_header;
-  assign unused_header = ^{header[15:11], header[7:6], tau_end[31:16]};
+  assign unused_header = ^{header[15:11], header[7:6], tau_end[31:16], carry_start[2:0]};
 
   // ===========================================================================
   // Restore and save beats
@@ -256,6 +272,7 @@ module ak_vit_ctl
     save_data = i_save_data;
     if (sbeat_r == SBEAT_W'(SB_HEADER)) begin
       save_data = '0;
+      save_data[2*CWORD_W+:CWORD_W] = i_save_data[2*CWORD_W+:CWORD_W];
       save_data[5:0] = i_undec_end;
       save_data[10:8] = i_phase_end;
       save_data[31:16] = STATE_MARKER;
@@ -429,6 +446,7 @@ module ak_vit_ctl
     if (status_r == CST_DONE) begin
       cpl_nxt.result[0]        = XLEN'(i_nout);
       cpl_nxt.result[1][5:0]   = i_end_state;
+      cpl_nxt.result[1][15:6]  = cfg.last ? '0 : out_words_r[9:0];
       cpl_nxt.result[1][31:16] = tau_end[15:0];
     end
   end
@@ -515,7 +533,7 @@ module ak_vit_ctl
           phase_in_r <= header[10:8];
           tau_start_r <= i_strm_rsp[VPORT_OUT].rd_data[1];
           header_ok_r <= (header[31:16] == STATE_MARKER) && (header[5:0] <= 6'(MAX_UNDEC))
-                      && (header[10:8] <= cfg.period_m1);
+                      && (header[10:8] <= cfg.period_m1) && (carry_pos == '0);
         end
       end
       if (save_take) begin
@@ -594,6 +612,7 @@ module ak_vit_ctl
   assign o_end = REL_W'(undec_r) + REL_W'(cfg.len);
   assign o_last = cfg.last;
   assign o_trunc = cfg.trunc;
+  assign o_carry_bytes = carry_bytes;
   assign o_out_words    = (state_r == ST_CHECK) ? first_words
                         : (state_r == ST_RCHECK) ? cont_words : out_words_r;
   assign o_restore_done = restore_done_r;
@@ -633,7 +652,9 @@ module ak_vit_ctl
 
   a_nout_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ST_DECODE && restore_done_r && i_done |-> COUNT_W'((i_nout + REL_W'(31)) >> 5) == out_words_r);
+    state_r == ST_DECODE && restore_done_r && i_done |-> out_count(
+      i_nout, carry_bytes, cfg.last
+  ) == out_words_r);
 
   a_no_write_unless_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

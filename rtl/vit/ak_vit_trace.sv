@@ -16,6 +16,7 @@ module ak_vit_trace
     input logic               i_last,
     input logic               i_trunc,
     input logic [COUNT_W-1:0] i_out_words,
+    input logic [        1:0] i_carry_bytes,
     input logic               i_run,
     input logic               i_restore_done,
     input logic               i_out_enable,
@@ -76,6 +77,16 @@ module ak_vit_trace
     return s[0] ? l1[1] : l1[0];
   endfunction
 
+  // Bytes of a word below a count of bytes
+  function automatic logic [CWORD_W-1:0] low_bytes(input logic [CWORD_W-1:0] word,
+                                                   input logic [1:0] bytes);
+    logic [CWORD_W-1:0] kept;
+    for (int b = 0; b < 4; b++) begin
+      kept[8*b+:8] = (2'(b) < bytes) ? word[8*b+:8] : 8'd0;
+    end
+    return kept;
+  endfunction
+
   // ===========================================================================
   // Job registers
   // ===========================================================================
@@ -84,6 +95,8 @@ module ak_vit_trace
   logic              last_r;
   logic              trunc_r;
   logic [       2:0] undec_words_r;
+  logic [       1:0] carry_bytes_r;
+  logic [ REL_W-1:0] carry_bits;
   logic [RELW_W-1:0] end_word;
   logic [RELW_W-1:0] limit;
 
@@ -96,8 +109,11 @@ module ak_vit_trace
       last_r <= i_last;
       trunc_r <= i_trunc;
       undec_words_r <= i_undec[UNDEC_W-1:3];
+      carry_bytes_r <= i_carry_bytes;
     end
   end
+
+  assign carry_bits = REL_W'({carry_bytes_r, 3'd0});
 
   // ===========================================================================
   // Counters
@@ -173,6 +189,15 @@ module ak_vit_trace
         .i_wdata(ram_wdata[h*SURV_W/SURV_SPLIT+:SURV_W/SURV_SPLIT]),
         .o_rdata(ram_rdata[h*SURV_W/SURV_SPLIT+:SURV_W/SURV_SPLIT])
     );
+  end
+
+  // Carried output word of the restored header beat
+  logic [CWORD_W-1:0] carry_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rs_valid && i_rs_beat == SBEAT_W'(SB_HEADER)) begin
+      carry_in_r <= i_rs_data[2*CWORD_W+:CWORD_W];
+    end
   end
 
   // Restored slot beats: slot i holds word (undec / 8) - 1 - i
@@ -289,7 +314,8 @@ module ak_vit_trace
 
   assign seg_ready_at = (RELW_W + 1)'(k_issue_r) + (RELW_W + 1)'(MERGE_WORDS + 1);
   assign out_room = (REL_W + 1)'({beats_r, 7'd0}) + (REL_W + 1)'(OUT_RING);
-  assign room = (REL_W + 1)'({k_issue_r, 3'd0}) + (REL_W + 1)'(SEG_STEPS) <= out_room;
+  assign room = (REL_W + 1)'({k_issue_r, 3'd0}) + (REL_W + 1)'(SEG_STEPS) + (REL_W + 1)'(carry_bits)
+              <= out_room;
   assign seg_ok       = i_run && i_restore_done && (fin_r == FIN_IDLE)
                      && seg_ready_at <= (RELW_W + 1)'(ram_words_r)
                      && seg_ready_at <= (RELW_W + 1)'(best_words_r)
@@ -298,7 +324,7 @@ module ak_vit_trace
                      && (rows_r == end_r) && !wr_pend_r && !rs_pend_r && i_restore_done
                      && best_end_valid_r;
   assign fin_go       = i_run && last_r && (fin_r == FIN_IDLE) && slide_over
-                     && (beats_r >= 6'({k_done_r, 3'd0} >> 7));
+                     && (beats_r >= 6'(({k_done_r, 3'd0} + carry_bits) >> 7));
   assign decoded_all = last_r ? (fin_r == FIN_DONE) : slide_over;
 
   always_comb begin
@@ -351,11 +377,11 @@ module ak_vit_trace
   logic                beat_take;
   logic [         7:0] part_pos;
 
-  assign out_beats  = 6'((i_out_words + COUNT_W'(3)) >> 2);
-  assign beat_ready = ({beats_r, 7'd0} + REL_W'(128) <= {k_done_r, 3'd0}) || decoded_all;
+  assign out_beats = 6'((i_out_words + COUNT_W'(3)) >> 2);
+  assign beat_ready = ({beats_r, 7'd0} + REL_W'(128) <= {k_done_r, 3'd0} + carry_bits) || decoded_all;
   assign o_wr_valid = i_out_enable && (beats_r < out_beats) && beat_ready;
-  assign beat_take  = o_wr_valid && i_wr_ready;
-  assign part_pos   = {end_word[4:0], part_r};
+  assign beat_take = o_wr_valid && i_wr_ready;
+  assign part_pos = {end_word[4:0], part_r} + 8'({carry_bytes_r, 3'd0});
 
   always_comb begin
     for (int m = 0; m < NUM_LANE; m++) begin
@@ -429,7 +455,7 @@ module ak_vit_trace
         end else if (pos_r == '0) begin
           tag_out_r     <= 1'b1;
           tag_seg_end_r <= 1'b1;
-          tag_word_r    <= k_issue_r[4:0];
+          tag_word_r    <= k_issue_r[4:0] + 5'(carry_bytes_r);
           seg_busy_r    <= 1'b0;
           k_issue_r     <= k_issue_r + 1'b1;
         end else begin
@@ -464,7 +490,7 @@ module ak_vit_trace
         FIN_WORDS: begin
           if (rd_issue) begin
             tag_out_r  <= 1'b1;
-            tag_word_r <= fin_word_r[4:0];
+            tag_word_r <= fin_word_r[4:0] + 5'(carry_bytes_r);
             fin_word_r <= fin_word_r - 1'b1;
             if (fin_word_r == k_issue_r) begin
               tag_fin_last_r <= 1'b1;
@@ -495,9 +521,9 @@ module ak_vit_trace
     end
 
     if (i_init) begin
-      out_r <= '0;
+      out_r <= OUT_RING'(low_bytes(carry_in_r, i_carry_bytes));
     end else begin
-      if (beat_take) begin
+      if (beat_take && beats_r + 1'b1 != out_beats) begin
         out_r[BEAT_W*beats_r[0]+:BEAT_W] <= '0;
       end
       if (tag_valid_r && tag_out_r) begin
@@ -541,9 +567,18 @@ module ak_vit_trace
     end
   end
 
+  // The word after the last one written holds the bits carried to the next job
+  logic [        1:0] carry_out_bytes;
+  logic [CWORD_W-1:0] carry_out;
+
+  assign carry_out_bytes = carry_bytes_r + k_done_r[1:0];
+  assign carry_out = low_bytes(out_r[CWORD_W*i_out_words[2:0]+:CWORD_W], carry_out_bytes);
+
   always_comb begin
     o_save_data = '0;
-    if (i_save_beat >= SBEAT_W'(SB_PART) && i_save_beat < SBEAT_W'(SB_PM)) begin
+    if (i_save_beat == SBEAT_W'(SB_HEADER)) begin
+      o_save_data[2*CWORD_W+:CWORD_W] = carry_out;
+    end else if (i_save_beat >= SBEAT_W'(SB_PART) && i_save_beat < SBEAT_W'(SB_PM)) begin
       o_save_data = part_masked[BEAT_W*2'(i_save_beat-SBEAT_W'(SB_PART))+:BEAT_W];
     end else if (i_save_beat >= SBEAT_W'(SB_SLOTS) && RELW_W'(save_slot) < full_words) begin
       o_save_data = ram_rdata[BEAT_W*save_index[1:0]+:BEAT_W];

@@ -19,7 +19,6 @@ import vit_model as vm  # noqa: E402
 IN_BANKS = (4, 5)
 OUT_BANK = 6
 STATE_OFF = 900
-OUT_BASE = (0, 64, 128)
 GENS = (0x5B, 0x79)
 PROGRAMS = {
     "vit_decode": ((100, 900, 300), vm.PATTERNS["3/4"]),
@@ -45,6 +44,7 @@ def main():
     first_word = mbox[13:17]
     image = {}
     errors = 0
+    base = 0
     for j, steps in enumerate(steps_of):
         bank = IN_BANKS[j % 2]
         words = first_word[j + 1] - first_word[j]
@@ -54,12 +54,13 @@ def main():
         param = vm.make_param(GENS[0], GENS[1], int(j == 0), int(last), int(j != 0), 0, 0, steps,
                               STATE_OFF, pattern)
         status, r0, r1, writes = vm.decode_job(1, 3, vm.Desc(bank, 0, words),
-                                               vm.Desc(OUT_BANK, OUT_BASE[j], 40, dir_write=1),
+                                               vm.Desc(OUT_BANK, base, 40, dir_write=1),
                                                param, lambda b, w: image.get((b, w), 0))
         if status != vm.CST_DONE or (r0, r1) != (mbox[3 + j], mbox[6 + j]):
             print(f"job {j}: model status {status} result {r0:08x} {r1:08x}, "
                   f"design {mbox[3 + j]:08x} {mbox[6 + j]:08x}")
             errors += 1
+        base += (r1 >> 6) & 0x3FF
         for b, w, v in writes:
             image[(b, w)] = v
         out_writes = [(w, v) for b, w, v in writes if w < STATE_OFF]

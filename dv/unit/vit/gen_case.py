@@ -48,7 +48,7 @@ class Case:
         return self.image.get((bank, word), 0)
 
     def add_job(self, param, d0, d1, group, soft=None, op=1, desc_valid=3, kill=0, wait=1,
-                delay=0, max_cycles=0, reset=0, expect=None, fast=0):
+                delay=0, max_cycles=0, reset=0, expect=None, fast=0, raw=None):
         """Append a job. expect: None for the model's answer, or a status to check
         without writes (the job's writes are then not modelled)."""
         index = len(self.jobs)
@@ -63,11 +63,13 @@ class Case:
             self.last_wait = index
         pre = (0, 0, 0, 0)
         if soft is not None:
-            words = vm.pack_soft(soft)
-            pre = (len(self.preload) + 1, len(words), d0.bank, d0.base)
+            raw = (d0.bank, d0.base, vm.pack_soft(soft))
+        if raw is not None:
+            bank, base, words = raw
+            pre = (len(self.preload) + 1, len(words), bank, base)
             self.preload.extend(words)
             for i, w in enumerate(words):
-                self.image[(d0.bank, d0.base + i)] = w
+                self.image[(bank, base + i)] = w
         job = [0] * JOB_WORDS
         job[0] = op
         job[1:5] = param
@@ -147,6 +149,7 @@ class Chain:
         self.case, self.group = case, group
         self.in_banks, self.out_bank = in_banks, out_bank
         self.out_base, self.state_off = out_base, state_off
+        self.base0 = out_base
         self.pattern, self.gens, self.trunc, self.equal = pattern, gens, trunc, equal
         self.soft, self.steps = soft, steps
         self.pos, self.vpos, self.count = 0, 0, 0
@@ -163,6 +166,9 @@ class Chain:
         if fast is None:
             fast = int(kw.get("wait", 1) == 1 and self.case.rng.random() < 0.3)
         job = self.case.add_job(param, d0, d1, self.group, soft=vals, fast=fast, **kw)
+        # The next job continues where this one stopped, whole words on
+        if job[14] == 0:
+            self.out_base += (job[16] >> 6) & 0x3FF
         self.pos += length
         self.vpos += n
         self.count += 1
@@ -245,15 +251,19 @@ def check_chain_equal(case, soft, pattern, chain, cuts):
                                           lambda b, w: image.get((b, w), 0))
     assert status == 0
     single = {w: v for _, w, v in writes}
-    # Each job writes from the output base, so compare bit by bit over the chain
-    bits_single = [(single[i // 32] >> (i % 32)) & 1 for i in range(total)]
-    bits_chain = []
+    # The chain's output words lie contiguously from its first base, as the
+    # single job's do from word 0
+    out = {}
+    area = range(chain.state_off, chain.state_off + vm.STATE_WORDS)
     for job in case.jobs:
         if job[10] == chain.group and job[14] == 0:
-            n = job[15]
-            base_words = [v for (a, v) in case.expect[job[18]:job[18] + job[17]]]
-            bits_chain += [(base_words[i // 32] >> (i % 32)) & 1 for i in range(n)]
-    assert bits_chain == bits_single, "chained decode differs from the single job"
+            for a, v in case.expect[job[18]:job[18] + job[17]]:
+                if a // BANK_WORDS == chain.out_bank and a % BANK_WORDS not in area:
+                    out[a % BANK_WORDS] = v
+    nwords = (total + 31) // 32
+    chain_words = [out.get(chain.base0 + i) for i in range(nwords)]
+    assert chain_words == [single[i] for i in range(nwords)], \
+        "chained decode differs from the single job"
 
 
 def case_wrap(case):
@@ -309,6 +319,13 @@ def case_errors(case):
     bad(p(length=400), d1=vm.Desc(2, 0, 12, dir_write=1))
     bad(p(), op=2)
     bad(p(), desc_valid=1)
+    # A state area whose undecoded start is not on a byte of the output word
+    area = [0] * vm.STATE_WORDS
+    area[0] = 13 | (vm.MARKER << 16)
+    area[1] = 100
+    case.add_job(p(first=0, cont=1), vm.Desc(0, 0, 8), vm.Desc(2, 0, 64, dir_write=1), 4,
+                 raw=(2, 900, area), wait=0)
+    good_job()
     # Input that runs out: two words for 20 steps at rate 3/4
     case.add_job(p(length=40), vm.Desc(0, 0, 2), vm.Desc(2, 0, 64, dir_write=1), 4,
                  soft=soft[:8], wait=0, expect=vm.CST_ERROR)

@@ -118,6 +118,13 @@ def words_row(lo, hi):
     return [(lo >> s) & 1 for s in range(32)] + [(hi >> s) & 1 for s in range(32)]
 
 
+def words_written(carry, nout, last):
+    """Output words of a job: a job that is not last keeps its partial word."""
+    if last:
+        return (carry + nout + 31) // 32
+    return (carry + nout) // 32
+
+
 def decode_job(op, desc_valid, d0, d1, param, bank_read):
     """Return (status, result0, result1, writes) for one job.
 
@@ -141,7 +148,7 @@ def decode_job(op, desc_valid, d0, d1, param, bank_read):
                 or (p.state_off < d1.base + n1 and d1.base < s_end)):
             bad = True
     if p.first and not bad:
-        if (out_bits(p.length, p.last) + 31) // 32 > n1:
+        if words_written(0, out_bits(p.length, p.last), p.last) > n1:
             bad = True
     if bad:
         return refused()
@@ -154,6 +161,7 @@ def decode_job(op, desc_valid, d0, d1, param, bank_read):
         if not p.equal:
             pm[1:] = PENALTY
         undec, phase, tau_start = 0, 0, 0
+        carry, carried = 0, 0
     else:
         area = [bank_read(d1.bank, p.state_off + i) for i in range(STATE_WORDS)]
         head = area[0]
@@ -162,6 +170,10 @@ def decode_job(op, desc_valid, d0, d1, param, bank_read):
         if (head >> 16) != MARKER or undec > MAX_UNDEC or phase >= p.period:
             return refused()
         tau_start = area[1]
+        carry = (tau_start - undec) % 32
+        if carry % 8:
+            return refused()
+        carried = area[2] & ((1 << carry) - 1)
         flat = 0
         for j in range(6):
             for m in range(4):
@@ -181,7 +193,7 @@ def decode_job(op, desc_valid, d0, d1, param, bank_read):
             lane = 2 * (r % 2)
             rows[8 * full_words + r] = words_row(area[4 * beat + lane], area[4 * beat + lane + 1])
         dec = [np.array(rows[t], dtype=np.int64) for t in range(undec)]
-        if (out_bits(undec + p.length, p.last) + 31) // 32 > n1:
+        if words_written(carry, out_bits(undec + p.length, p.last), p.last) > n1:
             return refused()
 
     # Soft values
@@ -246,14 +258,19 @@ def decode_job(op, desc_valid, d0, d1, param, bank_read):
     else:
         end_state = best_end
         nout = 8 * nseg
+    # Output stream: carried bits, then this job's bits
+    stream = [(carried >> i) & 1 for i in range(carry)] + [bits[i] for i in range(nout)]
     writes = []
-    wout = (nout + 31) // 32
+    wout = words_written(carry, nout, p.last)
     for w in range(wout):
         v = 0
         for i in range(32):
-            if 32 * w + i < nout:
-                v |= bits[32 * w + i] << i
+            if 32 * w + i < len(stream):
+                v |= stream[32 * w + i] << i
         writes.append((d1.bank, d1.base + w, v))
+    carry_out = 0
+    for i in range(32 * wout, len(stream)):
+        carry_out |= stream[i] << (i - 32 * wout)
 
     tau_end = (tau_start + p.length) & 0xFFFFFFFF
     if not p.last:
@@ -261,6 +278,7 @@ def decode_job(op, desc_valid, d0, d1, param, bank_read):
         area = [0] * STATE_WORDS
         area[0] = u_out | (phase << 8) | (MARKER << 16)
         area[1] = tau_end
+        area[2] = carry_out
         part = e_rel & 7
         base_row = e_rel - part
         for r in range(part):
@@ -288,7 +306,8 @@ def decode_job(op, desc_valid, d0, d1, param, bank_read):
             writes.append((d1.bank, p.state_off + i, v))
 
     result0 = nout
-    result1 = (end_state & 0x3F) | ((tau_end & 0xFFFF) << 16)
+    advance = 0 if p.last else wout
+    result1 = (end_state & 0x3F) | (advance << 6) | ((tau_end & 0xFFFF) << 16)
     return CST_DONE, result0, result1, writes
 
 

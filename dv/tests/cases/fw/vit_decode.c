@@ -16,7 +16,6 @@
 #define PATTERN    (0x03u | (0x05u << 8) | (2u << 16))
 
 static const uint32_t job_steps[NUM_JOBS] = {100u, 900u, 300u};
-static const uint32_t job_base[NUM_JOBS] = {0u, 64u, 128u};
 static uint32_t source_word[48];
 
 int main(void)
@@ -26,6 +25,8 @@ int main(void)
   uint32_t errors = 0u;
   uint32_t bit_index = 0u;
   uint32_t took = 0u;
+  uint32_t base = 0u;
+  uint32_t decoded = 0u;
 
   ak_claim(IN_BANK0);
   ak_claim(IN_BANK1);
@@ -44,16 +45,17 @@ int main(void)
     for (uint32_t w = 0u; w < words; w++) {
       AK_BANK_WORD(bank, w) = AK_BANK_WORD(REC_BANK, first_word[j] + w);
     }
-    took_job = vit_job(bank, words, OUT_BANK, job_base[j], p0, job_steps[j], STATE_OFF, PATTERN);
+    took_job = vit_job(bank, words, OUT_BANK, base, p0, job_steps[j], STATE_OFF, PATTERN);
     if (j == MEASURED) took = took_job;
     VIT_MBOX(j) = AK_VRES(0, 0, 0);
     VIT_MBOX(3u + j) = AK_VRES(0, 1, 0);
     VIT_MBOX(6u + j) = AK_VRES(0, 2, 1);
+    decoded += VIT_MBOX(3u + j);
+    base += VIT_ADVANCE(VIT_MBOX(6u + j));
   }
 
-  for (uint32_t j = 0u; j < NUM_JOBS; j++) {
-    errors += vit_count_errors(OUT_BANK, job_base[j], VIT_MBOX(3u + j), &bit_index, source_word);
-  }
+  /* The block's bits are contiguous from word 0 */
+  errors = vit_count_errors(OUT_BANK, 0u, decoded, &bit_index, source_word);
 
   VIT_MBOX(9) = took;
   VIT_MBOX(10) = errors;

@@ -23,7 +23,6 @@
 #define PKT_SPIN    40u
 
 static const uint32_t nb_steps[NB_JOBS] = {200u, 400u, 300u};
-static const uint32_t nb_base[NB_JOBS] = {0u, 64u, 128u};
 static uint32_t source_word[32];
 
 /* Started by the testbench at this address. A detect hands the ring to the
@@ -60,6 +59,8 @@ int main(void)
   uint32_t rec_words;
   uint32_t errors = 0u;
   uint32_t bit_index = 0u;
+  uint32_t base = 0u;
+  uint32_t decoded = 0u;
 
   ak_claim(NB_IN0);
   ak_claim(NB_IN1);
@@ -81,16 +82,16 @@ int main(void)
       AK_BANK_WORD(bank, w) = AK_BANK_WORD(NB_REC, first_word[j] + w);
     }
     if (j == 0u) VIT_MBOX(22) = cycles();
-    VIT_MBOX(9u + j) = vit_job(bank, words, NB_OUT, nb_base[j], p0, nb_steps[j], NB_STATE,
-                               NB_PATTERN);
+    VIT_MBOX(9u + j) = vit_job(bank, words, NB_OUT, base, p0, nb_steps[j], NB_STATE, NB_PATTERN);
     VIT_MBOX(j) = AK_VRES(0, 0, 0);
     VIT_MBOX(3u + j) = AK_VRES(0, 1, 0);
     VIT_MBOX(6u + j) = AK_VRES(0, 2, 1);
+    decoded += VIT_MBOX(3u + j);
+    base += VIT_ADVANCE(VIT_MBOX(6u + j));
   }
 
-  for (uint32_t j = 0u; j < NB_JOBS; j++) {
-    errors += vit_count_errors(NB_OUT, nb_base[j], VIT_MBOX(3u + j), &bit_index, source_word);
-  }
+  /* The block's bits are contiguous from word 0 */
+  errors = vit_count_errors(NB_OUT, 0u, decoded, &bit_index, source_word);
   VIT_MBOX(12) = rec_words;
   for (uint32_t j = 0u; j <= NB_JOBS; j++) VIT_MBOX(13u + j) = first_word[j];
   VIT_MBOX(17) = errors;

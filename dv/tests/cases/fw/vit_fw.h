@@ -17,6 +17,9 @@
 
 #define VIT_MBOX(n) AK_REG(0x11F40u + 4u * (n))
 
+/* Words by which the next job of a chain moves its output base on */
+#define VIT_ADVANCE(result1) (((result1) >> 6) & 0x3FFu)
+
 static uint32_t lfsr = 0xACE1u;
 
 static uint32_t next_bit(void)

@@ -403,22 +403,24 @@ continue.
 6 Kill
 ======
 
-``i_kill`` is registered, and the unit acts one cycle after it rises. While
-the registered kill names group g:
+The unit acts on ``i_kill`` in the cycle in which it rises. While the kill
+names group g:
 
 * every queued descriptor of g is removed without a completion,
 * every head of g stops as in section 5.4, without a completion, and every
-  head of g that has loaded a port sends ``drop`` on it,
+  head of g that has loaded a port asks for its ``drop`` in that same cycle,
 * the read and write buffers discard the beats of the stopped heads.
 
 A job of a killed group offered while ``i_kill`` is high is taken and
-discarded. ``o_kill_ack`` is a register, high while ``i_kill.valid`` is high
-and, in the cycle before, the registered kill was valid and no descriptor of
-its groups was queued, running or waiting for a ``drop``. The acknowledge
-bound is 16 cycles from the rise of ``i_kill.valid``, and an assertion
-checks it. Drops on the from-bank port and on the to-bank port are sent in
-parallel, one per port per cycle, so the bound holds with every context
-holding a port.
+discarded. Drops on the from-bank port and on the to-bank port are granted
+in parallel, one per port per cycle and the lowest context first. The
+to-bank port can hold all eight heads, so its drops are granted in the
+first eight kill cycles at most and reach ak_mem one cycle after each grant.
+``o_kill_ack`` is a register, high while ``i_kill.valid`` is high and, in the
+cycle before, no descriptor of its groups was queued, running or waiting for
+a ``drop`` grant after that cycle. The acknowledge bound is therefore 8
+cycles from the rise of ``i_kill.valid`` (``KILL_UNIT_MAX``), reached with
+eight loaded to-bank heads, and an assertion checks it.
 
 Owed counts and the zero-strobe write beats of killed bursts outlive the
 kill and do not delay the acknowledge. Descriptors of other groups continue.
@@ -509,17 +511,21 @@ unit's RTL.
      - 29 cycles to a bank, 28 cycles from a bank
      - ``dma_kill_sweep_seed_amber``
    * - Kill to ``o_kill_ack`` with eight reads in flight
-     - 4 cycles, against the bound of 16
+     - 1 cycle, against the bound of 8
      - ``dma_abort_inflight_seed_amber``
+   * - Kill to ``o_kill_ack``, every context's head loaded on a port
+     - 8 cycles with eight to-bank heads, 7 with seven and a from-bank
+       head, against the bound of 8
+     - ``dma_kill_eight_heads_seed_amber``
    * - Kill to both DMA and memory unit acknowledges, eight reads in flight
-     - 7 cycles, against 64
+     - 5 cycles, against 64
      - ``dma_abort_inflight_seed_amber``
    * - Abort request to release at the top level, DMA error during a false
        detect
      - 8 cycles, against 64
      - ``top_dma_dr09_false_detect_error``
    * - Abort request to release at the top level, eight reads in flight
-     - 11 cycles, against 64, and the other context's read issued 10
+     - 9 cycles, against 64, and the other context's read issued 10
        bursts in the 64 cycles after the request
      - ``top_dma_dr11_abort_eight_reads``
    * - Synthesis of ak_dma alone, slow corner, 2.78 ns
@@ -590,6 +596,11 @@ subordinate. The tests are listed in ``dv/tests/lists/dma.list`` and run with
      - A kill in every cycle of a descriptor's life, from its issue to past
        its completion, in each direction, each followed by a transfer on the
        same ID
+   * - ``killeight``
+     - One kill of every context's group while each context's head holds a
+       port, first eight to-bank heads and then seven with one from-bank
+       head. Exactly eight drops and the acknowledge within 8 cycles are
+       checked, and then every context completes a new transfer.
 
 The top-level tests (``dv/unit/top/tb_top.sv`` with
 ``dv/unit/dma/tb_top_dma.svh`` and the AXI model

@@ -75,17 +75,6 @@ module ak_dma
 );
 
   // ===========================================================================
-  // Kill, registered at the unit boundary
-  // ===========================================================================
-
-  kill_t kill_q;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) kill_q <= '0;
-    else kill_q <= i_kill;
-  end
-
-  // ===========================================================================
   // Queue input
   // ===========================================================================
 
@@ -197,7 +186,7 @@ module ak_dma
         .o_ready       (ready[c]),
         .o_empty       (empty[c]),
         .i_bank_stat   (i_bank_stat),
-        .i_kill_q      (kill_q),
+        .i_kill        (i_kill),
         .o_kill_busy   (kill_busy[c]),
         .o_head        (head[c]),
         .o_run         (run[c]),
@@ -389,7 +378,7 @@ module ak_dma
     end else begin
       idle_r     <= (&empty) && (enq == '0) && !o_cpl_valid;
       axi_idle_r <= !rd_busy && !wr_busy && !o_axi_arvalid && (rd_any == '0) && (wr_any == '0);
-      kill_ack_r <= i_kill.valid && kill_q.valid && (kill_busy == '0);
+      kill_ack_r <= i_kill.valid && (kill_busy == '0);
     end
   end
 
@@ -476,7 +465,7 @@ module ak_dma
   end
 
   a_kill_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_cycles <= KILL_BOUND);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_cycles <= KILL_UNIT_MAX);
 `endif
 
 endmodule

@@ -19,7 +19,7 @@ module ak_dma_ctx
 
     // Tickets and kill
     input  bank_stat_t [NUM_BANK-1:0] i_bank_stat,
-    input  kill_t                     i_kill_q,
+    input  kill_t                     i_kill,
     output logic                      o_kill_busy,
 
     // Head, for rank and port control
@@ -100,8 +100,14 @@ module ak_dma_ctx
 
   assign to_bank   = head_r.desc.dir == DIR_WRITE;
   assign running   = (state_r == HS_RUN) || (state_r == HS_DROP) || (state_r == HS_RESP);
-  assign kill_head = (state_r != HS_EMPTY) && i_kill_q.valid && i_kill_q.groups[head_r.group];
-  assign kill_slot = slot_valid_r && i_kill_q.valid && i_kill_q.groups[slot_r.group];
+  assign kill_head = (state_r != HS_EMPTY) && i_kill.valid && i_kill.groups[head_r.group];
+  assign kill_slot = slot_valid_r && i_kill.valid && i_kill.groups[slot_r.group];
+
+  // A killed head that holds a port asks for its drop in the first kill
+  // cycle, because eight heads on the to-bank port drop one per cycle.
+  logic holds_port;
+  assign holds_port = (state_r == HS_RUN) || (state_r == HS_SETTLE) || (state_r == HS_DROP) ||
+                      (state_r == HS_KDROP) || ((state_r == HS_WAIT) && head_r.fast);
 
   // ===========================================================================
   // Burst length, cut at the 4 KB page
@@ -190,17 +196,12 @@ module ak_dma_ctx
 
     // Kill frees the head, keeping only a drop that a loaded port still needs
     if (kill_head) begin
-      case (state_r)
-        HS_RUN, HS_SETTLE: state_nxt = HS_KDROP;
-        HS_WAIT:           state_nxt = head_r.fast ? HS_KDROP : HS_EMPTY;
-        HS_DROP, HS_KDROP: state_nxt = i_drop_grant ? HS_EMPTY : HS_KDROP;
-        default:           state_nxt = HS_EMPTY;
-      endcase
+      state_nxt = (holds_port && !i_drop_grant) ? HS_KDROP : HS_EMPTY;
     end
   end
 
   assign o_load_req = (state_r == HS_WAIT) && served_r && !kill_head;
-  assign o_drop_req = (state_r == HS_DROP) || (state_r == HS_KDROP);
+  assign o_drop_req = (state_r == HS_DROP) || (state_r == HS_KDROP) || (kill_head && holds_port);
 
   // ===========================================================================
   // Burst and response counts
@@ -334,7 +335,9 @@ module ak_dma_ctx
   assign o_empty = !slot_valid_r && (state_r == HS_EMPTY);
   assign o_run = (state_r == HS_RUN) && (status_r == CST_DONE);
   assign o_head = head_r;
-  assign o_kill_busy = kill_slot || kill_head;
+  // Busy after this cycle: a killed slot leaves now, a killed head once its
+  // drop is granted
+  assign o_kill_busy = kill_head && (state_nxt != HS_EMPTY);
 
   assign o_ar_req = (state_r == HS_RUN) && to_bank && (status_r == CST_DONE) &&
                     (req_left_r != '0) && (owed_rd_r < OWED_RD_W'(OWED_RD_MAX));

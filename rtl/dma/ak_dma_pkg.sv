@@ -41,7 +41,6 @@ package ak_dma_pkg;
   localparam int unsigned RBUF_DEPTH = 4;
   localparam int unsigned WBUF_DEPTH = 4;
   localparam int unsigned WQ_DEPTH = 8;
-  localparam int unsigned KILL_BOUND = 16;
 
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [2:0] AXI_SIZE_16 = 3'd4;

@@ -1204,6 +1204,72 @@ module tb_dma;
     end
   endtask
 
+  // Loads and drops on the DMA ports, for the kill of eight loaded heads
+  int port_loads = 0;
+  int port_drops = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_DPORT; p++) begin
+        if (dma_ctl[p].load) port_loads++;
+        if (dma_ctl[p].drop) port_drops++;
+      end
+    end
+  end
+
+  // Every context's head holds a port when all their groups are killed at
+  // once: first eight to-bank heads on one port, then seven and the from-bank
+  // head. The acknowledge must come within KILL_UNIT_MAX cycles.
+  task automatic test_kill_eight();
+    int ids[NUM_CTX];
+    int loads_before;
+    int drops_before;
+    bit [NUM_GROUP-1:0] all_groups;
+    sub.latency_min = 40;
+    sub.latency_max = 60;
+    all_groups = '0;
+    for (int c = 0; c < NUM_CTX; c++) all_groups[group_of(c)] = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      loads_before = port_loads;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        ensure_banks(c);
+        ids[c] = new_desc(c, 2 * c, !(round == 1 && c == 0), 512);
+        prepare(ids[c]);
+        issue(ids[c], 1'b0, DMA_OP_MOVE, 4'b0001);
+      end
+      while (port_loads - loads_before < NUM_CTX) @(negedge clk);
+      repeat (4) @(negedge clk);
+      drops_before = port_drops;
+      max_dma_ack  = 0;
+      kill_groups(all_groups);
+      check(port_drops - drops_before == NUM_CTX, $sformatf(
+            "%0d drops for %0d loaded heads", port_drops - drops_before, NUM_CTX));
+      check(max_dma_ack <= KILL_UNIT_MAX, $sformatf(
+            "DMA acknowledge after %0d cycles with eight loaded heads, bound %0d",
+            max_dma_ack,
+            KILL_UNIT_MAX
+            ));
+      ak_tb_log::info($sformatf(
+                      "kill of eight loaded heads (%0d from-bank): DMA acknowledge %0d cycles",
+                      round,
+                      max_dma_ack
+                      ));
+      // Every context moves data again after its owed beats
+      for (int c = 0; c < NUM_CTX; c++) begin
+        ensure_banks(c);
+        ids[c] = new_desc(c, 2 * c + 1, c % 2 == 0, 32);
+        prepare(ids[c]);
+        issue(ids[c], 1'b0, DMA_OP_MOVE, 4'b0001);
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        wait_front(c, 0);
+        check_desc(ids[c]);
+        check(descs[ids[c]].status == CST_DONE, $sformatf(
+              "context %0d did not complete after the kill", c));
+      end
+    end
+  endtask
+
   // Throughput of one read and one write of 1,024 words with a subordinate
   // that is always ready
   task automatic test_rate();
@@ -1347,6 +1413,7 @@ module tb_dma;
       "quiesce":   test_quiesce();
       "rate":      test_rate();
       "killsweep": test_kill_sweep();
+      "killeight": test_kill_eight();
       "rank":      test_rank();
       default:     ak_tb_log::error($sformatf("unknown test %s", test_name));
     endcase

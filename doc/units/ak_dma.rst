@@ -273,7 +273,11 @@ sends ``load`` with its descriptor on the to-bank port. A ready head that
 reads the bank waits until no other head holds the from-bank port, and then
 sends ``load`` on that port. One ``load`` or ``drop`` is sent per port per
 cycle. Where several heads need the to-bank port in one cycle, a pending
-``drop`` goes first (lowest context), then a ``load`` by rank.
+``drop`` goes first (lowest context), then a ``load`` by rank. The rank is
+taken among the ready heads before the kill of the cycle is applied, so in
+the cycle in which a kill names the first-ranked head no head loads that
+port. A ``drop`` carries the head's bank in ``desc.bank`` and zero in the
+other descriptor fields.
 
 A job with ``fast`` set is only offered while ``o_idle`` is high. ak_mem has
 already loaded its port, so the head sends no ``load``. It still takes the

@@ -9,10 +9,7 @@ DMA_BUILD := build/dma
 # The synthesis script swaps the RAM wrapper and so needs it in the list,
 # although ak_dma has no RAM.
 dma-synth:
-	@mkdir -p $(DMA_BUILD)
-	@cat rtl/dma/ak_dma.f > $(DMA_BUILD)/ak_dma_synth.f
-	@echo rtl/common/ak_ram_sp.sv >> $(DMA_BUILD)/ak_dma_synth.f
-	@$(SYNTH) $(DMA_BUILD)/ak_dma_synth.f ak_dma
+	@$(SYNTH) rtl/dma/ak_dma.f ak_dma
 
 # Many seeds of the random tests, with errors, faults and kills
 dma-seeds:

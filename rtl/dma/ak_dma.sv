@@ -132,6 +132,7 @@ module ak_dma
   logic       [NUM_CTX-1:0]                  empty;
   logic       [NUM_CTX-1:0]                  kill_busy;
   dma_desc_t  [NUM_CTX-1:0]                  head;
+  logic       [NUM_CTX-1:0]                  load_cand;
   logic       [NUM_CTX-1:0]                  load_req;
   logic       [NUM_CTX-1:0]                  drop_req;
   logic       [NUM_CTX-1:0]                  load_grant;
@@ -190,6 +191,7 @@ module ak_dma
         .o_kill_busy   (kill_busy[c]),
         .o_head        (head[c]),
         .o_run         (run[c]),
+        .o_load_cand   (load_cand[c]),
         .o_load_req    (load_req[c]),
         .o_drop_req    (drop_req[c]),
         .i_load_grant  (load_grant[c]),
@@ -240,6 +242,7 @@ module ak_dma
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_head       (head),
+      .i_load_cand  (load_cand),
       .i_load_req   (load_req),
       .i_drop_req   (drop_req),
       .o_load_grant (load_grant),

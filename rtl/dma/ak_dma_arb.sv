@@ -13,6 +13,7 @@ module ak_dma_arb
     input dma_desc_t [NUM_CTX-1:0] i_head,
 
     // Port load and drop
+    input  logic      [  NUM_CTX-1:0] i_load_cand,
     input  logic      [  NUM_CTX-1:0] i_load_req,
     input  logic      [  NUM_CTX-1:0] i_drop_req,
     output logic      [  NUM_CTX-1:0] o_load_grant,
@@ -57,24 +58,29 @@ module ak_dma_arb
   // ===========================================================================
 
   // before_r[i][j]: head i wins over head j. Every pair is ordered, empty
-  // heads included, so that two requests never both win.
+  // heads included, so that two requests never both win. One subtractor
+  // serves each pair, because head j wins over head i exactly when head i
+  // does not win over head j.
   logic [NUM_CTX-1:0][NUM_CTX-1:0] before_r;
-  localparam logic [TIME_W-1:0] HALF_WRAP = {1'b1, {(TIME_W - 1) {1'b0}}};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       before_r <= '0;
     end else begin
       for (int i = 0; i < NUM_CTX; i++) begin
-        for (int j = 0; j < NUM_CTX; j++) begin
+        before_r[i][i] <= 1'b0;
+        for (int j = i + 1; j < NUM_CTX; j++) begin
           logic signed [TIME_W-1:0] diff;
           logic                     earlier;
           logic                     same;
           diff = i_head[i].deadline - i_head[j].deadline;
+          // Equal, or exactly half the wrap apart, in the low bits
           same    = (i_head[i].armed == i_head[j].armed) &&
-                    (!i_head[i].armed || (diff == 0) || (diff == HALF_WRAP));
-          earlier = i_head[i].armed && (!i_head[j].armed || (diff < 0)) && !same;
-          before_r[i][j] <= (i != j) && (earlier || (same && (i < j)));
+                    (!i_head[i].armed ||
+                     (i_head[i].deadline[TIME_W-2:0] == i_head[j].deadline[TIME_W-2:0]));
+          earlier = i_head[i].armed && (!i_head[j].armed || (diff < 0));
+          before_r[i][j] <= same || earlier;
+          before_r[j][i] <= !same && !earlier;
         end
       end
     end
@@ -126,40 +132,71 @@ module ak_dma_arb
   logic [NUM_CTX-1:0] to_bank;
   logic [NUM_CTX-1:0] drop_to;
   logic [NUM_CTX-1:0] drop_from;
+  logic [NUM_CTX-1:0] pick_to;
+  logic [NUM_CTX-1:0] pick_from;
   logic [NUM_CTX-1:0] load_to;
   logic [NUM_CTX-1:0] load_from;
+  logic               drop_to_any;
+  logic               drop_from_any;
   logic               owner_valid_r;
   logic [  CTX_W-1:0] owner_r;
 
+  // Loads are ranked among heads that wait for a port whether or not a kill
+  // names them, and a killed winner then loads nothing. Kill and drop
+  // requests only gate the pulses and choose the drop's bank, so that they
+  // stay off the descriptor mux.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       to_bank[c] = i_head[c].desc.dir == DIR_WRITE;
     end
-    drop_to = pick_low(i_drop_req & to_bank);
-    drop_from = pick_low(i_drop_req & ~to_bank);
-    load_to = (drop_to == '0) ? pick_rank(i_load_req & to_bank, before_r) : '0;
-    load_from = ((drop_from == '0) && !owner_valid_r) ? pick_rank(i_load_req & ~to_bank, before_r) :
-        '0;
+    drop_to       = pick_low(i_drop_req & to_bank);
+    drop_from     = pick_low(i_drop_req & ~to_bank);
+    drop_to_any   = (i_drop_req & to_bank) != '0;
+    drop_from_any = (i_drop_req & ~to_bank) != '0;
+    pick_to       = pick_rank(i_load_cand & to_bank, before_r);
+    pick_from     = owner_valid_r ? '0 : pick_rank(i_load_cand & ~to_bank, before_r);
+    load_to       = drop_to_any ? '0 : pick_to & i_load_req;
+    load_from     = drop_from_any ? '0 : pick_from & i_load_req;
   end
 
   assign o_load_grant = load_to | load_from;
   assign o_drop_grant = drop_to | drop_from;
 
+  // Bank of the head whose drop is granted
+  function automatic logic [BANK_W-1:0] drop_bank(input logic [NUM_CTX-1:0] grant);
+    logic [BANK_W-1:0] bank;
+    bank = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      bank = bank | (i_head[c].desc.bank & {BANK_W{grant[c]}});
+    end
+    return bank;
+  endfunction
+
   strm_ctl_t [NUM_DPORT-1:0] ctl_nxt;
   strm_ctl_t [NUM_DPORT-1:0] ctl_r;
 
+  // A drop carries only its bank, which is all that the memory unit reads
+  // from a drop
   always_comb begin
     logic [CTX_W-1:0] to_ctx;
     logic [CTX_W-1:0] from_ctx;
-    to_ctx                   = index_of(drop_to | load_to);
-    from_ctx                 = index_of(drop_from | load_from);
+    to_ctx                   = index_of(pick_to);
+    from_ctx                 = index_of(pick_from);
     ctl_nxt                  = '0;
-    ctl_nxt[DPORT_TO].desc   = i_head[to_ctx].desc;
     ctl_nxt[DPORT_TO].load   = (load_to != '0) && !i_head[to_ctx].fast;
-    ctl_nxt[DPORT_TO].drop   = (drop_to != '0);
-    ctl_nxt[DPORT_FROM].desc = i_head[from_ctx].desc;
+    ctl_nxt[DPORT_TO].drop   = drop_to_any;
     ctl_nxt[DPORT_FROM].load = (load_from != '0) && !i_head[from_ctx].fast;
-    ctl_nxt[DPORT_FROM].drop = (drop_from != '0);
+    ctl_nxt[DPORT_FROM].drop = drop_from_any;
+    if (drop_to_any) begin
+      ctl_nxt[DPORT_TO].desc.bank = drop_bank(drop_to);
+    end else begin
+      ctl_nxt[DPORT_TO].desc = i_head[to_ctx].desc;
+    end
+    if (drop_from_any) begin
+      ctl_nxt[DPORT_FROM].desc.bank = drop_bank(drop_from);
+    end else begin
+      ctl_nxt[DPORT_FROM].desc = i_head[from_ctx].desc;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -171,7 +208,7 @@ module ak_dma_arb
       ctl_r <= ctl_nxt;
       if (load_from != '0) begin
         owner_valid_r <= 1'b1;
-        owner_r       <= index_of(load_from);
+        owner_r       <= index_of(pick_from);
       end else if (drop_from != '0 && drop_from[owner_r]) begin
         owner_valid_r <= 1'b0;
       end

@@ -25,6 +25,7 @@ module ak_dma_ctx
     // Head, for rank and port control
     output dma_desc_t o_head,
     output logic      o_run,
+    output logic      o_load_cand,
     output logic      o_load_req,
     output logic      o_drop_req,
     input  logic      i_load_grant,
@@ -200,8 +201,9 @@ module ak_dma_ctx
     end
   end
 
-  assign o_load_req = (state_r == HS_WAIT) && served_r && !kill_head;
-  assign o_drop_req = (state_r == HS_DROP) || (state_r == HS_KDROP) || (kill_head && holds_port);
+  assign o_load_cand = (state_r == HS_WAIT) && served_r;
+  assign o_load_req  = o_load_cand && !kill_head;
+  assign o_drop_req  = (state_r == HS_DROP) || (state_r == HS_KDROP) || (kill_head && holds_port);
 
   // ===========================================================================
   // Burst and response counts

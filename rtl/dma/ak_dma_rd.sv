@@ -132,14 +132,24 @@ module ak_dma_rd
   logic                    s2_load;
   logic                    s2_stop;
 
+  // The stage acts on a stop one cycle late, because a stop can come from
+  // the response inputs of the same cycle. A beat that it takes in the cycle
+  // of the stop is held off the port and discarded in the next one.
+  logic   [   NUM_CTX-1:0] stopped_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stopped_r <= '0;
+    else stopped_r <= i_stop;
+  end
+
   assign head       = rbuf_r[rd_ptr_r];
   assign head_live  = rlive_r[rd_ptr_r];
   assign head_valid = count_r != '0;
-  assign s2_taken   = s2_valid_r && i_strm_rsp.wr_ready;
-  assign s2_stop    = (s2_valid_r || s2_check_r) && i_stop[s2_ctx_r];
+  assign s2_taken   = s2_valid_r && !stopped_r[s2_ctx_r] && i_strm_rsp.wr_ready;
+  assign s2_stop    = (s2_valid_r || s2_check_r) && stopped_r[s2_ctx_r];
   assign s2_open    = !s2_check_r && (!s2_valid_r || (s2_taken && !s2_last_r) || s2_stop);
-  assign s2_load    = head_valid && head_live && !i_stop[head.ctx] && s2_open;
-  assign pop        = head_valid && (!head_live || i_stop[head.ctx] || s2_load);
+  assign s2_load    = head_valid && head_live && !stopped_r[head.ctx] && s2_open;
+  assign pop        = head_valid && (!head_live || stopped_r[head.ctx] || s2_load);
 
   always_comb begin
     o_rx_load = '0;
@@ -193,7 +203,7 @@ module ak_dma_rd
     o_strm_req          = '0;
     // A stop in this cycle comes from the AXI inputs, so it is kept off the
     // port. The beat then still reaches the stopped descriptor's own bank.
-    o_strm_req.wr_valid = s2_valid_r && i_rst_n;
+    o_strm_req.wr_valid = s2_valid_r && !stopped_r[s2_ctx_r] && i_rst_n;
     o_strm_req.wr_mask  = s2_mask_r;
     o_strm_req.wr_data  = s2_data_r;
   end

@@ -75,6 +75,7 @@ module ak_vit
   logic        [  PHASE_W-1:0]              period_m1;
   logic        [  PHASE_W-1:0]              phase_in;
   logic                                     run;
+  logic                                     trace_run;
   logic                                     bm_valid;
   logic signed [          3:0][   BM_W-1:0] bm;
   logic                                     runout;
@@ -148,6 +149,7 @@ module ak_vit
       .o_period_m1      (period_m1),
       .o_phase          (phase_in),
       .o_run            (run),
+      .o_trace_run      (trace_run),
       .i_bm_valid       (bm_valid),
       .i_runout         (runout),
       .i_phase_end      (phase_end),
@@ -255,7 +257,7 @@ module ak_vit
       .i_trunc       (trunc),
       .i_out_words   (out_words),
       .i_carry_bytes (carry_bytes),
-      .i_run         (run),
+      .i_run         (trace_run),
       .i_restore_done(restore_done),
       .i_out_enable  (out_enable),
       .i_acs_step    (acs_step),

@@ -42,6 +42,7 @@ module ak_vit_ctl
     output logic [PHASE_W-1:0] o_period_m1,
     output logic [PHASE_W-1:0] o_phase,
     output logic               o_run,
+    output logic               o_trace_run,
     input  logic               i_bm_valid,
     input  logic               i_runout,
     input  logic [PHASE_W-1:0] i_phase_end,
@@ -597,6 +598,11 @@ module ak_vit_ctl
   assign o_period_m1 = cfg.period_m1;
   assign o_phase = phase_in_r;
   assign o_run = run;
+
+  // The traceback may read the survivor memory one cycle past a kill or a
+  // fault, because it writes nothing outside the unit then, and this keeps
+  // the kill input off the RAM pins.
+  assign o_trace_run = (state_r == ST_DECODE) && !i_runout;
 
   assign o_cfg_load = state_r == ST_CHECK;
   assign o_g0 = cfg.g0;

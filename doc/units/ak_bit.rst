@@ -561,13 +561,13 @@ figures. Both tests fail above 450 cycles.
      - Cycles
      - Make target
    * - The three jobs through the top level, first issue to last completion
-     - 282
+     - 283
      - ``make test TESTS=bit_budget``
    * - The same jobs in the unit testbench, through the memory unit
-     - 283
+     - 284
      - ``make test TESTS=bit_budget_unit_amber``
    * - Of these, the deinterleave of 1,200 LLRs, issue to completion
-     - 188
+     - 189
      - ``make test TESTS=bit_budget_unit_amber``
    * - Descramble of 900 bits, after the deinterleave
      - 51
@@ -577,17 +577,24 @@ figures. Both tests fail above 450 cycles.
      - ``make test TESTS=bit_budget_unit_amber``
 
 Synthesis of ak_bit alone at the ASAP7 slow corner (``make synth-bit``)
-gives 86,766 cells, 17,476 of them registers, and meets the 2.78 ns clock by
+gives 87,350 cells, 17,970 of them registers, and meets the 2.78 ns clock by
 the synthesis estimate of wires, clock tree and port buffers. Synthesis trades
 spare time for area up to the clock, so the unit is also built for the period
 less a tenth of it (``make synth-margin-bit``). That build meets the clock
-with 282 ps to spare, above the 278 ps margin, with 86,669 cells. No layout
-has been run. The deinterleaver RAMs are below the smallest macro, so the RAM
-wrapper builds them from flip-flops, 12,288 bits of the registers. The
-deinterleaver registers its RAM requests, and reads the run limit of each
-first element from a constant table of every job shape, one cycle after the
-start. The latest path of the margin build runs from the write run's input
-lane (``in_lane_r``) to the stream request output ``o_strm_req``.
+with 317 ps to spare by the synthesis estimate, with 87,883 cells, and the
+netlist timing of ``tools/timing.sh`` on it (ideal clock, wires by fan-out)
+gives a worst slack of 305 ps, so no endpoint is under the 278 ps margin.
+No layout has been run. The deinterleaver RAMs are below the smallest macro,
+so the RAM wrapper builds them from flip-flops, 12,288 bits of the
+registers. The deinterleaver registers the lanes of each write and read run
+ahead of the crossbar to the sixteen RAMs, and the RAM requests after it, so
+a write reaches its RAM two cycles after its run and a read run's LLRs
+reach the output beat four cycles after it. The run position after a run is
+chosen by a mux among the positions of every run length, which are formed
+beside the run length. The run limit of each first element is read from a
+constant table of every job shape, one cycle after the start. The latest
+path of the margin build runs from the write run's position (``rho_r``) to
+the stream request output ``o_strm_req``.
 
 6 Requests that meet
 ====================

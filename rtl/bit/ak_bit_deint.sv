@@ -176,6 +176,16 @@ module ak_bit_deint
 
   assign wr_limit = (layout_r != LAYOUT_OUTPUT) ? RUN_W'(BEAT_LLRS)
                   : diag_r ? RUN_W'(DIAG_RUN) : limit_r[wr_e0];
+
+  // Output position of every lane of a run, and of the LLR after it, formed
+  // beside the run length so that only a mux follows it
+  logic [BEAT_LLRS:0][POS_W-1:0] wr_pos;
+
+  always_comb begin
+    for (int m = 0; m <= BEAT_LLRS; m++) begin
+      wr_pos[m] = j0_r + POS_W'(lane_offset(wr_e0, 5'(m), esize_log_r, stride_r));
+    end
+  end
   assign wr_avail = ib_llrs_r - RUN_W'(in_lane_r);
   assign col_left = col_len_r - rho_r;
 
@@ -237,6 +247,15 @@ module ak_bit_deint
   assign rd_limit = (layout_r != LAYOUT_INPUT) ? RUN_W'(BEAT_LLRS)
                   : diag_r ? RUN_W'(DIAG_RUN) : limit_r[rd_e0];
 
+  // Input position after a read run of each length
+  logic [BEAT_LLRS:0][POS_W-1:0] rd_pos;
+
+  always_comb begin
+    for (int m = 0; m <= BEAT_LLRS; m++) begin
+      rd_pos[m] = k0_r + POS_W'(lane_offset(rd_e0, 5'(m), esize_log_r, stride_r));
+    end
+  end
+
   always_comb begin
     rd_len = lane_room;
     if (POS_W'(rd_len) > row_left_r) begin
@@ -280,6 +299,24 @@ module ak_bit_deint
   logic                             p1_end_r;
   logic                             p1_final_r;
 
+  // Lane stages ahead of the RAM crossbar: the write run's lanes, and the
+  // read run's lanes one stage after p1
+  logic [BEAT_LLRS-1:0]             wl_valid_r;
+  logic [BEAT_LLRS-1:0][LANE_W-1:0] wl_ram_r;
+  logic [BEAT_LLRS-1:0][RAM_AW-1:0] wl_addr_r;
+  logic [BEAT_LLRS-1:0][ LLR_W-1:0] wl_data_r;
+  logic                             wl_active_r;
+
+  logic                             pq_valid_r;
+  logic [BEAT_LLRS-1:0]             pq_lane_valid_r;
+  logic [BEAT_LLRS-1:0][RAM_AW-1:0] pq_addr_r;
+  logic [    RUN_W-1:0]             pq_adv_r;
+  logic [   LANE_W-1:0]             pq_lane_r;
+  logic [BEAT_LLRS-1:0][LANE_W-1:0] pq_ram_r;
+  logic                             pq_zero_r;
+  logic                             pq_end_r;
+  logic                             pq_final_r;
+
   logic                             pr_valid_r;
   logic [    RUN_W-1:0]             pr_adv_r;
   logic [   LANE_W-1:0]             pr_lane_r;
@@ -308,8 +345,8 @@ module ak_bit_deint
   logic [  NUM_RAM-1:0][ LLR_W-1:0] ram_wdata;
   logic [  NUM_RAM-1:0][ LLR_W-1:0] ram_rdata;
 
-  // Requests are registered before the RAMs, so a write lands one cycle
-  // after its run and a read is one stage deeper.
+  // Lanes are registered before the crossbar and requests before the RAMs,
+  // so a write lands two cycles after its run and a read is one stage deeper.
   logic [  NUM_RAM-1:0]             ram_ce_r;
   logic [  NUM_RAM-1:0]             ram_we_r;
   logic [  NUM_RAM-1:0][RAM_AW-1:0] ram_addr_r;
@@ -328,8 +365,7 @@ module ak_bit_deint
       offset = '0;
 
       if (layout_r == LAYOUT_OUTPUT) begin
-        offset     = lane_offset(wr_e0, 5'(m), esize_log_r, stride_r);
-        position   = j0_r + POS_W'(offset);
+        position   = wr_pos[m];
         wr_ram[m]  = position[LANE_W-1:0];
         wr_addr[m] = RAM_AW'(position >> LANE_W);
       end else begin
@@ -363,23 +399,32 @@ module ak_bit_deint
     for (int b = 0; b < NUM_RAM; b++) begin
       ram_hits[b]  = '0;
       ram_ce[b]    = 1'b0;
-      ram_we[b]    = phase_r == PH_WRITE;
+      ram_we[b]    = wl_active_r;
       ram_addr[b]  = '0;
       ram_wdata[b] = '0;
       for (int m = 0; m < BEAT_LLRS; m++) begin
-        if (phase_r == PH_WRITE) begin
-          if (wr_fire && (RUN_W'(m) < wr_len) && (wr_ram[m] == LANE_W'(b))) begin
+        if (wl_active_r) begin
+          if (wl_valid_r[m] && (wl_ram_r[m] == LANE_W'(b))) begin
             ram_hits[b]  = ram_hits[b] + 1'b1;
             ram_ce[b]    = 1'b1;
-            ram_addr[b]  = wr_addr[m];
-            ram_wdata[b] = llr_of(ib_r, 32'(in_lane_r + LANE_W'(m)));
+            ram_addr[b]  = wl_addr_r[m];
+            ram_wdata[b] = wl_data_r[m];
           end
-        end else if (p1_valid_r && (RUN_W'(m) < p1_len_r) && (rd_ram[m] == LANE_W'(b))) begin
+        end else if (pq_lane_valid_r[m] && (pq_ram_r[m] == LANE_W'(b))) begin
           ram_hits[b] = ram_hits[b] + 1'b1;
           ram_ce[b]   = 1'b1;
-          ram_addr[b] = rd_addr[m];
+          ram_addr[b] = pq_addr_r[m];
         end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < BEAT_LLRS; m++) begin
+      wl_ram_r[m]  <= wr_ram[m];
+      wl_addr_r[m] <= wr_addr[m];
+      wl_data_r[m] <= llr_of(ib_r, 32'(in_lane_r + LANE_W'(m)));
+      pq_addr_r[m] <= rd_addr[m];
     end
   end
 
@@ -466,6 +511,10 @@ module ak_bit_deint
       ib_valid_r <= 1'b0;
       tb_valid_r <= 1'b0;
       p1_valid_r <= 1'b0;
+      wl_valid_r <= '0;
+      wl_active_r <= 1'b0;
+      pq_valid_r <= 1'b0;
+      pq_lane_valid_r <= '0;
       pr_valid_r <= 1'b0;
       p2_valid_r <= 1'b0;
       ram_ce_r   <= '0;
@@ -501,9 +550,15 @@ module ak_bit_deint
         misses_r <= misses_r + 1'b1;
       end
       p1_valid_r <= rd_fire;
-      pr_valid_r <= p1_valid_r;
+      for (int m = 0; m < BEAT_LLRS; m++) begin
+        wl_valid_r[m]      <= wr_fire && (RUN_W'(m) < wr_len);
+        pq_lane_valid_r[m] <= p1_valid_r && (RUN_W'(m) < p1_len_r);
+      end
+      wl_active_r <= wr_fire;
+      pq_valid_r <= p1_valid_r;
+      pr_valid_r <= pq_valid_r;
       p2_valid_r <= pr_valid_r;
-      ram_ce_r   <= ram_ce;
+      ram_ce_r <= ram_ce;
       if ((phase_r == PH_DRAIN) && p2_valid_r && p2_final_r) begin
         phase_r <= PH_DONE;
       end
@@ -555,6 +610,12 @@ module ak_bit_deint
       p1_base_r    <= '0;
       p1_end_r     <= 1'b0;
       p1_final_r   <= 1'b0;
+      pq_adv_r     <= '0;
+      pq_lane_r    <= '0;
+      pq_ram_r     <= '0;
+      pq_zero_r    <= 1'b0;
+      pq_end_r     <= 1'b0;
+      pq_final_r   <= 1'b0;
       pr_adv_r     <= '0;
       pr_lane_r    <= '0;
       pr_ram_r     <= '0;
@@ -655,7 +716,7 @@ module ak_bit_deint
           j0_r     <= jcol_r + (POS_W'(1) << esize_log_r);
         end else begin
           rho_r <= rho_r + POS_W'(wr_len);
-          j0_r  <= j0_r + POS_W'(lane_offset(wr_e0, wr_len, esize_log_r, stride_r));
+          j0_r  <= wr_pos[wr_len];
           if ((5'(rho_r[LANE_W-1:0]) + wr_len) >= 5'd16) begin
             wbase_r <= wbase_next_block;
           end
@@ -692,7 +753,7 @@ module ak_bit_deint
           end else begin
             row_left_r <= row_left_r - POS_W'(rd_len);
             u_r        <= u_r + POS_W'(rd_len);
-            k0_r       <= k0_r + POS_W'(lane_offset(rd_e0, rd_len, esize_log_r, stride_r));
+            k0_r       <= rd_pos[rd_len];
           end
         end
       end
@@ -715,12 +776,19 @@ module ak_bit_deint
       p1_k_r <= k0_r;
       p1_e0_r <= rd_e0;
 
-      pr_adv_r <= p1_adv_r;
-      pr_lane_r <= p1_lane_r;
-      pr_ram_r <= rd_ram;
-      pr_zero_r <= p1_len_r == '0;
-      pr_end_r <= p1_end_r;
-      pr_final_r <= p1_final_r;
+      pq_adv_r <= p1_adv_r;
+      pq_lane_r <= p1_lane_r;
+      pq_ram_r <= rd_ram;
+      pq_zero_r <= p1_len_r == '0;
+      pq_end_r <= p1_end_r;
+      pq_final_r <= p1_final_r;
+
+      pr_adv_r <= pq_adv_r;
+      pr_lane_r <= pq_lane_r;
+      pr_ram_r <= pq_ram_r;
+      pr_zero_r <= pq_zero_r;
+      pr_end_r <= pq_end_r;
+      pr_final_r <= pq_final_r;
 
       p2_adv_r <= pr_adv_r;
       p2_lane_r <= pr_lane_r;

@@ -49,10 +49,14 @@ rtl/dfe/ak_dfe_det.sv
 rtl/dfe/ak_dfe_chan.sv
 rtl/dfe/ak_dfe.sv
 rtl/bit/ak_bit_pkg.sv
+rtl/bit/ak_bit_deint_pkg.sv
 rtl/bit/ak_bit_ctl.sv
 rtl/bit/ak_bit_oq.sv
 rtl/bit/ak_bit_lfsr.sv
 rtl/bit/ak_bit_word.sv
+rtl/bit/ak_bit_deint_wr.sv
+rtl/bit/ak_bit_deint_rd.sv
+rtl/bit/ak_bit_deint_buf.sv
 rtl/bit/ak_bit_deint.sv
 rtl/bit/ak_bit.sv
 rtl/vit/ak_vit_pkg.sv

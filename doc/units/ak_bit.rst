@@ -31,7 +31,10 @@ first input beat is on its way.
 
 The unit is made of ``ak_bit`` (top), ``ak_job_queue`` (queue and start
 choice), ``ak_bit_ctl`` (checks, stream control, completion and kill),
-``ak_bit_deint`` (deinterleaver buffer), ``ak_bit_lfsr`` (matrix engine),
+``ak_bit_deint`` (deinterleaver job shape and phases) with ``ak_bit_deint_wr``
+(input beats and write runs), ``ak_bit_deint_rd`` (read runs and the
+permutation table) and ``ak_bit_deint_buf`` (the sixteen RAMs, their
+crossbar and the output beats), ``ak_bit_lfsr`` (matrix engine),
 ``ak_bit_word`` (word path of the bit jobs) and ``ak_bit_oq`` (eight-beat
 output queue toward OUT). The file list is ``rtl/bit/ak_bit.f``.
 

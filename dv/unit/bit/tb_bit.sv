@@ -240,7 +240,7 @@ module tb_bit;
         read_cycles  = 0;
         write_seen   = 1'b0;
       end
-      if (dut.u_deint.in_take) write_seen = 1'b1;
+      if (dut.u_deint.u_wr.in_take) write_seen = 1'b1;
       if (dut.u_deint.phase_r == 3'd1 && write_seen) write_cycles++;
       if (dut.u_deint.phase_r == 3'd2) read_cycles++;
       if (rate_limit != 0 && dut.u_deint.phase_r == 3'd3 && $past(dut.u_deint.phase_r) == 3'd2) begin
@@ -538,7 +538,7 @@ module tb_bit;
                cycle, dut.u_ctl.state_r, dut.go, bit_rsp[0].rd_valid, bit_req[0].rd_ready,
                bit_req[1].wr_valid, bit_rsp[1].wr_ready, bit_rsp[1].idle,
                bit_rsp[2].rd_valid, bit_req[2].rd_ready,
-               dut.u_deint.phase_r, dut.u_deint.wr_left_r, dut.u_deint.rd_left_r,
+               dut.u_deint.phase_r, dut.u_deint.u_wr.wr_left_r, dut.u_deint.u_rd.rd_left_r,
                dut.u_word.active_r, dut.u_word.finish_r, dut.u_word.done_r, dut.u_oq.count_r);
     end
   end

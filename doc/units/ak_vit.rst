@@ -46,7 +46,9 @@ The unit is made of these modules. The file list is ``rtl/vit/ak_vit.f``.
    * - ``ak_vit``
      - Unit top, queue and module connections
    * - ``ak_vit_ctl``
-     - Job checks, stream loads and drops, restore and save, completion, kill
+     - Stream loads and drops, restore and save, completion, kill
+   * - ``ak_vit_check``
+     - Job checks, carried bit count and output word counts
    * - ``ak_vit_bm``
      - Soft input unpacking, depuncturing and branch metrics
    * - ``ak_vit_acs``

@@ -98,31 +98,6 @@ module ak_vit_ctl
     ST_CPL     = 3'd7
   } state_e;
 
-  function automatic logic [WORD_AW:0] full_count(input logic [COUNT_W-1:0] count);
-    return (count == '0) ? (WORD_AW + 1)'(BANK_WORDS) : count;
-  endfunction
-
-  // Output words of a job from its carried and decided bit counts: a job that
-  // is not last keeps its partial word for the next one
-  function automatic logic [COUNT_W-1:0] out_count(input logic [REL_W-1:0] bits,
-                                                   input logic [1:0] carried, input logic last);
-    logic [REL_W-1:0] total;
-    total = bits + REL_W'({carried, 3'd0}) + (last ? REL_W'(31) : '0);
-    return COUNT_W'(total >> 5);
-  endfunction
-
-  // Output bits of a job that ends at relative step e
-  function automatic logic [REL_W-1:0] out_bits(input logic [REL_W-1:0] e, input logic last);
-    logic [RELW_W-1:0] words;
-    words = e[REL_W-1:3];
-    if (last) begin
-      return e;
-    end else if (words > RELW_W'(MERGE_WORDS)) begin
-      return {words - RELW_W'(MERGE_WORDS), 3'd0};
-    end
-    return '0;
-  endfunction
-
   function automatic sdesc_t out_desc(input sdesc_t issued, input logic dir,
                                       input logic [WORD_AW-1:0] base,
                                       input logic [COUNT_W-1:0] count);
@@ -194,63 +169,34 @@ module ak_vit_ctl
   // Configuration checks
   // ===========================================================================
 
-  logic [  WORD_AW:0] out_window;
-  logic [WORD_AW+1:0] state_end;
-  logic [WORD_AW+1:0] out_end;
-  logic               state_bad;
-  logic               flags_bad;
-  logic               pattern_bad;
   logic               check_bad;
-  logic [  REL_W-1:0] first_bits;
   logic [COUNT_W-1:0] first_words;
-  logic               chained;
+  logic               rcheck_bad;
+  logic [COUNT_W-1:0] cont_words;
+  logic [        1:0] carry_bytes;
 
-  assign out_window = full_count(job_r.desc[VPORT_OUT].count);
-  assign state_end = (WORD_AW + 2)'(cfg.state_off) + (WORD_AW + 2)'(STATE_WORDS);
-  assign out_end = (WORD_AW + 2)'(job_r.desc[VPORT_OUT].base) + (WORD_AW + 2)'(out_window);
-  assign chained = !(cfg.first && cfg.last);
-  assign flags_bad = (cfg.first == cfg.cont);
-  assign pattern_bad = ((cfg.keep0 | cfg.keep1) & PAT_LEN'((9'd2 << cfg.period_m1) - 1'b1)) == '0;
-  assign state_bad   = chained && ((state_end > (WORD_AW + 2)'(BANK_WORDS))
-                    || (cfg.state_off < job_r.desc[VPORT_OUT].lo)
-                    || (state_end - 1'b1 > (WORD_AW + 2)'(job_r.desc[VPORT_OUT].hi))
-                    || ((WORD_AW + 2)'(cfg.state_off) < out_end
-                        && (WORD_AW + 2)'(job_r.desc[VPORT_OUT].base) < state_end));
-  assign first_bits = out_bits(REL_W'(cfg.len), cfg.last);
-  assign first_words = out_count(first_bits, 2'd0, cfg.last);
-
-  assign check_bad = (job_r.op != VIT_OP_DECODE)
-                  || !job_r.desc_valid[VPORT_IN] || !job_r.desc_valid[VPORT_OUT]
-                  || (job_r.desc_valid[3:2] != '0)
-                  || (job_r.desc[VPORT_IN].dir != DIR_READ)
-                  || (job_r.desc[VPORT_IN].mode != AM_LINEAR)
-                  || (cfg.g0 == '0) || (cfg.g1 == '0)
-                  || pattern_bad || (cfg.len == '0) || flags_bad || state_bad
-                  || (cfg.first && (first_words > out_window));
+  ak_vit_check u_check (
+      .i_job        (job_r),
+      .i_undec      (undec_r),
+      .i_tau_start  (tau_start_r[4:0]),
+      .i_header_ok  (header_ok_r),
+      .o_check_bad  (check_bad),
+      .o_first_words(first_words),
+      .o_rcheck_bad (rcheck_bad),
+      .o_cont_words (cont_words),
+      .o_carry_bytes(carry_bytes)
+  );
 
   // Restored header
   logic [CWORD_W-1:0] header;
-  logic [  REL_W-1:0] cont_end;
-  logic [  REL_W-1:0] cont_bits;
-  logic [COUNT_W-1:0] cont_words;
-  logic               rcheck_bad;
   logic [        2:0] carry_pos;
-  logic [        4:0] carry_start;
-  logic [        1:0] carry_bytes;
 
-  assign header      = i_strm_rsp[VPORT_OUT].rd_data[0];
-
-  assign cont_end    = REL_W'(undec_r) + REL_W'(cfg.len);
-  assign cont_bits   = out_bits(cont_end, cfg.last);
-  assign carry_pos   = i_strm_rsp[VPORT_OUT].rd_data[1][2:0] - header[2:0];
-  assign carry_start = tau_start_r[4:0] - undec_r[4:0];
-  assign carry_bytes = carry_start[4:3];
-  assign cont_words  = out_count(cont_bits, carry_bytes, cfg.last);
-  assign rcheck_bad  = !header_ok_r || (cont_words > out_window);
+  assign header    = i_strm_rsp[VPORT_OUT].rd_data[0];
+  assign carry_pos = i_strm_rsp[VPORT_OUT].rd_data[1][2:0] - header[2:0];
 
   // Reserved header bits are not checked
   logic unused_header;
-  assign unused_header = ^{header[15:11], header[7:6], tau_end[31:16], carry_start[2:0]};
+  assign unused_header = ^{header[15:11], header[7:6], tau_end[31:16]};
 
   // ===========================================================================
   // Restore and save beats

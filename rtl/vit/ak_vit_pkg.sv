@@ -112,4 +112,33 @@ package ak_vit_pkg;
   localparam int unsigned SBEAT_W = 5;
   localparam logic [15:0] STATE_MARKER = 16'h7E11;
 
+  // ===========================================================================
+  // Output counts
+  // ===========================================================================
+
+  function automatic logic [WORD_AW:0] full_count(input logic [COUNT_W-1:0] count);
+    return (count == '0) ? (WORD_AW + 1)'(BANK_WORDS) : count;
+  endfunction
+
+  // Output words of a job from its carried and decided bit counts: a job that
+  // is not last keeps its partial word for the next one
+  function automatic logic [COUNT_W-1:0] out_count(input logic [REL_W-1:0] bits,
+                                                   input logic [1:0] carried, input logic last);
+    logic [REL_W-1:0] total;
+    total = bits + REL_W'({carried, 3'd0}) + (last ? REL_W'(31) : '0);
+    return COUNT_W'(total >> 5);
+  endfunction
+
+  // Output bits of a job that ends at relative step e
+  function automatic logic [REL_W-1:0] out_bits(input logic [REL_W-1:0] e, input logic last);
+    logic [RELW_W-1:0] words;
+    words = e[REL_W-1:3];
+    if (last) begin
+      return e;
+    end else if (words > RELW_W'(MERGE_WORDS)) begin
+      return {words - RELW_W'(MERGE_WORDS), 3'd0};
+    end
+    return '0;
+  endfunction
+
 endpackage

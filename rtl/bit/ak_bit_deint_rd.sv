@@ -269,7 +269,7 @@ module ak_bit_deint_rd
           end else begin
             row_left_r <= row_left_r - POS_W'(rd_len);
             u_r        <= u_r + POS_W'(rd_len);
-            k0_r       <= rd_pos[rd_len];
+            k0_r       <= rd_len[LANE_W] ? rd_pos[BEAT_LLRS] : rd_pos[rd_len[LANE_W-1:0]];
           end
         end
       end

@@ -206,7 +206,7 @@ module ak_bit_deint_wr
           j0_r     <= jcol_r + (POS_W'(1) << i_shape.esize_log);
         end else begin
           rho_r <= rho_r + POS_W'(wr_len);
-          j0_r  <= wr_pos[wr_len];
+          j0_r  <= wr_len[LANE_W] ? wr_pos[BEAT_LLRS] : wr_pos[wr_len[LANE_W-1:0]];
           if ((5'(rho_r[LANE_W-1:0]) + wr_len) >= 5'd16) begin
             wbase_r <= wbase_next_block;
           end

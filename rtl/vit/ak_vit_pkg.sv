@@ -116,6 +116,16 @@ package ak_vit_pkg;
   // Output counts
   // ===========================================================================
 
+  // Bytes of a word below a count of bytes
+  function automatic logic [CWORD_W-1:0] low_bytes(input logic [CWORD_W-1:0] word,
+                                                   input logic [1:0] bytes);
+    logic [CWORD_W-1:0] kept;
+    for (int b = 0; b < 4; b++) begin
+      kept[8*b+:8] = (2'(b) < bytes) ? word[8*b+:8] : 8'd0;
+    end
+    return kept;
+  endfunction
+
   function automatic logic [WORD_AW:0] full_count(input logic [COUNT_W-1:0] count);
     return (count == '0) ? (WORD_AW + 1)'(BANK_WORDS) : count;
   endfunction

@@ -77,16 +77,6 @@ module ak_vit_trace
     return s[0] ? l1[1] : l1[0];
   endfunction
 
-  // Bytes of a word below a count of bytes
-  function automatic logic [CWORD_W-1:0] low_bytes(input logic [CWORD_W-1:0] word,
-                                                   input logic [1:0] bytes);
-    logic [CWORD_W-1:0] kept;
-    for (int b = 0; b < 4; b++) begin
-      kept[8*b+:8] = (2'(b) < bytes) ? word[8*b+:8] : 8'd0;
-    end
-    return kept;
-  endfunction
-
   // ===========================================================================
   // Job registers
   // ===========================================================================
@@ -95,8 +85,6 @@ module ak_vit_trace
   logic              last_r;
   logic              trunc_r;
   logic [       2:0] undec_words_r;
-  logic [       1:0] carry_bytes_r;
-  logic [ REL_W-1:0] carry_bits;
   logic [RELW_W-1:0] end_word;
   logic [RELW_W-1:0] limit;
 
@@ -109,11 +97,8 @@ module ak_vit_trace
       last_r <= i_last;
       trunc_r <= i_trunc;
       undec_words_r <= i_undec[UNDEC_W-1:3];
-      carry_bytes_r <= i_carry_bytes;
     end
   end
-
-  assign carry_bits = REL_W'({carry_bytes_r, 3'd0});
 
   // ===========================================================================
   // Counters
@@ -175,8 +160,7 @@ module ak_vit_trace
     end
   end
 
-  // Two halves of four steps each, because the RAM wrapper keeps arrays of
-  // at most 4,096 bits
+  // Two halves of four steps, because the RAM wrapper keeps at most 4,096 bits
   for (genvar h = 0; h < SURV_SPLIT; h++) begin : g_surv
     ak_ram_sp #(
         .DEPTH(SURV_DEPTH),
@@ -189,15 +173,6 @@ module ak_vit_trace
         .i_wdata(ram_wdata[h*SURV_W/SURV_SPLIT+:SURV_W/SURV_SPLIT]),
         .o_rdata(ram_rdata[h*SURV_W/SURV_SPLIT+:SURV_W/SURV_SPLIT])
     );
-  end
-
-  // Carried output word of the restored header beat
-  logic [CWORD_W-1:0] carry_in_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_rs_valid && i_rs_beat == SBEAT_W'(SB_HEADER)) begin
-      carry_in_r <= i_rs_data[2*CWORD_W+:CWORD_W];
-    end
   end
 
   // Restored slot beats: slot i holds word (undec / 8) - 1 - i
@@ -289,6 +264,12 @@ module ak_vit_trace
   // Traceback issue
   // ===========================================================================
 
+  // Bits carried in from the previous job of the chain, held by the control
+  // for the whole job
+  logic [REL_W-1:0] carry_bits;
+
+  assign carry_bits = REL_W'({i_carry_bytes, 3'd0});
+
   fin_e               fin_r;
   logic               seg_busy_r;
   logic [        2:0] pos_r;
@@ -371,6 +352,15 @@ module ak_vit_trace
   // Output ring
   // ===========================================================================
 
+  // Carried output word of the restored header beat
+  logic [CWORD_W-1:0] carry_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rs_valid && i_rs_beat == SBEAT_W'(SB_HEADER)) begin
+      carry_in_r <= i_rs_data[2*CWORD_W+:CWORD_W];
+    end
+  end
+
   logic [OUT_RING-1:0] out_r;
   logic [         5:0] out_beats;
   logic                beat_ready;
@@ -381,7 +371,7 @@ module ak_vit_trace
   assign beat_ready = ({beats_r, 7'd0} + REL_W'(128) <= {k_done_r, 3'd0} + carry_bits) || decoded_all;
   assign o_wr_valid = i_out_enable && (beats_r < out_beats) && beat_ready;
   assign beat_take = o_wr_valid && i_wr_ready;
-  assign part_pos = {end_word[4:0], part_r} + 8'({carry_bytes_r, 3'd0});
+  assign part_pos = {end_word[4:0], part_r} + 8'({i_carry_bytes, 3'd0});
 
   always_comb begin
     for (int m = 0; m < NUM_LANE; m++) begin
@@ -455,7 +445,7 @@ module ak_vit_trace
         end else if (pos_r == '0) begin
           tag_out_r     <= 1'b1;
           tag_seg_end_r <= 1'b1;
-          tag_word_r    <= k_issue_r[4:0] + 5'(carry_bytes_r);
+          tag_word_r    <= k_issue_r[4:0] + 5'(i_carry_bytes);
           seg_busy_r    <= 1'b0;
           k_issue_r     <= k_issue_r + 1'b1;
         end else begin
@@ -490,7 +480,7 @@ module ak_vit_trace
         FIN_WORDS: begin
           if (rd_issue) begin
             tag_out_r  <= 1'b1;
-            tag_word_r <= fin_word_r[4:0] + 5'(carry_bytes_r);
+            tag_word_r <= fin_word_r[4:0] + 5'(i_carry_bytes);
             fin_word_r <= fin_word_r - 1'b1;
             if (fin_word_r == k_issue_r) begin
               tag_fin_last_r <= 1'b1;
@@ -571,7 +561,7 @@ module ak_vit_trace
   logic [        1:0] carry_out_bytes;
   logic [CWORD_W-1:0] carry_out;
 
-  assign carry_out_bytes = carry_bytes_r + k_done_r[1:0];
+  assign carry_out_bytes = i_carry_bytes + k_done_r[1:0];
   assign carry_out = low_bytes(out_r[CWORD_W*i_out_words[2:0]+:CWORD_W], carry_out_bytes);
 
   always_comb begin

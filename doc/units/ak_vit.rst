@@ -709,16 +709,18 @@ and run with ``make test TESTS='vit_*'``.
        modes
    * - ``vit_chain_*``
      - Blocks cut at random into two to five jobs, interleaved with a second
-       stream's chain in other banks, some queued behind each other. The case
-       generator also checks that the chain's bits equal those of the whole
-       block in one job.
+       stream's chain in other banks, some queued behind each other, each job
+       issued with its output base moved on by the previous job's ``A``. The
+       case generator also checks that the chain's output words, laid out
+       from the first base, equal those of the whole block in one job.
    * - ``vit_wrap_*``
      - All soft inputs at 31 or at -32 for 1,200 steps, so every metric wraps
        about 18 times, in one job and chained
    * - ``vit_errors_*``
-     - Every refused configuration of section 3.4 and a continue job without
-       a first, each followed at once by a chained job of another group, an
-       input run-out and an output window that faults
+     - Every refused configuration of section 3.4, a continue job without
+       a first and one whose restored header gives ``tau_start - U`` off a
+       multiple of 8, each followed at once by a chained job of another
+       group, an input run-out and an output window that faults
    * - ``vit_kill_*``
      - Kills of a running chain job at random points with another group's job
        queued behind it, and a kill of a queued job
@@ -738,9 +740,10 @@ and run with ``make test TESTS='vit_*'``.
        third of the jobs issued to an idle unit are fast-started.
    * - ``vit_top_decode_amber``, ``vit_top_decode_model_amber``
      - Firmware ``vit_decode`` in the top-level testbench: a chained rate 3/4
-       block of 1,300 steps through the real memory unit, its bits checked
-       against the source by the firmware and every output and state word by
-       ``dv/unit/vit/check_top.py``. The second run also has the scoreboard
+       block of 1,300 steps through the real memory unit, each job issued
+       with its output base moved on by the previous job's ``A``, the
+       block's contiguous bits checked against the source by the firmware and
+       every output and state word by ``dv/unit/vit/check_top.py``. The second run also has the scoreboard
        compare every retired instruction, the loads of the output words among
        them, and every completion with the reference model.
    * - ``vit_top_false_detect_amber``, ``vit_top_false_detect_model_amber``

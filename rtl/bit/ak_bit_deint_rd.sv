@@ -12,14 +12,15 @@ module ak_bit_deint_rd
     input logic i_flush,
 
     // Job
-    input logic                              i_start,
-    input logic   [LLR_CNT_W-1:0]            i_llrs,
-    input logic   [    POS_W-1:0]            i_row_len,
-    input shape_t                            i_shape,
-    input logic   [          7:0][RUN_W-1:0] i_limit,
-    input logic                              i_read,
-    input logic                              i_go,
-    input logic                              i_space,
+    input logic                                           i_start,
+    input logic   [LLR_CNT_W-1:0]                         i_llrs,
+    input logic   [    POS_W-1:0]                         i_row_len,
+    input shape_t                                         i_shape,
+    input logic   [          7:0][  RUN_W-1:0]            i_limit,
+    input logic   [          7:0][BEAT_LLRS:0][OFF_W-1:0] i_offset,
+    input logic                                           i_read,
+    input logic                                           i_go,
+    input logic                                           i_space,
 
     // TAB read beats
     input  logic   i_tab_valid,
@@ -85,7 +86,7 @@ module ak_bit_deint_rd
 
   always_comb begin
     for (int m = 0; m <= BEAT_LLRS; m++) begin
-      rd_pos[m] = k0_r + POS_W'(lane_offset(rd_e0, 5'(m), i_shape.esize_log, i_shape.stride));
+      rd_pos[m] = k0_r + POS_W'(i_offset[rd_e0][m]);
     end
   end
 
@@ -143,7 +144,7 @@ module ak_bit_deint_rd
       offset   = '0;
       position = '0;
       if (i_shape.layout == LAYOUT_INPUT && !i_shape.table_mode) begin
-        offset     = lane_offset(p1_e0_r, 5'(m), i_shape.esize_log, i_shape.stride);
+        offset     = i_offset[p1_e0_r][m];
         position   = p1_k_r + POS_W'(offset);
         rd_ram[m]  = position[LANE_W-1:0];
         rd_addr[m] = RAM_AW'(position >> LANE_W);
@@ -305,9 +306,9 @@ module ak_bit_deint_rd
   assign o_lane_valid = pq_lane_valid_r;
   assign o_misses     = misses_r;
 
-  // Write-side field of the shape
+  // Write-side field of the shape, and the stride, which the offsets hold
   logic unused_shape;
-  assign unused_shape = ^{i_shape.col_len};
+  assign unused_shape = ^{i_shape.col_len, i_shape.stride};
 
   // ===========================================================================
   // Assertions

@@ -278,8 +278,6 @@ module ak_vit_trace
   logic [STATE_W-1:0] sigma_r;
 
   logic               tag_valid_r;
-  logic               tag_first_r;
-  logic [STATE_W-1:0] tag_state_r;
   logic               tag_out_r;
   logic               tag_seg_end_r;
   logic               tag_fin_last_r;
@@ -331,7 +329,7 @@ module ak_vit_trace
   logic [STATE_W-1:0] chain_out;
   logic [        7:0] chain_bits;
 
-  assign chain_in = tag_first_r ? tag_state_r : sigma_r;
+  assign chain_in = sigma_r;
 
   always_comb begin
     logic [STATE_W-1:0] state;
@@ -433,15 +431,13 @@ module ak_vit_trace
 
       // Sliding segments
       tag_valid_r    <= rd_issue;
-      tag_first_r    <= 1'b0;
       tag_out_r      <= 1'b0;
       tag_seg_end_r  <= 1'b0;
       tag_fin_last_r <= 1'b0;
       if (rd_issue && fin_r != FIN_WORDS) begin
         if (!seg_busy_r) begin
-          tag_first_r <= 1'b1;
-          seg_busy_r  <= 1'b1;
-          pos_r       <= 3'(MERGE_WORDS - 1);
+          seg_busy_r <= 1'b1;
+          pos_r      <= 3'(MERGE_WORDS - 1);
         end else if (pos_r == '0) begin
           tag_out_r     <= 1'b1;
           tag_seg_end_r <= 1'b1;
@@ -498,14 +494,21 @@ module ak_vit_trace
     end
   end
 
-  // Traceback state, start states of tags and the output ring
-  always_ff @(posedge i_clk) begin
-    tag_state_r <= best_r[SURV_AW'(k_issue_r+RELW_W'(MERGE_WORDS+1))];
+  // A segment's start state goes into the traceback state when its first
+  // word is read, in place of the previous segment's last result, which no
+  // later word needs. The traceback then starts from a register alone.
+  logic seg_start;
 
+  assign seg_start = rd_issue && (fin_r != FIN_WORDS) && !seg_busy_r;
+
+  // Traceback state and the output ring
+  always_ff @(posedge i_clk) begin
     if (fin_r == FIN_IDLE && fin_go) begin
       sigma_r <= trunc_r ? best_end_r : '0;
     end else if (fin_r == FIN_PART) begin
       sigma_r <= {sigma_r[4:0], part_bit};
+    end else if (seg_start) begin
+      sigma_r <= best_r[SURV_AW'(k_issue_r+RELW_W'(MERGE_WORDS+1))];
     end else if (tag_valid_r) begin
       sigma_r <= chain_out;
     end

@@ -122,17 +122,11 @@ module ak_bit_deint
 
   // Run limits by first element, read from the shape in the cycle after the
   // start. No run fires before the cycle after that.
-  // The lane offsets of a strided run, by first element and lane, are taken
-  // the same way, so that no multiply sits on a run's path.
-  logic [7:0][  RUN_W-1:0]            limit_r;
-  logic [7:0][BEAT_LLRS:0][OFF_W-1:0] offset_r;
+  logic [7:0][RUN_W-1:0] limit_r;
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < 8; e++) begin
       limit_r[e] <= LIMITS[{shape_r.esize_log, shape_r.stride, 3'(e)}];
-      for (int m = 0; m <= BEAT_LLRS; m++) begin
-        offset_r[e][m] <= lane_offset(3'(e), 5'(m), shape_r.esize_log, shape_r.stride);
-      end
     end
   end
 
@@ -154,9 +148,7 @@ module ak_bit_deint
       .i_start     (start_deint),
       .i_llrs      (i_llrs),
       .i_shape     (shape),
-      .i_col_len   (shape_start.col_len),
       .i_limit     (limit_r),
-      .i_offset    (offset_r),
       .i_write     (phase_r == PH_WRITE),
       .i_go        (i_go),
       .i_in_valid  (i_in_valid),
@@ -190,7 +182,6 @@ module ak_bit_deint
       .i_row_len   (shape_start.row_len),
       .i_shape     (shape),
       .i_limit     (limit_r),
-      .i_offset    (offset_r),
       .i_read      (phase_r == PH_READ),
       .i_go        (i_go),
       .i_space     (i_space),

@@ -12,15 +12,14 @@ module ak_bit_deint_rd
     input logic i_flush,
 
     // Job
-    input logic                                           i_start,
-    input logic   [LLR_CNT_W-1:0]                         i_llrs,
-    input logic   [    POS_W-1:0]                         i_row_len,
-    input shape_t                                         i_shape,
-    input logic   [          7:0][  RUN_W-1:0]            i_limit,
-    input logic   [          7:0][BEAT_LLRS:0][OFF_W-1:0] i_offset,
-    input logic                                           i_read,
-    input logic                                           i_go,
-    input logic                                           i_space,
+    input logic                              i_start,
+    input logic   [LLR_CNT_W-1:0]            i_llrs,
+    input logic   [    POS_W-1:0]            i_row_len,
+    input shape_t                            i_shape,
+    input logic   [          7:0][RUN_W-1:0] i_limit,
+    input logic                              i_read,
+    input logic                              i_go,
+    input logic                              i_space,
 
     // TAB read beats
     input  logic   i_tab_valid,
@@ -72,23 +71,19 @@ module ak_bit_deint_rd
   assign lane_room = RUN_W'(BEAT_LLRS) - RUN_W'(out_lane_r);
 
   // Input position of the next output LLR in the INPUT layout
-  logic [POS_W-1:0] k0_r;
+  logic [POS_W-1:0] k0;
   logic [POS_W-1:0] krow_r;
   logic [      2:0] rd_e0;
   logic [RUN_W-1:0] rd_limit;
 
   assign rd_e0 = u_r[2:0] & i_shape.esize_mask;
+
+  // The position follows from the row start and the place in the row, so it
+  // needs no update after the run length: group (u div E) of stride S, and
+  // element u mod E within it
+  assign k0 = krow_r + ((u_r >> i_shape.esize_log) * POS_W'(i_shape.stride)) + POS_W'(rd_e0);
   assign rd_limit = (i_shape.layout != LAYOUT_INPUT) ? RUN_W'(BEAT_LLRS)
                   : i_shape.diag ? RUN_W'(DIAG_RUN) : i_limit[rd_e0];
-
-  // Input position after a read run of each length
-  logic [BEAT_LLRS:0][POS_W-1:0] rd_pos;
-
-  always_comb begin
-    for (int m = 0; m <= BEAT_LLRS; m++) begin
-      rd_pos[m] = k0_r + POS_W'(i_offset[rd_e0][m]);
-    end
-  end
 
   always_comb begin
     rd_len = lane_room;
@@ -144,7 +139,7 @@ module ak_bit_deint_rd
       offset   = '0;
       position = '0;
       if (i_shape.layout == LAYOUT_INPUT && !i_shape.table_mode) begin
-        offset     = i_offset[p1_e0_r][m];
+        offset     = lane_offset(p1_e0_r, 5'(m), i_shape.esize_log, i_shape.stride);
         position   = p1_k_r + POS_W'(offset);
         rd_ram[m]  = position[LANE_W-1:0];
         rd_addr[m] = RAM_AW'(position >> LANE_W);
@@ -211,7 +206,6 @@ module ak_bit_deint_rd
       tb_count_r <= '0;
       tb_entry_r <= '0;
       tab_left_r <= '0;
-      k0_r       <= '0;
       krow_r     <= '0;
       p1_k_r     <= '0;
       p1_e0_r    <= '0;
@@ -238,7 +232,6 @@ module ak_bit_deint_rd
         u_r        <= '0;
         rbase_r    <= '0;
         rowrot_r   <= '0;
-        k0_r       <= '0;
         krow_r     <= '0;
         tb_entry_r <= '0;
       end
@@ -263,14 +256,12 @@ module ak_bit_deint_rd
             u_r        <= '0;
             rowrot_r   <= rowrot_r + i_shape.esize_rot;
             krow_r     <= krow_r + (POS_W'(1) << i_shape.esize_log);
-            k0_r       <= krow_r + (POS_W'(1) << i_shape.esize_log);
             if ((5'(rowrot_r) + 5'(i_shape.esize_rot)) >= 5'd16) begin
               rbase_r <= rbase_r + i_shape.cols;
             end
           end else begin
             row_left_r <= row_left_r - POS_W'(rd_len);
             u_r        <= u_r + POS_W'(rd_len);
-            k0_r       <= rd_len[LANE_W] ? rd_pos[BEAT_LLRS] : rd_pos[rd_len[LANE_W-1:0]];
           end
         end
       end
@@ -290,7 +281,7 @@ module ak_bit_deint_rd
         p1_u_r    <= u_r;
         p1_base_r <= rbase_r;
       end
-      p1_k_r     <= k0_r;
+      p1_k_r     <= k0;
       p1_e0_r    <= rd_e0;
 
       o_adv      <= p1_adv_r;
@@ -306,9 +297,9 @@ module ak_bit_deint_rd
   assign o_lane_valid = pq_lane_valid_r;
   assign o_misses     = misses_r;
 
-  // Write-side field of the shape, and the stride, which the offsets hold
+  // Write-side field of the shape
   logic unused_shape;
-  assign unused_shape = ^{i_shape.col_len, i_shape.stride};
+  assign unused_shape = ^{i_shape.col_len};
 
   // ===========================================================================
   // Assertions

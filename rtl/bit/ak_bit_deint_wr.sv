@@ -12,14 +12,12 @@ module ak_bit_deint_wr
     input logic i_flush,
 
     // Job
-    input logic                                           i_start,
-    input logic   [LLR_CNT_W-1:0]                         i_llrs,
-    input shape_t                                         i_shape,
-    input logic   [    POS_W-1:0]                         i_col_len,
-    input logic   [          7:0][  RUN_W-1:0]            i_limit,
-    input logic   [          7:0][BEAT_LLRS:0][OFF_W-1:0] i_offset,
-    input logic                                           i_write,
-    input logic                                           i_go,
+    input logic                              i_start,
+    input logic   [LLR_CNT_W-1:0]            i_llrs,
+    input shape_t                            i_shape,
+    input logic   [          7:0][RUN_W-1:0] i_limit,
+    input logic                              i_write,
+    input logic                              i_go,
 
     // IN read beats
     input  logic   i_in_valid,
@@ -41,6 +39,7 @@ module ak_bit_deint_wr
 
   logic                   ib_valid_r;
   wbeat_t                 ib_r;
+  logic   [    RUN_W-1:0] ib_llrs_r;
   logic   [LLR_CNT_W-1:0] in_left_r;
   logic   [LLR_CNT_W-1:0] wr_left_r;
   logic   [   LANE_W-1:0] in_lane_r;
@@ -59,33 +58,31 @@ module ak_bit_deint_wr
   logic   [    POS_W-1:0] wbase_next_block;
 
   // Output position of the next input LLR in the OUTPUT layout
-  logic   [    POS_W-1:0] j0_r;
+  logic   [    POS_W-1:0] j0;
   logic   [    POS_W-1:0] jcol_r;
   logic   [          2:0] wr_e0;
   logic   [    RUN_W-1:0] wr_limit;
 
   assign wr_e0 = rho_r[2:0] & i_shape.esize_mask;
 
+  // The position follows from the column start and the place in the column:
+  // group (rho div E) of stride S, and element rho mod E within it
+  assign j0 = jcol_r + ((rho_r >> i_shape.esize_log) * POS_W'(i_shape.stride)) + POS_W'(wr_e0);
+
   assign wr_limit = (i_shape.layout != LAYOUT_OUTPUT) ? RUN_W'(BEAT_LLRS)
                   : i_shape.diag ? RUN_W'(DIAG_RUN) : i_limit[wr_e0];
 
-  // Output position of every lane of a run, and of the LLR after it, formed
-  // beside the run length so that only a mux follows it
-  logic [BEAT_LLRS:0][POS_W-1:0] wr_pos;
+  // Output position of every lane of a run
+  logic [BEAT_LLRS-1:0][POS_W-1:0] wr_pos;
 
   always_comb begin
-    for (int m = 0; m <= BEAT_LLRS; m++) begin
-      wr_pos[m] = j0_r + POS_W'(i_offset[wr_e0][m]);
+    for (int m = 0; m < BEAT_LLRS; m++) begin
+      wr_pos[m] = j0 + POS_W'(lane_offset(wr_e0, 5'(m), i_shape.esize_log, i_shape.stride));
     end
   end
 
-  // LLRs left in the input beat and in the column, kept as registers so
-  // that the run length starts from them
-  logic [RUN_W-1:0] wr_avail_r;
-  logic [POS_W-1:0] col_left_r;
-
-  assign wr_avail = wr_avail_r;
-  assign col_left = col_left_r;
+  assign wr_avail = ib_llrs_r - RUN_W'(in_lane_r);
+  assign col_left = i_shape.col_len - rho_r;
 
   always_comb begin
     wr_len = wr_avail;
@@ -97,7 +94,7 @@ module ak_bit_deint_wr
     end
   end
   assign wr_fire = i_write && i_go && ib_valid_r;
-  assign wr_beat_done = wr_len == wr_avail_r;
+  assign wr_beat_done = (RUN_W'(in_lane_r) + wr_len) == ib_llrs_r;
   assign wr_b0 = colrot_r + rho_r[LANE_W-1:0];
   logic in_want;
 
@@ -168,63 +165,54 @@ module ak_bit_deint_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ib_r       <= '0;
-      in_left_r  <= '0;
-      wr_left_r  <= '0;
-      in_lane_r  <= '0;
-      rho_r      <= '0;
-      col_r      <= '0;
-      wbase_r    <= '0;
-      colrot_r   <= '0;
-      j0_r       <= '0;
-      jcol_r     <= '0;
-      wr_avail_r <= '0;
-      col_left_r <= '0;
+      ib_r      <= '0;
+      ib_llrs_r <= '0;
+      in_left_r <= '0;
+      wr_left_r <= '0;
+      in_lane_r <= '0;
+      rho_r     <= '0;
+      col_r     <= '0;
+      wbase_r   <= '0;
+      colrot_r  <= '0;
+      jcol_r    <= '0;
     end else begin
       if (i_start) begin
-        in_left_r  <= i_llrs;
-        wr_left_r  <= i_llrs;
-        in_lane_r  <= '0;
-        rho_r      <= '0;
-        col_r      <= '0;
-        wbase_r    <= '0;
-        colrot_r   <= '0;
-        j0_r       <= '0;
-        jcol_r     <= '0;
-        col_left_r <= i_col_len;
+        in_left_r <= i_llrs;
+        wr_left_r <= i_llrs;
+        in_lane_r <= '0;
+        rho_r     <= '0;
+        col_r     <= '0;
+        wbase_r   <= '0;
+        colrot_r  <= '0;
+        jcol_r    <= '0;
       end
 
       // Input beat
       if (in_take) begin
         ib_r      <= i_in_data;
+        ib_llrs_r <= (in_left_r > LLR_CNT_W'(BEAT_LLRS)) ? RUN_W'(BEAT_LLRS) : RUN_W'(in_left_r);
         in_left_r <= (in_left_r > LLR_CNT_W'(BEAT_LLRS)) ? in_left_r - LLR_CNT_W'(BEAT_LLRS) : '0;
       end
 
       // Write run
       if (wr_fire) begin
-        wr_left_r  <= wr_left_r - LLR_CNT_W'(wr_len);
-        in_lane_r  <= in_lane_r + LANE_W'(wr_len);
-        wr_avail_r <= wr_avail_r - wr_len;
+        wr_left_r <= wr_left_r - LLR_CNT_W'(wr_len);
+        in_lane_r <= in_lane_r + LANE_W'(wr_len);
         if (POS_W'(wr_len) == col_left) begin
-          col_left_r <= i_shape.col_len;
-          rho_r      <= '0;
-          col_r      <= col_r + 1'b1;
-          wbase_r    <= col_r + 1'b1;
-          colrot_r   <= colrot_r + i_shape.esize_rot;
-          jcol_r     <= jcol_r + (POS_W'(1) << i_shape.esize_log);
-          j0_r       <= jcol_r + (POS_W'(1) << i_shape.esize_log);
+          rho_r    <= '0;
+          col_r    <= col_r + 1'b1;
+          wbase_r  <= col_r + 1'b1;
+          colrot_r <= colrot_r + i_shape.esize_rot;
+          jcol_r   <= jcol_r + (POS_W'(1) << i_shape.esize_log);
         end else begin
-          col_left_r <= col_left_r - POS_W'(wr_len);
           rho_r <= rho_r + POS_W'(wr_len);
-          j0_r <= wr_len[LANE_W] ? wr_pos[BEAT_LLRS] : wr_pos[wr_len[LANE_W-1:0]];
           if ((5'(rho_r[LANE_W-1:0]) + wr_len) >= 5'd16) begin
             wbase_r <= wbase_next_block;
           end
         end
       end
       if (in_take) begin
-        in_lane_r  <= '0;
-        wr_avail_r <= (in_left_r > LLR_CNT_W'(BEAT_LLRS)) ? RUN_W'(BEAT_LLRS) : RUN_W'(in_left_r);
+        in_lane_r <= '0;
       end
     end
   end
@@ -232,9 +220,9 @@ module ak_bit_deint_wr
   assign o_active     = wl_active_r;
   assign o_lane_valid = wl_valid_r;
 
-  // Read-side fields of the shape, and the stride, which the offsets hold
+  // Read-side fields of the shape
   logic unused_shape;
-  assign unused_shape = ^{i_shape.table_mode, i_shape.row_len, i_shape.rd_shift, i_shape.stride};
+  assign unused_shape = ^{i_shape.table_mode, i_shape.row_len, i_shape.rd_shift};
 
   // ===========================================================================
   // Assertions

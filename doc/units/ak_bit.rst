@@ -580,24 +580,24 @@ figures. Both tests fail above 450 cycles.
      - ``make test TESTS=bit_budget_unit_amber``
 
 Synthesis of ak_bit alone at the ASAP7 slow corner (``make synth-bit``)
-gives 87,350 cells, 17,970 of them registers, and meets the 2.78 ns clock by
+gives 87,496 cells, 17,948 of them registers, and meets the 2.78 ns clock by
 the synthesis estimate of wires, clock tree and port buffers. Synthesis trades
 spare time for area up to the clock, so the unit is also built for the period
 less a tenth of it (``make synth-margin-bit``). That build meets the clock
-with 317 ps to spare by the synthesis estimate, with 87,883 cells, and the
+with 278 ps to spare by the synthesis estimate, with 87,762 cells, and the
 netlist timing of ``tools/timing.sh`` on it (ideal clock, wires by fan-out)
-gives a worst slack of 305 ps, so no endpoint is under the 278 ps margin.
+gives a worst slack of 378 ps, so no endpoint is under the 278 ps margin.
 No layout has been run. The deinterleaver RAMs are below the smallest macro,
 so the RAM wrapper builds them from flip-flops, 12,288 bits of the
 registers. The deinterleaver registers the lanes of each write and read run
 ahead of the crossbar to the sixteen RAMs, and the RAM requests after it, so
 a write reaches its RAM two cycles after its run and a read run's LLRs
-reach the output beat four cycles after it. The run position after a run is
-chosen by a mux among the positions of every run length, which are formed
-beside the run length. The run limit of each first element is read from a
-constant table of every job shape, one cycle after the start. The latest
-path of the margin build runs from the write run's position (``rho_r``) to
-the stream request output ``o_strm_req``.
+reach the output beat four cycles after it. The strided position of a run
+is formed from the start of its row or column and the place in it, and the
+LLRs left in the input beat and in the column are kept as registers, so the
+run length is the last step of each run's path. The run limit of each first
+element is read from a constant table of every job shape, one cycle after
+the start.
 
 6 Requests that meet
 ====================

@@ -533,10 +533,13 @@ unit's RTL.
        bursts in the 64 cycles after the request
      - ``top_dma_dr11_abort_eight_reads``
    * - Synthesis of ak_dma alone, slow corner, 2.78 ns
-     - met with 67 ps of slack (an estimate before layout) on a path from
-       ``i_axi_rid`` under the top level's 30 % input delay, about 22,700
-       cells of which 4,705 are registers
+     - met with 38 ps of slack (an estimate before layout), 21,678 cells
+       of which 4,680 are registers
      - ``make dma-synth``
+   * - ak_dma alone built for the period less 278 ps, netlist timing with
+       ideal clock and wires by fan-out
+     - worst slack 344 ps, no endpoint under the 278 ps margin
+     - ``make synth-margin-dma``, then ``tools/timing.sh`` on its netlist
 
 10 Verification
 ===============

@@ -820,6 +820,11 @@ The following results were measured.
      - 0.5 dB
      - ``make vit-ber``
    * - ak_vit alone at the slow corner, 2.78 ns
-     - met, worst slack 22 ps by the synthesis estimate, 59,037 cells
+     - met, worst slack 4 ps by the synthesis estimate, 59,675 cells
      - 0 ps
      - ``make vit-synth``
+   * - ak_vit alone built for the period less 278 ps, netlist timing with
+       ideal clock and wires by fan-out
+     - worst slack 305 ps, no endpoint under 278 ps
+     - 278 ps
+     - ``make synth-margin-vit``, then ``tools/timing.sh`` on its netlist

@@ -16,6 +16,7 @@ module ak_vit_trace
     input logic               i_last,
     input logic               i_trunc,
     input logic [COUNT_W-1:0] i_out_words,
+    input logic [        1:0] i_carry_bytes,
     input logic               i_run,
     input logic               i_restore_done,
     input logic               i_out_enable,
@@ -159,8 +160,7 @@ module ak_vit_trace
     end
   end
 
-  // Two halves of four steps each, because the RAM wrapper keeps arrays of
-  // at most 4,096 bits
+  // Two halves of four steps, because the RAM wrapper keeps at most 4,096 bits
   for (genvar h = 0; h < SURV_SPLIT; h++) begin : g_surv
     ak_ram_sp #(
         .DEPTH(SURV_DEPTH),
@@ -264,6 +264,12 @@ module ak_vit_trace
   // Traceback issue
   // ===========================================================================
 
+  // Bits carried in from the previous job of the chain, held by the control
+  // for the whole job
+  logic [REL_W-1:0] carry_bits;
+
+  assign carry_bits = REL_W'({i_carry_bytes, 3'd0});
+
   fin_e               fin_r;
   logic               seg_busy_r;
   logic [        2:0] pos_r;
@@ -272,8 +278,6 @@ module ak_vit_trace
   logic [STATE_W-1:0] sigma_r;
 
   logic               tag_valid_r;
-  logic               tag_first_r;
-  logic [STATE_W-1:0] tag_state_r;
   logic               tag_out_r;
   logic               tag_seg_end_r;
   logic               tag_fin_last_r;
@@ -289,7 +293,8 @@ module ak_vit_trace
 
   assign seg_ready_at = (RELW_W + 1)'(k_issue_r) + (RELW_W + 1)'(MERGE_WORDS + 1);
   assign out_room = (REL_W + 1)'({beats_r, 7'd0}) + (REL_W + 1)'(OUT_RING);
-  assign room = (REL_W + 1)'({k_issue_r, 3'd0}) + (REL_W + 1)'(SEG_STEPS) <= out_room;
+  assign room = (REL_W + 1)'({k_issue_r, 3'd0}) + (REL_W + 1)'(SEG_STEPS) + (REL_W + 1)'(carry_bits)
+              <= out_room;
   assign seg_ok       = i_run && i_restore_done && (fin_r == FIN_IDLE)
                      && seg_ready_at <= (RELW_W + 1)'(ram_words_r)
                      && seg_ready_at <= (RELW_W + 1)'(best_words_r)
@@ -298,7 +303,7 @@ module ak_vit_trace
                      && (rows_r == end_r) && !wr_pend_r && !rs_pend_r && i_restore_done
                      && best_end_valid_r;
   assign fin_go       = i_run && last_r && (fin_r == FIN_IDLE) && slide_over
-                     && (beats_r >= 6'({k_done_r, 3'd0} >> 7));
+                     && (beats_r >= 6'(({k_done_r, 3'd0} + carry_bits) >> 7));
   assign decoded_all = last_r ? (fin_r == FIN_DONE) : slide_over;
 
   always_comb begin
@@ -324,7 +329,7 @@ module ak_vit_trace
   logic [STATE_W-1:0] chain_out;
   logic [        7:0] chain_bits;
 
-  assign chain_in = tag_first_r ? tag_state_r : sigma_r;
+  assign chain_in = sigma_r;
 
   always_comb begin
     logic [STATE_W-1:0] state;
@@ -345,17 +350,26 @@ module ak_vit_trace
   // Output ring
   // ===========================================================================
 
+  // Carried output word of the restored header beat
+  logic [CWORD_W-1:0] carry_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rs_valid && i_rs_beat == SBEAT_W'(SB_HEADER)) begin
+      carry_in_r <= i_rs_data[2*CWORD_W+:CWORD_W];
+    end
+  end
+
   logic [OUT_RING-1:0] out_r;
   logic [         5:0] out_beats;
   logic                beat_ready;
   logic                beat_take;
   logic [         7:0] part_pos;
 
-  assign out_beats  = 6'((i_out_words + COUNT_W'(3)) >> 2);
-  assign beat_ready = ({beats_r, 7'd0} + REL_W'(128) <= {k_done_r, 3'd0}) || decoded_all;
+  assign out_beats = 6'((i_out_words + COUNT_W'(3)) >> 2);
+  assign beat_ready = ({beats_r, 7'd0} + REL_W'(128) <= {k_done_r, 3'd0} + carry_bits) || decoded_all;
   assign o_wr_valid = i_out_enable && (beats_r < out_beats) && beat_ready;
-  assign beat_take  = o_wr_valid && i_wr_ready;
-  assign part_pos   = {end_word[4:0], part_r};
+  assign beat_take = o_wr_valid && i_wr_ready;
+  assign part_pos = {end_word[4:0], part_r} + 8'({i_carry_bytes, 3'd0});
 
   always_comb begin
     for (int m = 0; m < NUM_LANE; m++) begin
@@ -417,19 +431,17 @@ module ak_vit_trace
 
       // Sliding segments
       tag_valid_r    <= rd_issue;
-      tag_first_r    <= 1'b0;
       tag_out_r      <= 1'b0;
       tag_seg_end_r  <= 1'b0;
       tag_fin_last_r <= 1'b0;
       if (rd_issue && fin_r != FIN_WORDS) begin
         if (!seg_busy_r) begin
-          tag_first_r <= 1'b1;
-          seg_busy_r  <= 1'b1;
-          pos_r       <= 3'(MERGE_WORDS - 1);
+          seg_busy_r <= 1'b1;
+          pos_r      <= 3'(MERGE_WORDS - 1);
         end else if (pos_r == '0) begin
           tag_out_r     <= 1'b1;
           tag_seg_end_r <= 1'b1;
-          tag_word_r    <= k_issue_r[4:0];
+          tag_word_r    <= k_issue_r[4:0] + 5'(i_carry_bytes);
           seg_busy_r    <= 1'b0;
           k_issue_r     <= k_issue_r + 1'b1;
         end else begin
@@ -464,7 +476,7 @@ module ak_vit_trace
         FIN_WORDS: begin
           if (rd_issue) begin
             tag_out_r  <= 1'b1;
-            tag_word_r <= fin_word_r[4:0];
+            tag_word_r <= fin_word_r[4:0] + 5'(i_carry_bytes);
             fin_word_r <= fin_word_r - 1'b1;
             if (fin_word_r == k_issue_r) begin
               tag_fin_last_r <= 1'b1;
@@ -482,22 +494,29 @@ module ak_vit_trace
     end
   end
 
-  // Traceback state, start states of tags and the output ring
-  always_ff @(posedge i_clk) begin
-    tag_state_r <= best_r[SURV_AW'(k_issue_r+RELW_W'(MERGE_WORDS+1))];
+  // A segment's start state goes into the traceback state when its first
+  // word is read, in place of the previous segment's last result, which no
+  // later word needs. The traceback then starts from a register alone.
+  logic seg_start;
 
+  assign seg_start = rd_issue && (fin_r != FIN_WORDS) && !seg_busy_r;
+
+  // Traceback state and the output ring
+  always_ff @(posedge i_clk) begin
     if (fin_r == FIN_IDLE && fin_go) begin
       sigma_r <= trunc_r ? best_end_r : '0;
     end else if (fin_r == FIN_PART) begin
       sigma_r <= {sigma_r[4:0], part_bit};
+    end else if (seg_start) begin
+      sigma_r <= best_r[SURV_AW'(k_issue_r+RELW_W'(MERGE_WORDS+1))];
     end else if (tag_valid_r) begin
       sigma_r <= chain_out;
     end
 
     if (i_init) begin
-      out_r <= '0;
+      out_r <= OUT_RING'(low_bytes(carry_in_r, i_carry_bytes));
     end else begin
-      if (beat_take) begin
+      if (beat_take && beats_r + 1'b1 != out_beats) begin
         out_r[BEAT_W*beats_r[0]+:BEAT_W] <= '0;
       end
       if (tag_valid_r && tag_out_r) begin
@@ -541,9 +560,18 @@ module ak_vit_trace
     end
   end
 
+  // The word after the last one written holds the bits carried to the next job
+  logic [        1:0] carry_out_bytes;
+  logic [CWORD_W-1:0] carry_out;
+
+  assign carry_out_bytes = i_carry_bytes + k_done_r[1:0];
+  assign carry_out = low_bytes(out_r[CWORD_W*i_out_words[2:0]+:CWORD_W], carry_out_bytes);
+
   always_comb begin
     o_save_data = '0;
-    if (i_save_beat >= SBEAT_W'(SB_PART) && i_save_beat < SBEAT_W'(SB_PM)) begin
+    if (i_save_beat == SBEAT_W'(SB_HEADER)) begin
+      o_save_data[2*CWORD_W+:CWORD_W] = carry_out;
+    end else if (i_save_beat >= SBEAT_W'(SB_PART) && i_save_beat < SBEAT_W'(SB_PM)) begin
       o_save_data = part_masked[BEAT_W*2'(i_save_beat-SBEAT_W'(SB_PART))+:BEAT_W];
     end else if (i_save_beat >= SBEAT_W'(SB_SLOTS) && RELW_W'(save_slot) < full_words) begin
       o_save_data = ram_rdata[BEAT_W*save_index[1:0]+:BEAT_W];

@@ -870,6 +870,57 @@ and is meaningful for the groups of the set. ``restart_valid`` is high for one
 cycle in the cycle in which the contexts of the set are restarted, with the
 same set in ``restart_groups``.
 
+A fourth signal ``capture_trace`` of type ``capture_trace_t`` accounts for
+every sample that ak_dfe captures or drops. A sample presented at rising edge
+``e`` appears in the cycle that follows edge ``e+2``, which is the cycle in
+which ak_mem writes it into its bank. The fields are listed below.
+
+.. list-table:: Capture trace fields
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``wr[p].valid``
+     - 1
+     - Sample port ``p`` (0 to 4) writes a sample in this cycle
+   * - ``wr[p].chan``
+     - 1
+     - Capture channel that drives the write
+   * - ``wr[p].bank``
+     - 4
+     - Bank written, the channel's ``CAP_BANKS.BANKp``
+   * - ``wr[p].word``
+     - 10
+     - Word address in the bank, the write index modulo 1,024
+   * - ``wr[p].data``
+     - 32
+     - Sample word, I in bits 15:0 and Q in bits 31:16, each shifted left by
+       four
+   * - ``drop[c][p]``
+     - 1
+     - Channel ``c`` dropped the sample of port ``p`` because its ring was
+       full
+   * - ``live[c]``
+     - 1
+     - Channel ``c`` was enabled and ARMED, HANDING or TRIGGERED when the
+       sample was taken, with or without a strobe
+
+Every port of a channel can write in the same cycle, so the trace has one
+write record per port and one drop bit per channel and port. A monitor can
+account for every strobe with it. For each lead-port strobe of a live
+channel, every port of the channel's ``CAP_CFG.PORTS`` has either a write of
+that channel or a drop bit, never both, and neither appears without such a
+strobe. The drop bits of a channel's lead port since the channel was enabled
+add up to ``CAP_DROP``, and ak_dfe's ``o_overflow`` is high in the cycle
+before each cycle that has a drop bit. While a channel stays enabled, the
+word of each of its ports steps by one modulo 1,024 from one write to the
+next and a drop leaves it unchanged, so a lost or repeated sample shows as a
+gap or a repeat. The bank of each write has the writing channel as its home
+in ``bank_stat`` in that cycle, which is what ak_mem checks before it writes.
+When both enabled channels name a port, channel 0 drives its write and
+channel 1's write for that port is lost without a drop bit.
+
 11 Rules of the Viterbi and DMA units
 =====================================
 

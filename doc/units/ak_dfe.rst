@@ -102,6 +102,11 @@ The unit's ports are listed below. Types are those of the shared package.
      - out
      - 1
      - High for one cycle after each cycle in which a channel drops a sample
+   * - ``o_cap_trace``
+     - out
+     - ``capture_trace_t``
+     - Capture trace for testbenches (``doc/interface.rst`` section 10),
+       unused by the design
 
 3 Capture
 =========
@@ -628,7 +633,10 @@ been stopped for fourteen cycles. Detector fires reach the channel model ten
 edges after their sample, as section 8.4 gives. The ring returns and aborts are applied with the
 sample traffic stopped, because the delay from a bank owner change to the
 channel is not specified. Each test ends by checking that no expected write is
-left and that the ``o_overflow`` pulses equal the model's drops. A watchdog
+left and that the ``o_overflow`` pulses equal the model's drops. Every cycle,
+the capture trace is compared with the capture writes of the cycle before,
+its drop bits with the ``o_overflow`` pulse and the channel's ports, and each
+write and drop with the channel's live bit. A watchdog
 ends a run after 400,000 cycles. The tests, listed in
 ``dv/tests/lists/dfe.list``, are the following.
 

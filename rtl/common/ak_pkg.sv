@@ -530,6 +530,22 @@ package ak_pkg;
     logic [CWORD_W-1:0] data;
   } cap_wr_t;
 
+  // Capture trace, read by testbenches. Record p is sample port p, in the
+  // cycle in which ak_mem writes its bank.
+  typedef struct packed {
+    logic               valid;
+    logic [CHAN_W-1:0]  chan;
+    logic [BANK_W-1:0]  bank;
+    logic [WORD_AW-1:0] word;
+    logic [CWORD_W-1:0] data;
+  } cap_trace_wr_t;
+
+  typedef struct packed {
+    cap_trace_wr_t [NUM_SPORT-1:0]                wr;
+    logic          [NUM_CHAN-1:0][NUM_SPORT-1:0]  drop;
+    logic          [NUM_CHAN-1:0]                 live;
+  } capture_trace_t;
+
   // Capture ring ownership request from the front end, one per channel.
   // BIND: each bank of the mask that is FREE becomes owner and home = channel.
   // HAND: every bank owned by the channel goes to the group.

@@ -34,7 +34,10 @@ module ak_dfe
     // Register bus
     input  bus_req_t i_reg_req,
     output bus_rsp_t o_reg_rsp,
-    output logic     o_overflow
+    output logic     o_overflow,
+
+    // Testbench trace, unused by the design
+    output capture_trace_t o_cap_trace
 );
 
   // ===========================================================================
@@ -446,6 +449,48 @@ module ak_dfe
   end
 
   assign o_cap_chan = cap_chan_r;
+
+  // ===========================================================================
+  // Capture trace
+  // ===========================================================================
+
+  // Aligned with the bank write in ak_mem, two edges after the sample stage
+  logic           [NUM_CHAN-1:0][NUM_SPORT-1:0] trace_drop_r;
+  logic           [NUM_CHAN-1:0]                trace_live_r;
+  capture_trace_t                               trace_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trace_drop_r <= '0;
+      trace_live_r <= '0;
+      trace_r      <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        trace_drop_r[c] <= drop[c] ? cfg_r[c].ports : '0;
+        trace_live_r[c] <= cfg_r[c].enable && (stat[c].state inside {CH_ARMED, CH_HANDING, CH_TRIGGERED});
+      end
+      for (int p = 0; p < NUM_SPORT; p++) begin
+        trace_r.wr[p] <= '{
+            valid: cap_wr_r[p].valid,
+            chan: cap_chan_r[p],
+            bank: cap_wr_r[p].bank,
+            word: cap_wr_r[p].word,
+            data: cap_wr_r[p].data
+        };
+      end
+      trace_r.drop <= trace_drop_r;
+      trace_r.live <= trace_live_r;
+    end
+  end
+
+  always_comb begin
+    o_cap_trace = trace_r;
+    for (int p = 0; p < NUM_SPORT; p++) begin
+      o_cap_trace.wr[p].valid = trace_r.wr[p].valid && i_rst_n;
+    end
+    o_cap_trace.drop = i_rst_n ? trace_r.drop : '0;
+    o_cap_trace.live = i_rst_n ? trace_r.live : '0;
+  end
 
   // ===========================================================================
   // Events and overflow

@@ -156,6 +156,7 @@ module ak_top
   retire_t                                    retire_trace;
   cpl_trace_t                                 cpl_trace;
   abort_trace_t                               abort_trace;
+  capture_trace_t                             capture_trace;
 
   // ===========================================================================
   // Controller
@@ -494,6 +495,11 @@ module ak_top
       .i_rearm_groups(rearm_groups),
       .i_reg_req     (dfe_reg_req),
       .o_reg_rsp     (dfe_reg_rsp),
-      .o_overflow    (dfe_overflow)
+      .o_overflow    (dfe_overflow),
+      .o_cap_trace   (capture_trace)
   );
+
+  // Read by testbenches only
+  logic unused_capture_trace;
+  assign unused_capture_trace = ^capture_trace;
 endmodule

@@ -35,23 +35,24 @@ module tb;
   // Device under test
   // ===========================================================================
 
-  logic       [ NUM_SPORT-1:0]             sample_valid;
-  logic       [ NUM_SPORT-1:0][ ADC_W-1:0] sample_i;
-  logic       [ NUM_SPORT-1:0][ ADC_W-1:0] sample_q;
-  logic       [  NUM_GAIN-1:0][GAIN_W-1:0] gain_word;
-  logic                                    gain_strobe;
-  cap_wr_t    [ NUM_SPORT-1:0]             cap_wr;
-  logic       [ NUM_SPORT-1:0][CHAN_W-1:0] cap_chan;
-  cap_own_t   [  NUM_CHAN-1:0]             cap_own;
-  bank_stat_t [  NUM_BANK-1:0]             bank_stat;
-  logic       [  NUM_CHAN-1:0]             chan_home;
-  ev_post_t   [2*NUM_CHAN-1:0]             ev_post;
-  kill_t                                   kill;
-  logic                                    rearm_valid;
-  logic       [ NUM_GROUP-1:0]             rearm_groups;
-  bus_req_t                                req;
-  bus_rsp_t                                rsp;
-  logic                                    overflow;
+  logic           [ NUM_SPORT-1:0]             sample_valid;
+  logic           [ NUM_SPORT-1:0][ ADC_W-1:0] sample_i;
+  logic           [ NUM_SPORT-1:0][ ADC_W-1:0] sample_q;
+  logic           [  NUM_GAIN-1:0][GAIN_W-1:0] gain_word;
+  logic                                        gain_strobe;
+  cap_wr_t        [ NUM_SPORT-1:0]             cap_wr;
+  logic           [ NUM_SPORT-1:0][CHAN_W-1:0] cap_chan;
+  cap_own_t       [  NUM_CHAN-1:0]             cap_own;
+  bank_stat_t     [  NUM_BANK-1:0]             bank_stat;
+  logic           [  NUM_CHAN-1:0]             chan_home;
+  ev_post_t       [2*NUM_CHAN-1:0]             ev_post;
+  kill_t                                       kill;
+  logic                                        rearm_valid;
+  logic           [ NUM_GROUP-1:0]             rearm_groups;
+  bus_req_t                                    req;
+  bus_rsp_t                                    rsp;
+  logic                                        overflow;
+  capture_trace_t                              cap_trace;
 
   ak_dfe dut (
       .i_clk         (clk),
@@ -72,7 +73,8 @@ module tb;
       .i_rearm_groups(rearm_groups),
       .i_reg_req     (req),
       .o_reg_rsp     (rsp),
-      .o_overflow    (overflow)
+      .o_overflow    (overflow),
+      .o_cap_trace   (cap_trace)
   );
 
   // ===========================================================================
@@ -259,6 +261,52 @@ module tb;
   end
 
   // ===========================================================================
+  // Capture trace against the capture outputs one edge earlier
+  // ===========================================================================
+
+  cap_wr_t [NUM_SPORT-1:0]             last_wr;
+  logic    [NUM_SPORT-1:0][CHAN_W-1:0] last_chan;
+  logic                                last_overflow;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_SPORT; p++) begin
+        if (cap_trace.wr[p].valid !== last_wr[p].valid) begin
+          fail($sformatf(
+               "trace: port %0d write valid %b, output had %b",
+               p,
+               cap_trace.wr[p].valid,
+               last_wr[p].valid
+               ));
+        end else if (last_wr[p].valid &&
+                     (cap_trace.wr[p].chan != last_chan[p] || cap_trace.wr[p].bank != last_wr[p].bank ||
+                      cap_trace.wr[p].word != last_wr[p].word || cap_trace.wr[p].data != last_wr[p].data)) begin
+          fail($sformatf("trace: port %0d write differs from the capture output", p));
+        end
+        if (cap_trace.wr[p].valid && !cap_trace.live[cap_trace.wr[p].chan]) begin
+          fail($sformatf(
+               "trace: port %0d writes for channel %0d, which is not live", p, cap_trace.wr[p].chan
+               ));
+        end
+      end
+      if ((|cap_trace.drop) !== last_overflow) begin
+        fail("trace: drop bits do not follow the overflow pulse");
+      end
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (cap_trace.drop[c] != '0 && (cap_trace.drop[c] != model[c].ports || !cap_trace.live[c])) begin
+          fail(
+              $sformatf(
+              "trace: channel %0d drops ports %b, captures %b", c, cap_trace.drop[c], model[c].ports
+              ));
+        end
+      end
+    end
+    last_wr       <= cap_wr;
+    last_chan     <= cap_chan;
+    last_overflow <= overflow;
+  end
+
+  // ===========================================================================
   // Driver: one call per cycle, in edge order for the model
   // ===========================================================================
 
@@ -413,10 +461,10 @@ module tb;
 
   task automatic drive_cycle();
     logic [ 4:0] valid;
-    logic [31:0] data    [5];
-    bit          strobe  [2];
+    logic [31:0] data     [5];
+    bit          strobe   [2];
     bit          dropped;
-    bit          capturing [2];
+    bit          capturing[2];
 
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (rel_pending[c]) begin
@@ -868,7 +916,7 @@ module tb;
     ticks(60);
     density = '{0, 0};
     ticks(4);
-    kill.valid = 1'b1;
+    kill.valid  = 1'b1;
     kill.groups = NUM_GROUP'(1) << 12;
     model[0].kill_change(1);
     ticks(5);
@@ -876,7 +924,7 @@ module tb;
     ticks(10);
     d = detects[0];
     if (d != 1) fail($sformatf("%0d DETECT posts before re-arm, expected 1", d));
-    rearm_valid = 1'b1;
+    rearm_valid  = 1'b1;
     rearm_groups = NUM_GROUP'(1) << 12;
     model[0].rearm();
     model[0].ring_back();
@@ -1135,7 +1183,8 @@ module tb;
     ticks(900);
     rd(CH_BASE[0] + 20'h38, nf_end);
     check_regs(0, "long packet");
-    if (nf_end != nf_start) fail($sformatf("noise floor moved from %0d to %0d during the packet", nf_start, nf_end));
+    if (nf_end != nf_start)
+      fail($sformatf("noise floor moved from %0d to %0d during the packet", nf_start, nf_end));
     wave[0]     = W_NOISE;
     wave_amp[0] = 40;
     give_back(0);

@@ -463,12 +463,50 @@ The unit is pipelined for the 360 MHz clock. A port sample is registered at
 its input edge and its capture write leaves on ``o_cap_wr`` at the next edge.
 The channel update holds at most one 16-bit add with its compare and mux per
 stage, and the release amount is computed a stage ahead of its use. The
-detector takes ten stages: delay line, products (12 x 12), terms, window
-difference, window sums, magnitudes with the noise-floor update, larger and
-smaller magnitude with the gate product (8 x 29), metric with the threshold
-products, compares, and the decision. The noise-floor update is a
-three-input add in one stage, so that each sample sees the estimate left by
-the sample before it.
+abort input only selects between results computed with and without it,
+because it arrives late in the cycle.
+
+The detector takes ten stages, listed below. A fire for the sample presented
+at edge ``k`` reaches the channel at edge ``k+10`` (section 8.4).
+
+.. list-table:: Detector stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - A
+     - Delay line
+   * - B
+     - Products (12 x 12)
+   * - C
+     - Correlation and power terms
+   * - D
+     - Window difference
+   * - E
+     - Window sums
+   * - F
+     - Magnitudes, threshold product rows added in pairs
+   * - G
+     - Noise-floor update, larger and smaller magnitude, threshold pairs
+       added in fours, gate product rows added in pairs
+   * - H
+     - Metric, threshold products completed, gate pairs added in fours
+   * - I
+     - Threshold compares, gate product completed within its compare
+   * - J
+     - Decision and AGC step
+
+The threshold and gate products (8 x 30) are sums of shifted rows spread
+over three stages. The noise-floor update is a three-input add in one stage,
+so that each sample sees the estimate left by the sample before it. It is
+built as a carry-save step and a carry-select add. ``DET_NF`` shows a
+sample's update from edge ``k+7``.
+
+Built alone for the period less 278 ps (``make synth-margin-dfe``), the unit
+has a worst slack of 309.6 ps at the 2.78 ns clock by the netlist timing of
+``tools/timing.sh ak_dfe 278`` on that netlist, so no endpoint is under the
+278 ps margin. Its ports are timed there with 30 % of the period outside the
+unit on each side.
 
 8 Detector, noise floor and AGC
 ===============================
@@ -618,6 +656,11 @@ of the detector registers given within the channel block.
 
 The offsets 0x984 to 0x99F, 0x9AC to 0x9AF, 0x9BC to 0x9FF are unmapped.
 
+The detector reads ``DET_THR`` at several of its stages, so a write while it
+runs can judge the samples in flight with a mix of old and new values. The
+firmware writes it while the channel is disabled, or at a time when such a
+decision does not matter.
+
 9 Unit tests
 ============
 
@@ -630,9 +673,12 @@ capture write is compared in order with the model's next write for that port
 Register read-backs (indexes, fill, drops, state, NF, detector state and
 fires) and the gain words are compared with the model after the traffic has
 been stopped for fourteen cycles. Detector fires reach the channel model ten
-edges after their sample, as section 8.4 gives. The ring returns and aborts are applied with the
+edges after their sample, as section 8.4 gives. Most ring returns and aborts are applied with the
 sample traffic stopped, because the delay from a bank owner change to the
-channel is not specified. Each test ends by checking that no expected write is
+channel is not specified. The held_apply test returns the ring under
+traffic instead, at an edge the testbench chooses. It takes the channel's
+registered view of the bank owners into account (the return acts two edges
+after the owners change), so the model applies the return at that edge. Each test ends by checking that no expected write is
 left and that the ``o_overflow`` pulses equal the model's drops. Every cycle,
 the capture trace is compared with the capture writes of the cycle before,
 its drop bits with the ``o_overflow`` pulse and the channel's ports, and each
@@ -657,6 +703,10 @@ ends a run after 400,000 cycles. The tests, listed in
    * - held
      - A held trigger posted when the ring comes back, a second trigger
        while held, a hold longer than the ring
+   * - held_apply
+     - A software trigger one edge before, at and one edge after the edge at
+       which a held trigger is applied on the ring's return, under traffic,
+       then the trigger held in its place posted on the next return
    * - abort
      - False detect with a held real trigger, abort and re-arm, abort with
        no trigger held, trigger during an abort in ARMED, abort before the

@@ -31,12 +31,10 @@ module ak_dfe
     input  logic                      i_rearm_valid,
     input  logic     [ NUM_GROUP-1:0] i_rearm_groups,
 
-    // Register bus
-    input  bus_req_t i_reg_req,
-    output bus_rsp_t o_reg_rsp,
-    output logic     o_overflow,
-
-    // Testbench trace, unused by the design
+    // Register bus, overflow and the testbench trace
+    input  bus_req_t       i_reg_req,
+    output bus_rsp_t       o_reg_rsp,
+    output logic           o_overflow,
     output capture_trace_t o_cap_trace
 );
 
@@ -87,7 +85,6 @@ module ak_dfe
   logic                                                rsp_valid_r;
   logic       [    XLEN-1:0]                           rsp_data_r;
   logic                                                rsp_err_r;
-
   logic                                                ready;
   logic                                                take;
   logic                                                in_block;

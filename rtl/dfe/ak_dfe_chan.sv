@@ -176,19 +176,31 @@ module ak_dfe_chan
   logic              ring_ready;
   logic              held_apply;
   logic              direct_apply;
+  logic              apply_ring;
+  logic              apply_armed_ok;
+  logic              apply_armed;
   logic              apply;
   logic              to_armed;
   logic              hold_set;
   logic              rel_apply;
   logic              rel_reject;
-  logic              overwrite;
   logic              writing;
   logic [FILL_W-1:0] age_used;
   logic [ AGE_W-1:0] keep_limit;
   logic [FILL_W-1:0] keep;
-  logic [FILL_W-1:0] fill_pre;
+  logic              keep_full;
+  logic [FILL_W-1:0] fill_rest;
+  logic              full_rest;
+  logic              accept_rest;
+  logic              accept_apply;
   logic              full_pre;
+  logic [ IDX_W-1:0] base_apply;
+  logic [ IDX_W-1:0] trig_apply;
+  logic [FILL_W-1:0] fill_rest_nxt;
+  logic [FILL_W-1:0] fill_apply_nxt;
 
+  // The abort input arrives late in the cycle, so everything it can change is
+  // computed both ways and it only picks at the end. It matters only in ARMED.
   always_comb begin
     flow_state = (state_r == CH_HANDING) || (state_r == CH_TRIGGERED);
     writing = (state_r == CH_ARMED) || flow_state;
@@ -197,65 +209,79 @@ module ak_dfe_chan
     ring_ready = (state_r == CH_TRIGGERED) && ring_home_r && i_chan_home && !abort_wait_r;
 
     // Trigger handling
+    apply_ring = i_cfg.enable && held_r && ring_ready;
+    apply_armed_ok = i_cfg.enable && (state_r == CH_ARMED) && (held_r || i_trig);
+    apply_armed = apply_armed_ok && !kill_group;
+    apply = apply_ring || apply_armed;
     held_apply = held_r && (((state_r == CH_ARMED) && !kill_group) || ring_ready);
     direct_apply = i_trig && !held_r && (state_r == CH_ARMED) && !kill_group;
-    apply = i_cfg.enable && (held_apply || direct_apply);
     to_armed = i_cfg.enable && ring_ready && !held_r;
     // A trigger in the cycle that applies the held one is held in its place
     hold_set     = i_cfg.enable && i_trig && (!held_r || held_apply) && !direct_apply &&
                    (flow_state || (state_r == CH_ARMED));
     base_moved = apply || to_armed || !i_cfg.enable;
 
-    // History kept by a trigger
-    age_used = held_apply ? age_r : '0;
-    keep_limit = held_apply ? age_pre_r : AGE_W'(i_cfg.pre);
+    // History kept by a trigger, a held one whenever one is held
+    age_used = held_r ? age_r : '0;
+    keep_limit = held_r ? age_pre_r : AGE_W'(i_cfg.pre);
     keep = (keep_limit >= AGE_W'(intact_r)) ? intact_r : keep_limit[FILL_W-1:0];
+    keep_full = (keep == FULL);
+    base_apply = wr_r - IDX_W'(keep);
+    trig_apply = wr_r - IDX_W'(age_used);
 
-    // Release against the fill
-    rel_apply = rel_s2_r && flow_state && !base_moved && (rel_amount_r <= IDX_W'(fill_r));
+    // Release against the fill, only in flow where no abort applies a trigger
+    rel_apply = rel_s2_r && flow_state && !apply_ring && !to_armed && i_cfg.enable &&
+                (rel_amount_r <= IDX_W'(fill_r));
     rel_reject = (rel_s2_r && !rel_apply) || (i_rel_valid && (base_moved || !flow_state));
 
-    // Fill before this cycle's sample
-    fill_pre = fill_r;
-    if (apply) begin
-      fill_pre = keep;
+    // Fill before this cycle's sample when no trigger is applied in ARMED
+    fill_rest = fill_r;
+    if (apply_ring) begin
+      fill_rest = keep;
     end else if (to_armed) begin
-      fill_pre = intact_r;
+      fill_rest = intact_r;
     end else if (rel_apply) begin
-      fill_pre = fill_r - rel_amount_r[FILL_W-1:0];
+      fill_rest = fill_r - rel_amount_r[FILL_W-1:0];
     end
-    full_pre  = (fill_pre == FULL);
-    overwrite = ((state_r == CH_ARMED) && !apply) || to_armed;
+    full_rest = (fill_rest == FULL);
 
-    o_accept  = i_cfg.enable && writing && lead_valid && (overwrite || !full_pre);
-    o_drop    = i_cfg.enable && writing && lead_valid && !o_accept;
-    o_word    = wr_r[WORD_AW-1:0];
+    // Sample taken without and with a trigger applied in ARMED
+    accept_rest = i_cfg.enable && lead_valid &&
+                  ((state_r == CH_ARMED) || (flow_state && (to_armed || !full_rest)));
+    accept_apply = i_cfg.enable && lead_valid && !keep_full;
+    fill_rest_nxt = fill_rest + FILL_W'(accept_rest && !full_rest);
+    fill_apply_nxt = keep + FILL_W'(accept_apply);
+
+    full_pre = apply_armed ? keep_full : full_rest;
+    o_accept = apply_armed ? accept_apply : accept_rest;
+    o_drop = i_cfg.enable && writing && lead_valid && !o_accept;
+    o_word = wr_r[WORD_AW-1:0];
   end
 
   always_comb begin
-    state_nxt      = state_r;
-    wr_nxt         = wr_r + IDX_W'(o_accept);
-    base_nxt       = base_r;
-    trig_nxt       = trig_r;
-    fill_nxt       = fill_pre + FILL_W'(o_accept && !full_pre);
-    intact_nxt     = intact_r + FILL_W'(o_accept && (intact_r != FULL));
-    drop_nxt       = drop_r + DROP_W'(o_drop && (drop_r != '1));
-    held_nxt       = held_r;
-    age_nxt        = age_r + FILL_W'(o_accept && (age_r != FULL));
-    age_pre_nxt    = age_pre_r + AGE_W'(o_accept && (age_pre_r != AGE_W'(AGE_MAX)));
+    state_nxt = state_r;
+    wr_nxt = o_accept ? wr_r + IDX_W'(1) : wr_r;
+    base_nxt = base_r;
+    trig_nxt = trig_r;
+    fill_nxt = apply_armed ? fill_apply_nxt : fill_rest_nxt;
+    intact_nxt = (o_accept && (intact_r != FULL)) ? intact_r + FILL_W'(1) : intact_r;
+    drop_nxt = (o_drop && (drop_r != '1)) ? drop_r + DROP_W'(1'b1) : drop_r;
+    held_nxt = held_r;
+    age_nxt = (o_accept && (age_r != FULL)) ? age_r + FILL_W'(1) : age_r;
+    age_pre_nxt = (o_accept && (age_pre_r != AGE_W'(AGE_MAX))) ? age_pre_r + AGE_W'(1) : age_pre_r;
     abort_wait_nxt = abort_wait_r;
-    wm_flag_nxt    = wm_flag_r;
-    ovf_nxt        = (ovf_r && !i_stat_clear[0]) || o_drop;
-    relerr_nxt     = (relerr_r && !i_stat_clear[1]) || rel_reject;
-    skew_nxt       = (skew_r && !i_stat_clear[2]) || ((state_r != CH_DISABLED) && skew_now);
-    own_nxt        = '0;
-    detect_nxt     = 1'b0;
-    wmark_nxt      = 1'b0;
+    wm_flag_nxt = wm_flag_r;
+    ovf_nxt = (ovf_r && !i_stat_clear[0]) || o_drop;
+    relerr_nxt = (relerr_r && !i_stat_clear[1]) || rel_reject;
+    skew_nxt = (skew_r && !i_stat_clear[2]) || ((state_r != CH_DISABLED) && skew_now);
+    own_nxt = '0;
+    detect_nxt = 1'b0;
+    wmark_nxt = 1'b0;
 
     // Trigger applied, now or held
     if (apply) begin
-      trig_nxt  = wr_r - IDX_W'(age_used);
-      base_nxt  = wr_r - IDX_W'(keep);
+      trig_nxt  = trig_apply;
+      base_nxt  = base_apply;
       held_nxt  = 1'b0;
       state_nxt = CH_HANDING;
       own_nxt   = '{valid: 1'b1, op: COP_HAND, banks: ring_mask_r, group: i_cfg.group};
@@ -263,7 +289,7 @@ module ak_dfe_chan
     if (hold_set) begin
       held_nxt    = 1'b1;
       age_nxt     = FILL_W'(o_accept);
-      age_pre_nxt = AGE_W'(i_cfg.pre) + AGE_W'(o_accept);
+      age_pre_nxt = o_accept ? AGE_W'(i_cfg.pre) + AGE_W'(1) : AGE_W'(i_cfg.pre);
     end
 
     if (rel_apply) begin
@@ -443,7 +469,8 @@ module ak_dfe_chan
 
   // Flow mode never overwrites a sample that is not released
   a_no_overwrite :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_accept && !overwrite) |-> !full_pre);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_accept && !(((state_r == CH_ARMED) && !apply_armed) || to_armed)) |-> !full_pre);
   a_age_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> (age_r <= intact_r));
 `endif

@@ -227,22 +227,141 @@ module ak_dfe_det
   end
 
   // ===========================================================================
-  // F: magnitudes and noise floor
+  // Noise-floor shift and product pieces
   // ===========================================================================
 
-  logic             f_valid_r;
-  logic [MAG_W-1:0] f_ar_r;
-  logic [MAG_W-1:0] f_ai_r;
-  logic [POW_W-1:0] f_p_r;
-  logic [POW_W-1:0] f_nf_prev_r;
-  logic [POW_W-1:0] nf_r;
-  logic [POW_W-1:0] e_p;
+  // The shift amount is held decoded beside the noise floor, because the
+  // shared setting register fans out too far for the one-cycle update. It can
+  // trail the setting by a cycle, since DET_CFG changes only while the
+  // detector is stopped.
+  localparam int unsigned NUM_SHIFT = 1 << SHIFT_W;
+
+  logic [NUM_SHIFT-1:0] shift_sel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) shift_sel_r <= NUM_SHIFT'(1);
+    else shift_sel_r <= NUM_SHIFT'(1) << i_cfg.nf_shift;
+  end
+
+  function automatic logic [POW_W-1:0] shift_down(logic [POW_W-1:0] value,
+                                                  logic [NUM_SHIFT-1:0] sel);
+    shift_down = '0;
+    for (int k = 0; k < NUM_SHIFT; k++) begin
+      shift_down |= sel[k] ? (value >> k) : '0;
+    end
+  endfunction
+
+  // Noise-floor update NF - (NF >> S) + (P >> S) as a carry-save step and a
+  // carry-select add in blocks. Synthesis builds plain rippling adders, which
+  // are too slow for this loop at full width.
+  localparam int unsigned NF_BLOCK = 10;
+  localparam int unsigned NUM_NF_BLOCK = POW_W / NF_BLOCK;
+
+  function automatic logic [POW_W-1:0] nf_update(logic [POW_W-1:0] nf, logic [POW_W-1:0] nf_shift,
+                                                 logic [POW_W-1:0] p_shift);
+    logic [POW_W-1:0] minus;
+    logic [POW_W-1:0] sum;
+    logic [POW_W-1:0] carry;
+    logic [POW_W-1:0] result;
+    logic [NF_BLOCK:0] block0;
+    logic [NF_BLOCK:0] block1;
+    logic cin;
+    // the subtraction's +1 enters at the free bit 0 of the carry word
+    minus = ~nf_shift;
+    sum = nf ^ minus ^ p_shift;
+    carry = {
+      (nf[POW_W-2:0] & minus[POW_W-2:0]) | (nf[POW_W-2:0] & p_shift[POW_W-2:0]) |
+             (minus[POW_W-2:0] & p_shift[POW_W-2:0]),
+      1'b1
+    };
+    cin = 1'b0;
+    for (int k = 0; k < NUM_NF_BLOCK; k++) begin
+      block0 = (NF_BLOCK + 1)'(sum[k*NF_BLOCK+:NF_BLOCK]) +
+               (NF_BLOCK + 1)'(carry[k*NF_BLOCK+:NF_BLOCK]);
+      block1 = (NF_BLOCK + 1)'(sum[k*NF_BLOCK+:NF_BLOCK]) +
+               (NF_BLOCK + 1)'(carry[k*NF_BLOCK+:NF_BLOCK]) + (NF_BLOCK + 1)'(1);
+      result[k*NF_BLOCK+:NF_BLOCK] = cin ? block1[NF_BLOCK-1:0] : block0[NF_BLOCK-1:0];
+      cin = cin ? block1[NF_BLOCK] : block0[NF_BLOCK];
+    end
+    nf_update = result;
+  endfunction
+
+  // The 8 x 30 threshold and gate products are summed as shifted rows over
+  // three stages: pairs of rows, pairs of pairs, then the whole. A product
+  // in one stage, with the fan-out of its setting, is too slow.
+  localparam int unsigned PAIR_W = POW_W + 2;
+  localparam int unsigned QUAD_W = POW_W + 4;
+  localparam int unsigned NUM_PAIR = THR_W / 2;
+  localparam int unsigned NUM_QUAD = THR_W / 4;
+
+  typedef logic [NUM_PAIR-1:0][PAIR_W-1:0] pairs_t;
+  typedef logic [NUM_QUAD-1:0][QUAD_W-1:0] quads_t;
+
+  function automatic pairs_t product_pairs(logic [THR_W-1:0] factor, logic [POW_W-1:0] value);
+    for (int k = 0; k < NUM_PAIR; k++) begin
+      product_pairs[k] = (factor[2*k] ? PAIR_W'(value) : '0) +
+                         (factor[2*k+1] ? (PAIR_W'(value) << 1) : '0);
+    end
+  endfunction
+
+  function automatic quads_t product_quads(pairs_t pairs);
+    for (int k = 0; k < NUM_QUAD; k++) begin
+      product_quads[k] = QUAD_W'(pairs[2*k]) + (QUAD_W'(pairs[2*k+1]) << 2);
+    end
+  endfunction
+
+  function automatic logic [CMP_W-1:0] product_sum(quads_t quads);
+    product_sum = CMP_W'(quads[0]) + (CMP_W'(quads[1]) << 4);
+  endfunction
+
+  // ===========================================================================
+  // F: magnitudes, threshold pieces, power shifted for the noise floor
+  // ===========================================================================
+
+  logic               f_valid_r;
+  logic   [MAG_W-1:0] f_ar_r;
+  logic   [MAG_W-1:0] f_ai_r;
+  logic   [POW_W-1:0] f_p_r;
+  logic   [POW_W-1:0] f_p_shift_r;
+  pairs_t             f_hi_r;
+  pairs_t             f_lo_r;
+  logic   [POW_W-1:0] e_p;
 
   assign e_p = sum_p_r[POW_W-1:0];
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      f_valid_r <= 1'b0;
+    end else begin
+      f_valid_r <= e_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    f_ar_r      <= sum_cr_r[SUM_W-1] ? $unsigned(-sum_cr_r) : $unsigned(sum_cr_r);
+    f_ai_r      <= sum_ci_r[SUM_W-1] ? $unsigned(-sum_ci_r) : $unsigned(sum_ci_r);
+    f_p_r       <= e_p;
+    f_p_shift_r <= shift_down(e_p, shift_sel_r);
+    f_hi_r      <= product_pairs(i_cfg.th_hi, e_p);
+    f_lo_r      <= product_pairs(i_cfg.th_lo, e_p);
+  end
+
+  // ===========================================================================
+  // G: noise floor, larger and smaller magnitude, gate pieces
+  // ===========================================================================
+
+  logic               g_valid_r;
+  logic   [MAG_W-1:0] g_max_r;
+  logic   [MAG_W-1:0] g_min_r;
+  logic   [POW_W-1:0] g_p_r;
+  logic   [POW_W-1:0] nf_r;
+  quads_t             g_hi_r;
+  quads_t             g_lo_r;
+  pairs_t             g_gate_r;
+
   // Capture flag of each sample, taken when the sample enters stage A and
   // carried to the update
-  localparam int unsigned CAP_DEPTH = 5;
+  localparam int unsigned CAP_DEPTH = 6;
   logic [CAP_DEPTH-1:0] cap_r;
 
   always_ff @(posedge i_clk) begin
@@ -254,61 +373,39 @@ module ak_dfe_det
   // sees the estimate left by the one before it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      f_valid_r   <= 1'b0;
-      nf_r        <= '0;
-      f_nf_prev_r <= '0;
+      g_valid_r <= 1'b0;
+      nf_r      <= '0;
     end else begin
-      f_valid_r <= e_valid_r;
-      if (e_valid_r) begin
-        // frozen while the channel's packet is captured, so that a long
-        // packet does not raise the gate for the next detection
-        if (!cap_r[CAP_DEPTH-1]) nf_r <= nf_r - (nf_r >> i_cfg.nf_shift) + (e_p >> i_cfg.nf_shift);
-        f_nf_prev_r <= nf_r;
+      g_valid_r <= f_valid_r;
+      // frozen while the channel's packet is captured, so that a long
+      // packet does not raise the gate for the next detection
+      if (f_valid_r && !cap_r[CAP_DEPTH-1]) begin
+        nf_r <= nf_update(nf_r, shift_down(nf_r, shift_sel_r), f_p_shift_r);
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    f_ar_r <= sum_cr_r[SUM_W-1] ? $unsigned(-sum_cr_r) : $unsigned(sum_cr_r);
-    f_ai_r <= sum_ci_r[SUM_W-1] ? $unsigned(-sum_ci_r) : $unsigned(sum_ci_r);
-    f_p_r  <= e_p;
-  end
-
-  // ===========================================================================
-  // G: larger and smaller magnitude, gate product
-  // ===========================================================================
-
-  logic             g_valid_r;
-  logic [MAG_W-1:0] g_max_r;
-  logic [MAG_W-1:0] g_min_r;
-  logic [POW_W-1:0] g_p_r;
-  logic [CMP_W-1:0] g_gate_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      g_valid_r <= 1'b0;
-    end else begin
-      g_valid_r <= f_valid_r;
-    end
-  end
-
+  // The gate pieces take nf_r before this sample's own update, which is the
+  // estimate left by the sample before it
   always_ff @(posedge i_clk) begin
     g_max_r  <= (f_ar_r >= f_ai_r) ? f_ar_r : f_ai_r;
     g_min_r  <= (f_ar_r >= f_ai_r) ? f_ai_r : f_ar_r;
     g_p_r    <= f_p_r;
-    g_gate_r <= CMP_W'(i_cfg.gate) * CMP_W'(f_nf_prev_r);
+    g_hi_r   <= product_quads(f_hi_r);
+    g_lo_r   <= product_quads(f_lo_r);
+    g_gate_r <= product_pairs(i_cfg.gate, nf_r);
   end
 
   // ===========================================================================
-  // H: metric, threshold products, gate
+  // H: metric, threshold products, gate pairs
   // ===========================================================================
 
-  logic             h_valid_r;
-  logic [  MAG_W:0] h_metric_r;
-  logic [CMP_W-1:0] h_hi_r;
-  logic [CMP_W-1:0] h_lo_r;
-  logic [POW_W-1:0] h_p_r;
-  logic             h_gate_r;
+  logic               h_valid_r;
+  logic   [  MAG_W:0] h_metric_r;
+  logic   [CMP_W-1:0] h_hi_r;
+  logic   [CMP_W-1:0] h_lo_r;
+  quads_t             h_gate_r;
+  logic   [POW_W-1:0] h_p_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -320,10 +417,10 @@ module ak_dfe_det
 
   always_ff @(posedge i_clk) begin
     h_metric_r <= (MAG_W + 1)'(g_max_r) + (MAG_W + 1)'(g_min_r >> 1);
-    h_hi_r     <= CMP_W'(i_cfg.th_hi) * CMP_W'(g_p_r);
-    h_lo_r     <= CMP_W'(i_cfg.th_lo) * CMP_W'(g_p_r);
+    h_hi_r     <= product_sum(g_hi_r);
+    h_lo_r     <= product_sum(g_lo_r);
+    h_gate_r   <= product_quads(g_gate_r);
     h_p_r      <= g_p_r;
-    h_gate_r   <= (CMP_W'(g_p_r) << 4) > g_gate_r;
   end
 
   // ===========================================================================
@@ -351,7 +448,7 @@ module ak_dfe_det
   always_ff @(posedge i_clk) begin
     i_hi_r    <= (h_p_r != '0) && (metric_scaled >= (CMP_W + 1)'(h_hi_r));
     i_lo_r    <= (h_p_r != '0) && (metric_scaled >= (CMP_W + 1)'(h_lo_r));
-    i_gate_r  <= h_gate_r;
+    i_gate_r  <= (CMP_W'(h_p_r) << 4) > product_sum(h_gate_r);
     i_above_r <= h_p_r > i_agc.hi;
     i_below_r <= h_p_r < i_agc.lo;
   end
@@ -474,6 +571,11 @@ module ak_dfe_det
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // The noise-floor adder blocks cover the estimate exactly
+  if (NUM_NF_BLOCK * NF_BLOCK != POW_W) begin : g_nf_block_chk
+    $error("noise-floor adder blocks do not cover POW_W");
+  end
+
   // Two fires are at least two samples apart
   a_fire_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fire |=> !o_fire);

@@ -318,17 +318,20 @@ module tb;
     int          id;
   } bus_op_t;
 
-  bus_op_t            bus_q              [$];
-  bus_op_t            inflight           [$];
-  logic        [31:0] rd_result          [int];
-  bit                 err_result         [int];
+  bus_op_t            bus_q               [$];
+  bus_op_t            inflight            [$];
+  logic        [31:0] rd_result           [int];
+  bit                 err_result          [int];
   int                 next_id = 0;
-  int                 density            [2];
+  int                 density             [2];
   int                 other_density = 50;
-  bit                 rel_pending        [2];
-  int unsigned        rel_value          [2];
+  bit                 rel_pending         [2];
+  int unsigned        rel_value           [2];
   int                 exp_overflow;
   bit                 skew_on;
+  bit                 back_pending        [2];
+  int                 held_apply_hits = 0;
+  int unsigned        back_due            [2];
 
   function automatic int chan_of(logic [19:0] addr);
     return addr[6];
@@ -470,6 +473,14 @@ module tb;
       if (rel_pending[c]) begin
         model[c].release_to(rel_value[c]);
         rel_pending[c] = 0;
+      end
+    end
+
+    // A ring returned under traffic, at the edge at which the channel acts
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (back_pending[c] && back_due[c] == edge_count) begin
+        model[c].ring_back();
+        back_pending[c] = 0;
       end
     end
 
@@ -669,6 +680,35 @@ module tb;
     model[c].ring_back();
     ticks(6);
     density = saved;
+  endtask
+
+  // Ring returned with traffic running. The channel registers the bank owners
+  // a cycle after they change and applies the return at the next edge, so the
+  // model takes it with the sample driven in the drive step after this one.
+  task automatic give_back_now(int c);
+    return_ring(c);
+    back_due[c]     = edge_count + 1;
+    back_pending[c] = 1'b1;
+  endtask
+
+  // Bus write queued for the next drive step, without waiting for its answer
+  function automatic int wr_now(logic [19:0] addr, logic [31:0] data);
+    bus_op_t op;
+    op.write  = 1'b1;
+    op.addr   = addr;
+    op.data   = data;
+    op.strobe = 4'hF;
+    op.id     = next_id++;
+    if (bus_q.size() != 0) fail("bus queue not empty for a timed write");
+    bus_q.push_back(op);
+    return op.id;
+  endfunction
+
+  task automatic wait_answer(int id);
+    while (!rd_result.exists(id)) tick();
+    if (err_result[id]) fail("timed write answered with an error");
+    rd_result.delete(id);
+    err_result.delete(id);
   endtask
 
   function automatic int state_code(int c);
@@ -901,6 +941,77 @@ module tb;
     end
     give_back(0);
     check_regs(0, "long hold");
+  endtask
+
+  // A trigger one edge before, at and one edge after the edge at which a held
+  // trigger is applied on the ring's return, with traffic running
+  task automatic t_held_apply();
+    int    id;
+    int    offset;
+    int    wait_edges;
+    string where;
+    setup_chan(0, 5'b01101, 9, banks_a, 60, 0);
+    density = '{100, 0};
+    enable_chan(0);
+    ticks(1300);
+    for (int round = 0; round < 18; round++) begin
+      offset = round % 3 - 1;
+      density[0] = (round < 6) ? 100 : $urandom_range(20, 95);
+      where = $sformatf("held apply round %0d offset %0d", round, offset);
+
+      // Packet on the ring and a second trigger held
+      if (model[0].mode == dfe_chan_model::M_ARMED) trigger(0);
+      ticks(10);
+      if (!model[0].held) trigger(0);
+      if (!model[0].held) fail({where, ": no trigger held"});
+      wait_edges = 0;
+      while (!model[0].with_group && wait_edges < 50) begin
+        tick();
+        wait_edges++;
+      end
+      if (!model[0].with_group) fail({where, ": ring not handed over"});
+      ticks((round % 6 == 5) ? 1400 : $urandom_range(50, 600));
+      release_to(0, (model[0].wr - $urandom_range(0, 80)) & 16'hFFFF);
+      ticks(4);
+
+      // Return with a trigger at the chosen edge
+      tick();
+      if (offset < 0) id = wr_now(CH_BASE[0] + 20'h14, 1);
+      give_back_now(0);
+      tick();
+      if (offset == 0) id = wr_now(CH_BASE[0] + 20'h14, 1);
+      tick();
+      if (offset > 0) id = wr_now(CH_BASE[0] + 20'h14, 1);
+      wait_answer(id);
+      if (back_pending[0]) fail({where, ": return not taken by the model"});
+      if (model[0].held != (offset >= 0)) fail({where, ": model hold differs from the rule"});
+      ticks(20);
+      check_regs(0, where);
+
+      // The trigger held in the applying cycle is applied on the next return
+      if (model[0].held) begin
+        ticks($urandom_range(20, 300));
+        give_back(0);
+        check_regs(0, {where, ", posted"});
+      end
+
+      // Back to ARMED for the next round
+      if (model[0].mode == dfe_chan_model::M_FLOW) begin
+        wait_edges = 0;
+        while (!model[0].with_group && wait_edges < 50) begin
+          tick();
+          wait_edges++;
+        end
+        release_to(0, model[0].wr);
+        give_back(0);
+      end
+      if (model[0].mode != dfe_chan_model::M_ARMED) fail({where, ": not back to ARMED"});
+      ticks($urandom_range(100, 1200));
+    end
+    if (held_apply_hits != 6) begin
+      fail($sformatf("%0d triggers in a cycle that applies a held one, expected 6", held_apply_hits
+           ));
+    end
   endtask
 
   // False detect, real trigger held, abort, re-arm
@@ -1159,6 +1270,7 @@ module tb;
     logic [31:0] nf_start;
     logic [31:0] nf_end;
     logic [31:0] nf_after;
+    int          detects_before;
     setup_chan(0, 5'b00011, 8, banks_a, 100, 0);
     setup_det(0, 0, 16, 32, 6, 160, 110, 48, 12);
     wave[0]     = W_NOISE;
@@ -1185,19 +1297,35 @@ module tb;
     check_regs(0, "long packet");
     if (nf_end != nf_start)
       fail($sformatf("noise floor moved from %0d to %0d during the packet", nf_start, nf_end));
+    // A louder noise than before the packet, so that the estimate has to
+    // move; at the same level it can rest on a fixed point of the update
     wave[0]     = W_NOISE;
-    wave_amp[0] = 40;
+    wave_amp[0] = 56;
     give_back(0);
+    // A fire on the data is held and applied on the return, which freezes
+    // the estimate again until that ring comes back too
+    for (int k = 0; k < 4 && model[0].mode == dfe_chan_model::M_FLOW; k++) begin
+      ticks(40);
+      release_to(0, model[0].wr);
+      give_back(0);
+    end
+    if (model[0].mode != dfe_chan_model::M_ARMED)
+      fail("channel not back to ARMED after the packet");
     ticks(600);
     rd(CH_BASE[0] + 20'h38, nf_after);
     check_regs(0, "noise after the packet");
-    if (nf_after == nf_end) fail("noise floor did not move again after the ring came back");
-    wave[0]     = W_PREAMBLE;
-    wave_amp[0] = 900;
+    if (nf_after == nf_end) begin
+      fail($sformatf("noise floor did not move again after the ring came back (%0d)", nf_after));
+    end
+    detects_before = detects[0];
+    wave[0]        = W_PREAMBLE;
+    wave_amp[0]    = 900;
     ticks(200);
     wave[0] = W_NOISE;
     ticks(100);
-    if (detects[0] != 2) fail($sformatf("second packet: %0d DETECT posts, expected 2", detects[0]));
+    if (detects[0] != detects_before + 1) begin
+      fail($sformatf("second packet: %0d DETECT posts, expected 1", detects[0] - detects_before));
+    end
     check_regs(0, "second packet");
   endtask
 
@@ -1347,20 +1475,21 @@ module tb;
     rst_n = 1'b1;
 
     case (name)
-      "history":   t_history();
-      "release":   t_release();
-      "watermark": t_watermark();
-      "held":      t_held();
-      "abort":     t_abort();
-      "reset":     t_reset();
-      "two":       t_two();
-      "regs":      t_regs();
-      "random":    t_random();
-      "detect":    t_detect();
-      "nf_packet": t_nf_packet();
-      "detrandom": t_det_random();
-      "agc":       t_agc();
-      default:     fail({"unknown test ", name});
+      "history":    t_history();
+      "release":    t_release();
+      "watermark":  t_watermark();
+      "held":       t_held();
+      "held_apply": t_held_apply();
+      "abort":      t_abort();
+      "reset":      t_reset();
+      "two":        t_two();
+      "regs":       t_regs();
+      "random":     t_random();
+      "detect":     t_detect();
+      "nf_packet":  t_nf_packet();
+      "detrandom":  t_det_random();
+      "agc":        t_agc();
+      default:      fail({"unknown test ", name});
     endcase
     final_checks();
 
@@ -1372,6 +1501,15 @@ module tb;
         name, writes_seen, model[0].drop + model[1].drop, det[0].fires + det[1].fires,
         gain_strobes, cycle);
     $finish;
+  end
+
+  // Cycles in which channel 0 applies a held trigger while a new one arrives,
+  // counted from the channel so that the held_apply test shows it reached them
+  always @(posedge clk) begin
+    if (rst_n && dut.g_chan[0].u_chan.held_apply && dut.g_chan[0].u_chan.apply &&
+        dut.g_chan[0].u_chan.i_trig) begin
+      held_apply_hits++;
+    end
   end
 
 endmodule

@@ -496,7 +496,7 @@ at edge ``k`` reaches the channel at edge ``k+10`` (section 8.4).
    * - J
      - Decision and AGC step
 
-The threshold and gate products (8 x 30) are sums of shifted rows spread
+The threshold and gate products (8 by 29 bits) are sums of shifted rows spread
 over three stages. The noise-floor update is a three-input add in one stage,
 so that each sample sees the estimate left by the sample before it. It is
 built as a carry-save step and a carry-select add. ``DET_NF`` shows a

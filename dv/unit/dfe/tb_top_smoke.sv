@@ -129,6 +129,36 @@ module tb_top_smoke;
   );
 
   // ===========================================================================
+  // Capture trace against the bank write stage of ak_mem
+  // ===========================================================================
+
+  int traced = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_SPORT; p++) begin
+        if (dut.capture_trace.wr[p].valid !== dut.u_mem.cap_valid_r[p]) begin
+          fail($sformatf("capture trace port %0d out of step with the bank write", p));
+        end else if (dut.capture_trace.wr[p].valid) begin
+          owner_t chan;
+          traced++;
+          chan.kind = OWN_CHAN;
+          chan.id   = GROUP_W'(dut.capture_trace.wr[p].chan);
+          if (dut.capture_trace.wr[p].bank != dut.u_mem.cap_r[p].bank ||
+              dut.capture_trace.wr[p].word != dut.u_mem.cap_r[p].word ||
+              dut.capture_trace.wr[p].data != dut.u_mem.cap_r[p].data ||
+              dut.capture_trace.wr[p].chan != dut.u_mem.cap_chan_r[p]) begin
+            fail($sformatf("capture trace port %0d differs from the bank write", p));
+          end
+          if (dut.u_mem.o_bank_stat[dut.capture_trace.wr[p].bank].home != chan) begin
+            fail($sformatf("capture trace port %0d writes a bank not bound to its channel", p));
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Retire trace and AXI idle values
   // ===========================================================================
 
@@ -312,6 +342,7 @@ module tb_top_smoke;
       end
     end
 
+    if (traced == 0) fail("no capture write in the trace");
     if (errors != 0) $fatal(1, "FAIL top smoke: %0d errors", errors);
     $display("PASS top smoke: %0d instructions retired, %0d samples captured", retired,
              wr_index - base);

@@ -43,7 +43,6 @@ module ak_dfe_det
   localparam int unsigned CMP_W = MAG_W + THR_W;
 
   typedef logic signed [ADC_W-1:0] sample_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [TERM_W-1:0] term_t;
 
   // ===========================================================================
@@ -82,17 +81,26 @@ module ak_dfe_det
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
+      a_valid_r <= 1'b0;
+    end else begin
+      a_valid_r <= in_valid;
+    end
+  end
+
+  // Delay line, window and sums are cleared while the channel is disabled,
+  // which it is from the first edge after reset, so they leave the reset
+  // input alone and keep its fan-out small.
+  always_ff @(posedge i_clk) begin
+    if (!i_run) begin
       for (int k = 0; k < DET_LEN; k++) begin
         delay_i_r[k] <= '0;
         delay_q_r[k] <= '0;
       end
-      a_valid_r <= 1'b0;
-      a_i_r     <= '0;
-      a_q_r     <= '0;
-      a_di_r    <= '0;
-      a_dq_r    <= '0;
+      a_i_r  <= '0;
+      a_q_r  <= '0;
+      a_di_r <= '0;
+      a_dq_r <= '0;
     end else begin
-      a_valid_r <= in_valid;
       if (in_valid) begin
         a_i_r        <= in_i;
         a_q_r        <= in_q;
@@ -109,16 +117,38 @@ module ak_dfe_det
   end
 
   // ===========================================================================
-  // B: products
+  // B: products in halves
   // ===========================================================================
 
-  logic  b_valid_r;
-  prod_t b_ii_r;
-  prod_t b_qq_r;
-  prod_t b_qi_r;
-  prod_t b_iq_r;
-  prod_t b_pi_r;
-  prod_t b_pq_r;
+  // Each 12 x 12 product is formed as two 12 x 6 halves of the delayed
+  // operand, and C adds the four halves of each term. A whole product does
+  // not fit one stage with the fan-out of its operands.
+  localparam int unsigned HALF_W = ADC_W / 2;
+  localparam int unsigned PART_W = ADC_W + HALF_W + 1;
+
+  typedef logic signed [PART_W-1:0] part_t;
+
+  typedef struct packed {
+    part_t high;
+    part_t low;
+  } halves_t;
+
+  function automatic halves_t product_halves(sample_t value, sample_t delayed);
+    product_halves.high = PART_W'(value * $signed(delayed[ADC_W-1:HALF_W]));
+    product_halves.low  = PART_W'(value * $signed({1'b0, delayed[HALF_W-1:0]}));
+  endfunction
+
+  function automatic term_t term_of(halves_t halves);
+    term_of = (TERM_W'(halves.high) <<< HALF_W) + TERM_W'(halves.low);
+  endfunction
+
+  logic    b_valid_r;
+  halves_t b_ii_r;
+  halves_t b_qq_r;
+  halves_t b_qi_r;
+  halves_t b_iq_r;
+  halves_t b_pi_r;
+  halves_t b_pq_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -129,12 +159,12 @@ module ak_dfe_det
   end
 
   always_ff @(posedge i_clk) begin
-    b_ii_r <= a_i_r * a_di_r;
-    b_qq_r <= a_q_r * a_dq_r;
-    b_qi_r <= a_q_r * a_di_r;
-    b_iq_r <= a_i_r * a_dq_r;
-    b_pi_r <= a_di_r * a_di_r;
-    b_pq_r <= a_dq_r * a_dq_r;
+    b_ii_r <= product_halves(a_i_r, a_di_r);
+    b_qq_r <= product_halves(a_q_r, a_dq_r);
+    b_qi_r <= product_halves(a_q_r, a_di_r);
+    b_iq_r <= product_halves(a_i_r, a_dq_r);
+    b_pi_r <= product_halves(a_di_r, a_di_r);
+    b_pq_r <= product_halves(a_dq_r, a_dq_r);
   end
 
   // ===========================================================================
@@ -155,9 +185,9 @@ module ak_dfe_det
   end
 
   always_ff @(posedge i_clk) begin
-    c_cr_r <= TERM_W'(b_ii_r) + TERM_W'(b_qq_r);
-    c_ci_r <= TERM_W'(b_qi_r) - TERM_W'(b_iq_r);
-    c_p_r  <= TERM_W'(b_pi_r) + TERM_W'(b_pq_r);
+    c_cr_r <= term_of(b_ii_r) + term_of(b_qq_r);
+    c_ci_r <= term_of(b_qi_r) - term_of(b_iq_r);
+    c_p_r  <= term_of(b_pi_r) + term_of(b_pq_r);
   end
 
   // ===========================================================================
@@ -174,17 +204,23 @@ module ak_dfe_det
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
+      d_valid_r <= 1'b0;
+    end else begin
+      d_valid_r <= c_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_run) begin
       for (int k = 0; k < DET_LEN; k++) begin
         win_cr_r[k] <= '0;
         win_ci_r[k] <= '0;
         win_p_r[k]  <= '0;
       end
-      d_valid_r <= 1'b0;
-      d_cr_r    <= '0;
-      d_ci_r    <= '0;
-      d_p_r     <= '0;
+      d_cr_r <= '0;
+      d_ci_r <= '0;
+      d_p_r  <= '0;
     end else begin
-      d_valid_r <= c_valid_r;
       if (c_valid_r) begin
         d_cr_r      <= DIFF_W'(c_cr_r) - DIFF_W'(win_cr_r[window_tap]);
         d_ci_r      <= DIFF_W'(c_ci_r) - DIFF_W'(win_ci_r[window_tap]);
@@ -213,11 +249,17 @@ module ak_dfe_det
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       e_valid_r <= 1'b0;
-      sum_cr_r  <= '0;
-      sum_ci_r  <= '0;
-      sum_p_r   <= '0;
     end else begin
       e_valid_r <= d_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_run) begin
+      sum_cr_r <= '0;
+      sum_ci_r <= '0;
+      sum_p_r  <= '0;
+    end else begin
       if (d_valid_r) begin
         sum_cr_r <= sum_cr_r + SUM_W'(d_cr_r);
         sum_ci_r <= sum_ci_r + SUM_W'(d_ci_r);

@@ -233,6 +233,10 @@ module ak_dfe_det
           win_ci_r[k] <= win_ci_r[k-1];
           win_p_r[k]  <= win_p_r[k-1];
         end
+      end else begin
+        d_cr_r <= '0;
+        d_ci_r <= '0;
+        d_p_r  <= '0;
       end
     end
   end
@@ -260,11 +264,11 @@ module ak_dfe_det
       sum_ci_r <= '0;
       sum_p_r  <= '0;
     end else begin
-      if (d_valid_r) begin
-        sum_cr_r <= sum_cr_r + SUM_W'(d_cr_r);
-        sum_ci_r <= sum_ci_r + SUM_W'(d_ci_r);
-        sum_p_r  <= sum_p_r + SUM_W'(d_p_r);
-      end
+      // a cycle without a sample carries zero differences, so the sums need
+      // no enable in this stage
+      sum_cr_r <= sum_cr_r + SUM_W'(d_cr_r);
+      sum_ci_r <= sum_ci_r + SUM_W'(d_ci_r);
+      sum_p_r  <= sum_p_r + SUM_W'(d_p_r);
     end
   end
 
@@ -272,8 +276,8 @@ module ak_dfe_det
   // Noise-floor shift and product pieces
   // ===========================================================================
 
-  // The shift amount is held decoded beside the noise floor, because the
-  // shared setting register fans out too far for the one-cycle update. It can
+  // The shift amount is held decoded beside the noise-floor loop, because
+  // the shared setting register fans out too far for the one-cycle update. It can
   // trail the setting by a cycle, since DET_CFG changes only while the
   // detector is stopped.
   localparam int unsigned NUM_SHIFT = 1 << SHIFT_W;
@@ -383,7 +387,7 @@ module ak_dfe_det
     f_ar_r      <= sum_cr_r[SUM_W-1] ? $unsigned(-sum_cr_r) : $unsigned(sum_cr_r);
     f_ai_r      <= sum_ci_r[SUM_W-1] ? $unsigned(-sum_ci_r) : $unsigned(sum_ci_r);
     f_p_r       <= e_p;
-    f_p_shift_r <= shift_down(e_p, shift_sel_r);
+    f_p_shift_r <= e_p >> i_cfg.nf_shift;
     f_hi_r      <= product_pairs(i_cfg.th_hi, e_p);
     f_lo_r      <= product_pairs(i_cfg.th_lo, e_p);
   end

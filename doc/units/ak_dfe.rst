@@ -481,7 +481,8 @@ at edge ``k`` reaches the channel at edge ``k+10`` (section 8.4).
    * - C
      - Correlation and power terms, each the sum of four halves
    * - D
-     - Window difference, zero in a cycle without a sample
+     - Window difference, zero in a cycle without a sample, with the term
+       that leaves at the next sample picked now
    * - E
      - Window sums
    * - F
@@ -503,7 +504,7 @@ built as a carry-save step and a carry-select add. ``DET_NF`` shows a
 sample's update from edge ``k+7``.
 
 Built alone for the period less 278 ps (``make synth-margin-dfe``), the unit
-has a worst slack of 409.4 ps at the 2.78 ns clock by the netlist timing of
+has a worst slack of 420.5 ps at the 2.78 ns clock by the netlist timing of
 ``tools/timing.sh ak_dfe 278`` on that netlist, so no endpoint is under the
 278 ps margin. Its ports are timed there with 30 % of the period outside the
 unit on each side.

@@ -194,13 +194,24 @@ module ak_dfe_det
   // D: window, term entering minus term leaving
   // ===========================================================================
 
-  term_t                    win_cr_r  [DET_LEN];
-  term_t                    win_ci_r  [DET_LEN];
-  term_t                    win_p_r   [DET_LEN];
-  logic                     d_valid_r;
-  logic signed [DIFF_W-1:0] d_cr_r;
-  logic signed [DIFF_W-1:0] d_ci_r;
-  logic signed [DIFF_W-1:0] d_p_r;
+  term_t                       win_cr_r   [DET_LEN];
+  term_t                       win_ci_r   [DET_LEN];
+  term_t                       win_p_r    [DET_LEN];
+  logic                        d_valid_r;
+  logic signed [   DIFF_W-1:0] d_cr_r;
+  logic signed [   DIFF_W-1:0] d_ci_r;
+  logic signed [   DIFF_W-1:0] d_p_r;
+  term_t                       leave_cr_r;
+  term_t                       leave_ci_r;
+  term_t                       leave_p_r;
+  logic                        window_one;
+  logic        [DET_LEN_W-1:0] leave_tap;
+
+  // The term that leaves the window with the next sample is picked as this
+  // one enters, so that the window mux does not sit before the subtraction.
+  // It is the one that will then be W - 1 entries back.
+  assign window_one = (window_tap == '0);
+  assign leave_tap  = window_tap - DET_LEN_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -217,14 +228,20 @@ module ak_dfe_det
         win_ci_r[k] <= '0;
         win_p_r[k]  <= '0;
       end
-      d_cr_r <= '0;
-      d_ci_r <= '0;
-      d_p_r  <= '0;
+      d_cr_r     <= '0;
+      d_ci_r     <= '0;
+      d_p_r      <= '0;
+      leave_cr_r <= '0;
+      leave_ci_r <= '0;
+      leave_p_r  <= '0;
     end else begin
       if (c_valid_r) begin
-        d_cr_r      <= DIFF_W'(c_cr_r) - DIFF_W'(win_cr_r[window_tap]);
-        d_ci_r      <= DIFF_W'(c_ci_r) - DIFF_W'(win_ci_r[window_tap]);
-        d_p_r       <= DIFF_W'(c_p_r) - DIFF_W'(win_p_r[window_tap]);
+        d_cr_r      <= DIFF_W'(c_cr_r) - DIFF_W'(leave_cr_r);
+        d_ci_r      <= DIFF_W'(c_ci_r) - DIFF_W'(leave_ci_r);
+        d_p_r       <= DIFF_W'(c_p_r) - DIFF_W'(leave_p_r);
+        leave_cr_r  <= window_one ? c_cr_r : win_cr_r[leave_tap];
+        leave_ci_r  <= window_one ? c_ci_r : win_ci_r[leave_tap];
+        leave_p_r   <= window_one ? c_p_r : win_p_r[leave_tap];
         win_cr_r[0] <= c_cr_r;
         win_ci_r[0] <= c_ci_r;
         win_p_r[0]  <= c_p_r;

@@ -100,6 +100,7 @@ JobResult Model::run_vit(const Job &job) {
   int64_t tau = 0;
   int phase = 0;
   int64_t u_start = 0;
+  uint32_t carried = 0;
   uint32_t pm[kVitStates];
   std::map<int64_t, uint64_t> rows;
   auto outputs = [](int64_t tau_end, bool is_last) { return is_last ? tau_end : decided_end(tau_end); };
@@ -115,6 +116,8 @@ JobResult Model::run_vit(const Job &job) {
     if ((header >> 16) != kMarker || kept > kMaxKept || phase >= period) return error();
     tau = area[1];
     u_start = tau - kept;
+    if (u_start % 8 != 0) return error();
+    carried = area[2];
     for (int s = 0; s < kVitStates; ++s) {
       const int bit = 12 * s;
       const uint64_t low = area[20 + bit / 32];
@@ -137,7 +140,12 @@ JobResult Model::run_vit(const Job &job) {
   const int64_t tau_end = tau_start + steps;
   const int64_t u_end = outputs(tau_end, last);
   const int64_t bits_out = u_end - u_start;
-  const int64_t words_out = (bits_out + 31) / 32;
+
+  // Output bit stream of the block: the c bits of the first word that
+  // earlier jobs decided come back from the carried word (ak_vit.rst 4.3)
+  const int carry_in = static_cast<int>(u_start % 32);
+  const int64_t stream_bits = carry_in + bits_out;
+  const int64_t words_out = last ? (stream_bits + 31) / 32 : stream_bits / 32;
   if (words_out > n1) return error();
 
   // soft input stream, read as far as the job needs it. ak_vit.rst 3.5 leaves
@@ -214,6 +222,22 @@ JobResult Model::run_vit(const Job &job) {
     traceback(tau_end, end_state, 8 * segments, tau_end);
   }
 
+  // word w of the job's output stream, carried bits first
+  auto stream_word = [&](int64_t w) {
+    uint32_t value = 0;
+    for (int b = 0; b < 32; ++b) {
+      const int64_t i = 32 * w + b;
+      bool bit = false;
+      if (i < carry_in) {
+        bit = (carried >> i) & 1;
+      } else if (i < stream_bits) {
+        bit = decoded[i - carry_in];
+      }
+      if (bit) value |= 1u << b;
+    }
+    return value;
+  };
+
   // output words
   std::vector<int> out_addr;
   Descriptor window = out;
@@ -224,12 +248,7 @@ JobResult Model::run_vit(const Job &job) {
   if (words_out > 0) {
     const int fault = address_stream(window, out_addr);
     for (size_t w = 0; w < out_addr.size(); ++w) {
-      uint32_t value = 0;
-      for (int b = 0; b < 32; ++b) {
-        const int64_t i = 32 * static_cast<int64_t>(w) + b;
-        if (i < bits_out && decoded[i]) value |= 1u << b;
-      }
-      out_bank.word[out_addr[w]] = value;
+      out_bank.word[out_addr[w]] = stream_word(static_cast<int64_t>(w));
     }
     if (fault >= 0) return bounds();
   }
@@ -240,6 +259,7 @@ JobResult Model::run_vit(const Job &job) {
     const int kept = static_cast<int>(tau_end - u_end);
     area[0] = static_cast<uint32_t>(kept) | static_cast<uint32_t>(phase) << 8 | kMarker << 16;
     area[1] = static_cast<uint32_t>(tau_end);
+    if (stream_bits % 32 != 0) area[2] = stream_word(words_out);
     auto put_row = [&area](int beat_base, int r, uint64_t row) {
       const int word = 4 * (beat_base + r / 2) + 2 * (r % 2);
       area[word] = static_cast<uint32_t>(row);
@@ -262,7 +282,9 @@ JobResult Model::run_vit(const Job &job) {
 
   result.status = kCplDone;
   result.result[0] = static_cast<uint32_t>(bits_out);
-  result.result[1] = static_cast<uint32_t>(end_state) | static_cast<uint32_t>(tau_end & 0xffff) << 16;
+  result.result[1] = static_cast<uint32_t>(end_state) |
+                     static_cast<uint32_t>(last ? 0 : words_out) << 6 |
+                     static_cast<uint32_t>(tau_end & 0xffff) << 16;
   return result;
 }
 

@@ -16,6 +16,7 @@ IN_BANK, OUT_BANK, COPY_BANK = 6, 7, 10
 RATES = {"1/2": (1, 0x01, 0x01), "2/3": (2, 0x03, 0x01), "3/4": (3, 0x03, 0x05), "5/6": (5, 0x0B, 0x15)}
 G0, G1 = 0x5B, 0x79
 MARKER = 0x7E11
+SENTINEL = 0xA5A55A5A
 
 failures = 0
 
@@ -129,17 +130,21 @@ def params(rate, steps, first, last, trunc=0, equal=0, s0=900, g0=G0, g1=G1):
     return [word0, steps | s0 << 16, keep0 | keep1 << 8 | (period - 1) << 16, 0]
 
 
-def run_block(banks, values, rate, steps, trunc, equal=0, cuts=(), out_base=0, s0=900, in_base=0, noise_jobs=None):
-    """Decodes one block as a chain cut at the given steps; returns the
-    decoded bits, the bank image and the result of every job."""
+def run_block(banks, values, rate, steps, trunc, equal=0, cuts=(), out_base=0, s0=900, in_base=0, noise_jobs=None,
+              expect_bits=None):
+    """Decodes one block as a chain cut at the given steps, each job's output
+    base moved on by the previous job's A; returns the block's bits read from
+    the first base, the bank image and the result of every job."""
     words = soft_words(values)
     banks[IN_BANK, in_base:in_base + len(words)] = words
+    banks[OUT_BANK, out_base:out_base + 300] = SENTINEL
     bounds = [0] + list(cuts) + [steps]
     period = RATES[rate][0]
     keep = pattern(rate)
     consumed = 0
-    out_bits = []
     results = []
+    base = out_base
+    decided = 0
     for j in range(len(bounds) - 1):
         length = bounds[j + 1] - bounds[j]
         first, last = int(j == 0), int(j == len(bounds) - 2)
@@ -160,16 +165,46 @@ def run_block(banks, values, rate, steps, trunc, equal=0, cuts=(), out_base=0, s
             count = (need + 3) // 4
             in_desc = ak_job.desc(IN_BANK, base=in_base + start_word, count=count & 0x3FF)
         consumed += need
-        out_desc = ak_job.desc(OUT_BANK, base=out_base, count=300)
+        out_desc = ak_job.desc(OUT_BANK, base=base, count=300)
         image, status, res = ak_job.run("vit", 1, [in_desc, out_desc],
                                         params(rate, length, first, last, trunc, equal, s0), banks)
-        banks[:] = image
         results.append((status, res))
         if status != 0:
+            banks[:] = image
             return None, banks, results
-        out_bits += bits_from_words(image[OUT_BANK, out_base:out_base + 300], res[0])
+
+        # Output layout of ak_vit.rst 4.3: c carried bits, then Nout new
+        # bits; a job that is not last writes whole words only and keeps
+        # the rest in state word 2
+        carry = decided % 32
+        filled = carry + res[0]
+        advance = (res[1] >> 6) & 0x3FF
+        if last:
+            if advance != 0:
+                fail(f"rate {rate} job {j}: last job gives A = {advance}, expected 0")
+        else:
+            if advance != filled // 32:
+                fail(f"rate {rate} job {j}: A = {advance}, expected {filled // 32} (c {carry}, Nout {res[0]})")
+            if image[OUT_BANK, base + filled // 32] != SENTINEL:
+                fail(f"rate {rate} job {j}: partial word {base + filled // 32} written")
+            if expect_bits is not None:
+                left = filled % 32
+                end = decided + res[0]
+                want = sum(int(b) << i for i, b in enumerate(expect_bits[end - left:end]))
+                if int(image[OUT_BANK, s0 + 2]) != want:
+                    fail(f"rate {rate} job {j}: carried word {int(image[OUT_BANK, s0 + 2]):08x}, "
+                         f"expected {want:08x}")
+        banks[:] = image
+        decided += res[0]
+        base += advance
         if noise_jobs is not None:
             noise_jobs(banks)
+    total = (decided + 31) // 32
+    out_bits = bits_from_words(banks[OUT_BANK, out_base:out_base + total], decided)
+    if decided % 32 and int(banks[OUT_BANK, out_base + total - 1]) >> (decided % 32):
+        fail(f"rate {rate}: bits above the block end are not zero")
+    if banks[OUT_BANK, out_base + total] != SENTINEL:
+        fail(f"rate {rate}: word {out_base + total} after the block written")
     return np.array(out_bits), banks, results
 
 
@@ -259,7 +294,8 @@ def check_ber(rng, rate, ebn0_db, blocks, info):
 
 def check_chain(rng):
     """A block cut into jobs, with another block's chain between them,
-    decodes as the unbroken block; the state area header is checked."""
+    decodes as the unbroken block into the same words; the state area
+    header and carried word are checked."""
     tr = trellis()
     for rate in ("1/2", "3/4"):
         info = int(rng.integers(300, 1200))
@@ -285,7 +321,8 @@ def check_chain(rng):
             banks[:] = image
 
         banks = np.zeros((16, 1024), np.uint32)
-        pieces, banks, results = run_block(banks, values, rate, steps, 0, cuts=cuts, noise_jobs=noise)
+        pieces, banks, results = run_block(banks, values, rate, steps, 0, cuts=cuts, noise_jobs=noise,
+                                           expect_bits=whole)
         if pieces is None or whole is None or not np.array_equal(pieces, whole):
             fail(f"chain rate {rate} cut at {cuts}: output differs from the unbroken block ({results})")
             continue
@@ -342,6 +379,24 @@ def check_refused():
             fail(f"refused {name}: status {status} results {res}, expected 4")
         elif name != "input runs out" and not np.array_equal(image, banks):
             fail(f"refused {name}: the bank image changed")
+
+    # a restored header whose tau_start - U is not a multiple of 8
+    first = params("1/2", 100, 1, 0)
+    image, status, res = ak_job.run("vit", 1, [good_in, ak_job.desc(OUT_BANK, count=300)], first, banks)
+    header = int(image[OUT_BANK, 900])
+    if status != 0 or header >> 16 != MARKER:
+        fail(f"refused: first job of the restore case gives {status} {res}, header {header:08x}")
+    else:
+        for shift in (1, 4, 7):
+            kept = (header & 0x3F) + shift
+            if kept > 47:
+                kept -= 8
+            tampered = image.copy()
+            tampered[OUT_BANK, 900] = (header & ~0x3F) | kept
+            cont = params("1/2", 40, 0, 0)
+            after, status, res = ak_job.run("vit", 1, [good_in, ak_job.desc(OUT_BANK, count=300)], cont, tampered)
+            if status != 4 or res != [0, 0] or not np.array_equal(after, tampered):
+                fail(f"refused: restored U {kept} at step {int(image[OUT_BANK, 901])} gives {status} {res}")
 
     # an output window that leaves lo..hi is a bounds fault
     image, status, res = ak_job.run("vit", 1, [good_in, ak_job.desc(OUT_BANK, base=2, count=8, hi=3)], base, banks)

@@ -335,6 +335,7 @@ struct Step {
   bool     may_retry = false;
   bool     resource = false;
   bool     is_divide = false;
+  bool     taken = false;
   uint32_t wait_mask = 0;
   uint32_t wait_units = 0;
   uint32_t next_pc = 0;
@@ -524,6 +525,48 @@ class Model {
   std::vector<Deferred> deferred_;
   std::string error_;
   const Retire *seen_ = nullptr;
+};
+
+// =============================================================================
+// Controller cycle estimate
+// =============================================================================
+
+// Issue cycles of each executed instruction on the single-issue controller,
+// from the pipeline, divider, scalar bank and register window timing of the
+// ak_ctl, ak_mem and ak_cfg documents. Stalls on an earlier instruction of the
+// same context are charged to the instruction that waits.
+class CtlTiming {
+ public:
+  static constexpr uint32_t kBankRead       = 5;
+  static constexpr uint32_t kBankWrite      = 3;
+  static constexpr uint32_t kBankRefused    = 2;
+  static constexpr uint32_t kRegLocal       = 1;
+  static constexpr uint32_t kRegForwarded   = 3;
+  static constexpr uint32_t kDivide         = 34;
+  static constexpr uint32_t kSwitch         = 1;
+
+  // Cycles from the issue of this step to the next issue, starting at `now`
+  uint32_t charge(int ctx, const Step &step, uint32_t now);
+
+  // Counters by cause, since construction
+  uint64_t cycles = 0;
+  uint64_t instructions = 0;
+  uint64_t bank_cycles = 0;
+  uint64_t reg_cycles = 0;
+  uint64_t divide_cycles = 0;
+  uint64_t hazard_cycles = 0;
+  uint64_t redirect_cycles = 0;
+  uint64_t switch_cycles = 0;
+
+ private:
+  struct Pending {
+    int      load_rd = 0;
+    bool     subword_store = false;
+    int      divide_rd = 0;
+    uint32_t divide_ready = 0;
+  };
+  std::array<Pending, kContexts> pending_{};
+  int last_ctx_ = -1;
 };
 
 // =============================================================================

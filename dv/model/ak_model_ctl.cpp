@@ -393,6 +393,7 @@ Step Model::execute(int ctx, bool commit, const Retire *seen) {
     s.rec.rd_value = rd_value;
   }
   s.next_pc = next_pc;
+  s.taken = taken;
   if (!commit) return s;
 
   // commit

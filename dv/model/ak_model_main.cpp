@@ -197,6 +197,18 @@ int run_system(ak::Model &model, const Program &program, long max_cycles, const 
                const std::vector<Dump> &dumps) {
   size_t next_sample = 0;
   int running = -1;
+  ak::CtlTiming timing;
+  long busy_until = 0;
+  auto report = [&timing](long n) {
+    std::printf("timing cycles %ld instructions %llu bank %llu register %llu divide %llu hazard %llu "
+                "redirect %llu switch %llu\n", n, static_cast<unsigned long long>(timing.instructions),
+                static_cast<unsigned long long>(timing.bank_cycles),
+                static_cast<unsigned long long>(timing.reg_cycles),
+                static_cast<unsigned long long>(timing.divide_cycles),
+                static_cast<unsigned long long>(timing.hazard_cycles),
+                static_cast<unsigned long long>(timing.redirect_cycles),
+                static_cast<unsigned long long>(timing.switch_cycles));
+  };
   for (long n = 0; n < max_cycles; ++n) {
     model.set_time(static_cast<uint32_t>(n));
     while (next_sample < samples.size() && samples[next_sample].cycle <= static_cast<uint32_t>(n)) {
@@ -210,6 +222,9 @@ int run_system(ak::Model &model, const Program &program, long max_cycles, const 
       model.abort_end(missed);
     }
 
+    // the controller is still busy with the cycles of its last instruction
+    if (n < busy_until) continue;
+
     if (running < 0 || model.context(running).state != ak::kRunning) running = model.pick_ready();
     if (running < 0) {
       if (next_sample < samples.size()) continue;
@@ -220,6 +235,7 @@ int run_system(ak::Model &model, const Program &program, long max_cycles, const 
     model.context_mut(running).state = ak::kRunning;
 
     const ak::Step step = model.execute(running, true, nullptr);
+    busy_until = n + timing.charge(running, step, static_cast<uint32_t>(n));
     int cause = ak::kCauseSw;
     if (step.kind == ak::Step::kRetired) print_commit(step, running);
     if (step.kind == ak::Step::kFaulted) {
@@ -232,6 +248,7 @@ int run_system(ak::Model &model, const Program &program, long max_cycles, const 
     }
     if (program.has_tohost && step.rec.mem_we && (step.mem_addr & ~3u) == program.tohost) {
       print_dumps(model, dumps);
+      report(busy_until);
       return 0;
     }
 

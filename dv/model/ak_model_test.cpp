@@ -730,6 +730,87 @@ void test_dma() {
         "dma: the abort of its group is expected: " + b.model.error());
 }
 
+// =============================================================================
+// Controller cycle estimate
+// =============================================================================
+
+// Steps are built by hand, so the expected cycles follow from the pipeline,
+// divider, scalar and register timing of the documents alone
+ak::Step made_step(uint32_t insn, uint32_t addr = 0, bool load = false, bool store = false, int size = 4) {
+  ak::Step step;
+  step.rec.insn = insn;
+  step.length = (insn & 3) == 3 ? 4 : 2;
+  step.is_load = load;
+  step.rec.mem_we = store;
+  step.mem_addr = addr;
+  step.rec.mem_addr = addr;
+  step.mem_size = size;
+  return step;
+}
+
+void test_timing() {
+  ak::CtlTiming timing;
+  uint32_t now = 0;
+  auto run = [&](int ctx, const ak::Step &step) {
+    const uint32_t cost = timing.charge(ctx, step, now);
+    now += cost;
+    return cost;
+  };
+  const uint32_t add_t1 = r_type(0x33, 0, 0, t1, t0, t0);
+  const uint32_t div_t2 = r_type(0x33, 4, 1, t2, a0, a1);
+  const uint32_t mul_s0 = r_type(0x33, 0, 1, s0, a0, a1);
+
+  // DTCM load, then its use, then an independent instruction
+  check(run(0, made_step(lw(t0, a0, 0), 0x10040, true)) == 1, "timing: DTCM load costs 1");
+  check(run(0, made_step(add_t1)) == 2, "timing: load use stalls 1 cycle");
+  check(run(0, made_step(addi(a2, a3, 1))) == 1, "timing: independent ALU costs 1");
+
+  // multiply result used at once
+  check(run(0, made_step(mul_s0)) == 1, "timing: multiply costs 1");
+  check(run(0, made_step(r_type(0x33, 0, 0, s1, s0, zero))) == 2, "timing: multiply use stalls 1 cycle");
+
+  // scalar bank read and write, register window local and forwarded
+  check(run(0, made_step(lw(t0, a0, 0), 0x83010, true)) == 6, "timing: bank read costs 1 + 5");
+  check(run(0, made_step(sw(a3, a0, 0), 0x83010, false, true)) == 4, "timing: bank write costs 1 + 3");
+  check(run(0, made_step(lw(a2, a0, 0), 0x2000c, true)) == 2, "timing: TIME read costs 1 + 1");
+  check(run(0, made_step(lw(a3, a0, 0), 0x20104, true)) == 4, "timing: CTX_STATUS read costs 1 + 3");
+
+  // divide: the quotient returns 34 cycles after the start, plus one slot
+  const uint32_t start = now;
+  ak::Step divide = made_step(div_t2);
+  divide.is_divide = true;
+  check(run(0, divide) == 2, "timing: divide costs its issue and the return slot");
+  check(run(0, made_step(addi(a2, a3, 1))) == 1, "timing: independent work goes on beside a divide");
+  const uint32_t waited = run(0, made_step(r_type(0x33, 0, 0, s1, t2, zero)));
+  check(now == start + 1 + 34 + 1, "timing: a divide dependent issues after the quotient, took " +
+        std::to_string(waited));
+
+  // redirects: taken branch and jump cost 2, a branch not taken 1, loop 2
+  ak::Step branch = made_step(i_type(0x63, 0, 0, t0, 0));
+  branch.taken = true;
+  check(run(0, branch) == 2, "timing: taken branch costs 2");
+  branch.taken = false;
+  check(run(0, branch) == 1, "timing: branch not taken costs 1");
+  check(run(0, made_step(loop(0, t0, 16))) == 2, "timing: loop costs 2");
+
+  // a sub-word DTCM store holds the next load one cycle
+  check(run(0, made_step(i_type(0x23, 0, 0, a0, 0), 0x10041, false, true, 1)) == 1, "timing: byte store costs 1");
+  check(run(0, made_step(lw(a2, a0, 0), 0x10080, true)) == 2, "timing: load after a byte store costs 2");
+
+  // a yield leaves, and the load before it does not stall the next context
+  check(run(0, made_step(lw(t0, a0, 0), 0x10040, true)) == 1, "timing: load before yield costs 1");
+  ak::Step yield_step = made_step(yield());
+  yield_step.yield = true;
+  check(run(0, yield_step) == 2, "timing: yield costs 1 + switch 1");
+  check(run(1, made_step(add_t1)) == 1, "timing: no load use across a switch");
+
+  // a bank access that must wait for the hand-over retries and leaves
+  ak::Step retry = made_step(lw(t0, a0, 0), 0x85000, true);
+  retry.kind = ak::Step::kRetry;
+  check(run(1, retry) == 5, "timing: bank retry costs 1 + 2 + 1 + switch 1");
+  check(timing.instructions == 20, "timing: retired instructions counted");
+}
+
 int main() {
   test_loops();
   test_ownership();
@@ -745,6 +826,7 @@ int main() {
   test_capture();
   test_held_trigger();
   test_agen();
+  test_timing();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

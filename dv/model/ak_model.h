@@ -52,6 +52,11 @@ constexpr uint32_t kCtrlLag = 6;
 // pending
 constexpr uint32_t kHaltPicked = 12;
 
+// A context that faults at an ownership check within this many cycles of its
+// last retire around the first cycle of another group's abort may have seen
+// that group as the final owner (interface section 8)
+constexpr int32_t kKilledViewSlack = 4;
+
 constexpr uint32_t kItcmBase  = 0x00000;
 constexpr uint32_t kItcmBytes = 0x04000;
 constexpr uint32_t kDtcmBase  = 0x10000;
@@ -434,6 +439,7 @@ class Model {
   void serve_bank(int bank);
   void finish_job(int job_id);
   bool leave_is_legal(int ctx, std::string &why);
+  Step execute_fault_view(int ctx);
   void apply_fault(int ctx, const Step &step);
   void compare(int ctx, const Retire &exp, const Retire &seen);
 
@@ -506,6 +512,14 @@ class Model {
   uint32_t                        resumed_      = 0;
   uint32_t                        parked_       = 0;
   uint32_t                        aborting_     = 0;
+
+  // Banks each group owned when its last abort sequence started, and that
+  // cycle. Older instructions of the group that retire during the sequence
+  // access them as the owner, and other groups' ownership checks in the
+  // first cycles still see the group as final owner (interface section 8).
+  std::array<uint32_t, kGroups>   killed_banks_{};
+  std::array<uint32_t, kGroups>   killed_at_{};
+  mutable int                     killed_view_  = -1;
   uint32_t                        resource_wait_ = 0;
   std::array<int, kGroups>        abort_cause_{};
   int                             next_job_id_ = 0;

@@ -423,6 +423,7 @@ int Model::data_check(int ctx, uint32_t addr, int size, bool write, bool &pendin
     const int bank = (addr - kBankBase) / kBankBytes;
     const Owner mine{kOwnGroup, ctx_[ctx].group};
     if (banks_[bank].owner == mine) return kFaultNone;
+    if ((aborting_ >> mine.id & 1) && (killed_banks_[mine.id] >> bank & 1)) return kFaultNone;
     if (owner_final(bank) == mine) {
       pending = true;
       return kFaultNone;

@@ -164,7 +164,7 @@ bool Model::leave_is_legal(int ctx, std::string &why) {
     irq_status_ |= kIrqDebug;
     return true;
   }
-  Step step = execute(ctx, false, nullptr);
+  Step step = execute_fault_view(ctx);
   // A context waiting for a resource (queue, ticket, divider, hand-over) can
   // retry unseen any number of times, so it stays WAITING until it retires
   // and is left out of the pick checks.

@@ -267,6 +267,7 @@ bool Model::custom_issue(int ctx, uint32_t insn, Step &s, Effects &effects) {
 // or give toward a group whose epoch has moved since the issue returns the
 // bank to its home instead.
 Owner Model::owner_final(int bank) const {
+  if (killed_view_ >= 0 && (killed_banks_[killed_view_] >> bank & 1)) return Owner{kOwnGroup, killed_view_};
   const Bank &bk = banks_[bank];
   Owner owner = bk.owner;
   for (const Ticket &t : bk.queue) {
@@ -483,7 +484,7 @@ int Model::abort_end(int group) {
     bool found = false;
     for (int k = 0; k < kContexts && !found; ++k) {
       if (ctx_[k].group != group || ctx_[k].state == kIdle) continue;
-      Step step = execute(k, false, nullptr);
+      Step step = execute_fault_view(k);
       if (step.kind == Step::kFaulted && step.fault != kFaultEbreak) {
         apply_fault(k, step);
         found = true;
@@ -517,6 +518,11 @@ void Model::abort_start(uint32_t groups, const int *causes) {
     abort_cause_[g] = causes[g];
     parked_ |= group_contexts(g);
     aborting_ |= 1u << g;
+    killed_at_[g] = now_;
+    killed_banks_[g] = 0;
+    for (int b = 0; b < kBanks; ++b) {
+      if (banks_[b].owner == Owner{kOwnGroup, g}) killed_banks_[g] |= 1u << b;
+    }
     for (Channel &ch : chan_) {
       if (ch.group == g && (ch.state == kChanHanding || ch.state == kChanTriggered)) ch.abort_wait = true;
     }
@@ -578,6 +584,26 @@ void Model::abort_restart(int group) {
   grp.last_cause = abort_cause_[group];
   irq_status_ |= kIrqAbort;
   capture_rearm(group);
+}
+
+// A context of another group whose ownership check in EX met the first
+// cycles of an abort sequence saw the killed group as final owner. The model
+// does not know that EX cycle, so a check near the sequence's first cycle is
+// also tried with that view before a fault is called unexplained.
+Step Model::execute_fault_view(int ctx) {
+  Step step = execute(ctx, false, nullptr);
+  if (step.kind == Step::kFaulted) return step;
+  const uint32_t last = ctx_[ctx].retired_at;
+  for (int g = 0; g < kGroups; ++g) {
+    if (g == ctx_[ctx].group || !killed_banks_[g]) continue;
+    const int32_t apart = static_cast<int32_t>(last - killed_at_[g]);
+    if (apart < -kKilledViewSlack || apart > kKilledViewSlack) continue;
+    killed_view_ = g;
+    Step other = execute(ctx, false, nullptr);
+    killed_view_ = -1;
+    if (other.kind == Step::kFaulted && other.fault == kFaultBankOwner) return other;
+  }
+  return step;
 }
 
 uint32_t Model::group_contexts(int group) const {

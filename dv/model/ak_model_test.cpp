@@ -811,6 +811,52 @@ void test_timing() {
   check(timing.instructions == 20, "timing: retired instructions counted");
 }
 
+// Interface section 8: instructions of the aborted group that were past
+// the squash point retire during the sequence with the group's banks, and a
+// claim by another group in the first cycles sees the group as final owner
+void test_abort_squash() {
+  Bench b;
+  std::vector<uint32_t> g_code;
+  g_code.push_back(addi(a0, zero, 5));
+  g_code.push_back(claim(a0));
+  li(g_code, a1, 0x85000);
+  li(g_code, t0, 0x600d1234);
+  g_code.push_back(sw(t0, a1, 8));
+  g_code.push_back(lw(t1, a1, 8));
+  b.place(0, 1, 0x100, g_code);
+  std::vector<uint32_t> h_code;
+  h_code.push_back(addi(a0, zero, 5));
+  h_code.push_back(addi(a2, zero, 1));
+  h_code.push_back(claim(a0));
+  b.place(1, 2, 0x300, h_code);
+
+  uint32_t now = 100;
+  b.model.set_time(now);
+  for (int i = 0; i < 6; ++i) {
+    check(b.retire_next(0) == 0, "squash: setup of group 1: " + b.model.error());
+    b.model.set_time(++now);
+  }
+  check(b.model.bank_owner(5) == (ak::Owner{ak::kOwnGroup, 1}), "squash: group 1 owns bank 5");
+  check(b.retire_next(1) == 0 && b.retire_next(1) == 0, "squash: group 2 runs: " + b.model.error());
+
+  // the sequence of group 1 starts while its store and load are in MEM and WB
+  b.model.apb_write(0x2043c, 4, 0xf);
+  check(b.model.abort_seen(1, ak::kCauseSw) == 0, "squash: abort of group 1 starts: " + b.model.error());
+  check(b.model.bank_owner(5).kind == ak::kOwnFree, "squash: bank 5 is sent home in the first cycle");
+  b.model.set_time(++now);
+  check(b.retire_next(0) == 0, "squash: store of group 1 retires in the sequence: " + b.model.error());
+  check(b.retire_next(0) == 0, "squash: load of group 1 retires in the sequence: " + b.model.error());
+  check(b.model.bank_word(5, 2) == 0x600d1234, "squash: the store reached bank 5");
+
+  // group 2's claim of bank 5 was checked in EX in the first cycles and
+  // faulted, so group 2 is aborted with cause FAULT
+  b.model.set_time(++now);
+  check(b.model.abort_seen(2, ak::kCauseFault) == 0 && b.model.abort_end(2) == 0,
+        "squash: claim of a killed group's bank faults near the first cycle: " + b.model.error());
+  check(b.model.context(1).fault.cause == ak::kFaultBankOwner, "squash: group 2 fault record is BANK_OWNER");
+  check(b.model.abort_end(1) == 0, "squash: group 1 restarts: " + b.model.error());
+}
+
 int main() {
   test_loops();
   test_ownership();
@@ -827,6 +873,7 @@ int main() {
   test_held_trigger();
   test_agen();
   test_timing();
+  test_abort_squash();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

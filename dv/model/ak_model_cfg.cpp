@@ -238,7 +238,12 @@ void Model::cfg_write(uint32_t offset, uint32_t value) {
         if (value & 1) {
           const bool was_halted = c.state == kHalted;
           start_context(n);
-          if (was_halted) halt_pending_ &= ~(1u << n);
+          // the skip flag of the halt stays set, so a breakpoint at CTX_PC
+          // does not stop the first instruction (registers.rst section 4)
+          if (was_halted) {
+            halt_pending_ &= ~(1u << n);
+            resumed_ |= 1u << n;
+          }
         }
 
         // A leave or a record of the last few cycles that this write explains

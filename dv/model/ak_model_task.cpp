@@ -553,6 +553,7 @@ void Model::abort_restart(int group) {
   if (running_ >= 0 && ctx_[running_].group == group) running_ = -1;
   parked_ &= ~group_contexts(group);
   resource_wait_ &= ~group_contexts(group);
+  resumed_ &= ~group_contexts(group);
   aborting_ &= ~(1u << group);
 
   // contexts: the fault record is kept

@@ -857,6 +857,39 @@ void test_abort_squash() {
   check(b.model.abort_end(1) == 0, "squash: group 1 restarts: " + b.model.error());
 }
 
+// registers.rst section 4: a halt sets the skip flag, START of a HALTED
+// context keeps it, and an abort restart clears it
+void test_breakpoint_skip() {
+  Bench b;
+  std::vector<uint32_t> code = {addi(a0, zero, 1), addi(a1, zero, 2), yield(), addi(a2, zero, 3)};
+  b.place(0, 1, 0x100, code);
+  b.model.apb_write(0x20100, 2, 0xf);
+  check(b.model.context(0).state == ak::kHalted, "breakpoint: HALT of a READY context");
+  b.model.apb_write(0x20300, 0x100, 0xf);
+  b.model.apb_write(0x20304, 1, 0xf);
+  b.model.apb_write(0x20100, 1, 0xf);
+  check(b.retire_next(0) == 0, "breakpoint: first instruction after START of a HALTED context runs: " +
+        b.model.error());
+  check(b.retire_next(0) == 0, "breakpoint: second instruction runs: " + b.model.error());
+  check(b.retire_next(0) == 0, "breakpoint: yield retires: " + b.model.error());
+  b.model.apb_write(0x20424, 7, 0xf);
+  b.place(1, 2, 0x300, {addi(a0, zero, 4), addi(a1, zero, 5)});
+  const int switched = b.retire_next(1);
+  check(switched == 0, "breakpoint: context 1 takes the controller: " + b.model.error());
+
+  // RESUME sets the flag, but the abort restart clears it before the context
+  // reaches the breakpoint again
+  b.model.apb_write(0x20100, 2, 0xf);
+  check(b.model.context(0).state == ak::kHalted, "breakpoint: HALT after the yield");
+  b.model.apb_write(0x20100, 4, 0xf);
+  b.model.apb_write(0x20114, 1u << ak::kEvSw, 0xf);
+  b.model.apb_write(0x2043c, 4, 0xf);
+  check(b.model.abort_seen(1, ak::kCauseSw) == 0 && b.model.abort_end(1) == 0, "breakpoint: abort of group 1: " +
+        b.model.error());
+  b.model.apb_write(0x2001c, 1, 0xf);
+  check(b.retire_next(0) != 0, "breakpoint: after an abort restart the breakpoint at CTX_PC halts again");
+}
+
 int main() {
   test_loops();
   test_ownership();
@@ -874,6 +907,7 @@ int main() {
   test_agen();
   test_timing();
   test_abort_squash();
+  test_breakpoint_skip();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

@@ -57,6 +57,11 @@ constexpr uint32_t kHaltPicked = 12;
 // that group as the final owner (interface section 8)
 constexpr int32_t kKilledViewSlack = 4;
 
+// A controller write to a forwarded register is taken this many cycles before
+// its retire record (ak_cfg.rst 3.2); capture samples are kept a little longer
+constexpr uint32_t kWindowTaken = 5;
+constexpr uint32_t kFlowKept    = 8;
+
 constexpr uint32_t kItcmBase  = 0x00000;
 constexpr uint32_t kItcmBytes = 0x04000;
 constexpr uint32_t kDtcmBase  = 0x10000;
@@ -247,6 +252,17 @@ struct JobResult {
 };
 
 // Capture channel of the front end
+// One lead-port sample of a channel in HANDING or TRIGGERED, kept for a few
+// cycles so that a controller release can be applied at the edge its owner
+// took it
+struct FlowRecord {
+  uint32_t time    = 0;
+  bool     dropped = false;
+  uint32_t word[5] = {};
+  bool     ovf_before = false;
+  bool     irq_before = false;
+};
+
 struct Channel {
   bool     enable  = false;
   int      state   = 0;
@@ -269,6 +285,7 @@ struct Channel {
   uint32_t stat_flags = 0;
   uint32_t cfg_raw    = 0;
   uint32_t banks_raw  = 0;
+  std::deque<FlowRecord> flow;
 
   // trigger bookkeeping
   bool     trigger_due  = false;
@@ -451,6 +468,7 @@ class Model {
   bool slot_has_port(int unit, int slot) const;
   uint32_t reg_read(uint32_t addr, bool &is_volatile);
   bool reg_write(uint32_t addr, uint32_t value);
+  void capture_release_late(int c, uint32_t value);
   int  reg_access(uint32_t addr, bool write) const;
   Owner op_result(int bank, const Ticket &t) const;
   JobResult run_cmac(const Job &job);
@@ -512,6 +530,7 @@ class Model {
   uint32_t                        resumed_      = 0;
   uint32_t                        parked_       = 0;
   uint32_t                        aborting_     = 0;
+  bool                            ctl_store_    = false;
 
   // Banks each group owned when its last abort sequence started, and that
   // cycle. Older instructions of the group that retire during the sequence

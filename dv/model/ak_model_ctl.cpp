@@ -436,7 +436,9 @@ int Model::data_check(int ctx, uint32_t addr, int size, bool write, bool &pendin
 void Model::store(int ctx, uint32_t addr, int size, uint32_t value) {
   (void)ctx;
   if (addr >= kRegBase && addr < kRegBase + kRegBytes) {
+    ctl_store_ = true;
     reg_write(addr, value);
+    ctl_store_ = false;
     return;
   }
   for (int i = 0; i < size; ++i) write_byte(addr + i, static_cast<uint8_t>(value >> (8 * i)));

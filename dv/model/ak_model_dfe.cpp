@@ -253,6 +253,56 @@ void Model::capture_rearm(int group) {
 // Samples
 // =============================================================================
 
+// A controller store to CAP_REL is taken by the front end five cycles before
+// its retire record (ak_cfg.rst 3.2), and the freed space serves the samples
+// from the next edge on (ak_dfe.rst 3.6). The model sees the store at the
+// record, so it checks the amount against the fill before the samples written
+// since then and writes the samples it dropped since then where the release
+// makes room.
+void Model::capture_release_late(int c, uint32_t value) {
+  Channel &ch = chan_[c];
+  const uint32_t taken = now_ - kWindowTaken;
+  uint32_t written_since = 0;
+  for (const FlowRecord &r : ch.flow) {
+    if (static_cast<int32_t>(r.time - taken) > 0 && !r.dropped) written_since++;
+  }
+  const uint32_t amount = ((value & 0xffff) - ch.base) & 0xffff;
+  const uint32_t fill_then = ch.fill - std::min(written_since, ch.fill);
+  if ((ch.state != kChanHanding && ch.state != kChanTriggered) || amount > fill_then) {
+    ch.stat_flags |= 1u << 9;
+    return;
+  }
+  ch.base = value & 0xffff;
+  ch.fill -= amount;
+
+  int redone = 0;
+  int dropped = 0;
+  const FlowRecord *first_drop = nullptr;
+  for (FlowRecord &r : ch.flow) {
+    if (static_cast<int32_t>(r.time - taken) <= 0 || !r.dropped) continue;
+    dropped++;
+    if (!first_drop) first_drop = &r;
+    if (ch.fill >= 1024) continue;
+    for (int p = 0; p < 5; ++p) {
+      if (!(ch.ports >> p & 1)) continue;
+      Bank &bk = banks_[ch.bank[p]];
+      if (bk.home == Owner{kOwnChan, c}) bk.word[ch.wr % 1024] = r.word[p];
+    }
+    r.dropped = false;
+    ch.wr = (ch.wr + 1) & 0xffff;
+    ch.fill++;
+    if (ch.intact < 1024) ch.intact++;
+    if (ch.held && ch.age < 1024) ch.age++;
+    if (ch.drop != 0 && ch.drop != 0xffffffffu) ch.drop--;
+    redone++;
+  }
+  if (first_drop && redone == dropped) {
+    if (!first_drop->ovf_before) ch.stat_flags &= ~(1u << 8);
+    if (!first_drop->irq_before) irq_status_ &= ~kIrqOverflow;
+  }
+  capture_update(c);
+}
+
 void Model::sample_cycle(uint32_t valid, const int *i_value, const int *q_value) {
   int written[5] = {-1, -1, -1, -1, -1};
   capture_due(now_);
@@ -278,19 +328,31 @@ void Model::sample_cycle(uint32_t valid, const int *i_value, const int *q_value)
     if (ch.state != kChanArmed && ch.state != kChanHanding && ch.state != kChanTriggered) continue;
 
     // flow rules
+    FlowRecord record;
+    record.time = now_;
+    for (int p = 0; p < 5; ++p) {
+      record.word[p] = (static_cast<uint32_t>(i_value[p] & 0xfff) << 4) |
+                       (static_cast<uint32_t>(q_value[p] & 0xfff) << 20);
+    }
+    if (ch.state != kChanArmed) {
+      while (!ch.flow.empty() && now_ - ch.flow.front().time > kFlowKept) ch.flow.pop_front();
+    }
     if (ch.state != kChanArmed && ch.fill >= 1024) {
+      record.dropped = true;
+      record.ovf_before = (ch.stat_flags >> 8) & 1;
+      record.irq_before = (irq_status_ & kIrqOverflow) != 0;
+      ch.flow.push_back(record);
       if (ch.drop != 0xffffffffu) ch.drop++;
       ch.stat_flags |= 1u << 8;
       irq_status_ |= kIrqOverflow;
       continue;
     }
+    if (ch.state != kChanArmed) ch.flow.push_back(record);
     for (int p = 0; p < 5; ++p) {
       if (!(ch.ports >> p & 1) || written[p] >= 0) continue;
       written[p] = c;
-      const uint32_t word = (static_cast<uint32_t>(i_value[p] & 0xfff) << 4) |
-                            (static_cast<uint32_t>(q_value[p] & 0xfff) << 20);
       Bank &bk = banks_[ch.bank[p]];
-      if (bk.home == Owner{kOwnChan, c}) bk.word[ch.wr % 1024] = word;
+      if (bk.home == Owner{kOwnChan, c}) bk.word[ch.wr % 1024] = record.word[p];
     }
     ch.wr = (ch.wr + 1) & 0xffff;
     if (ch.fill < 1024) ch.fill++;

@@ -245,6 +245,10 @@ bool Model::reg_write(uint32_t addr, uint32_t value) {
       case kDetCfg: ch.det_cfg = value & 0x0f1f1f17; return true;
       case kDetThr: ch.det_thr = value; return true;
       case kCapRel: {
+        if (ctl_store_) {
+          capture_release_late(c, value);
+          return true;
+        }
         const uint32_t amount = ((value & 0xffff) - ch.base) & 0xffff;
         if ((ch.state == kChanHanding || ch.state == kChanTriggered) && amount <= ch.fill) {
           ch.base = value & 0xffff;

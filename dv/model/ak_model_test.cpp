@@ -890,6 +890,56 @@ void test_breakpoint_skip() {
   check(b.retire_next(0) != 0, "breakpoint: after an abort restart the breakpoint at CTX_PC halts again");
 }
 
+// A controller store to CAP_REL takes effect for the samples from four
+// cycles before its retire record (ak_cfg.rst 3.2, ak_dfe.rst 3.6), so the
+// samples the model dropped since then are written after all
+void test_capture_release_late() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x2090c, 4, 0xf);
+  b.model.apb_write(0x20900, 1, 0xf);
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 1000;
+  auto sample = [&](int value) {
+    b.model.set_time(++now);
+    i_value[0] = value;
+    q_value[0] = 0;
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  for (int n = 0; n < 10; ++n) sample(n);
+  std::vector<uint32_t> code;
+  li(code, a0, 0x20900);
+  code.push_back(addi(a1, zero, 6 + 100));
+  code.push_back(sw(a1, a0, 0x18));
+  b.place(0, 3, 0x100, code);
+  b.model.apb_write(0x20914, 1, 0xf);
+  const ak::Channel &ch = b.model.channel(0);
+  for (int n = 0; n < 1020; ++n) sample(100 + n % 1000);
+  check(ch.fill == 1024 && ch.drop == 0, "release late: ring just full");
+  for (int n = 0; n < 8; ++n) sample(1500 + n);
+  check(ch.fill == 1024 && ch.drop == 8 && ch.wr == 1030, "release late: eight samples dropped");
+
+  // the store's record comes now, so the front end took it five cycles ago
+  // and the last four samples find room
+  for (size_t k = 0; k + 1 < code.size(); ++k) b.retire_next(0);
+  b.model.set_time(++now);
+  const int retired = b.retire_next(0);
+  check(retired == 0, "release late: store retires: " + b.model.error());
+  check(ch.base == 106 && ch.drop == 4 && ch.wr == 1034 && ch.fill == 1024 - 100 + 4,
+        "release late: base " + std::to_string(ch.base) + " drop " + std::to_string(ch.drop) + " wr " +
+            std::to_string(ch.wr) + " fill " + std::to_string(ch.fill));
+  bool words = true;
+  for (int k = 0; k < 4; ++k) words = words && b.model.bank_word(9, (1030 + k) % 1024) == (1504u + k) << 4;
+  check(words, "release late: the last four samples are in the ring in order");
+  check((ch.stat_flags >> 8) & 1, "release late: OVF stays set for the earlier drops");
+
+  // an APB release applies at once
+  b.model.apb_write(0x20918, 106 + 8, 0xf);
+  check(ch.base == 114 && ch.fill == 1024 - 100 + 4 - 8, "release late: APB release at once");
+}
+
 int main() {
   test_loops();
   test_ownership();
@@ -908,6 +958,7 @@ int main() {
   test_timing();
   test_abort_squash();
   test_breakpoint_skip();
+  test_capture_release_late();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

@@ -41,6 +41,11 @@ constexpr uint32_t kPickSlack = 40;
 // taken as done when its registers are read
 constexpr uint32_t kFaultSettle = 16;
 
+// Cycles after its last record before a running context with a halt pending
+// is taken as halted when its registers are read or written; longer than a
+// divide wait and a scalar bank access
+constexpr uint32_t kHaltSettle = 40;
+
 // The scheduler takes a CTX_CTRL write a few cycles before its APB transfer
 // ends, so a leave or a record that such a write explains is held this long
 // before it is reported

@@ -105,6 +105,16 @@ int Model::cfg_access(uint32_t offset, bool write) const {
 void Model::settle_context(int ctx) {
   Context &c = ctx_[ctx];
   if (running_ != ctx || c.state != kRunning || now_ - c.retired_at < kFaultSettle) return;
+
+  // a pending halt takes the context after its current instruction at the
+  // latest (registers.rst section 3), so it has left by now
+  if ((halt_pending_ >> ctx & 1) && now_ - c.retired_at >= kHaltSettle) {
+    halt_pending_ &= ~(1u << ctx);
+    c.state = kHalted;
+    irq_status_ |= kIrqDebug;
+    running_ = -1;
+    return;
+  }
   const Step step = execute(ctx, false, nullptr);
   if (step.kind == Step::kFaulted) {
     apply_fault(ctx, step);

@@ -940,6 +940,25 @@ void test_capture_release_late() {
   check(ch.base == 114 && ch.fill == 1024 - 100 + 4 - 8, "release late: APB release at once");
 }
 
+// A HALT that finds the context running stays pending; a RESUME long after
+// the context's last record finds it halted, because the halt took it after
+// that instruction at the latest
+void test_halt_settle() {
+  Bench b;
+  b.place(0, 1, 0x100, {addi(a0, zero, 1), addi(a1, zero, 2), addi(a2, zero, 3)});
+  b.model.set_time(500);
+  check(b.retire_next(0) == 0, "halt settle: first record: " + b.model.error());
+  b.model.set_time(502);
+  b.model.apb_write(0x20100, 2, 0xf);
+  check(b.model.context(0).state == ak::kRunning, "halt settle: HALT of a running context is pending");
+  b.model.set_time(550);
+  b.model.apb_write(0x20100, 4, 0xf);
+  check(b.model.context(0).state == ak::kReady, "halt settle: RESUME 50 cycles later finds it halted");
+  b.model.set_time(560);
+  const int resumed = b.retire_next(0);
+  check(resumed == 0, "halt settle: the resumed context retires: " + b.model.error());
+}
+
 int main() {
   test_loops();
   test_ownership();
@@ -959,6 +978,7 @@ int main() {
   test_abort_squash();
   test_breakpoint_skip();
   test_capture_release_late();
+  test_halt_settle();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

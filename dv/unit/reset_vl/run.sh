@@ -2,9 +2,9 @@
 # =============================================================================
 # run.sh : top-level reset test from a fixed or random start state
 # =============================================================================
-# Usage: dv/unit/reset_vl/run.sh ones|zeros|random|sim [SEED_NAME]
+# Usage: dv/unit/reset_vl/run.sh ones|zeros|random|sim|build [SEED_NAME]
 # ones, zeros and random run the Verilator build, sim runs the simulator with
-# ak_top in a random two-state start.
+# ak_top in a random two-state start, build only makes the Verilator build.
 set -euo pipefail
 
 start=$1
@@ -34,6 +34,7 @@ if [[ $start == sim ]]; then
 fi
 
 case $start in
+  build) rand_reset= ;;
   ones) rand_reset=1 ;;
   zeros) rand_reset=0 ;;
   random) rand_reset=2 ;;
@@ -64,4 +65,5 @@ esac
   fi
 ) 9>"$out/.lock"
 
+[[ $start == build ]] && exit 0
 exec "$bin" +verilator+rand+reset+$rand_reset +verilator+seed+$seed +start="${start}_$seed_name"

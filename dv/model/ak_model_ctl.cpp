@@ -393,6 +393,7 @@ Step Model::execute(int ctx, bool commit, const Retire *seen) {
     s.rec.rd_value = rd_value;
   }
   s.next_pc = next_pc;
+  s.taken = taken;
   if (!commit) return s;
 
   // commit
@@ -422,6 +423,7 @@ int Model::data_check(int ctx, uint32_t addr, int size, bool write, bool &pendin
     const int bank = (addr - kBankBase) / kBankBytes;
     const Owner mine{kOwnGroup, ctx_[ctx].group};
     if (banks_[bank].owner == mine) return kFaultNone;
+    if ((aborting_ >> mine.id & 1) && (killed_banks_[mine.id] >> bank & 1)) return kFaultNone;
     if (owner_final(bank) == mine) {
       pending = true;
       return kFaultNone;
@@ -434,7 +436,9 @@ int Model::data_check(int ctx, uint32_t addr, int size, bool write, bool &pendin
 void Model::store(int ctx, uint32_t addr, int size, uint32_t value) {
   (void)ctx;
   if (addr >= kRegBase && addr < kRegBase + kRegBytes) {
+    ctl_store_ = true;
     reg_write(addr, value);
+    ctl_store_ = false;
     return;
   }
   for (int i = 0; i < size; ++i) write_byte(addr + i, static_cast<uint8_t>(value >> (8 * i)));

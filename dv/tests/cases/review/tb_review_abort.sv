@@ -16,6 +16,7 @@ module tb_review_abort;
   localparam logic [19:0] A_POST = 20'h2_001C;
   localparam logic [19:0] A_CTX = 20'h2_0100;
   localparam logic [19:0] A_GRP = 20'h2_0400;
+  localparam logic [19:0] A_BANK_STAT = 20'h2_0A00;
   localparam int CTX_CTRL = 'h00;
   localparam int CTX_PC = 'h08;
   localparam int CTX_SP = 'h0C;
@@ -399,6 +400,55 @@ module tb_review_abort;
     if (div_hits == 0) fail("no run met a divide in flight");
   endtask
 
+  // Context 0 of group 1 claims, uses and releases bank 12 in a loop and is
+  // aborted at a moving offset; then context 1 of group 2 takes the bank
+  task automatic test_own_abort();
+    logic [31:0] beat;
+    logic [31:0] stat;
+    logic [31:0] data;
+    int          waited;
+    for (int k = 1; k <= 4; k++) apb_write(A_MBOX + 20'(4 * k), 32'h0);
+    setup_ctx(0, 1, 1);
+    setup_ctx(1, 2, 1);
+    apb_write(ctx_reg(0, CTX_CTRL), 32'h1);
+    apb_write(ctx_reg(1, CTX_CTRL), 32'h1);
+    apb_write(A_POST, 32'h1);
+
+    for (int run = 0; run < RUNS; run++) begin
+      do apb_read(A_MBOX + 4, beat); while (beat == 0);
+      repeat (run % 23) @(posedge clk);
+      wait_restart(run);
+      repeat (40) @(posedge clk);
+
+      // Section 8: the bank held by group 1 has gone home (FREE) and no
+      // ticket of the aborted group is left
+      apb_read(A_BANK_STAT + 20'(12 * 8), stat);
+      if (stat[6:5] != 2'd0 || stat[14:13] != 2'd0 || stat[26:24] != stat[30:28]) begin
+        fail($sformatf("run %0d: bank 12 status %08h after the restart (t0 %0d)", run, stat, t0));
+      end
+
+      // Another group claims and uses the bank
+      apb_write(A_POST, 32'h2);
+      waited = 0;
+      do begin
+        apb_read(A_MBOX + 12, data);
+        waited++;
+      end while (data != 32'(run + 1) && waited < 200);
+      if (data != 32'(run + 1)) begin
+        fail($sformatf("run %0d: context 1 did not get bank 12 after the abort (count %0d)", run, data));
+      end
+      apb_read(A_MBOX + 16, data);
+      if (data != 0) fail($sformatf("run %0d: context 1 read back %08h", run, data));
+      apb_read(ctx_reg(1, 'h20), data);
+      if (data[3:0] != 0) fail($sformatf("run %0d: context 1 fault cause %0d", run, data[3:0]));
+      apb_read(grp_reg(2, GRP_ABORTS), data);
+      if (data[15:0] != 0) fail($sformatf("run %0d: group 2 aborted", run));
+
+      apb_write(A_MBOX + 4, 32'h0);
+      apb_write(A_POST, 32'h1);
+    end
+  endtask
+
   initial begin
     string prog;
     string test;
@@ -411,6 +461,7 @@ module tb_review_abort;
     case (test)
       "arm_store": test_arm_store();
       "div_abort": test_div_abort();
+      "own_abort": test_own_abort();
       default:     fail($sformatf("unknown test %s", test));
     endcase
     if (errors == 0) $display("PASS %s after %0d cycles", test, cycle);

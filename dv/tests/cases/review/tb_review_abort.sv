@@ -41,6 +41,7 @@ module tb_review_abort;
   int unsigned cycle = 0;
   int          errors = 0;
 
+
   always #1 clk = ~clk;
 
   always @(posedge clk) begin
@@ -435,7 +436,8 @@ module tb_review_abort;
         waited++;
       end while (data != 32'(run + 1) && waited < 200);
       if (data != 32'(run + 1)) begin
-        fail($sformatf("run %0d: context 1 did not get bank 12 after the abort (count %0d)", run, data));
+        fail($sformatf(
+             "run %0d: context 1 did not get bank 12 after the abort (count %0d)", run, data));
       end
       apb_read(A_MBOX + 16, data);
       if (data != 0) fail($sformatf("run %0d: context 1 read back %08h", run, data));
@@ -446,6 +448,58 @@ module tb_review_abort;
 
       apb_write(A_MBOX + 4, 32'h0);
       apb_write(A_POST, 32'h1);
+    end
+  endtask
+
+  // Groups 1 and 2 each claim, use and release their own bank; group 1 is
+  // aborted, and group 2 a moving number of cycles later, so that its
+  // request lands in the same or in the next sequence
+  int unsigned first_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.abort_trace.first_valid) first_cycles.push_back(cycle);
+  end
+
+  task automatic test_own_pair();
+    logic [31:0] beat;
+    logic [31:0] stat;
+    logic [31:0] data;
+    int unsigned seen;
+    for (int k = 1; k <= 4; k++) apb_write(A_MBOX + 20'(4 * k), 32'h0);
+    setup_ctx(0, 1, 1);
+    setup_ctx(1, 2, 1);
+    apb_write(ctx_reg(0, CTX_CTRL), 32'h1);
+    apb_write(ctx_reg(1, CTX_CTRL), 32'h1);
+    apb_write(A_POST, 32'h3);
+
+    for (int run = 0; run < RUNS; run++) begin
+      apb_write(A_MBOX + 4, 32'h0);
+      apb_write(A_MBOX + 12, 32'h0);
+      do apb_read(A_MBOX + 4, beat); while (beat == 0);
+      do apb_read(A_MBOX + 12, beat); while (beat == 0);
+      seen = restarts;
+      first_cycles.delete();
+      apb_write(grp_reg(1, GRP_CMD), 32'h4);
+      repeat (run % 31) @(posedge clk);
+      apb_write(grp_reg(2, GRP_CMD), 32'h4);
+      repeat (150) @(posedge clk);
+
+      // Both groups aborted exactly once more, their banks home, no ticket left
+      for (int g = 1; g <= 2; g++) begin
+        apb_read(grp_reg(g, GRP_ABORTS), data);
+        if (data[15:0] != 16'(run + 1))
+          fail($sformatf("run %0d: group %0d aborts %0d", run, g, data[15:0]));
+        apb_read(A_BANK_STAT + 20'((11 + g) * 8), stat);
+        if (stat[6:5] != 2'd0 || stat[14:13] != 2'd0 || stat[26:24] != stat[30:28]) begin
+          fail($sformatf("run %0d: bank %0d status %08h after the aborts", run, 11 + g, stat));
+        end
+      end
+      apb_read(A_MBOX + 8, data);
+      if (data != 0) fail($sformatf("run %0d: context 0 read back %08h", run, data));
+      apb_read(A_MBOX + 16, data);
+      if (data != 0) fail($sformatf("run %0d: context 1 read back %08h", run, data));
+      $display("run %0d: %0d sequences, first cycles %p", run, first_cycles.size(), first_cycles);
+      apb_write(A_POST, 32'h3);
     end
   endtask
 
@@ -462,6 +516,7 @@ module tb_review_abort;
       "arm_store": test_arm_store();
       "div_abort": test_div_abort();
       "own_abort": test_own_abort();
+      "own_pair":  test_own_pair();
       default:     fail($sformatf("unknown test %s", test));
     endcase
     if (errors == 0) $display("PASS %s after %0d cycles", test, cycle);

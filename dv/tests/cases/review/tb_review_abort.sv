@@ -214,6 +214,8 @@ module tb_review_abort;
   int unsigned t_restart = 0;
   int unsigned arm_after_t0 = 0;
   int unsigned arm_last = 0;
+  int unsigned arm_offsets[int];
+  int unsigned restart_offsets[int];
   bit          in_sequence = 1'b0;
   int unsigned restarts = 0;
 
@@ -227,11 +229,15 @@ module tb_review_abort;
       if (dut.abort_trace.restart_valid && dut.abort_trace.restart_groups[1]) begin
         t_restart <= cycle;
         in_sequence <= 1'b0;
+        restart_offsets[cycle-t0]++;
         restarts <= restarts + 1;
       end
       if (dut.retire_trace.valid && dut.retire_trace.mem_we && 32'(dut.retire_trace.mem_addr) == ARM_ADDR) begin
         arm_last <= cycle;
-        if (in_sequence) arm_after_t0 <= arm_after_t0 + 1;
+        if (in_sequence) begin
+          arm_after_t0 <= arm_after_t0 + 1;
+          arm_offsets[cycle-t0]++;
+        end
       end
     end
   end
@@ -303,6 +309,8 @@ module tb_review_abort;
     $display(
         "arm stores retired between t0 and the restart in %0d of %0d runs, group armed after %0d",
         late_runs, RUNS, armed_runs);
+    $display("arm store records by cycles after t0: %p, restarts by cycles after t0: %p", arm_offsets,
+             restart_offsets);
     if (late_runs == 0) fail("no run met an accepted arm store at the first kill cycle");
   endtask
 

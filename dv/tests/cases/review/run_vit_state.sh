@@ -10,8 +10,15 @@ out=build/review/vit_${case_name}_${seed}
 
 mkdir -p "$out"
 python3 dv/tests/cases/review/vit_state_case.py "$case_name" "$out" --seed "$seed"
-tools/sim -f dv/unit/vit/tb_vit.f --top tb --seed "$seed" +case="$out" 2>&1 | tee "$out/sim.log"
+tools/sim -f dv/unit/vit/tb_vit.f --top tb --seed "$seed" +case="$out" 2>&1 | tee "$out/sim.log" || true
 grep -q "^PASS:" "$out/sim.log"
+
+# No assertion of the unit may fail, whatever the case checks
+if grep -q "assertion failed" "$out/sim.log"; then
+  echo "FAIL: $(grep -c 'assertion failed' "$out/sim.log") assertion failures in the unit"
+  grep -m 3 "assertion failed" "$out/sim.log"
+  exit 1
+fi
 
 # The last job of short_window may be refused or decide nothing
 if [[ $case_name == short_window ]]; then

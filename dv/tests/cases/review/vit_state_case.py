@@ -94,7 +94,43 @@ def case_short_window(case):
     job[14] = gc.NO_CHECK
 
 
+def case_metrics_random(case):
+    """The restore checks of section 3.4 look only at the header, so a
+    continue job restores path metrics of any value. Beats 5 to 10 are
+    overwritten with random words; the job must complete, and the runner
+    fails on any assertion of the unit. The decoded bits are not checked."""
+    steps = 300
+    _, soft = gc.block_soft(case, steps, RATE_HALF, noise=0.5)
+    chain = gc.Chain(case, 3, [0, 1], OUT_BANK, 0, STATE_OFF, RATE_HALF, soft=soft)
+    chain.job(100, wait=1, fast=0)
+    words = {w: int(case.rng.integers(0, 1 << 32)) for w in range(20, 44)}
+    alter_area(case, 5, words)
+    job = chain.job(100, last=True, wait=1, fast=0)
+    job[14] = gc.NO_CHECK
+
+
+def case_kill_save(case):
+    """A continue job is killed in its save, and the same continue job is
+    issued again as the last job of the chain. The header beat of the killed
+    save passes the checks of section 3.4, so the job restores a mixed area.
+    The job must complete, and the runner fails on any assertion of the
+    unit. The decoded bits are not checked, because the document does not
+    say what a killed save leaves."""
+    steps = 400
+    _, soft = gc.block_soft(case, steps, RATE_HALF, noise=0.5)
+    for delay in range(150, 180, 3):
+        chain = gc.Chain(case, 3, [0, 1], OUT_BANK, 0, STATE_OFF, RATE_HALF, soft=soft)
+        chain.job(60, wait=1, fast=0)
+        mark = (chain.pos, chain.vpos, chain.count, chain.out_base)
+        chain.job(100, wait=1, fast=0, kill=delay)
+        chain.pos, chain.vpos, chain.count, chain.out_base = mark
+        job = chain.job(100, last=True, wait=1, fast=0, delay=20)
+        job[14] = gc.NO_CHECK
+
+
 CASES = {
+    "metrics_random": case_metrics_random,
+    "kill_save": case_kill_save,
     "carry_high": case_carry_high,
     "short_window": case_short_window,
 }

@@ -214,8 +214,8 @@ module tb_review_abort;
   int unsigned t_restart = 0;
   int unsigned arm_after_t0 = 0;
   int unsigned arm_last = 0;
-  int unsigned arm_offsets[int];
-  int unsigned restart_offsets[int];
+  int unsigned arm_offsets        [int];
+  int unsigned restart_offsets    [int];
   bit          in_sequence = 1'b0;
   int unsigned restarts = 0;
 
@@ -227,7 +227,7 @@ module tb_review_abort;
         arm_after_t0 <= 0;
       end
       if (dut.abort_trace.restart_valid && dut.abort_trace.restart_groups[1]) begin
-        t_restart <= cycle;
+        t_restart   <= cycle;
         in_sequence <= 1'b0;
         restart_offsets[cycle-t0]++;
         restarts <= restarts + 1;
@@ -309,8 +309,8 @@ module tb_review_abort;
     $display(
         "arm stores retired between t0 and the restart in %0d of %0d runs, group armed after %0d",
         late_runs, RUNS, armed_runs);
-    $display("arm store records by cycles after t0: %p, restarts by cycles after t0: %p", arm_offsets,
-             restart_offsets);
+    $display("arm store records by cycles after t0: %p, restarts by cycles after t0: %p",
+             arm_offsets, restart_offsets);
     if (late_runs == 0) fail("no run met an accepted arm store at the first kill cycle");
   endtask
 
@@ -511,6 +511,74 @@ module tb_review_abort;
     end
   endtask
 
+  // Context 0 (group 1) posts context 1 (group 2, higher priority) and yields
+  // to it every few cycles; group 1 is aborted at a moving offset
+  int unsigned yield_hits = 0;
+  int unsigned last_yield = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.retire_trace.valid && dut.retire_trace.ctx == 0 && dut.retire_trace.insn == 32'h0000_000B) begin
+        last_yield <= cycle;
+      end
+      if (dut.abort_trace.first_valid && dut.abort_trace.first_groups[1] && cycle - last_yield <= 3) begin
+        yield_hits <= yield_hits + 1;
+      end
+    end
+  end
+
+  task automatic test_yield_abort();
+    logic [31:0] beat;
+    logic [31:0] last_b;
+    logic [31:0] data;
+    for (int k = 1; k <= 4; k++) apb_write(A_MBOX + 20'(4 * k), 32'h0);
+    setup_ctx(0, 1, 1);
+    setup_ctx(1, 2, 3);
+    apb_write(ctx_reg(0, CTX_CTRL), 32'h1);
+    apb_write(ctx_reg(1, CTX_CTRL), 32'h1);
+
+    for (int run = 0; run < RUNS; run++) begin
+      do apb_read(A_MBOX + 4, beat); while (beat == 0);
+      repeat (run % 13) @(posedge clk);
+      wait_restart(run);
+      apb_read(A_MBOX + 12, last_b);
+      quiet_window = 1'b1;
+      repeat (60) @(posedge clk);
+      quiet_window = 1'b0;
+      if (quiet_records != 0) begin
+        fail($sformatf(
+             "run %0d: %0d records of context 0 after its restart (t0 %0d, restart %0d)",
+             run,
+             quiet_records,
+             t0,
+             t_restart
+             ));
+      end
+      quiet_records = 0;
+
+      // Group 2 untouched: no abort, no fault, and it runs again on a post
+      apb_read(grp_reg(2, GRP_ABORTS), data);
+      if (data[15:0] != 0) fail($sformatf("run %0d: group 2 aborted", run));
+      apb_read(ctx_reg(1, 'h20), data);
+      if (data[3:0] != 0) fail($sformatf("run %0d: context 1 fault cause %0d", run, data[3:0]));
+      apb_read(A_MBOX + 16, data);
+      if (data != 0) fail($sformatf("run %0d: context 1 read back %08h", run, data));
+      apb_write(A_POST, 32'h2);
+      repeat (30) @(posedge clk);
+      apb_read(A_MBOX + 12, beat);
+      if (beat == last_b) fail($sformatf("run %0d: context 1 did not run on its post", run));
+      apb_read(grp_reg(1, GRP_ABORTS), data);
+      if (data[15:0] != 16'(run + 1))
+        fail($sformatf("run %0d: group 1 aborts %0d", run, data[15:0]));
+
+      apb_write(A_MBOX + 4, 32'h0);
+      apb_write(A_POST, 32'h1);
+    end
+    $display(
+        "the first kill cycle came within 3 cycles of a yield record of context 0 in %0d of %0d runs",
+        yield_hits, RUNS);
+  endtask
+
   initial begin
     string prog;
     string test;
@@ -521,11 +589,12 @@ module tb_review_abort;
     if (!$value$plusargs("test=%s", test)) test = "none";
     load_program(prog);
     case (test)
-      "arm_store": test_arm_store();
-      "div_abort": test_div_abort();
-      "own_abort": test_own_abort();
-      "own_pair":  test_own_pair();
-      default:     fail($sformatf("unknown test %s", test));
+      "arm_store":   test_arm_store();
+      "div_abort":   test_div_abort();
+      "own_abort":   test_own_abort();
+      "own_pair":    test_own_pair();
+      "yield_abort": test_yield_abort();
+      default:       fail($sformatf("unknown test %s", test));
     endcase
     if (errors == 0) $display("PASS %s after %0d cycles", test, cycle);
     else $error("FAIL %s: %0d errors", test, errors);

@@ -31,7 +31,10 @@ first input beat is on its way.
 
 The unit is made of ``ak_bit`` (top), ``ak_job_queue`` (queue and start
 choice), ``ak_bit_ctl`` (checks, stream control, completion and kill),
-``ak_bit_deint`` (deinterleaver buffer), ``ak_bit_lfsr`` (matrix engine),
+``ak_bit_deint`` (deinterleaver job shape and phases) with ``ak_bit_deint_wr``
+(input beats and write runs), ``ak_bit_deint_rd`` (read runs and the
+permutation table) and ``ak_bit_deint_buf`` (the sixteen RAMs, their
+crossbar and the output beats), ``ak_bit_lfsr`` (matrix engine),
 ``ak_bit_word`` (word path of the bit jobs) and ``ak_bit_oq`` (eight-beat
 output queue toward OUT). The file list is ``rtl/bit/ak_bit.f``.
 
@@ -561,13 +564,13 @@ figures. Both tests fail above 450 cycles.
      - Cycles
      - Make target
    * - The three jobs through the top level, first issue to last completion
-     - 282
+     - 283
      - ``make test TESTS=bit_budget``
    * - The same jobs in the unit testbench, through the memory unit
-     - 283
+     - 284
      - ``make test TESTS=bit_budget_unit_amber``
    * - Of these, the deinterleave of 1,200 LLRs, issue to completion
-     - 188
+     - 189
      - ``make test TESTS=bit_budget_unit_amber``
    * - Descramble of 900 bits, after the deinterleave
      - 51
@@ -577,17 +580,24 @@ figures. Both tests fail above 450 cycles.
      - ``make test TESTS=bit_budget_unit_amber``
 
 Synthesis of ak_bit alone at the ASAP7 slow corner (``make synth-bit``)
-gives 86,766 cells, 17,476 of them registers, and meets the 2.78 ns clock by
+gives 87,496 cells, 17,948 of them registers, and meets the 2.78 ns clock by
 the synthesis estimate of wires, clock tree and port buffers. Synthesis trades
 spare time for area up to the clock, so the unit is also built for the period
 less a tenth of it (``make synth-margin-bit``). That build meets the clock
-with 282 ps to spare, above the 278 ps margin, with 86,669 cells. No layout
-has been run. The deinterleaver RAMs are below the smallest macro, so the RAM
-wrapper builds them from flip-flops, 12,288 bits of the registers. The
-deinterleaver registers its RAM requests, and reads the run limit of each
-first element from a constant table of every job shape, one cycle after the
-start. The latest path of the margin build runs from the write run's input
-lane (``in_lane_r``) to the stream request output ``o_strm_req``.
+with 278 ps to spare by the synthesis estimate, with 87,762 cells, and the
+netlist timing of ``tools/timing.sh`` on it (ideal clock, wires by fan-out)
+gives a worst slack of 378 ps, so no endpoint is under the 278 ps margin.
+No layout has been run. The deinterleaver RAMs are below the smallest macro,
+so the RAM wrapper builds them from flip-flops, 12,288 bits of the
+registers. The deinterleaver registers the lanes of each write and read run
+ahead of the crossbar to the sixteen RAMs, and the RAM requests after it, so
+a write reaches its RAM two cycles after its run and a read run's LLRs
+reach the output beat four cycles after it. The strided position of a run
+is formed from the start of its row or column and the place in it, and the
+LLRs left in the input beat and in the column are kept as registers, so the
+run length is the last step of each run's path. The run limit of each first
+element is read from a constant table of every job shape, one cycle after
+the start.
 
 6 Requests that meet
 ====================

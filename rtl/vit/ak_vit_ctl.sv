@@ -42,6 +42,7 @@ module ak_vit_ctl
     output logic [PHASE_W-1:0] o_period_m1,
     output logic [PHASE_W-1:0] o_phase,
     output logic               o_run,
+    output logic               o_trace_run,
     input  logic               i_bm_valid,
     input  logic               i_runout,
     input  logic [PHASE_W-1:0] i_phase_end,
@@ -65,6 +66,7 @@ module ak_vit_ctl
     output logic                             o_last,
     output logic                             o_trunc,
     output logic [ COUNT_W-1:0]              o_out_words,
+    output logic [         1:0]              o_carry_bytes,
     output logic                             o_restore_done,
     output logic                             o_out_enable,
     output logic                             o_rs_valid,
@@ -95,22 +97,6 @@ module ak_vit_ctl
     ST_END     = 3'd6,
     ST_CPL     = 3'd7
   } state_e;
-
-  function automatic logic [WORD_AW:0] full_count(input logic [COUNT_W-1:0] count);
-    return (count == '0) ? (WORD_AW + 1)'(BANK_WORDS) : count;
-  endfunction
-
-  // Output bits of a job that ends at relative step e
-  function automatic logic [REL_W-1:0] out_bits(input logic [REL_W-1:0] e, input logic last);
-    logic [RELW_W-1:0] words;
-    words = e[REL_W-1:3];
-    if (last) begin
-      return e;
-    end else if (words > RELW_W'(MERGE_WORDS)) begin
-      return {words - RELW_W'(MERGE_WORDS), 3'd0};
-    end
-    return '0;
-  endfunction
 
   function automatic sdesc_t out_desc(input sdesc_t issued, input logic dir,
                                       input logic [WORD_AW-1:0] base,
@@ -183,53 +169,30 @@ module ak_vit_ctl
   // Configuration checks
   // ===========================================================================
 
-  logic [  WORD_AW:0] out_window;
-  logic [WORD_AW+1:0] state_end;
-  logic [WORD_AW+1:0] out_end;
-  logic               state_bad;
-  logic               flags_bad;
-  logic               pattern_bad;
   logic               check_bad;
-  logic [  REL_W-1:0] first_bits;
   logic [COUNT_W-1:0] first_words;
-  logic               chained;
+  logic               rcheck_bad;
+  logic [COUNT_W-1:0] cont_words;
+  logic [        1:0] carry_bytes;
 
-  assign out_window = full_count(job_r.desc[VPORT_OUT].count);
-  assign state_end = (WORD_AW + 2)'(cfg.state_off) + (WORD_AW + 2)'(STATE_WORDS);
-  assign out_end = (WORD_AW + 2)'(job_r.desc[VPORT_OUT].base) + (WORD_AW + 2)'(out_window);
-  assign chained = !(cfg.first && cfg.last);
-  assign flags_bad = (cfg.first == cfg.cont);
-  assign pattern_bad = ((cfg.keep0 | cfg.keep1) & PAT_LEN'((9'd2 << cfg.period_m1) - 1'b1)) == '0;
-  assign state_bad   = chained && ((state_end > (WORD_AW + 2)'(BANK_WORDS))
-                    || (cfg.state_off < job_r.desc[VPORT_OUT].lo)
-                    || (state_end - 1'b1 > (WORD_AW + 2)'(job_r.desc[VPORT_OUT].hi))
-                    || ((WORD_AW + 2)'(cfg.state_off) < out_end
-                        && (WORD_AW + 2)'(job_r.desc[VPORT_OUT].base) < state_end));
-  assign first_bits = out_bits(REL_W'(cfg.len), cfg.last);
-  assign first_words = COUNT_W'((first_bits + REL_W'(31)) >> 5);
-
-  assign check_bad = (job_r.op != VIT_OP_DECODE)
-                  || !job_r.desc_valid[VPORT_IN] || !job_r.desc_valid[VPORT_OUT]
-                  || (job_r.desc_valid[3:2] != '0)
-                  || (job_r.desc[VPORT_IN].dir != DIR_READ)
-                  || (job_r.desc[VPORT_IN].mode != AM_LINEAR)
-                  || (cfg.g0 == '0) || (cfg.g1 == '0)
-                  || pattern_bad || (cfg.len == '0) || flags_bad || state_bad
-                  || (cfg.first && (first_words > out_window));
+  ak_vit_check u_check (
+      .i_job        (job_r),
+      .i_undec      (undec_r),
+      .i_tau_start  (tau_start_r[4:0]),
+      .i_header_ok  (header_ok_r),
+      .o_check_bad  (check_bad),
+      .o_first_words(first_words),
+      .o_rcheck_bad (rcheck_bad),
+      .o_cont_words (cont_words),
+      .o_carry_bytes(carry_bytes)
+  );
 
   // Restored header
   logic [CWORD_W-1:0] header;
-  logic [  REL_W-1:0] cont_end;
-  logic [  REL_W-1:0] cont_bits;
-  logic [COUNT_W-1:0] cont_words;
-  logic               rcheck_bad;
+  logic [        2:0] carry_pos;
 
-  assign header     = i_strm_rsp[VPORT_OUT].rd_data[0];
-
-  assign cont_end   = REL_W'(undec_r) + REL_W'(cfg.len);
-  assign cont_bits  = out_bits(cont_end, cfg.last);
-  assign cont_words = COUNT_W'((cont_bits + REL_W'(31)) >> 5);
-  assign rcheck_bad = !header_ok_r || (cont_words > out_window);
+  assign header    = i_strm_rsp[VPORT_OUT].rd_data[0];
+  assign carry_pos = i_strm_rsp[VPORT_OUT].rd_data[1][2:0] - header[2:0];
 
   // Reserved header bits are not checked
   logic unused_header;
@@ -256,6 +219,7 @@ module ak_vit_ctl
     save_data = i_save_data;
     if (sbeat_r == SBEAT_W'(SB_HEADER)) begin
       save_data = '0;
+      save_data[2*CWORD_W+:CWORD_W] = i_save_data[2*CWORD_W+:CWORD_W];
       save_data[5:0] = i_undec_end;
       save_data[10:8] = i_phase_end;
       save_data[31:16] = STATE_MARKER;
@@ -429,6 +393,7 @@ module ak_vit_ctl
     if (status_r == CST_DONE) begin
       cpl_nxt.result[0]        = XLEN'(i_nout);
       cpl_nxt.result[1][5:0]   = i_end_state;
+      cpl_nxt.result[1][15:6]  = cfg.last ? '0 : out_words_r[9:0];
       cpl_nxt.result[1][31:16] = tau_end[15:0];
     end
   end
@@ -515,7 +480,7 @@ module ak_vit_ctl
           phase_in_r <= header[10:8];
           tau_start_r <= i_strm_rsp[VPORT_OUT].rd_data[1];
           header_ok_r <= (header[31:16] == STATE_MARKER) && (header[5:0] <= 6'(MAX_UNDEC))
-                      && (header[10:8] <= cfg.period_m1);
+                      && (header[10:8] <= cfg.period_m1) && (carry_pos == '0);
         end
       end
       if (save_take) begin
@@ -580,6 +545,11 @@ module ak_vit_ctl
   assign o_phase = phase_in_r;
   assign o_run = run;
 
+  // The traceback may read the survivor memory one cycle past a kill or a
+  // fault, because it writes nothing outside the unit then, and this keeps
+  // the kill input off the RAM pins.
+  assign o_trace_run = (state_r == ST_DECODE) && !i_runout;
+
   assign o_cfg_load = state_r == ST_CHECK;
   assign o_g0 = cfg.g0;
   assign o_g1 = cfg.g1;
@@ -594,6 +564,7 @@ module ak_vit_ctl
   assign o_end = REL_W'(undec_r) + REL_W'(cfg.len);
   assign o_last = cfg.last;
   assign o_trunc = cfg.trunc;
+  assign o_carry_bytes = carry_bytes;
   assign o_out_words    = (state_r == ST_CHECK) ? first_words
                         : (state_r == ST_RCHECK) ? cont_words : out_words_r;
   assign o_restore_done = restore_done_r;
@@ -633,7 +604,9 @@ module ak_vit_ctl
 
   a_nout_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ST_DECODE && restore_done_r && i_done |-> COUNT_W'((i_nout + REL_W'(31)) >> 5) == out_words_r);
+    state_r == ST_DECODE && restore_done_r && i_done |-> out_count(
+      i_nout, carry_bytes, cfg.last
+  ) == out_words_r);
 
   a_no_write_unless_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,8 +2,7 @@
 # abort.ys : read ak_sched_abort in its harness
 # =============================================================================
 
-read_slang -D FORMAL -D SYNTHESIS --top ak_fv_abort rtl/common/ak_pkg.sv rtl/sched/ak_sched_pkg.sv rtl/sched/ak_sched_abort.sv formal/ak_fv_abort.sv
+read_slang -D FORMAL -D SYNTHESIS --top ak_fv_abort build/formal/ak_pkg.sv rtl/sched/ak_sched_pkg.sv rtl/sched/ak_sched_abort.sv formal/ak_fv_abort.sv
 prep -top ak_fv_abort
 flatten
 opt -full
-write_rtlil build/formal/abort.il

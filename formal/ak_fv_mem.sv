@@ -72,6 +72,16 @@ module ak_fv_mem
       PORT_DMA_TO,
       PORT_DMA_FROM
   };
+  localparam logic [NUM_PORT-1:0] PORTS_IN_USE = NUM_PORT'(1) << PORT_CMAC0_A | NUM_PORT'(1) << PORT_CMAC0_B |
+      NUM_PORT'(1) << PORT_CMAC0_D | NUM_PORT'(1) << PORT_DMA_TO | NUM_PORT'(1) << PORT_DMA_FROM;
+  localparam logic [2:0] PORT_INDEX[NUM_PORT] = '{
+      PORT_CMAC0_A:  3'd0,
+      PORT_CMAC0_B:  3'd1,
+      PORT_CMAC0_D:  3'd2,
+      PORT_DMA_TO:   3'd3,
+      PORT_DMA_FROM: 3'd4,
+      default:       3'd7
+  };
   localparam logic [ADDR_W-1:0] BANK_REG_ADDR = REG_BASE + ADDR_W'(REG_BANK_OFF);
 
   // ===========================================================================
@@ -262,6 +272,7 @@ module ak_fv_mem
 
   always_ff @(posedge i_clk) begin
     init_done_r <= 1'b1;
+    ctl_bank_r  <= i_ctl_bank;
     if (!i_rst_n) begin
       slot_r       <= '0;
       next_r       <= '0;
@@ -278,7 +289,6 @@ module ak_fv_mem
       // connection control reaches the tickets one cycle late
       load_r     <= i_load;
       drop_r     <= i_drop;
-      ctl_bank_r <= i_ctl_bank;
 
       kill_r     <= i_kill_valid;
       kill_2r    <= kill_r;
@@ -377,6 +387,7 @@ module ak_fv_mem
   logic   [NB-1:0][TICKET_W-1:0] serve_r;
   logic   [NB-1:0]               skip_ok_r;
   logic   [NB-1:0]               op_served_r;
+  logic   [NB-1:0]               owed_r;
   owner_t [NB-1:0]               op_owner_r;
   owner_t [NB-1:0]               op_home_r;
   logic                          rst_r;
@@ -390,6 +401,9 @@ module ak_fv_mem
                          (current[b].started && drop_hit[b]) ||
                          (!current[b].started && !load_hit[b] && (current[b].void_tk || !current[b].has_port)));
       op_served_r[b] <= used[b] != '0 && current[b].kind != SK_JOB;
+      // a head ticket that no unit held in the cycle before and is still
+      // outstanding
+      owed_r[b]      <= i_rst_n && rst_r && skip_ok_r[b] && serve[b] == serve_r[b];
       op_owner_r[b] <= op_result(current[b], stat[b].home);
       op_home_r[b]  <= stat[b].home;
     end
@@ -475,6 +489,33 @@ module ak_fv_mem
   // ===========================================================================
 
 `ifdef FORMAL
+  // Links between the harness and the unit's input registers. They hold by
+  // construction and are asserted so that the induction steps may use them.
+  always_comb begin
+    if (i_rst_n) begin
+      p_link_kill :
+      assert (u_mem.kill_q.valid == kill_r && u_mem.u_own.kill_seen_r == kill_2r &&
+              (!kill_r || u_mem.kill_q.groups == NUM_GROUP'(1) << kill_group_r));
+    end
+  end
+
+  for (genvar k = 0; k < NP; k++) begin : g_link
+    always_comb begin
+      if (i_rst_n) begin
+        p_link_ctl :
+        assert (u_mem.ctl_load_r[PORT_OF[k]] == load_r[k] && u_mem.ctl_drop_r[PORT_OF[k]] == drop_r[k] &&
+                u_mem.ctl_desc_r[PORT_OF[k]].bank == BANK_W'(ctl_bank_r[k]));
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      p_link_idle :
+      assert ((u_mem.ctl_load_r | u_mem.ctl_drop_r) == ((u_mem.ctl_load_r | u_mem.ctl_drop_r) & PORTS_IN_USE));
+    end
+  end
+
   for (genvar b = 0; b < NB; b++) begin : g_bank
     logic   [TICKET_W-1:0] next_stat;
     owner_t                owner;
@@ -486,8 +527,10 @@ module ak_fv_mem
     assign conn       = u_mem.bank_conn[b];
     assign conn_group = u_mem.u_own.cgroup_r[b];
 
+    // State properties hold from the first cycle after reset. Step
+    // properties compare with the cycle before and start one cycle later.
     always_comb begin
-      if (i_rst_n && rst_r) begin
+      if (i_rst_n) begin
         // owner tags
         p_owner_kind : assert (owner.kind != 2'd3 && stat[b].owner_final.kind != 2'd3);
         p_home_kind : assert (stat[b].home.kind != OWN_GROUP && stat[b].home.kind != 2'd3);
@@ -495,20 +538,25 @@ module ak_fv_mem
         // tickets
         p_ticket_next : assert (next_stat == next_r[b]);
         p_ticket_bound : assert (used[b] <= TICKET_W'(MAX_TICKETS));
-        p_serve_step : assert (serve[b] == serve_r[b] || serve[b] == serve_r[b] + 1'b1);
-        p_serve_order : assert (serve[b] == serve_r[b] || skip_ok_r[b]);
         p_quiet_final :
         assert (used[b] != '0 || u_mem.u_own.ret_r[b] || owner_eq(owner, stat[b].owner_final));
-        p_op_effect :
-        assert (serve[b] == serve_r[b] || !op_served_r[b] || owner_eq(owner, op_owner_r[b]) ||
-                (owner_eq(op_owner_r[b], op_home_r[b]) && op_home_r[b].kind == OWN_CHAN &&
-                 stat[b].home.kind == OWN_FREE && owner.kind == OWN_FREE));
 
         // stream connection only for the serving job, on a bank its group owns
         p_conn_job :
         assert (!conn || (used[b] != '0 && current[b].kind == SK_JOB && current[b].started &&
                                       !current[b].void_tk && GROUP_W'(current[b].group) == conn_group));
         p_conn_owner : assert (!conn || owner_eq(owner, group_owner(conn_group)));
+      end
+
+      if (i_rst_n && rst_r) begin
+        // serving steps
+        p_serve_step : assert (serve[b] == serve_r[b] || serve[b] == serve_r[b] + 1'b1);
+        p_serve_order : assert (serve[b] == serve_r[b] || skip_ok_r[b]);
+        p_progress : assert (!owed_r[b] || serve[b] != serve_r[b]);
+        p_op_effect :
+        assert (serve[b] == serve_r[b] || !op_served_r[b] || owner_eq(owner, op_owner_r[b]) ||
+                (owner_eq(op_owner_r[b], op_home_r[b]) && op_home_r[b].kind == OWN_CHAN &&
+                 stat[b].home.kind == OWN_FREE && owner.kind == OWN_FREE));
 
         // after a kill, the group owns no bank unless one was handed back
         p_kill_ack : assert (!(kill_ack && kill_owned_r[b]));
@@ -530,7 +578,7 @@ module ak_fv_mem
       assign theirs = u_mem.u_own.tk_r[b][slot];
 
       always_comb begin
-        if (i_rst_n && rst_r && TICKET_W'(t) < used[b]) begin
+        if (i_rst_n && TICKET_W'(t) < used[b]) begin
           p_shadow_kind : assert (2'(theirs.kind) == 2'(mine.kind));
           p_shadow_group : assert (theirs.group == GROUP_W'(mine.group));
           p_shadow_target : assert (mine.kind == SK_JOB || theirs.target == GROUP_W'(mine.target));
@@ -542,6 +590,78 @@ module ak_fv_mem
           assert (theirs.void_tk == mine.void_tk && theirs.to_home == mine.to_home &&
                   theirs.started == mine.started);
         end
+      end
+    end
+
+    // Strengthening invariants for the induction steps. Replaying the
+    // outstanding tickets from the current owner, with the owed return at
+    // its ticket, must meet every job that is not void with its own group
+    // and end at the final owner.
+    owner_t                replay;
+    logic                  replay_moved;
+    logic                  replay_jobs;
+    logic   [TICKET_W-1:0] ret_ahead;
+    logic                  slots_ok;
+
+    always_comb begin
+      replay       = owner;
+      replay_moved = u_mem.u_own.ret_moved_r[b];
+      replay_jobs  = 1'b1;
+      slots_ok     = 1'b1;
+      ret_ahead    = u_mem.u_own.ret_tk_r[b] - serve[b];
+      for (int t = 0; t < MAX_TICKETS; t++) begin
+        logic    [TICKET_W-1:0] index;
+        ticket_t                entry;
+        shadow_t                mine;
+        owner_t                 result;
+        index = serve[b] + TICKET_W'(t);
+        entry = u_mem.u_own.tk_r[b][index[1:0]];
+        mine  = slot_r[b][index[1:0]];
+        if (TICKET_W'(t) < used[b]) begin
+          if (u_mem.u_own.ret_r[b] && u_mem.u_own.ret_tk_r[b] == index && !replay_moved) replay = stat[b].home;
+          if (entry.kind == TK_JOB) begin
+            if (!entry.void_tk && !owner_eq(replay, group_owner(entry.group))) replay_jobs = 1'b0;
+            if (entry.to_home || (entry.started && (!entry.has_port || t != 0))) slots_ok = 1'b0;
+            if (u_mem.u_own.ret_r[b] && !u_mem.u_own.ret_moved_r[b] && TICKET_W'(t) < ret_ahead &&
+                !entry.void_tk && owner_eq(owner, group_owner(entry.group)))
+              slots_ok = 1'b0;
+            if (mine.port > 3'd4 || (mine.has_port && mine.port != 3'(PORT_INDEX[entry.port]))) slots_ok = 1'b0;
+          end else begin
+            if (entry.void_tk || entry.started || entry.has_port || mine.has_port || mine.started || mine.void_tk)
+              slots_ok = 1'b0;
+            if (entry.to_home || entry.kind == TK_RELEASE) result = stat[b].home;
+            else if (entry.kind == TK_CLAIM) result = group_owner(entry.group);
+            else result = group_owner(entry.target);
+            if (result != replay) replay_moved = 1'b1;
+            replay = result;
+          end
+        end
+      end
+      if (u_mem.u_own.ret_r[b] && u_mem.u_own.ret_tk_r[b] == stat[b].ticket_next && !replay_moved)
+        replay = stat[b].home;
+    end
+
+    always_comb begin
+      if (i_rst_n) begin
+        p_inv_free :
+        assert ((owner.kind != OWN_FREE || owner.id == '0) &&
+                (stat[b].owner_final.kind != OWN_FREE || stat[b].owner_final.id == '0) &&
+                (stat[b].home.kind != OWN_FREE || stat[b].home.id == '0));
+        p_inv_chan :
+        assert ((owner.kind != OWN_CHAN || owner == stat[b].home) &&
+                (stat[b].owner_final.kind != OWN_CHAN || stat[b].owner_final == stat[b].home));
+        p_inv_final : assert (replay == stat[b].owner_final);
+        p_inv_jobs : assert (replay_jobs);
+        p_inv_slots : assert (slots_ok);
+        p_inv_ret :
+        assert (!u_mem.u_own.ret_r[b] || (ret_ahead <= used[b] &&
+                                          (u_mem.u_own.ret_moved_r[b] || owner.kind == OWN_GROUP)));
+        p_inv_ret_head :
+        assert (!u_mem.u_own.ret_r[b] || ret_ahead != '0 || used[b] == '0 ||
+                !u_mem.u_own.tk_r[b][serve[b][1:0]].started);
+        p_inv_conn :
+        assert (!conn || (u_mem.u_own.cport_r[b] == u_mem.u_own.tk_r[b][serve[b][1:0]].port &&
+                          !(u_mem.u_own.ret_r[b] && ret_ahead == '0)));
       end
     end
 
@@ -640,6 +760,8 @@ module ak_fv_mem
     assert property ($changed(serve[b]) |-> serve[b] == $past(serve[b]) + 1'b1);
     s_serve_order :
     assert property (!skip_ok |=> $stable(serve[b]));
+    s_progress :
+    assert property (skip_ok ##1 $stable(serve[b]) |=> $changed(serve[b]));
     s_op_effect :
     assert property (op_serving ##1 $changed(
         serve[b]

@@ -147,9 +147,9 @@ module ak_fv_pick
 
     if (i_rst_n && rst_count_r == 2'd3) begin
       p_pick_some : assert (pick1_valid == (ready_r != '0));
-      p_pick_ready : assert (!pick1_valid || (pick1 < CTX_W'(NC) && ready_r[pick1[0]]));
+      p_pick_ready : assert (!pick1_valid || (32'(pick1) < NC && ready_r[pick1[0]]));
       p_pick_second : assert (pick2_valid == (ready_r == '1));
-      p_pick2_other : assert (!pick2_valid || (pick2 < CTX_W'(NC) && pick2 != pick1));
+      p_pick2_other : assert (!pick2_valid || (32'(pick2) < NC && pick2 != pick1));
       p_pick_order : assert (!(pick1_valid && ready_r == '1) || ahead_r[pick1[0]]);
       // the running context continues at a yield when it ranks first
       p_run_first :
@@ -166,7 +166,7 @@ module ak_fv_pick
   s_pick_some :
   assert property (rst_count_r == 2'd3 |-> pick1_valid == $past(i_ready != '0));
   s_pick_ready :
-  assert property (pick1_valid |-> pick1 < CTX_W'(NC) && (pick1[0] ? $past(
+  assert property (pick1_valid |-> 32'(pick1) < NC && (pick1[0] ? $past(
       i_ready[1]
   ) : $past(
       i_ready[0]
@@ -174,7 +174,7 @@ module ak_fv_pick
   s_pick_second :
   assert property (rst_count_r == 2'd3 |-> pick2_valid == $past(i_ready == '1));
   s_pick2_other :
-  assert property (pick2_valid |-> pick2 < CTX_W'(NC) && pick2 != pick1);
+  assert property (pick2_valid |-> 32'(pick2) < NC && pick2 != pick1);
   s_pick_order :
   assert property (rst_count_r == 2'd3 && pick1_valid && $past(
       i_ready

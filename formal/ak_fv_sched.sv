@@ -276,7 +276,7 @@ module ak_fv_sched
       // a pick is made whenever a context was READY and is not parked now,
       // and only of a context that was READY
       p_pick_some : assert ((sched.pick1_valid || sched.pick2_valid) == ((cand_r & ~parked) != '0));
-      p_pick_ready : assert (!sched.pick1_valid || (pick1 < CTX_W'(NC) && cand_r[pick1[0]]));
+      p_pick_ready : assert (!sched.pick1_valid || (32'(pick1) < NC && cand_r[pick1[0]]));
       p_pick_second :
       assert ((!sched.pick2_valid || cand_r == '1) && !(cand_r == '1 && parked == '0 && !sched.pick2_valid));
 
@@ -338,7 +338,7 @@ module ak_fv_sched
   s_pick_none :
   assert property (rst_count_r == 3'd4 ##0 (cand == '0) |=> !sched.pick1_valid && !sched.pick2_valid);
   s_pick_ready :
-  assert property (sched.pick1_valid |-> pick1 < CTX_W'(NC) && (pick1[0] ? $past(
+  assert property (sched.pick1_valid |-> 32'(pick1) < NC && (pick1[0] ? $past(
       cand[1]
   ) : $past(
       cand[0]

@@ -12,8 +12,8 @@ mode prove
 abc --keep-going pdr
 
 [script]
-read_rtlil mem_access.il
-chformal -assert -remove c:*p_owner_kind* c:*p_home_kind* c:*p_quiet_final* c:*p_conn_* c:*p_ticket_* c:*p_shadow_* c:*p_serve_* c:*p_op_effect* c:*p_kill_*
+read_rtlil design.il
+chformal -assert -remove c:*p_owner_kind* c:*p_home_kind* c:*p_quiet_final* c:*p_conn_* c:*p_ticket_* c:*p_shadow_* c:*p_serve_* c:*p_op_effect* c:*p_kill_* c:*p_progress*
 
 [files]
-../build/formal/mem_access.il
+design.il

@@ -2,7 +2,7 @@
 # mem_access.ys : read ak_mem with its bank datapaths cut, for access
 # =============================================================================
 
-read_slang -D FORMAL -D SYNTHESIS --blackboxed-module ak_mem_bank --blackboxed-module ak_mem_xbar --top ak_fv_mem -f rtl/mem/ak_mem.f formal/ak_fv_mem.sv
+read_slang -D FORMAL -D SYNTHESIS --blackboxed-module ak_mem_bank --blackboxed-module ak_mem_xbar --top ak_fv_mem -f build/formal/ak_mem.f formal/ak_fv_mem.sv
 hierarchy -top ak_fv_mem
 cutpoint -blackbox
 
@@ -11,4 +11,3 @@ cutpoint -blackbox
 proc
 flatten
 opt_clean
-write_rtlil build/formal/mem_access.il

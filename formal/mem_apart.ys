@@ -2,7 +2,7 @@
 # mem_apart.ys : ak_mem with ring changes apart from issues
 # =============================================================================
 
-read_slang -D FORMAL -D SYNTHESIS --blackboxed-module ak_mem_bank --blackboxed-module ak_mem_xbar -D FV_RING_APART --top ak_fv_mem -f rtl/mem/ak_mem.f formal/ak_fv_mem.sv
+read_slang -D FORMAL -D SYNTHESIS --blackboxed-module ak_mem_bank --blackboxed-module ak_mem_xbar -D FV_RING_APART --top ak_fv_mem -f build/formal/ak_mem.f formal/ak_fv_mem.sv
 hierarchy -top ak_fv_mem
 cutpoint -blackbox
 
@@ -11,4 +11,3 @@ cutpoint -blackbox
 proc
 flatten
 opt_clean
-write_rtlil build/formal/mem_apart.il

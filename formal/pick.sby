@@ -13,7 +13,7 @@ depth 6
 smtbmc yices
 
 [script]
-read_rtlil pick.il
+read_rtlil design.il
 
 [files]
-../build/formal/pick.il
+design.il

@@ -12,8 +12,8 @@ mode prove
 abc --keep-going pdr
 
 [script]
-read_rtlil sched.il
+read_rtlil design.il
 chformal -assert -remove c:*p_pick_* c:*p_abort_bound*
 
 [files]
-../build/formal/sched.il
+design.il

@@ -12,8 +12,8 @@ mode prove
 abc --keep-going pdr
 
 [script]
-read_rtlil sched_abort.il
+read_rtlil design.il
 chformal -assert -remove c:*p_pick_* c:*p_parked*
 
 [files]
-../build/formal/sched_abort.il
+design.il

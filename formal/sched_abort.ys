@@ -2,8 +2,7 @@
 # sched_abort.ys : read ak_sched in its harness for the abort time
 # =============================================================================
 
-read_slang -D FORMAL -D SYNTHESIS --top ak_fv_sched -f rtl/sched/sched.f formal/ak_fv_sched.sv
+read_slang -D FORMAL -D SYNTHESIS --top ak_fv_sched -f build/formal/sched.f formal/ak_fv_sched.sv
 prep -top ak_fv_sched
 flatten
 opt -full
-write_rtlil build/formal/sched_abort.il

@@ -12,8 +12,8 @@ mode prove
 abc --keep-going pdr
 
 [script]
-read_rtlil sched_pick.il
+read_rtlil design.il
 chformal -assert -remove c:*p_pick_order* c:*p_parked* c:*p_abort_bound*
 
 [files]
-../build/formal/sched_pick.il
+design.il

@@ -5,60 +5,86 @@
 FORMAL_DIR     := formal
 FORMAL_BUILD   := build/formal
 FORMAL_ALL     := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
-FORMAL_FIRST   := sched_abort sched_pick mem_access mem_own
-FORMAL_PROOFS  ?= $(filter $(FORMAL_FIRST),$(FORMAL_ALL)) $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
-FORMAL_JOBS    ?= 4
-FORMAL_TIMEOUT ?= 360
+FORMAL_PROOFS  ?= $(FORMAL_ALL)
+FORMAL_JOBS    ?= 8
+FORMAL_TIMEOUT ?= 170
 YOSYS          ?= yosys
 
-.PHONY: formal formal-one formal-summary
+# Proof sizes: two contexts, four groups, four banks
+FORMAL_SIZES   := NUM_CTX=2 CTX_W=1 NUM_GROUP=4 GROUP_W=2 NUM_BANK=4 BANK_W=2
 
-# Proofs run side by side, the long ones first, at most FORMAL_JOBS at a time,
-# and the tasks of one proof run one after another, so the run keeps to
-# FORMAL_JOBS cores. Each proof reads its RTL once (formal/<proof>.ys) and
-# then runs the tasks of formal/<proof>.sby on that netlist, all within
-# FORMAL_TIMEOUT seconds. Every task must end in PASS: a failed or undecided
-# property, a proof stopped at the time limit, a tool error or a missing tool
-# fails the target. abc hangs with a long TMPDIR, so everything runs with
-# TMPDIR=/tmp.
-formal:
-	@command -v $(SBY) >/dev/null || { echo "formal: $(SBY) not found" >&2; exit 1; }
-	@command -v $(YOSYS) >/dev/null || { echo "formal: $(YOSYS) not found" >&2; exit 1; }
-	@[[ -n "$(FORMAL_PROOFS)" ]] || { echo "formal: no proofs in $(FORMAL_DIR)" >&2; exit 1; }
-	@mkdir -p $(FORMAL_BUILD)
-	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} \
-	  $(MAKE) --no-print-directory formal-one PROOF={} || true
+formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/p' $(FORMAL_DIR)/$(1).sby | grep -v '^\[' | grep -v '^ *$$')
+FORMAL_RUNS    := $(foreach proof,$(FORMAL_PROOFS),$(addprefix $(proof).,$(call formal_tasks,$(proof))))
+
+.PHONY: formal formal-task formal-summary formal-sources
+
+# Every task of every proof runs as its own process, at most FORMAL_JOBS at a
+# time, each stopped after FORMAL_TIMEOUT seconds. Every task must end in
+# PASS: a failed or undecided property, a task stopped at the time limit, a
+# tool error or a missing tool fails the target. abc hangs with a long
+# TMPDIR, so everything runs with TMPDIR=/tmp.
+formal: formal-sources
+	@[[ -n "$(FORMAL_RUNS)" ]] || { echo "formal: no proofs in $(FORMAL_DIR)" >&2; exit 1; }
+	@start=$$(date +%s); \
+	printf '%s\n' $(FORMAL_RUNS) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	  'run={}; $(MAKE) --no-print-directory formal-task PROOF=$${run%%.*} TASK=$${run#*.} >/dev/null 2>&1' || true; \
+	echo "formal: $$(( $$(date +%s) - start )) s of wall clock"
 	@$(MAKE) --no-print-directory formal-summary
 
 # Status of every task of the last run
 formal-summary:
 	@failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  echo "$$proof: $$(cat $(FORMAL_BUILD)/$$proof.time 2>/dev/null || echo '?') s"; \
-	  tasks=$$(sed -n '/^\[tasks\]/,/^\[/p' $(FORMAL_DIR)/$$proof.sby | grep -v '^\[' | grep -v '^ *$$'); \
-	  for task in $$tasks; do \
-	    status=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$${proof}_$$task/status 2>/dev/null || true); \
-	    if [[ -z "$$status" ]] && grep -q '^TIMEOUT' $(FORMAL_BUILD)/$$proof.log 2>/dev/null; then \
-	      status=TIMEOUT; \
-	    fi; \
-	    [[ "$$status" == PASS ]] || { failed=1; status=$${status:-NO_STATUS}; }; \
-	    echo "  $$status $${proof}_$$task"; \
-	    grep -E '\] summary: +(failed|unreached|unknown)|\] summary: .*(returned|proved|reached)' \
-	      $(FORMAL_BUILD)/$${proof}_$$task/logfile.txt 2>/dev/null | sed 's/^.*summary: */    /' || true; \
-	  done; \
+	for run in $(FORMAL_RUNS); do \
+	  dir=$(FORMAL_BUILD)/$$run; \
+	  status=$$(cat $$dir/result 2>/dev/null || echo NO_STATUS); \
+	  [[ "$$status" == PASS ]] || failed=1; \
+	  echo "$$status $$run ($$(cat $$dir/time 2>/dev/null || echo '?') s)"; \
+	  grep -E '\] summary: +(failed|unreached|unknown)' $$dir/sby.log 2>/dev/null | \
+	    sed 's/^.*summary: */    /' || true; \
 	done; \
 	exit $$failed
 
-# One proof, stopped at FORMAL_TIMEOUT seconds with its unfinished tasks
-# counted as failed
-formal-one:
-	@rm -rf $(FORMAL_BUILD)/$(PROOF).time $(addprefix $(FORMAL_BUILD)/$(PROOF)_,$(shell \
-	  sed -n '/^\[tasks\]/,/^\[/p' $(FORMAL_DIR)/$(PROOF).sby | grep -v '^\[' | grep -v '^ *$$'))
-	@start=$$(date +%s); rc=0; \
+# The proofs read the RTL with the shared package cut to the proof sizes.
+# Only the size constants change, and each one must be found.
+$(FORMAL_BUILD)/ak_pkg.sv: rtl/common/ak_pkg.sv dv/mk/formal.mk
+	@mkdir -p $(@D)
+	@cp $< $@.tmp
+	@for pair in $(FORMAL_SIZES); do \
+	  name=$${pair%%=*}; value=$${pair#*=}; \
+	  grep -Eq "localparam int unsigned $$name +=" $@.tmp || { echo "formal: $$name not in $<" >&2; exit 1; }; \
+	  sed -Ei "s/(localparam int unsigned $$name +=) *[0-9]+;/\1 $$value;/" $@.tmp; \
+	done
+	@mv $@.tmp $@
+
+$(FORMAL_BUILD)/%.f: rtl/mem/%.f $(FORMAL_BUILD)/ak_pkg.sv
+	@sed 's#^rtl/common/ak_pkg.sv$$#$(FORMAL_BUILD)/ak_pkg.sv#' $< >$@
+
+$(FORMAL_BUILD)/%.f: rtl/sched/%.f $(FORMAL_BUILD)/ak_pkg.sv
+	@sed 's#^rtl/common/ak_pkg.sv$$#$(FORMAL_BUILD)/ak_pkg.sv#' $< >$@
+
+formal-sources: $(FORMAL_BUILD)/ak_pkg.sv $(FORMAL_BUILD)/ak_mem.f $(FORMAL_BUILD)/sched.f
+
+# One task of one proof, in its own folder: read the design
+# (formal/<proof>.ys), then run the task of formal/<proof>.sby. The result
+# file holds PASS only when the proof tool says PASS.
+formal-task: formal-sources
+	@command -v $(SBY) >/dev/null || { echo "formal: $(SBY) not found" >&2; exit 1; }
+	@command -v $(YOSYS) >/dev/null || { echo "formal: $(YOSYS) not found" >&2; exit 1; }
+	@[[ -f $(FORMAL_DIR)/$(PROOF).sby && -f $(FORMAL_DIR)/$(PROOF).ys ]] || \
+	  { echo "formal: no proof $(PROOF) in $(FORMAL_DIR)" >&2; exit 1; }
+	@dir=$(FORMAL_BUILD)/$(PROOF).$(TASK); rm -rf $$dir; mkdir -p $$dir; \
+	echo FAIL >$$dir/result; start=$$(date +%s); rc=0; \
+	cp $(FORMAL_DIR)/$(PROOF).sby $$dir/; \
 	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) bash -c '\
-	  $(YOSYS) -q -l $(FORMAL_BUILD)/$(PROOF).read.log -s $(FORMAL_DIR)/$(PROOF).ys >/dev/null 2>&1 || \
-	    { echo "FAIL $(PROOF): reading the design failed, see $(FORMAL_BUILD)/$(PROOF).read.log"; exit 1; }; \
-	  cd $(FORMAL_DIR) && $(SBY) --sequential -f --prefix ../$(FORMAL_BUILD)/$(PROOF) $(PROOF).sby' \
-	  >$(FORMAL_BUILD)/$(PROOF).log 2>&1 || rc=$$?; \
-	if [[ $$rc -eq 124 ]]; then echo "TIMEOUT $(PROOF): stopped after $(FORMAL_TIMEOUT) s" >>$(FORMAL_BUILD)/$(PROOF).log; fi; \
-	echo $$(( $$(date +%s) - start )) >$(FORMAL_BUILD)/$(PROOF).time
+	  $(YOSYS) -q -l '$$dir'/read.log -p "script $(FORMAL_DIR)/$(PROOF).ys; write_rtlil '$$dir'/design.il" \
+	    >/dev/null 2>&1 || { echo "FAIL $(PROOF).$(TASK): reading the design failed, see read.log"; exit 1; }; \
+	  cd '$$dir' && $(SBY) -f -d run $(PROOF).sby $(TASK)' >$$dir/sby.log 2>&1 || rc=$$?; \
+	echo $$(( $$(date +%s) - start )) >$$dir/time; \
+	if [[ $$rc -eq 124 ]]; then \
+	  echo "TIMEOUT $(PROOF).$(TASK): stopped after $(FORMAL_TIMEOUT) s" | tee -a $$dir/sby.log; echo TIMEOUT >$$dir/result; \
+	elif grep -q 'DONE (PASS, rc=0)' $$dir/sby.log && [[ $$rc -eq 0 ]]; then \
+	  echo PASS >$$dir/result; \
+	fi; \
+	echo "$$(cat $$dir/result) $(PROOF).$(TASK): $$(cat $$dir/time) s"; \
+	grep -E '\] summary: |DONE' $$dir/sby.log | sed 's/^.*\] /  /' || true; \
+	[[ $$(cat $$dir/result) == PASS ]]

@@ -11,7 +11,7 @@ const
   NUM_BANK     : 2;      -- the last bank is the capture ring
   NUM_UNIT     : 2;
   QUEUE_DEPTH  : 2;
-  MAX_TICKETS  : 3;      -- outstanding tickets at which an issue retries
+  MAX_TICKETS  : 2;      -- outstanding tickets at which an issue retries
   ABORT_GROUP  : 0;      -- the one group that is aborted
   MAX_ABORTS   : 1;
 

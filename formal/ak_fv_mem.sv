@@ -388,6 +388,7 @@ module ak_fv_mem
   logic   [NB-1:0]               skip_ok_r;
   logic   [NB-1:0]               op_served_r;
   logic   [NB-1:0]               owed_r;
+  logic   [NB-1:0]               take_r;
   owner_t [NB-1:0]               op_owner_r;
   owner_t [NB-1:0]               op_home_r;
   logic                          rst_r;
@@ -402,8 +403,10 @@ module ak_fv_mem
                          (!current[b].started && !load_hit[b] && (current[b].void_tk || !current[b].has_port)));
       op_served_r[b] <= used[b] != '0 && current[b].kind != SK_JOB;
       // a head ticket that no unit held in the cycle before and is still
-      // outstanding
+      // outstanding, and a unit taking the head job
       owed_r[b]      <= i_rst_n && rst_r && skip_ok_r[b] && serve[b] == serve_r[b];
+      take_r[b]      <= used[b] != '0 && current[b].kind == SK_JOB && current[b].has_port && !current[b].started &&
+                        load_hit[b];
       op_owner_r[b] <= op_result(current[b], stat[b].home);
       op_home_r[b]  <= stat[b].home;
     end
@@ -466,11 +469,6 @@ module ak_fv_mem
 
     for (int k = 0; k < NP; k++) assume (!(i_load[k] && i_drop[k]));
 
-`ifdef FV_RING_APART
-    // ring and BANK_CTRL changes never in an issue cycle
-    if (i_cap_own_valid != '0 || i_reg_valid) assume (!i_op_valid && !(i_job_valid && i_job_ready));
-`endif
-
     // the front end hands a ring over only once the channel has it back
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (i_cap_own_valid[c] && i_cap_own_op[c] == 2'(COP_HAND)) assume (chan_home[c]);
@@ -495,7 +493,8 @@ module ak_fv_mem
     if (i_rst_n) begin
       p_link_kill :
       assert (u_mem.kill_q.valid == kill_r && u_mem.u_own.kill_seen_r == kill_2r &&
-              (!kill_r || u_mem.kill_q.groups == NUM_GROUP'(1) << kill_group_r));
+              (!kill_r || u_mem.kill_q.groups == NUM_GROUP'(1) << kill_group_r) &&
+              !(kill_r && !kill_2r && (ack_seen_r || u_mem.u_own.ack_r)));
     end
   end
 
@@ -505,6 +504,25 @@ module ak_fv_mem
         p_link_ctl :
         assert (u_mem.ctl_load_r[PORT_OF[k]] == load_r[k] && u_mem.ctl_drop_r[PORT_OF[k]] == drop_r[k] &&
                 u_mem.ctl_desc_r[PORT_OF[k]].bank == BANK_W'(ctl_bank_r[k]));
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      p_link_scalar :
+      assert (u_mem.u_scalar.state_r == 3'd0 ||
+              (u_mem.u_scalar.req_r.debug == scl_debug_r &&
+               (scl_debug_r || u_mem.u_scalar.req_r.group == GROUP_W'(scl_group_r))));
+    end
+  end
+
+  for (genvar p = 0; p < NUM_SPORT; p++) begin : g_link_cap
+    always_comb begin
+      if (i_rst_n) begin
+        p_link_capture :
+        assert (u_mem.cap_valid_r[p] == cap_valid_r[p] && u_mem.cap_r[p].bank == BANK_W'(cap_bank_r[p]) &&
+                u_mem.cap_r[p].word == cap_word_r[p] && u_mem.cap_chan_r[p] == CHAN_W'(cap_chan_r[p]));
       end
     end
   end
@@ -552,7 +570,7 @@ module ak_fv_mem
         // serving steps
         p_serve_step : assert (serve[b] == serve_r[b] || serve[b] == serve_r[b] + 1'b1);
         p_serve_order : assert (serve[b] == serve_r[b] || skip_ok_r[b]);
-        p_progress : assert (!owed_r[b] || serve[b] != serve_r[b]);
+        p_progress : assert (!owed_r[b] || serve[b] != serve_r[b] || take_r[b]);
         p_op_effect :
         assert (serve[b] == serve_r[b] || !op_served_r[b] || owner_eq(owner, op_owner_r[b]) ||
                 (owner_eq(op_owner_r[b], op_home_r[b]) && op_home_r[b].kind == OWN_CHAN &&
@@ -626,8 +644,13 @@ module ak_fv_mem
                 !entry.void_tk && owner_eq(owner, group_owner(entry.group)))
               slots_ok = 1'b0;
             if (mine.port > 3'd4 || (mine.has_port && mine.port != 3'(PORT_INDEX[entry.port]))) slots_ok = 1'b0;
+            if (kill_r && kill_2r && entry.group == GROUP_W'(kill_group_r) && !entry.void_tk) slots_ok = 1'b0;
           end else begin
             if (entry.void_tk || entry.started || entry.has_port || mine.has_port || mine.started || mine.void_tk)
+              slots_ok = 1'b0;
+            if (kill_r && kill_2r && !entry.to_home &&
+                ((entry.kind == TK_CLAIM && entry.group == GROUP_W'(kill_group_r)) ||
+                 (entry.kind == TK_GIVE && entry.target == GROUP_W'(kill_group_r))))
               slots_ok = 1'b0;
             if (entry.to_home || entry.kind == TK_RELEASE) result = stat[b].home;
             else if (entry.kind == TK_CLAIM) result = group_owner(entry.group);
@@ -656,6 +679,20 @@ module ak_fv_mem
         p_inv_ret :
         assert (!u_mem.u_own.ret_r[b] || (ret_ahead <= used[b] &&
                                           (u_mem.u_own.ret_moved_r[b] || owner.kind == OWN_GROUP)));
+        p_inv_ret_kill :
+        assert (!u_mem.u_own.ret_r[b] || u_mem.u_own.ret_moved_r[b] ||
+                (kill_r && owner == group_owner(GROUP_W'(kill_group_r))));
+        p_inv_kill :
+        assert (!(kill_r && kill_2r) ||
+                ((stat[b].owner_final != group_owner(GROUP_W'(kill_group_r)) ||
+                  (owner == stat[b].owner_final && used[b] == '0)) &&
+                 !(conn && conn_group == GROUP_W'(kill_group_r))));
+        p_inv_acked :
+        assert (!(kill_r && kill_2r && (ack_seen_r || u_mem.u_own.ack_r)) ||
+                (!(u_mem.u_own.ret_r[b] && !u_mem.u_own.ret_moved_r[b]) &&
+                 (owner != group_owner(GROUP_W'(kill_group_r)) ||
+                  (owner == stat[b].owner_final && used[b] == '0 &&
+                   (handed_r[b] || (ev_post[b].valid && ev_post[b].group == GROUP_W'(kill_group_r)))))));
         p_inv_ret_head :
         assert (!u_mem.u_own.ret_r[b] || ret_ahead != '0 || used[b] == '0 ||
                 !u_mem.u_own.tk_r[b][serve[b][1:0]].started);
@@ -735,6 +772,7 @@ module ak_fv_mem
     logic   [GROUP_W-1:0] conn_group;
     logic                 skip_ok;
     logic                 op_serving;
+    logic                 take;
 
     assign owner = stat[b].owner;
     assign conn = u_mem.bank_conn[b];
@@ -744,6 +782,8 @@ module ak_fv_mem
                          (current[b].started && drop_hit[b]) ||
                          (!current[b].started && !load_hit[b] && (current[b].void_tk || !current[b].has_port)));
     assign op_serving = used[b] != '0 && current[b].kind != SK_JOB;
+    assign take       = used[b] != '0 && current[b].kind == SK_JOB && current[b].has_port && !current[b].started &&
+                        load_hit[b];
 
     s_owner_kind :
     assert property (owner.kind != 2'd3 && stat[b].owner_final.kind != 2'd3 &&
@@ -761,7 +801,7 @@ module ak_fv_mem
     s_serve_order :
     assert property (!skip_ok |=> $stable(serve[b]));
     s_progress :
-    assert property (skip_ok ##1 $stable(serve[b]) |=> $changed(serve[b]));
+    assert property (skip_ok ##1 ($stable(serve[b]) && !take) |=> $changed(serve[b]));
     s_op_effect :
     assert property (op_serving ##1 $changed(
         serve[b]

@@ -1,25 +1,30 @@
 # =============================================================================
-# mem_own.sby : bank ownership and ticket order, four banks
+# mem_own.sby : bank ownership, ticket order and progress, four banks
 # =============================================================================
 
+# Each task proves the properties of one bank, with the links between the
+# harness and the unit, by k-induction. The strengthening invariants of that
+# bank are among its properties, so each task stands alone.
+
 [tasks]
-tickets
-owners
-kill
-progress
+bank0
+bank1
+bank2
+bank3
 
 [options]
 mode prove
+depth 2
 
 [engines]
-abc --keep-going pdr
+smtbmc bitwuzla
 
 [script]
 read_rtlil design.il
-tickets: chformal -assert -remove c:*p_owner_kind* c:*p_home_kind* c:*p_quiet_final* c:*p_conn_* c:*p_scalar_owner* c:*p_capture_home* c:*p_kill_* c:*p_progress*
-owners:  chformal -assert -remove c:*p_ticket_* c:*p_shadow_* c:*p_serve_* c:*p_op_effect* c:*p_scalar_owner* c:*p_capture_home* c:*p_kill_* c:*p_progress*
-kill:    chformal -assert -remove c:*p_owner_kind* c:*p_home_kind* c:*p_quiet_final* c:*p_conn_* c:*p_ticket_* c:*p_shadow_* c:*p_serve_* c:*p_op_effect* c:*p_scalar_owner* c:*p_capture_home* c:*p_progress*
-progress: chformal -assert -remove c:*p_owner_kind* c:*p_home_kind* c:*p_quiet_final* c:*p_conn_* c:*p_ticket_* c:*p_shadow_* c:*p_serve_* c:*p_op_effect* c:*p_scalar_owner* c:*p_capture_home* c:*p_kill_*
+bank0: chformal -assert -remove c:*g_bank?1?* c:*g_bank?2?* c:*g_bank?3?*
+bank1: chformal -assert -remove c:*g_bank?0?* c:*g_bank?2?* c:*g_bank?3?*
+bank2: chformal -assert -remove c:*g_bank?0?* c:*g_bank?1?* c:*g_bank?3?*
+bank3: chformal -assert -remove c:*g_bank?0?* c:*g_bank?1?* c:*g_bank?2?*
 
 [files]
 design.il

@@ -45,22 +45,24 @@ formal-summary:
 	exit $$failed
 
 # The proofs read the RTL with the shared package cut to the proof sizes.
-# Only the size constants change, and each one must be found.
+# Only the size constants change, and each one must be found. Tasks started
+# side by side may build these files at the same time, so each is written
+# under a name of its own and renamed.
 $(FORMAL_BUILD)/ak_pkg.sv: rtl/common/ak_pkg.sv dv/mk/formal.mk
 	@mkdir -p $(@D)
-	@cp $< $@.tmp
-	@for pair in $(FORMAL_SIZES); do \
+	@tmp=$@.$$$$; cp $< $$tmp; \
+	for pair in $(FORMAL_SIZES); do \
 	  name=$${pair%%=*}; value=$${pair#*=}; \
-	  grep -Eq "localparam int unsigned $$name +=" $@.tmp || { echo "formal: $$name not in $<" >&2; exit 1; }; \
-	  sed -Ei "s/(localparam int unsigned $$name +=) *[0-9]+;/\1 $$value;/" $@.tmp; \
-	done
-	@mv $@.tmp $@
+	  grep -Eq "localparam int unsigned $$name +=" $$tmp || { echo "formal: $$name not in $<" >&2; rm -f $$tmp; exit 1; }; \
+	  sed -Ei "s/(localparam int unsigned $$name +=) *[0-9]+;/\1 $$value;/" $$tmp; \
+	done; \
+	mv $$tmp $@
 
 $(FORMAL_BUILD)/%.f: rtl/mem/%.f $(FORMAL_BUILD)/ak_pkg.sv
-	@sed 's#^rtl/common/ak_pkg.sv$$#$(FORMAL_BUILD)/ak_pkg.sv#' $< >$@
+	@sed 's#^rtl/common/ak_pkg.sv$$#$(FORMAL_BUILD)/ak_pkg.sv#' $< >$@.$$$$ && mv $@.$$$$ $@
 
 $(FORMAL_BUILD)/%.f: rtl/sched/%.f $(FORMAL_BUILD)/ak_pkg.sv
-	@sed 's#^rtl/common/ak_pkg.sv$$#$(FORMAL_BUILD)/ak_pkg.sv#' $< >$@
+	@sed 's#^rtl/common/ak_pkg.sv$$#$(FORMAL_BUILD)/ak_pkg.sv#' $< >$@.$$$$ && mv $@.$$$$ $@
 
 formal-sources: $(FORMAL_BUILD)/ak_pkg.sv $(FORMAL_BUILD)/ak_mem.f $(FORMAL_BUILD)/sched.f
 

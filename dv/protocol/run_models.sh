@@ -14,35 +14,59 @@ command -v gcc >/dev/null || { echo "model: gcc not found" >&2; exit 2; }
 
 failed=0
 
+# Name of a run: the model and its switches
+variant_name() {
+  local model=$1 setting=$2 pair
+  local name=$model
+  if [[ $setting != none ]]; then
+    for pair in ${setting//,/ }; do name=$name.${pair%%=*}; done
+  fi
+  echo "$name"
+}
+
+# -----------------------------------------------------------------------------
+# Build of one run: the model with its switch settings, the verifier and its
+# compiled checker. A failed build leaves no checker behind.
+# -----------------------------------------------------------------------------
+
+build() {
+  local model=$1 setting=$2
+  local name
+  name=$(variant_name "$model" "$setting")
+  local source=dv/protocol/$model.m
+  rm -f "$out/$name"
+
+  # Settings NAME=VALUE, comma separated, build a variant with those
+  # constants changed
+  if [[ $setting != none ]]; then
+    local pair switch value
+    cp "$source" "$out/$name.variant.m"
+    for pair in ${setting//,/ }; do
+      switch=${pair%%=*} value=${pair#*=}
+      grep -Eq "^  $switch : (true|false);" "$source" ||
+        { echo "switch $switch not found" >"$out/$name.rumur.log"; return; }
+      sed -Ei "s/^  $switch : (true|false);/  $switch : $value;/" "$out/$name.variant.m"
+    done
+    mv "$out/$name.variant.m" "$out/$name.m"
+    source=$out/$name.m
+  fi
+
+  rumur --deadlock-detection stuttering --pack-state off \
+    --output "$out/$name.c" "$source" >"$out/$name.rumur.log" 2>&1 &&
+    gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread >"$out/$name.gcc.log" 2>&1 ||
+    rm -f "$out/$name"
+}
+
 # -----------------------------------------------------------------------------
 # One run: model, switch setting or none, expected result
 # -----------------------------------------------------------------------------
 
 run() {
   local model=$1 setting=$2 expect=$3
-  local name=$model
-  local source=dv/protocol/$model.m
+  local name
+  name=$(variant_name "$model" "$setting")
 
-  # Settings NAME=VALUE, comma separated, build a variant with those
-  # constants changed
-  if [[ $setting != none ]]; then
-    local pair switch value
-    cp "$source" "$out/$model.variant.m"
-    for pair in ${setting//,/ }; do
-      switch=${pair%%=*} value=${pair#*=}
-      name=$name.$switch
-      grep -Eq "^  $switch : (true|false);" "$source" ||
-        { echo "FAIL $name: switch $switch not found"; failed=1; return; }
-      sed -Ei "s/^  $switch : (true|false);/  $switch : $value;/" "$out/$model.variant.m"
-    done
-    mv "$out/$model.variant.m" "$out/$name.m"
-    source=$out/$name.m
-  fi
-
-  if ! rumur --deadlock-detection stuttering --pack-state off \
-         --output "$out/$name.c" "$source" >"$out/$name.rumur.log" 2>&1 ||
-     ! gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread \
-         >"$out/$name.gcc.log" 2>&1; then
+  if [[ ! -x $out/$name ]]; then
     echo "FAIL $name: does not build, see $out"
     failed=1
     return
@@ -78,11 +102,26 @@ run() {
   fi
 }
 
-run ownership      none                                     pass
-run ownership      FIX_ABORT_ORDER=false,CONVERT_STALE=false fail
-run ownership      HAND_QUIET=false                         fail
-run ownership      RETURN_CHECK=false                       fail
-run issue_pipeline none                  pass
-run issue_pipeline FIX_FAST_START=false  fail
+runs=(
+  "ownership      none                                      pass"
+  "ownership      FIX_ABORT_ORDER=false,CONVERT_STALE=false fail"
+  "ownership      HAND_QUIET=false                          fail"
+  "ownership      RETURN_CHECK=false                        fail"
+  "issue_pipeline none                                      pass"
+  "issue_pipeline FIX_FAST_START=false                      fail"
+)
+
+# The compiles are single-threaded and run side by side, and the checkers,
+# which use every core, one after another
+for line in "${runs[@]}"; do
+  read -r model setting _ <<<"$line"
+  build "$model" "$setting" &
+done
+wait
+
+for line in "${runs[@]}"; do
+  read -r model setting expect <<<"$line"
+  run "$model" "$setting" "$expect"
+done
 
 exit $failed

@@ -439,6 +439,65 @@ module ak_fv_mem
   end
 
   // ===========================================================================
+  // Replay of the outstanding tickets
+  // ===========================================================================
+
+  for (genvar b = 0; b < NB; b++) begin : g_replay
+    // Replaying the outstanding tickets from the current owner, with the
+    // owed return at its ticket, must meet every job that is not void with
+    // its own group and end at the final owner
+    owner_t                replay;
+    logic                  replay_moved;
+    logic                  replay_jobs;
+    logic   [TICKET_W-1:0] ret_ahead;
+    logic                  slots_ok;
+
+    always_comb begin
+      replay       = stat[b].owner;
+      replay_moved = u_mem.u_own.ret_moved_r[b];
+      replay_jobs  = 1'b1;
+      slots_ok     = 1'b1;
+      ret_ahead    = u_mem.u_own.ret_tk_r[b] - serve[b];
+      for (int t = 0; t < MAX_TICKETS; t++) begin
+        logic    [TICKET_W-1:0] index;
+        ticket_t                entry;
+        shadow_t                mine;
+        owner_t                 result;
+        index = serve[b] + TICKET_W'(t);
+        entry = u_mem.u_own.tk_r[b][index[1:0]];
+        mine  = slot_r[b][index[1:0]];
+        if (TICKET_W'(t) < used[b]) begin
+          if (u_mem.u_own.ret_r[b] && u_mem.u_own.ret_tk_r[b] == index && !replay_moved) replay = stat[b].home;
+          if (entry.kind == TK_JOB) begin
+            if (!entry.void_tk && !owner_eq(replay, group_owner(entry.group))) replay_jobs = 1'b0;
+            if (entry.to_home || (entry.started && (!entry.has_port || t != 0))) slots_ok = 1'b0;
+            if (u_mem.u_own.ret_r[b] && !u_mem.u_own.ret_moved_r[b] && TICKET_W'(t) < ret_ahead &&
+                !entry.void_tk && owner_eq(stat[b].owner, group_owner(entry.group)))
+              slots_ok = 1'b0;
+            if (mine.port > 3'd4 || (mine.has_port && mine.port != 3'(PORT_INDEX[entry.port]))) slots_ok = 1'b0;
+            if (kill_r && kill_2r && entry.group == GROUP_W'(kill_group_r) && !entry.void_tk) slots_ok = 1'b0;
+          end else begin
+            if (entry.void_tk || entry.started || entry.has_port || mine.has_port || mine.started || mine.void_tk)
+              slots_ok = 1'b0;
+            if (kill_r && kill_2r && !entry.to_home &&
+                ((entry.kind == TK_CLAIM && entry.group == GROUP_W'(kill_group_r)) ||
+                 (entry.kind == TK_GIVE && entry.target == GROUP_W'(kill_group_r))))
+              slots_ok = 1'b0;
+            if (entry.to_home || entry.kind == TK_RELEASE) result = stat[b].home;
+            else if (entry.kind == TK_CLAIM) result = group_owner(entry.group);
+            else result = group_owner(entry.target);
+            if (result != replay) replay_moved = 1'b1;
+            replay = result;
+          end
+        end
+      end
+      if (u_mem.u_own.ret_r[b] && u_mem.u_own.ret_tk_r[b] == stat[b].ticket_next && !replay_moved)
+        replay = stat[b].home;
+    end
+
+  end
+
+  // ===========================================================================
   // Environment
   // ===========================================================================
 
@@ -611,59 +670,6 @@ module ak_fv_mem
       end
     end
 
-    // Strengthening invariants for the induction steps. Replaying the
-    // outstanding tickets from the current owner, with the owed return at
-    // its ticket, must meet every job that is not void with its own group
-    // and end at the final owner.
-    owner_t                replay;
-    logic                  replay_moved;
-    logic                  replay_jobs;
-    logic   [TICKET_W-1:0] ret_ahead;
-    logic                  slots_ok;
-
-    always_comb begin
-      replay       = owner;
-      replay_moved = u_mem.u_own.ret_moved_r[b];
-      replay_jobs  = 1'b1;
-      slots_ok     = 1'b1;
-      ret_ahead    = u_mem.u_own.ret_tk_r[b] - serve[b];
-      for (int t = 0; t < MAX_TICKETS; t++) begin
-        logic    [TICKET_W-1:0] index;
-        ticket_t                entry;
-        shadow_t                mine;
-        owner_t                 result;
-        index = serve[b] + TICKET_W'(t);
-        entry = u_mem.u_own.tk_r[b][index[1:0]];
-        mine  = slot_r[b][index[1:0]];
-        if (TICKET_W'(t) < used[b]) begin
-          if (u_mem.u_own.ret_r[b] && u_mem.u_own.ret_tk_r[b] == index && !replay_moved) replay = stat[b].home;
-          if (entry.kind == TK_JOB) begin
-            if (!entry.void_tk && !owner_eq(replay, group_owner(entry.group))) replay_jobs = 1'b0;
-            if (entry.to_home || (entry.started && (!entry.has_port || t != 0))) slots_ok = 1'b0;
-            if (u_mem.u_own.ret_r[b] && !u_mem.u_own.ret_moved_r[b] && TICKET_W'(t) < ret_ahead &&
-                !entry.void_tk && owner_eq(owner, group_owner(entry.group)))
-              slots_ok = 1'b0;
-            if (mine.port > 3'd4 || (mine.has_port && mine.port != 3'(PORT_INDEX[entry.port]))) slots_ok = 1'b0;
-            if (kill_r && kill_2r && entry.group == GROUP_W'(kill_group_r) && !entry.void_tk) slots_ok = 1'b0;
-          end else begin
-            if (entry.void_tk || entry.started || entry.has_port || mine.has_port || mine.started || mine.void_tk)
-              slots_ok = 1'b0;
-            if (kill_r && kill_2r && !entry.to_home &&
-                ((entry.kind == TK_CLAIM && entry.group == GROUP_W'(kill_group_r)) ||
-                 (entry.kind == TK_GIVE && entry.target == GROUP_W'(kill_group_r))))
-              slots_ok = 1'b0;
-            if (entry.to_home || entry.kind == TK_RELEASE) result = stat[b].home;
-            else if (entry.kind == TK_CLAIM) result = group_owner(entry.group);
-            else result = group_owner(entry.target);
-            if (result != replay) replay_moved = 1'b1;
-            replay = result;
-          end
-        end
-      end
-      if (u_mem.u_own.ret_r[b] && u_mem.u_own.ret_tk_r[b] == stat[b].ticket_next && !replay_moved)
-        replay = stat[b].home;
-    end
-
     always_comb begin
       if (i_rst_n) begin
         p_inv_free :
@@ -673,11 +679,11 @@ module ak_fv_mem
         p_inv_chan :
         assert ((owner.kind != OWN_CHAN || owner == stat[b].home) &&
                 (stat[b].owner_final.kind != OWN_CHAN || stat[b].owner_final == stat[b].home));
-        p_inv_final : assert (replay == stat[b].owner_final);
-        p_inv_jobs : assert (replay_jobs);
-        p_inv_slots : assert (slots_ok);
+        p_inv_final : assert (g_replay[b].replay == stat[b].owner_final);
+        p_inv_jobs : assert (g_replay[b].replay_jobs);
+        p_inv_slots : assert (g_replay[b].slots_ok);
         p_inv_ret :
-        assert (!u_mem.u_own.ret_r[b] || (ret_ahead <= used[b] &&
+        assert (!u_mem.u_own.ret_r[b] || (g_replay[b].ret_ahead <= used[b] &&
                                           (u_mem.u_own.ret_moved_r[b] || owner.kind == OWN_GROUP)));
         p_inv_ret_kill :
         assert (!u_mem.u_own.ret_r[b] || u_mem.u_own.ret_moved_r[b] ||
@@ -694,11 +700,11 @@ module ak_fv_mem
                   (owner == stat[b].owner_final && used[b] == '0 &&
                    (handed_r[b] || (ev_post[b].valid && ev_post[b].group == GROUP_W'(kill_group_r)))))));
         p_inv_ret_head :
-        assert (!u_mem.u_own.ret_r[b] || ret_ahead != '0 || used[b] == '0 ||
+        assert (!u_mem.u_own.ret_r[b] || g_replay[b].ret_ahead != '0 || used[b] == '0 ||
                 !u_mem.u_own.tk_r[b][serve[b][1:0]].started);
         p_inv_conn :
         assert (!conn || (u_mem.u_own.cport_r[b] == u_mem.u_own.tk_r[b][serve[b][1:0]].port &&
-                          !(u_mem.u_own.ret_r[b] && ret_ahead == '0)));
+                          !(u_mem.u_own.ret_r[b] && g_replay[b].ret_ahead == '0)));
       end
     end
 
@@ -764,6 +770,28 @@ module ak_fv_mem
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_hand
     m_hand_home :
     assume property (i_cap_own_valid[c] && i_cap_own_op[c] == 2'(COP_HAND) |-> chan_home[c]);
+  end
+
+  // links between the harness and the unit
+  s_link_kill :
+  assert property (u_mem.kill_q.valid == kill_r && u_mem.u_own.kill_seen_r == kill_2r &&
+                   (!kill_r || u_mem.kill_q.groups == NUM_GROUP'(1) << kill_group_r) &&
+                   !(kill_r && !kill_2r && (ack_seen_r || u_mem.u_own.ack_r)));
+  for (genvar k = 0; k < NP; k++) begin : g_link
+    s_link_ctl :
+    assert property (u_mem.ctl_load_r[PORT_OF[k]] == load_r[k] && u_mem.ctl_drop_r[PORT_OF[k]] == drop_r[k] &&
+                     u_mem.ctl_desc_r[PORT_OF[k]].bank == BANK_W'(ctl_bank_r[k]));
+  end
+  s_link_idle :
+  assert property ((u_mem.ctl_load_r | u_mem.ctl_drop_r) == ((u_mem.ctl_load_r | u_mem.ctl_drop_r) & PORTS_IN_USE));
+  s_link_scalar :
+  assert property (u_mem.u_scalar.state_r == 3'd0 ||
+                   (u_mem.u_scalar.req_r.debug == scl_debug_r &&
+                    (scl_debug_r || u_mem.u_scalar.req_r.group == GROUP_W'(scl_group_r))));
+  for (genvar p = 0; p < NUM_SPORT; p++) begin : g_link_cap
+    s_link_capture :
+    assert property (u_mem.cap_valid_r[p] == cap_valid_r[p] && u_mem.cap_r[p].bank == BANK_W'(cap_bank_r[p]) &&
+                     u_mem.cap_r[p].word == cap_word_r[p] && u_mem.cap_chan_r[p] == CHAN_W'(cap_chan_r[p]));
   end
 
   for (genvar b = 0; b < NB; b++) begin : g_sva
@@ -833,6 +861,36 @@ module ak_fv_mem
                        theirs.void_tk == mine.void_tk && theirs.to_home == mine.to_home &&
                        theirs.started == mine.started);
     end
+    // strengthening invariants of the proof
+    s_inv_free :
+    assert property ((owner.kind != OWN_FREE || owner.id == '0) &&
+                     (stat[b].owner_final.kind != OWN_FREE || stat[b].owner_final.id == '0) &&
+                     (stat[b].home.kind != OWN_FREE || stat[b].home.id == '0));
+    s_inv_chan :
+    assert property ((owner.kind != OWN_CHAN || owner == stat[b].home) &&
+                     (stat[b].owner_final.kind != OWN_CHAN || stat[b].owner_final == stat[b].home));
+    s_inv_final :
+    assert property (g_replay[b].replay == stat[b].owner_final && g_replay[b].replay_jobs && g_replay[b].slots_ok);
+    s_inv_ret :
+    assert property (u_mem.u_own.ret_r[b] |-> g_replay[b].ret_ahead <= used[b] &&
+                     (u_mem.u_own.ret_moved_r[b] || (owner.kind == OWN_GROUP && kill_r &&
+                                                      owner == group_owner(GROUP_W'(kill_group_r)))) &&
+                     (g_replay[b].ret_ahead != '0 || used[b] == '0 ||
+                      !u_mem.u_own.tk_r[b][serve[b][1:0]].started));
+    s_inv_kill :
+    assert property (kill_r && kill_2r |->
+                     (stat[b].owner_final != group_owner(GROUP_W'(kill_group_r)) ||
+                      (owner == stat[b].owner_final && used[b] == '0)) &&
+                     !(conn && conn_group == GROUP_W'(kill_group_r)));
+    s_inv_acked :
+    assert property (kill_r && kill_2r && (ack_seen_r || u_mem.u_own.ack_r) |->
+                     !(u_mem.u_own.ret_r[b] && !u_mem.u_own.ret_moved_r[b]) &&
+                     (owner != group_owner(GROUP_W'(kill_group_r)) ||
+                      (owner == stat[b].owner_final && used[b] == '0 &&
+                       (handed_r[b] || (ev_post[b].valid && ev_post[b].group == GROUP_W'(kill_group_r))))));
+    s_inv_conn :
+    assert property (conn |-> u_mem.u_own.cport_r[b] == u_mem.u_own.tk_r[b][serve[b][1:0]].port &&
+                     !(u_mem.u_own.ret_r[b] && g_replay[b].ret_ahead == '0));
     s_kill_ack :
     assert property (kill_ack |-> $past(!owner_eq(owner, group_owner(GROUP_W'(i_kill_group)))));
     s_kill_done :

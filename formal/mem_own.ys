@@ -6,8 +6,8 @@ read_slang -D FORMAL -D SYNTHESIS --blackboxed-module ak_mem_bank --blackboxed-m
 hierarchy -top ak_fv_mem
 cutpoint -blackbox
 
-# proc only, because prep takes minutes on the unrolled bank loops and the
-# proof tool prepares the netlist again anyway
+# Prepared here once for all tasks, so that the proof tool finds little
+# left to do in each
 proc
 flatten
-opt_clean
+prep -top ak_fv_mem

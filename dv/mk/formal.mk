@@ -66,9 +66,18 @@ $(FORMAL_BUILD)/%.f: rtl/sched/%.f $(FORMAL_BUILD)/ak_pkg.sv
 
 formal-sources: $(FORMAL_BUILD)/ak_pkg.sv $(FORMAL_BUILD)/ak_mem.f $(FORMAL_BUILD)/sched.f
 
-# One task of one proof, in its own folder: read the design
-# (formal/<proof>.ys), then run the task of formal/<proof>.sby. The result
-# file holds PASS only when the proof tool says PASS.
+# Design of one proof, read once by formal/<proof>.ys and shared by its tasks
+FORMAL_INPUTS := $(wildcard rtl/*/*.sv rtl/*/*.f $(FORMAL_DIR)/*.sv) $(FORMAL_BUILD)/ak_pkg.sv
+
+$(FORMAL_BUILD)/%.il: $(FORMAL_DIR)/%.ys $(FORMAL_INPUTS) | formal-sources
+	@tmp=$@.$$$$; \
+	TMPDIR=/tmp $(YOSYS) -q -l $(FORMAL_BUILD)/$*.read.log -p "script $<; write_rtlil $$tmp" >/dev/null 2>&1 || \
+	  { rm -f $$tmp; echo "formal: reading the design of $* failed, see $(FORMAL_BUILD)/$*.read.log" >&2; exit 1; }; \
+	mv $$tmp $@
+
+# One task of one proof, in its own folder. Tasks started side by side build
+# the design of their proof under a lock, so only the first one reads it.
+# The result file holds PASS only when the proof tool says PASS.
 formal-task: formal-sources
 	@command -v $(SBY) >/dev/null || { echo "formal: $(SBY) not found" >&2; exit 1; }
 	@command -v $(YOSYS) >/dev/null || { echo "formal: $(YOSYS) not found" >&2; exit 1; }
@@ -78,8 +87,8 @@ formal-task: formal-sources
 	echo FAIL >$$dir/result; start=$$(date +%s); rc=0; \
 	cp $(FORMAL_DIR)/$(PROOF).sby $$dir/; \
 	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) bash -c '\
-	  $(YOSYS) -q -l '$$dir'/read.log -p "script $(FORMAL_DIR)/$(PROOF).ys; write_rtlil '$$dir'/design.il" \
-	    >/dev/null 2>&1 || { echo "FAIL $(PROOF).$(TASK): reading the design failed, see read.log"; exit 1; }; \
+	  flock $(FORMAL_BUILD)/$(PROOF).lock $(MAKE) --no-print-directory $(FORMAL_BUILD)/$(PROOF).il && \
+	  cp $(FORMAL_BUILD)/$(PROOF).il '$$dir'/design.il && \
 	  cd '$$dir' && $(SBY) -f -d run $(PROOF).sby $(TASK)' >$$dir/sby.log 2>&1 || rc=$$?; \
 	echo $$(( $$(date +%s) - start )) >$$dir/time; \
 	if [[ $$rc -eq 124 ]]; then \
@@ -88,5 +97,5 @@ formal-task: formal-sources
 	  echo PASS >$$dir/result; \
 	fi; \
 	echo "$$(cat $$dir/result) $(PROOF).$(TASK): $$(cat $$dir/time) s"; \
-	grep -E '\] summary: |DONE' $$dir/sby.log | sed 's/^.*\] /  /' || true; \
+	grep -E '\] summary: |DONE|formal:' $$dir/sby.log | sed 's/^.*\] /  /' || true; \
 	[[ $$(cat $$dir/result) == PASS ]]

@@ -9,23 +9,46 @@ Formal Proofs of Ownership and Scheduling
 1 Design
 ========
 
-The proofs run on the unchanged RTL at reduced size. The sizes of the RTL
-come from the shared package, so each proof instantiates the unit in a harness
-in ``formal/`` whose inputs name only the banks, groups, contexts, units and
-ports in the proof and tie every other one idle. Ownership is proved on
-ak_mem with its bank datapaths cut (``ak_fv_mem.sv``). Scheduler progress is
-proved in three harnesses: ak_sched with two contexts (``ak_fv_sched.sv``),
+The proofs run on the unchanged RTL at the sizes that the requirements name
+for them: two contexts and four banks. The sizes of the RTL come from the
+shared package, so ``make formal`` writes a copy of it in
+``build/formal/ak_pkg.sv`` in which only the size constants are changed, and
+reads every proof with that copy. The changed constants are listed below.
+Every other constant, the ports, the tickets and the epochs among them, keeps
+its value.
+
+.. list-table:: Package sizes of the proofs
+   :header-rows: 1
+
+   * - Constant
+     - Design
+     - Proofs
+   * - ``NUM_CTX``, ``CTX_W``
+     - 8, 3
+     - 2, 1
+   * - ``NUM_GROUP``, ``GROUP_W``
+     - 32, 5
+     - 4, 2
+   * - ``NUM_BANK``, ``BANK_W``
+     - 16, 4
+     - 4, 2
+
+Each proof instantiates its unit in a harness in ``formal/`` whose inputs name
+only the units and ports in the proof and tie every other one idle.
+Ownership is proved on ak_mem with its bank datapaths and crossbar cut
+(``ak_fv_mem.sv``), so the bank RAM contents are not part of the proof.
+Scheduler progress is proved in three harnesses: ak_sched (``ak_fv_sched.sv``),
 its pick stage alone (``ak_fv_pick.sv``) and its abort sequencer alone
 (``ak_fv_abort.sv``). A harness holds the environment assumptions, a small
 shadow model written from the specification, and the properties. Properties
 are immediate assertions, the form that the proof tool reads. Each is repeated
 as a concurrent assertion in the same harness, and a random testbench runs the
-repeats in the simulator (section 6).
+repeats in the simulator at the full sizes of the design (section 6).
 
 The proofs use Yosys with its SystemVerilog frontend under SymbiYosys. Each
-proof reads its design once (``formal/<proof>.ys``) and runs the tasks of
-``formal/<proof>.sby`` on that netlist, each task keeping a group of the
-properties. The engines are abc pdr and k-induction (smtbmc with Yices), and
+proof reads its design with ``formal/<proof>.ys`` and runs the tasks of
+``formal/<proof>.sby``, each task keeping a group of the properties. The
+engines are abc pdr and k-induction (smtbmc with Yices or Bitwuzla), and
 every task is a full proof. No task is bounded. The RTL is read with
 ``SYNTHESIS`` defined, so the units' own concurrent assertions are left to
 simulation.
@@ -44,15 +67,10 @@ The proof sizes are listed below.
      - Banks 0 to 3, groups 0 to 3, both capture channels, all five sample
        ports, units CMAC0 and DMA (ports CMAC0_A, CMAC0_B, CMAC0_D, DMA_TO,
        DMA_FROM), controller and APB scalar ports, BANK_CTRL writes
-     - Banks 4 to 15, the other units and ports, stream data. The bank
-       datapaths (``ak_mem_bank`` with its generator and RAMs) and the
-       crossbar are cut, so their outputs (scalar grant, read valid, idle)
-       take any value in any cycle
-   * - ``mem_apart``
-     - ak_mem
-     - As ``mem_own``, with ring and BANK_CTRL changes never in the cycle of
-       a job or operation issue (``FV_RING_APART``)
-     - As ``mem_own``
+     - The other units and ports, stream data. The bank datapaths
+       (``ak_mem_bank`` with its generator and RAMs) and the crossbar are
+       cut, so their outputs (scalar grant, read valid, idle) take any value
+       in any cycle
    * - ``sched``, ``sched_abort``, ``sched_pick``
      - ak_sched
      - Contexts 0 and 1, groups 0 and 1, controller leave and run records,
@@ -60,19 +78,18 @@ The proof sizes are listed below.
        abort requests, register writes to CTX_CTRL, CTX_GROUP, CTX_WAKE,
        GRP_SCHED, GRP_DEADLINE and GRP_CMD of those contexts and groups,
        all seven kill acknowledges
-     - Contexts 2 to 7, groups 2 to 31, completions, bank events, timers,
-       fault records
+     - Groups 2 and 3, completions, bank events, timers, fault records
    * - ``pick``
      - ak_sched_pick
      - Contexts 0 and 1 bound to groups 0 and 1, READY and RUNNING vectors,
        and the armed flag, deadline, period class and priority of both groups,
        all free in every cycle
-     - Contexts 2 to 7, groups 2 to 31
+     - Groups 2 and 3
    * - ``abort``
      - ak_sched_abort
      - Requests of all five sources for groups 0 and 1 with any epoch, the
        epochs of both groups, all seven kill acknowledges
-     - Groups 2 to 31
+     - Groups 2 and 3
 
 2 Ownership proof
 =================
@@ -146,6 +163,12 @@ properties of the ownership proof are listed below, for each of banks 0 to 3.
      - The serving count passes a ticket only when it is an ownership
        operation, a started job whose port is dropped in that cycle, or a
        job never started that is void or has no port
+   * - ``p_progress``
+     - The serving ticket is served within two cycles once no unit holds it:
+       an ownership operation, a job that will not start (void or without a
+       port), or a started job whose port has dropped. The second cycle is
+       taken only by an owed return ahead of it, and a unit that loads the
+       ticket in that cycle holds it again
    * - ``p_op_effect``
      - A served claim leaves the claiming group as owner, a give the
        receiver, a release the home, and a claim or give toward a killed
@@ -172,19 +195,78 @@ Exclusive ownership is the conjunction of ``p_owner_kind``, ``p_conn_job``,
 ``p_conn_owner``, ``p_scalar_owner`` and ``p_capture_home``: a bank has one
 owner tag, and the stream, scalar and capture agents that reach it act for
 that owner. Ticket order is ``p_ticket_*``, ``p_shadow_*`` and
-``p_serve_*``.
+``p_serve_*``, and ticket progress is ``p_progress``. A job ticket waits at
+the head only for its own unit, which loads it when it starts the job and
+drops it when the job ends. The time a unit takes for a job is the unit's own
+bound (interface specification, section 8), so ``p_progress`` bounds
+everything that ak_mem adds to it.
 
-2.3 What is left out
+2.3 Strengthening invariants
+----------------------------
+
+The properties above are not inductive on their own, because the induction
+step starts from any state that satisfies them, including states in which
+the harness and the unit disagree or the tickets contradict the owner tags.
+The harness therefore asserts the invariants below. They are proved with the
+properties in the same task, so none of them is assumed. The one that carries
+the argument is ``p_inv_final``: replaying the outstanding tickets from the
+current owner gives the final owner.
+
+.. list-table:: Invariants of ``mem_own``
+   :header-rows: 1
+
+   * - Invariant
+     - Statement
+   * - ``p_link_kill``, ``p_link_ctl``, ``p_link_idle``,
+       ``p_link_scalar``, ``p_link_capture``
+     - The harness copies of the registered kill, load and drop, scalar
+       request and capture write equal the unit's own registers. Ports out of
+       the proof never load or drop. No acknowledge is seen or registered in
+       the first kill cycle
+   * - ``p_inv_free``, ``p_inv_chan``
+     - A FREE owner, final owner or home has id 0. A channel owner or final
+       owner is the bank's home
+   * - ``p_inv_final``
+     - Replaying the outstanding tickets from the owner (an operation sets
+       the owner it serves to, a to-home mark or a release the home, an owed
+       return the home at its ticket if the owner has not moved since the
+       kill) ends at the final owner
+   * - ``p_inv_jobs``
+     - In that replay, every job that is not void meets its own group as
+       owner
+   * - ``p_inv_slots``
+     - Only the serving ticket can be started, and only if it has a port.
+       Operations carry no port, start or void mark, and jobs no to-home
+       mark. The shadow port numbers are the five ports of the proof. While
+       a kill is past its first cycle, the killed group's jobs are void and
+       its claims and the gives toward it are marked to go home. Ahead of an
+       owed return whose owner has not moved, the owner's jobs are void
+   * - ``p_inv_ret``, ``p_inv_ret_kill``, ``p_inv_ret_head``
+     - An owed return lies between the serving and the next ticket. If the
+       owner has not moved since, the owner is the killed group and the kill
+       is still up. A return at the serving ticket has no started job there
+   * - ``p_inv_kill``, ``p_inv_acked``
+     - While a kill is past its first cycle, the killed group is no final
+       owner unless it holds the bank with no ticket (a ring hand-over), and
+       no bank is connected for it. Once an acknowledge has been seen or
+       registered, no return of the kill is still to act and the killed group
+       owns only banks handed to it since the kill began
+   * - ``p_inv_conn``
+     - A connected bank's port is the port of its serving ticket, and no
+       return is owed at that ticket
+
+2.4 What is left out
 --------------------
 
 Data is not proved. The stream datapath, the generators and the RAMs are cut,
 so the proof shows which connections and accesses are made, not what they
 carry. The ownership of the DMA to-bank port with several banks and the
-uniqueness of a port's bank are left to the unit's own assertions. Progress
-of the tickets (that the oldest ticket is served within a bound once its unit
-starts, that a void ticket is eventually skipped, that the acknowledge
-eventually rises) is not proved. The latency of a kill is measured by the
-unit testbench.
+uniqueness of a port's bank are left to the unit's own assertions. That a
+void ticket is eventually skipped and that the acknowledge eventually rises
+follow from ``p_progress`` and the units' drop bounds but are not proved as
+liveness properties. The latency of a kill is measured by the unit
+testbench. The environment lets the ring be handed over to the group under
+kill, which the front end does not do, so the proof also covers that case.
 
 3 Scheduler proof
 =================
@@ -323,14 +405,24 @@ ak_sched, with the acknowledge bound of 20 cycles of section 3.1.
 5 Results
 =========
 
-``make formal`` runs every proof in ``formal/``, at most four side by side
-(``FORMAL_JOBS``), each stopped after ``FORMAL_TIMEOUT`` = 360 seconds. It
-fails on any task that does not end in PASS, so a failed or undecided
-property or a proof stopped at the limit is a failure. ``make formal
-FORMAL_PROOFS=<proof>`` runs one. The results below were taken with
-``make formal`` on the RTL of this release, on a shared machine with a load
-of 25 to 35 on 8 cores, except where a row says the proof was run alone. The
-run time is the wall-clock time of the proof, read step included.
+``make formal`` runs every task of every proof in ``formal/`` as a process of
+its own, at most eight side by side (``FORMAL_JOBS``), each stopped after
+``FORMAL_TIMEOUT`` = 170 seconds so that it stays inside the 180-second limit
+of the test runner. The design of each proof is read once and shared by its
+tasks. The target fails on any task that does not end in PASS, so a failed or
+undecided property or a task stopped at the limit is a failure.
+``make formal FORMAL_PROOFS=<proof>`` runs the tasks of one proof and
+``make formal-task PROOF=<proof> TASK=<task>`` runs one task. Every task is
+also a line of ``dv/tests/lists/formal.list`` (``formal_<proof>_<task>``), so
+``make test`` runs the proofs in CI, each line failing unless its task ends
+in PASS.
+
+The results below were taken on the RTL of this release on the shared 8-core
+machine, at a load average of 35 to 60 from other work. The run time is the
+wall-clock time of the task, with the read of the design where the task read
+it. The lower figure is from ``make test TESTS='formal_*'`` with two or four
+jobs, the higher one from ``make formal`` with eight. Under that load the
+time of a task varies several times over between runs.
 
 .. list-table:: Proof results
    :header-rows: 1
@@ -340,96 +432,73 @@ run time is the wall-clock time of the proof, read step included.
      - Engine
      - Result
      - Run time
-   * - ``pick_order``
+   * - ``pick.order``
      - ``p_pick_*``, ``p_run_first``
-     - k-induction, depth 6
+     - k-induction (Yices), depth 6
      - Proved
-     - 2 s
-   * - ``abort_kill``
+     - 2 to 12 s
+   * - ``abort.kill``
      - ``p_kill_*``, ``p_restart_*``, ``p_rearm_*``
      - abc pdr
      - Proved
-     - 13 s, three tasks
-   * - ``abort_queue``
+     - 2 to 13 s
+   * - ``abort.queue``
      - ``p_take_idle``, ``p_owed``, ``p_queue_*``
      - abc pdr
      - Proved
-     - (in ``abort``)
-   * - ``abort_release``
+     - 3 to 36 s
+   * - ``abort.release``
      - ``p_release_*``, ``p_abort_bound``
      - abc pdr
      - Proved
-     - (in ``abort``)
-   * - ``sched_parked``
+     - 10 to 58 s, once stopped at the limit
+   * - ``sched.parked``
      - ``p_parked``
      - abc pdr
      - Proved
-     - 27 s
-   * - ``sched_abort_bound``
+     - 5 to 98 s
+   * - ``sched_abort.bound``
      - ``p_abort_bound`` in ak_sched
      - abc pdr
      - Proved
-     - 296 s
-   * - ``sched_pick_progress``
+     - 19 to 165 s
+   * - ``sched_pick.progress``
      - ``p_pick_some``, ``p_pick_ready``, ``p_pick_second``,
        ``p_pick_other``
      - abc pdr
      - Proved
-     - 293 s
-   * - ``mem_access_access``
-     - ``p_scalar_owner``, ``p_capture_home``
-     - abc pdr
+     - 7 to 125 s
+   * - ``mem_own.bank0`` to ``mem_own.bank3``
+     - Every property and invariant of section 2 for one bank, with the
+       links
+     - k-induction (Bitwuzla), depth 2
      - Proved
-     - 339 s
-   * - ``mem_own_tickets``
-     - ``p_ticket_*``, ``p_shadow_*``, ``p_serve_*``, ``p_op_effect``
-     - abc pdr
-     - Stopped at the limit 50 s into abc pdr, after about 5 minutes of
-       model preparation, with 4 assertion outputs proved, so failed. Run
-       alone for 10 minutes before ``p_shadow_*`` was added, 12 of 20
-       assertion outputs proved and the rest undecided
-     - 360 s for ``mem_own``
-   * - ``mem_own_owners``
-     - ``p_owner_kind``, ``p_home_kind``, ``p_quiet_final``, ``p_conn_*``
-     - abc pdr
-     - Not reached, so failed. Run alone for 10 minutes, 8 of 12
-       assertion outputs proved and the rest undecided
-     - (in ``mem_own``)
-   * - ``mem_own_kill``
-     - ``p_kill_ack``, ``p_kill_done``
-     - abc pdr
-     - Not reached, so failed. Run alone for 10 minutes, 4 of 8 assertion
-       outputs proved and the rest undecided
-     - (in ``mem_own``)
-   * - ``mem_apart_*``
-     - As ``mem_own_tickets`` and ``mem_own_owners``
-     - abc pdr
-     - Stopped at the limit, so failed. ``mem_apart_tickets`` had proved
-       92 of 100 assertion outputs, ``p_shadow_*`` among them, with 8
-       undecided. ``mem_apart_owners`` was not reached
-     - 360 s
+     - 29 to 64 s each, stopped at the limit in ``make formal``
 
-``make formal`` as a whole took 11 minutes of wall-clock time on that
-machine, against the aim of about 5 minutes. Two ownership proofs use their
-whole limit of 6 minutes each, and ``mem_apart`` starts only when a slot is
-free. The passing proofs alone take about 6 minutes side by side, and all the
-processes of the run used 5.5 minutes of processor time. The proofs of ak_mem
-spend most of their time in preparing the model, because ak_mem_own unrolls
-all 16 banks in one process.
+``make formal`` took 175 s of wall clock at a load of about 50, and failed
+because the four ``mem_own`` tasks were stopped at the 170-second limit. The
+shared read of their design took 72 s there against 14 s at a load of 40,
+and each task then needs about 12 s of processor time. In an earlier run
+beside ``make model``, ``abort.release`` and ``sched_abort.bound`` were
+stopped at the limit as well. The wall-clock time of the whole target is
+inside the aim of about 6 minutes, but on a machine loaded this far not every
+task keeps within the limit.
 
-Two other runs were made on the ownership netlist and left out of
-``make formal``. abc pdr with all properties in one task proved 20 assertion
-outputs and left 128 undecided after 150 seconds. k-induction to depth 3
-passed the base case, and its step failed on ``p_quiet_final`` and
-``p_serve_order`` from states that the harness does not yet rule out. Closing
-the step needs invariants that tie the final owner and the serving count to
-the shadow tickets.
+At the earlier sizes of the design (eight contexts, 32 groups, 16 banks) the
+scheduler proofs took 5 minutes each and the ownership proofs stayed
+undecided after 10 minutes. The ownership proofs with abc pdr at the proof
+sizes, without the invariants of section 2.3, left ``p_serve_order``,
+``p_conn_*``, ``p_quiet_final`` and ``p_progress`` undecided after 10
+minutes, and k-induction without them fails its step from unreachable
+states. Yices took over 5 minutes for the induction step of one bank, which
+Bitwuzla decides in about 20 seconds.
 
 6 Simulation repeats
 ====================
 
-Each property is also written as a concurrent assertion (``s_*`` in the
-harness). The environment assumptions are concurrent assumptions there,
+Each property and each invariant of section 2.3 is also written as a
+concurrent assertion (``s_*`` in the harness, ``s_progress`` for
+``p_progress``). The environment assumptions are concurrent assumptions there,
 which the simulator checks against the testbench. The testbenches in
 ``formal/`` drive random legal traffic for 20,000 cycles, with the units' own
 assertions also enabled, and stop on a cycle watchdog. The tests are in
@@ -445,7 +514,8 @@ assertions also enabled, and stop on a cycle watchdog. The tests are in
        kills, ring bind, hand-over and unbind, BANK_CTRL writes, capture
        writes to bound banks, controller and APB scalar accesses
    * - ``fv_mem_sva_ring_apart_seed_*``
-     - The same, with ring and BANK_CTRL changes never in an issue cycle
+     - The same, with ring and BANK_CTRL changes never in an issue cycle (a
+       testbench setting, no longer a proof)
    * - ``fv_mem_sva_random_init_seed_cedar``
      - As ``ring_apart``, from a random initial state of ak_mem
    * - ``fv_abort_sva_seed_*``

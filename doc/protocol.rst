@@ -230,12 +230,14 @@ The first of these traces is also the directed test
 6 Results
 =========
 
-The following table gives the last runs of the models on an 8-core machine
-that was shared with other work at a load average of about 50. The ownership
-model was run alone for its figure (161 s), and in ``make model`` under the
-same load it ran past the five-minute limit, so that target failed; section 7
-says what would cut it down. The checker runs several threads, so a
-counterexample found first is short but not always the shortest.
+The following table gives the runs of ``make model`` on an 8-core machine
+shared with other work at a load average of 40 to 70. The six checkers are
+compiled side by side and then run one after another, each on every core.
+The time of a checker is its own report of the state search. The whole
+target took 285 s of wall clock at a load of 55 to 70, most of it in
+compiling the checkers, and 396 s in a run beside ``make formal``. The
+checker runs several threads, so a counterexample found first is short but
+not always the shortest.
 
 .. list-table:: Model results (``make model``)
    :header-rows: 1
@@ -246,8 +248,8 @@ counterexample found first is short but not always the shortest.
      - Time
    * - ``ownership``
      - no error, every cover point hit
-     - 4,525,041
-     - 161 s alone, past 300 s in ``make model``
+     - 249,825
+     - 18 to 37 s
    * - ``ownership`` with ``FIX_ABORT_ORDER`` and ``CONVERT_STALE`` false
      - counterexample (release served by a group that does not own the bank)
      -
@@ -263,7 +265,7 @@ counterexample found first is short but not always the shortest.
    * - ``issue_pipeline``
      - no error, every cover point hit
      - 235,838
-     - 123 s
+     - 103 to 177 s
    * - ``issue_pipeline`` with ``FIX_FAST_START`` false
      - counterexample
      -
@@ -272,11 +274,15 @@ counterexample found first is short but not always the shortest.
 7 Limits
 ========
 
-Both models are cut down to finish within five minutes, which the ownership
-model met when run alone but not in ``make model`` on the loaded machine
-(section 6). Reducing the ticket bound to two, or letting only one unit run
-jobs of the aborted group, would cut it further. The message model leaves out
-the following.
+Both models are cut down to finish within five minutes. The ownership model
+keeps two outstanding tickets per bank, plus the return, where it kept three
+before. With three it reached 4,525,041 states in 161 s when run alone and
+ran past the five-minute limit inside ``make model`` on the loaded machine.
+That run found no error, so no counterexample is lost by the cut, and every
+switch variant still fails with two tickets. Two is the smallest bound at
+which a second ticket waits behind the serving one on a bank, which each
+counterexample of section 5 needs. The message model leaves out the
+following.
 
 * Only group 0 is aborted, once. Groups differ only in the capture channel,
   so a give toward an aborted group is covered by group 1 giving to group 0.
@@ -285,7 +291,7 @@ the following.
   kill and is dropped once the bank has had another owner, which the model's
   epoch comparison stands for.
 * Tickets are kept relative to the serving count, so counter wrap is not
-  checked. The issue bound is three outstanding tickets, plus the return.
+  checked. The issue bound is two outstanding tickets, plus the return.
 * One context stands for each group. Yield, wait, events and the controller
   pipeline are left out, and the scalar access is a check only.
 * DMA descriptors and DMA error responses are not modelled. Capture writes

@@ -461,7 +461,7 @@ time of a task varies several times over between runs.
      - ``p_abort_bound`` in ak_sched
      - abc pdr
      - Proved
-     - 19 to 165 s
+     - 19 to 165 s, once stopped at the limit
    * - ``sched_pick.progress``
      - ``p_pick_some``, ``p_pick_ready``, ``p_pick_second``,
        ``p_pick_other``
@@ -473,16 +473,17 @@ time of a task varies several times over between runs.
        links
      - k-induction (Bitwuzla), depth 2
      - Proved
-     - 29 to 64 s each, stopped at the limit in ``make formal``
+     - 29 to 81 s each, once stopped at the limit
 
-``make formal`` took 175 s of wall clock at a load of about 50, and failed
-because the four ``mem_own`` tasks were stopped at the 170-second limit. The
-shared read of their design took 72 s there against 14 s at a load of 40,
-and each task then needs about 12 s of processor time. In an earlier run
-beside ``make model``, ``abort.release`` and ``sched_abort.bound`` were
-stopped at the limit as well. The wall-clock time of the whole target is
-inside the aim of about 6 minutes, but on a machine loaded this far not every
-task keeps within the limit.
+``make formal`` proved every task in 82 s of wall clock at a load of about
+36, and ``make test TESTS='formal_*'`` with four jobs took 56 s. At a load of
+about 50, ``make formal`` took 175 s and failed, because the four
+``mem_own`` tasks were stopped at the 170-second limit. The shared read of
+their design took 72 s there against 14 s at a load of 40, and each task then
+needs about 12 s of processor time. In an earlier run beside ``make model``,
+``abort.release`` and ``sched_abort.bound`` were stopped at the limit as
+well. The whole target is inside the aim of about 6 minutes, but on a machine
+loaded this far not every task keeps within the limit.
 
 At the earlier sizes of the design (eight contexts, 32 groups, 16 banks) the
 scheduler proofs took 5 minutes each and the ownership proofs stayed

@@ -569,6 +569,8 @@ module ak_fv_mem
 
   always_comb begin
     if (i_rst_n) begin
+      // state 0 is ST_IDLE of the scalar path, whose enum the proof tool
+      // cannot name from here
       p_link_scalar :
       assert (u_mem.u_scalar.state_r == 3'd0 ||
               (u_mem.u_scalar.req_r.debug == scl_debug_r &&

@@ -485,6 +485,12 @@ needs about 12 s of processor time. In an earlier run beside ``make model``,
 well. The whole target is inside the aim of about 6 minutes, but on a machine
 loaded this far not every task keeps within the limit.
 
+The invariants do not make the proof pass by themselves. With the owner
+check of the abort return removed from a copy of ak_mem_own (the earlier rule
+that ``RETURN_CHECK`` restores in the protocol model), ``mem_own.bank0``
+fails: its induction step fails on ``p_inv_final`` and ``p_quiet_final``, and
+the task ends undecided, which ``make formal`` counts as a failure.
+
 At the earlier sizes of the design (eight contexts, 32 groups, 16 banks) the
 scheduler proofs took 5 minutes each and the ownership proofs stayed
 undecided after 10 minutes. The ownership proofs with abc pdr at the proof

@@ -485,7 +485,7 @@ needs about 12 s of processor time. In an earlier run beside ``make model``,
 well. The whole target is inside the aim of about 6 minutes, but on a machine
 loaded this far not every task keeps within the limit.
 
-The invariants do not make the proof pass by themselves. With the owner
+The ownership proof rejects a known fault. With the owner
 check of the abort return removed from a copy of ak_mem_own (the earlier rule
 that ``RETURN_CHECK`` restores in the protocol model), ``mem_own.bank0``
 fails: its induction step fails on ``p_inv_final`` and ``p_quiet_final``, and

@@ -267,6 +267,9 @@ follow from ``p_progress`` and the units' drop bounds but are not proved as
 liveness properties. The latency of a kill is measured by the unit
 testbench. The environment lets the ring be handed over to the group under
 kill, which the front end does not do, so the proof also covers that case.
+Each kill of the proof names one group, while the abort sequencer can kill
+several groups in one sequence (``set_r``), so a kill of several groups at
+once is left to simulation.
 
 3 Scheduler proof
 =================

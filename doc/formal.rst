@@ -269,7 +269,7 @@ testbench. The environment lets the ring be handed over to the group under
 kill, which the front end does not do, so the proof also covers that case.
 Each kill of the proof names one group, while the abort sequencer can kill
 several groups in one sequence (``set_r``), so a kill of several groups at
-once is left to simulation.
+once is left to the top-level abort tests.
 
 3 Scheduler proof
 =================

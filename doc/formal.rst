@@ -121,10 +121,12 @@ and nothing else about the inputs.
      - Never both on one port in one cycle. Otherwise free, including loads
        and drops that name no ticket
    * - Kill
-     - Group held while high. Falls only after ``o_kill_ack`` has been seen,
-       and stays low for two cycles after it falls. ak_mem acts on the kill
-       one cycle after it rises and until one cycle after it falls, and the
-       shadow model follows that timing
+     - One or more of groups 0 to 3, because the abort sequencer kills
+       every group of its pending set in one sequence. The set is held while
+       high. Falls only after ``o_kill_ack`` has been seen, and stays low for
+       two cycles after it falls. ak_mem acts on the kill one cycle after it
+       rises and until one cycle after it falls, and the shadow model follows
+       that timing
    * - Ring hand-over
      - Only while the channel has its banks back (``o_chan_home``)
    * - Capture, scalar, BANK_CTRL
@@ -185,11 +187,11 @@ properties of the ownership proof are listed below, for each of banks 0 to 3.
      - A capture write reaches a sub-bank only from a sample port whose
        channel is the bank's home
    * - ``p_kill_ack``
-     - When ``o_kill_ack`` is high, the killed group owned no bank in the
+     - When ``o_kill_ack`` is high, no killed group owned a bank in the
        cycle before
    * - ``p_kill_done``
-     - After the kill falls, a bank is owned by the killed group only if a
-       BANK event has handed it to that group since the kill began
+     - After the kill falls, a bank is owned by a group of the kill only if
+       a BANK event has handed it to that group since the kill began
 
 Exclusive ownership is the conjunction of ``p_owner_kind``, ``p_conn_job``,
 ``p_conn_owner``, ``p_scalar_owner`` and ``p_capture_home``: a bank has one
@@ -238,18 +240,18 @@ current owner gives the final owner.
      - Only the serving ticket can be started, and only if it has a port.
        Operations carry no port, start or void mark, and jobs no to-home
        mark. The shadow port numbers are the five ports of the proof. While
-       a kill is past its first cycle, the killed group's jobs are void and
-       its claims and the gives toward it are marked to go home. Ahead of an
+       a kill is past its first cycle, the killed groups' jobs are void and
+       their claims and the gives toward them are marked to go home. Ahead of an
        owed return whose owner has not moved, the owner's jobs are void
    * - ``p_inv_ret``, ``p_inv_ret_kill``, ``p_inv_ret_head``
      - An owed return lies between the serving and the next ticket. If the
-       owner has not moved since, the owner is the killed group and the kill
+       owner has not moved since, the owner is a killed group and the kill
        is still up. A return at the serving ticket has no started job there
    * - ``p_inv_kill``, ``p_inv_acked``
-     - While a kill is past its first cycle, the killed group is no final
+     - While a kill is past its first cycle, no killed group is a final
        owner unless it holds the bank with no ticket (a ring hand-over), and
-       no bank is connected for it. Once an acknowledge has been seen or
-       registered, no return of the kill is still to act and the killed group
+       no bank is connected for one. Once an acknowledge has been seen or
+       registered, no return of the kill is still to act and a killed group
        owns only banks handed to it since the kill began
    * - ``p_inv_conn``
      - A connected bank's port is the port of its serving ticket, and no
@@ -267,9 +269,6 @@ follow from ``p_progress`` and the units' drop bounds but are not proved as
 liveness properties. The latency of a kill is measured by the unit
 testbench. The environment lets the ring be handed over to the group under
 kill, which the front end does not do, so the proof also covers that case.
-Each kill of the proof names one group, while the abort sequencer can kill
-several groups in one sequence (``set_r``), so a kill of several groups at
-once is left to the top-level abort tests.
 
 3 Scheduler proof
 =================

@@ -33,7 +33,7 @@ module ak_fv_mem
 
     // Kill
     input logic       i_kill_valid,
-    input logic [1:0] i_kill_group,
+    input logic [3:0] i_kill_groups,
 
     // Capture rings and capture writes
     input logic [ NUM_CHAN-1:0]              i_cap_own_valid,
@@ -140,7 +140,7 @@ module ak_fv_mem
     end
 
     kill.valid = i_kill_valid;
-    kill.groups = NUM_GROUP'(1) << i_kill_group;
+    kill.groups = NUM_GROUP'(i_kill_groups);
 
     for (int c = 0; c < NUM_CHAN; c++) begin
       cap_own[c].valid = i_cap_own_valid[c];
@@ -234,9 +234,9 @@ module ak_fv_mem
   logic    [NP-1:0][            1:0] ctl_bank_r;
   logic                              kill_r;
   logic                              kill_2r;
-  logic    [   1:0]                  kill_group_r;
+  logic    [   3:0]                  kill_set_r;
   logic                              ack_seen_r;
-  logic    [NB-1:0]                  handed_r;
+  logic    [NB-1:0][            3:0] handed_r;
   logic                              after_kill_r;
   logic    [NB-1:0]                  kill_owned_r;
 
@@ -251,8 +251,8 @@ module ak_fv_mem
 
   // ak_mem acts on the kill from the cycle after it rises until the cycle
   // after it falls
-  assign job_take   = i_job_valid && i_job_ready && !(kill_r && kill_group_r == i_job_group);
-  assign op_take    = i_op_valid && !(kill_r && kill_group_r == i_op_group);
+  assign job_take   = i_job_valid && i_job_ready && !(kill_r && kill_set_r[i_job_group]);
+  assign op_take    = i_op_valid && !(kill_r && kill_set_r[i_op_group]);
   assign kill_first = kill_r && !kill_2r;
 
   always_comb begin
@@ -281,7 +281,7 @@ module ak_fv_mem
       kill_r       <= 1'b0;
       kill_2r      <= 1'b0;
       kill_owned_r <= '0;
-      kill_group_r <= '0;
+      kill_set_r   <= '0;
       ack_seen_r   <= 1'b0;
       handed_r     <= '0;
       after_kill_r <= 1'b0;
@@ -292,20 +292,21 @@ module ak_fv_mem
 
       kill_r     <= i_kill_valid;
       kill_2r    <= kill_r;
-      if (i_kill_valid) kill_group_r <= i_kill_group;
+      if (i_kill_valid) kill_set_r <= i_kill_groups;
       if (i_kill_valid && !kill_r) ack_seen_r <= 1'b0;
       else if (kill_ack) ack_seen_r <= 1'b1;
 
-      // banks handed to the last killed group since its kill began
+      // banks handed to each group since the last kill began
       for (int b = 0; b < NB; b++) begin
-        logic post;
-        post = ev_post[b].valid && ev_post[b].group == GROUP_W'(kill_group_r);
-        if (kill_first) handed_r[b] <= post;
-        else if (post) handed_r[b] <= 1'b1;
+        for (int g = 0; g < 4; g++) begin
+          logic post;
+          post = ev_post[b].valid && ev_post[b].group == GROUP_W'(g);
+          if (kill_first) handed_r[b][g] <= post;
+          else if (post) handed_r[b][g] <= 1'b1;
+        end
       end
       for (int b = 0; b < NB; b++) begin
-        kill_owned_r[b] <= i_kill_valid &&
-            owner_eq(stat[b].owner, group_owner(GROUP_W'(i_kill_group)));
+        kill_owned_r[b] <= i_kill_valid && owned_by(i_kill_groups, stat[b].owner);
       end
       if (i_kill_valid && !kill_r) after_kill_r <= 1'b0;
       else if (kill_r && !i_kill_valid) after_kill_r <= 1'b1;
@@ -323,10 +324,10 @@ module ak_fv_mem
             logic [1:0] s;
             s = 2'(serve[b] + TICKET_W'(t));
             if (TICKET_W'(t) < used[b]) begin
-              if (slot_r[b][s].kind == SK_JOB && slot_r[b][s].group == kill_group_r)
+              if (slot_r[b][s].kind == SK_JOB && kill_set_r[slot_r[b][s].group])
                 slot_r[b][s].void_tk <= 1'b1;
-              if ((slot_r[b][s].kind == SK_CLAIM && slot_r[b][s].group == kill_group_r) ||
-                  (slot_r[b][s].kind == SK_GIVE && slot_r[b][s].target == kill_group_r))
+              if ((slot_r[b][s].kind == SK_CLAIM && kill_set_r[slot_r[b][s].group]) ||
+                  (slot_r[b][s].kind == SK_GIVE && kill_set_r[slot_r[b][s].target]))
                 slot_r[b][s].to_home <= 1'b1;
             end
           end
@@ -354,14 +355,23 @@ module ak_fv_mem
           entry.kind   = shadow_kind_e'(2'(i_op_kind) + 2'd1);
           entry.group  = i_op_group;
           entry.target = i_op_target;
-          // a give toward the group under kill is served as a release
-          entry.to_home = (i_op_kind == 2'(BOP_GIVE)) && kill_r && (i_op_target == kill_group_r);
+          // a give toward a group under kill is served as a release
+          entry.to_home = (i_op_kind == 2'(BOP_GIVE)) && kill_r && kill_set_r[i_op_target];
           slot_r[b][next_r[b][1:0]] <= entry;
           next_r[b] <= next_r[b] + 1'b1;
         end
       end
     end
   end
+
+  // Membership in a kill set of groups 0 to 3
+  function automatic logic in_kill(input logic [3:0] set, input logic [GROUP_W-1:0] g);
+    return (32'(g) < 4) && set[g[1:0]];
+  endfunction
+
+  function automatic logic owned_by(input logic [3:0] set, input owner_t o);
+    return (o.kind == OWN_GROUP) && in_kill(set, o.id);
+  endfunction
 
   // Port of the unit's ticket for a port of the harness
   function automatic logic [PORT_W-1:0] port_number(input logic [2:0] k);
@@ -475,13 +485,13 @@ module ak_fv_mem
                 !entry.void_tk && owner_eq(stat[b].owner, group_owner(entry.group)))
               slots_ok = 1'b0;
             if (mine.port > 3'd4 || (mine.has_port && mine.port != 3'(PORT_INDEX[entry.port]))) slots_ok = 1'b0;
-            if (kill_r && kill_2r && entry.group == GROUP_W'(kill_group_r) && !entry.void_tk) slots_ok = 1'b0;
+            if (kill_r && kill_2r && in_kill(kill_set_r, entry.group) && !entry.void_tk) slots_ok = 1'b0;
           end else begin
             if (entry.void_tk || entry.started || entry.has_port || mine.has_port || mine.started || mine.void_tk)
               slots_ok = 1'b0;
             if (kill_r && kill_2r && !entry.to_home &&
-                ((entry.kind == TK_CLAIM && entry.group == GROUP_W'(kill_group_r)) ||
-                 (entry.kind == TK_GIVE && entry.target == GROUP_W'(kill_group_r))))
+                ((entry.kind == TK_CLAIM && in_kill(kill_set_r, entry.group)) ||
+                 (entry.kind == TK_GIVE && in_kill(kill_set_r, entry.target))))
               slots_ok = 1'b0;
             if (entry.to_home || entry.kind == TK_RELEASE) result = stat[b].home;
             else if (entry.kind == TK_CLAIM) result = group_owner(entry.group);
@@ -505,7 +515,7 @@ module ak_fv_mem
   always_comb begin
     assume (i_rst_n == init_done_r);
 
-    if (i_job_valid && i_job_ready && !(kill_r && kill_group_r == i_job_group)) begin
+    if (i_job_valid && i_job_ready && !(kill_r && kill_set_r[i_job_group])) begin
       for (int i = 0; i < NUM_DESC; i++) begin
         if (i_job_desc_valid[i]) begin
           assume (owner_eq(stat[i_job_bank[i]].owner_final, group_owner(GROUP_W'(i_job_group))));
@@ -517,7 +527,7 @@ module ak_fv_mem
       end
     end
 
-    if (i_op_valid && !(kill_r && kill_group_r == i_op_group)) begin
+    if (i_op_valid && !(kill_r && kill_set_r[i_op_group])) begin
       assume (i_op_kind != 2'd3);
       assume (!stat[i_op_bank].ticket_full);
       if (i_op_kind == 2'(BOP_CLAIM))
@@ -533,9 +543,10 @@ module ak_fv_mem
       if (i_cap_own_valid[c] && i_cap_own_op[c] == 2'(COP_HAND)) assume (chan_home[c]);
     end
 
-    // kill is a level with a fixed group, held until acknowledged, then low
-    // for two cycles
-    if (i_kill_valid && kill_r) assume (i_kill_group == kill_group_r);
+    // kill is a level with a fixed set of one or more groups, held until
+    // acknowledged, then low for two cycles
+    if (i_kill_valid) assume (i_kill_groups != '0);
+    if (i_kill_valid && kill_r) assume (i_kill_groups == kill_set_r);
     if (kill_r && !i_kill_valid) assume (ack_seen_r);
     if (kill_2r && !kill_r) assume (!i_kill_valid);
   end
@@ -552,7 +563,7 @@ module ak_fv_mem
     if (i_rst_n) begin
       p_link_kill :
       assert (u_mem.kill_q.valid == kill_r && u_mem.u_own.kill_seen_r == kill_2r &&
-              (!kill_r || u_mem.kill_q.groups == NUM_GROUP'(1) << kill_group_r) &&
+              (!kill_r || u_mem.kill_q.groups == NUM_GROUP'(kill_set_r)) &&
               !(kill_r && !kill_2r && (ack_seen_r || u_mem.u_own.ack_r)));
     end
   end
@@ -640,9 +651,8 @@ module ak_fv_mem
         // after a kill, the group owns no bank unless one was handed back
         p_kill_ack : assert (!(kill_ack && kill_owned_r[b]));
         p_kill_done :
-        assert (!(after_kill_r && owner_eq(
-            owner, group_owner(GROUP_W'(kill_group_r))
-        )) || handed_r[b] || (ev_post[b].valid && ev_post[b].group == GROUP_W'(kill_group_r)));
+        assert (!(after_kill_r && owned_by(kill_set_r, owner)) || handed_r[b][owner.id[1:0]] ||
+                (ev_post[b].valid && ev_post[b].group == owner.id));
       end
     end
 
@@ -689,18 +699,18 @@ module ak_fv_mem
                                           (u_mem.u_own.ret_moved_r[b] || owner.kind == OWN_GROUP)));
         p_inv_ret_kill :
         assert (!u_mem.u_own.ret_r[b] || u_mem.u_own.ret_moved_r[b] ||
-                (kill_r && owner == group_owner(GROUP_W'(kill_group_r))));
+                (kill_r && owned_by(kill_set_r, owner)));
         p_inv_kill :
         assert (!(kill_r && kill_2r) ||
-                ((stat[b].owner_final != group_owner(GROUP_W'(kill_group_r)) ||
+                ((!owned_by(kill_set_r, stat[b].owner_final) ||
                   (owner == stat[b].owner_final && used[b] == '0)) &&
-                 !(conn && conn_group == GROUP_W'(kill_group_r))));
+                 !(conn && in_kill(kill_set_r, conn_group))));
         p_inv_acked :
         assert (!(kill_r && kill_2r && (ack_seen_r || u_mem.u_own.ack_r)) ||
                 (!(u_mem.u_own.ret_r[b] && !u_mem.u_own.ret_moved_r[b]) &&
-                 (owner != group_owner(GROUP_W'(kill_group_r)) ||
+                 (!owned_by(kill_set_r, owner) ||
                   (owner == stat[b].owner_final && used[b] == '0 &&
-                   (handed_r[b] || (ev_post[b].valid && ev_post[b].group == GROUP_W'(kill_group_r)))))));
+                   (handed_r[b][owner.id[1:0]] || (ev_post[b].valid && ev_post[b].group == owner.id))))));
         p_inv_ret_head :
         assert (!u_mem.u_own.ret_r[b] || g_replay[b].ret_ahead != '0 || used[b] == '0 ||
                 !u_mem.u_own.tk_r[b][serve[b][1:0]].started);
@@ -764,7 +774,7 @@ module ak_fv_mem
   m_job_op_apart :
   assume property (!(i_job_valid && i_job_ready && i_op_valid));
   m_kill_group :
-  assume property (i_kill_valid && kill_r |-> i_kill_group == kill_group_r);
+  assume property (i_kill_valid |-> i_kill_groups != '0 && (!kill_r || i_kill_groups == kill_set_r));
   m_kill_held :
   assume property ($fell(i_kill_valid) |-> ack_seen_r);
   m_kill_gap :
@@ -777,7 +787,7 @@ module ak_fv_mem
   // links between the harness and the unit
   s_link_kill :
   assert property (u_mem.kill_q.valid == kill_r && u_mem.u_own.kill_seen_r == kill_2r &&
-                   (!kill_r || u_mem.kill_q.groups == NUM_GROUP'(1) << kill_group_r) &&
+                   (!kill_r || u_mem.kill_q.groups == NUM_GROUP'(kill_set_r)) &&
                    !(kill_r && !kill_2r && (ack_seen_r || u_mem.u_own.ack_r)));
   for (genvar k = 0; k < NP; k++) begin : g_link
     s_link_ctl :
@@ -876,29 +886,28 @@ module ak_fv_mem
     s_inv_ret :
     assert property (u_mem.u_own.ret_r[b] |-> g_replay[b].ret_ahead <= used[b] &&
                      (u_mem.u_own.ret_moved_r[b] || (owner.kind == OWN_GROUP && kill_r &&
-                                                      owner == group_owner(GROUP_W'(kill_group_r)))) &&
+                                                      owned_by(kill_set_r, owner))) &&
                      (g_replay[b].ret_ahead != '0 || used[b] == '0 ||
                       !u_mem.u_own.tk_r[b][serve[b][1:0]].started));
     s_inv_kill :
     assert property (kill_r && kill_2r |->
-                     (stat[b].owner_final != group_owner(GROUP_W'(kill_group_r)) ||
+                     (!owned_by(kill_set_r, stat[b].owner_final) ||
                       (owner == stat[b].owner_final && used[b] == '0)) &&
-                     !(conn && conn_group == GROUP_W'(kill_group_r)));
+                     !(conn && in_kill(kill_set_r, conn_group)));
     s_inv_acked :
     assert property (kill_r && kill_2r && (ack_seen_r || u_mem.u_own.ack_r) |->
                      !(u_mem.u_own.ret_r[b] && !u_mem.u_own.ret_moved_r[b]) &&
-                     (owner != group_owner(GROUP_W'(kill_group_r)) ||
+                     (!owned_by(kill_set_r, owner) ||
                       (owner == stat[b].owner_final && used[b] == '0 &&
-                       (handed_r[b] || (ev_post[b].valid && ev_post[b].group == GROUP_W'(kill_group_r))))));
+                       (handed_r[b][owner.id[1:0]] || (ev_post[b].valid && ev_post[b].group == owner.id)))));
     s_inv_conn :
     assert property (conn |-> u_mem.u_own.cport_r[b] == u_mem.u_own.tk_r[b][serve[b][1:0]].port &&
                      !(u_mem.u_own.ret_r[b] && g_replay[b].ret_ahead == '0));
     s_kill_ack :
-    assert property (kill_ack |-> $past(!owner_eq(owner, group_owner(GROUP_W'(i_kill_group)))));
+    assert property (kill_ack |-> $past(!owned_by(i_kill_groups, owner)));
     s_kill_done :
-    assert property (after_kill_r && owner_eq(
-        owner, group_owner(GROUP_W'(kill_group_r))
-    ) |-> handed_r[b] || (ev_post[b].valid && ev_post[b].group == GROUP_W'(kill_group_r)));
+    assert property (after_kill_r && owned_by(kill_set_r, owner) |->
+                     handed_r[b][owner.id[1:0]] || (ev_post[b].valid && ev_post[b].group == owner.id));
     s_scalar_owner :
     assert property (u_mem.scl.valid && u_mem.scl_grant[b] && u_mem.scl_bank == BANK_W'(b) && !scl_debug_r |->
                      owner_eq(

@@ -43,7 +43,7 @@ module tb_fv_mem;
   logic [       NP-1:0]              drop;
   logic [       NP-1:0][        1:0] ctl_bank;
   logic                              kill_valid;
-  logic [          1:0]              kill_group;
+  logic [          3:0]              kill_groups;
   logic [ NUM_CHAN-1:0]              cap_own_valid;
   logic [ NUM_CHAN-1:0][        1:0] cap_own_op;
   logic [ NUM_CHAN-1:0][        3:0] cap_own_banks;
@@ -86,7 +86,7 @@ module tb_fv_mem;
       .i_drop          (drop),
       .i_ctl_bank      (ctl_bank),
       .i_kill_valid    (kill_valid),
-      .i_kill_group    (kill_group),
+      .i_kill_groups   (kill_groups),
       .i_cap_own_valid (cap_own_valid),
       .i_cap_own_op    (cap_own_op),
       .i_cap_own_banks (cap_own_banks),
@@ -250,7 +250,7 @@ module tb_fv_mem;
           claimed[k]  = 1'b1;
         end else if (dut.current[b].started &&
                      // a unit drops a killed job within its acknowledge bound
-                     (chance(20) || (kill_valid && dut.current[b].group == kill_group)) &&
+                     (chance(20) || (kill_valid && kill_groups[dut.current[b].group])) &&
                      (!dut.u_mem.bank_conn[b] || dut.u_mem.bank_port[b] == PORT_W'(PORT_OF[k]))) begin
           drop[k]     = 1'b1;
           ctl_bank[k] = 2'(b);
@@ -286,7 +286,8 @@ module tb_fv_mem;
       kill_gap--;
     end else if (chance(2)) begin
       kill_valid = 1'b1;
-      kill_group = 2'($urandom);
+      // mostly one group, sometimes several as one abort sequence kills
+      kill_groups = chance(25) ? 4'($urandom | 1) : 4'(1) << ($urandom % 4);
       kill_hold  = $urandom % 3;
       kills++;
     end
@@ -307,6 +308,9 @@ module tb_fv_mem;
       if (cap_own_op[c] == 2'(COP_HAND) && !dut.chan_home[c]) cap_own_valid[c] = 1'b0;
       cap_own_banks[c] = 4'($urandom);
       cap_own_group[c] = 2'($urandom);
+      // and never to a group under kill, because the channel is disarmed
+      // for the whole abort of its packet group
+      if (cap_own_op[c] == 2'(COP_HAND) && kill_valid && kill_groups[cap_own_group[c]]) cap_own_valid[c] = 1'b0;
     end else if (!ring_quiet && chance(3)) begin
       reg_valid = 1'b1;
       reg_write = 1'b1;
@@ -349,7 +353,7 @@ module tb_fv_mem;
     ring_apart = $test$plusargs("ring_apart");
     idle_inputs();
     kill_valid  = 1'b0;
-    kill_group  = '0;
+    kill_groups = '0;
     kill_hold   = 0;
     kill_gap    = 0;
     kills       = 0;

@@ -475,14 +475,15 @@ time of a task varies several times over between runs.
        links
      - k-induction (Bitwuzla), depth 2
      - Proved
-     - 29 to 81 s each, once stopped at the limit
+     - 29 to 81 s each, twice stopped at the limit
 
 ``make formal`` proved every task in 82 s of wall clock at a load of about
-36, and ``make test TESTS='formal_*'`` with four jobs took 56 s. At a load of
-about 50, ``make formal`` took 175 s and failed, because the four
-``mem_own`` tasks were stopped at the 170-second limit. The shared read of
-their design took 72 s there against 14 s at a load of 40, and each task then
-needs about 12 s of processor time. In an earlier run beside ``make model``,
+36, and ``make test TESTS='formal_*'`` with four jobs took 56 s there and
+78 s at a load of 76 (with the design read of an earlier run). At loads of 50
+and 77, ``make formal`` with eight jobs failed, because the four ``mem_own``
+tasks were stopped at the 170-second limit. The shared read of their design
+took 72 to 90 s there against 14 s at a load of 40, and each task then needs
+about 12 s of processor time. In an earlier run beside ``make model``,
 ``abort.release`` and ``sched_abort.bound`` were stopped at the limit as
 well. The whole target is inside the aim of about 6 minutes, but on a machine
 loaded this far not every task keeps within the limit.

@@ -54,9 +54,11 @@ tb-fw: $(TB_FW_HEX)
 # The port-only top has no retire trace; the testbench then reads it as idle.
 TB_DUT       := $(if $(wildcard rtl/ak_top.f),-f rtl/ak_top.f,rtl/common/ak_pkg.sv rtl/top/ak_top.sv)
 TB_SHELL     ?= $(if $(shell grep -l retire_trace rtl/top/ak_top.sv 2>/dev/null),0,1)
+TB_CAPTURE   ?= $(if $(shell grep -l capture_trace rtl/top/ak_top.sv 2>/dev/null),1,0)
 TB_MODEL_SRC := $(if $(wildcard dv/model/ak_model.f),-f dv/model/ak_model.f)
 TB_DEFINES   := $(if $(filter 1,$(TB_SHELL)),+define+AK_TB_SHELL) \
-                $(if $(TB_MODEL_SRC),+define+AK_TB_MODEL)
+                $(if $(TB_MODEL_SRC),+define+AK_TB_MODEL) \
+                $(if $(filter 1,$(TB_CAPTURE)),$(if $(filter 0,$(TB_SHELL)),+define+AK_TB_CAPTURE))
 TB_SOURCES   := --timescale 1ns/1ps $(TB_DUT) $(TB_DEFINES) -f dv/tb/tb.f $(TB_MODEL_SRC)
 
 # -----------------------------------------------------------------------------
@@ -65,7 +67,8 @@ TB_SOURCES   := --timescale 1ns/1ps $(TB_DUT) $(TB_DEFINES) -f dv/tb/tb.f $(TB_M
 
 # TB_TEST names the test class, TB_NAME the run folder. TB_STIM holds the
 # framing arguments, several sets separated by '+', TB_GEN the arguments of a
-# random program built into the run folder, TB_CHECK a command run on the
+# random program built into the run folder, TB_DETECT the arguments of
+# dv/tests/cases/tb/detect_stim.py, TB_CHECK a command run on the
 # folder after a pass, and TB_INIT a seed for a random start state of the
 # design.
 TB_TEST      ?= apb_mem
@@ -76,6 +79,7 @@ TB_STIM      ?=
 TB_CHECK     ?=
 TB_INIT      ?=
 TB_GEN       ?=
+TB_DETECT    ?=
 TB_ARGS      ?=
 TB_RUN       := $(TB_BUILD)/run/$(TB_NAME)
 
@@ -97,6 +101,7 @@ tb-run: tb-fw
 	for set in "$${sets[@]}"; do \
 	  [[ -z "$${set// }" ]] || python3 dv/scripts/framing.py $$set --out $(TB_RUN)/stim; \
 	done
+	$(if $(TB_DETECT),python3 dv/tests/cases/tb/detect_stim.py $(TB_DETECT) --out $(TB_RUN)/stim > $(TB_RUN)/stim.log)
 	$(if $(TB_GEN),python3 dv/scripts/rand_program.py $(TB_GEN) --out $(TB_RUN)/rand.S && \
 	  $(RV_CC) $(RV_FLAGS) -o $(TB_RUN)/rand.elf $(TB_RUN)/rand.S && \
 	  $(RV_OBJCOPY) -O binary -j .text $(TB_RUN)/rand.elf $(TB_RUN)/rand.bin && \

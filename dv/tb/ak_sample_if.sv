@@ -21,4 +21,10 @@ interface ak_sample_if
     input  gain_word, gain_strobe, rst_n;
   endclocking
 
+  // Samples as presented at each edge, for monitors
+  clocking mon @(posedge clk);
+    default input #1step;
+    input valid, sample_i, sample_q;
+  endclocking
+
 endinterface

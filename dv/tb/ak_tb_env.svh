@@ -21,6 +21,9 @@ class ak_tb_env;
   ak_sample_driver     samples;
   ak_retire_monitor    retire_mon;
   ak_gain_monitor      gain_mon;
+`ifdef AK_TB_CAPTURE
+  ak_capture_monitor   cap_mon;
+`endif
 
   int unsigned         resets;
 
@@ -41,6 +44,10 @@ class ak_tb_env;
     samples    = new(smp_vif, model, cfg.sample_period, cfg.sample_jitter);
     retire_mon = new(trc_vif, sb);
     gain_mon   = new(smp_vif);
+`ifdef AK_TB_CAPTURE
+    cap_mon    = new(trc_vif, smp_vif, model);
+    sb.cap     = cap_mon;
+`endif
     apb.sb     = sb;
     sb.check_pick  = int'(cfg.check_pick);
     sb.units_built = cfg.units_built;
@@ -95,6 +102,9 @@ class ak_tb_env;
       samples.run();
       retire_mon.run();
       gain_mon.run();
+`ifdef AK_TB_CAPTURE
+      cap_mon.run();
+`endif
     join_none
 
     test = ak_tb_test_list::create(cfg.test, this);
@@ -112,6 +122,11 @@ class ak_tb_env;
                               sb.completions_checked));
     ak_tb_log::info($sformatf("invariant: %0d scalar bank accesses and %0d jobs held against their owners",
                               sb.inv.scalar_checked, sb.inv.jobs_checked));
+`ifdef AK_TB_CAPTURE
+    ak_tb_log::info(cap_mon.text());
+`else
+    ak_tb_log::info("capture: the design has no capture trace, samples not accounted cycle by cycle");
+`endif
     ak_tb_log::summary(cfg.seed_name);
   endtask
 

@@ -81,6 +81,9 @@ class ak_tb_scoreboard;
   // whose record shows at that edge, so it reaches the model after the
   // retire monitor has passed that edge's records on.
   ak_apb_txn         held[$];
+`ifdef AK_TB_CAPTURE
+  ak_capture_monitor cap;
+`endif
   longint            monitor_edge = -1;
 
   // Callers may reuse a transfer object, so a held one is copied
@@ -123,6 +126,9 @@ class ak_tb_scoreboard;
     end
     slverr = txn.status == APB_SLVERR;
     apb_checked++;
+`ifdef AK_TB_CAPTURE
+    if (cap != null) cap.apb(txn.write, txn.addr, txn.wdata, txn.rdata, slverr);
+`endif
     if (txn.write && !slverr) inv.apb_write(txn.addr, txn.wdata);
 
     // A word left uncertain by a reset reads as either value and is then
@@ -208,6 +214,9 @@ class ak_tb_scoreboard;
   function void retire(retire_t rec);
     int verdict;
     inv.retire(rec);
+`ifdef AK_TB_CAPTURE
+    if (cap != null) cap.store(rec);
+`endif
     verdict = model.retire(rec);
     if (verdict < 0) return;
     retire_checked++;

@@ -580,6 +580,7 @@ class ak_tb_test_list;
     ak_test_vit_decode        vit_decode;
     ak_test_vit_false_detect  vit_false_detect;
     ak_test_workload          workload;
+    ak_test_dfe_framing       dfe_framing;
 
     case (name)
       "reset_outputs":     begin reset_outputs = new(env); return reset_outputs; end
@@ -605,6 +606,7 @@ class ak_tb_test_list;
       "vit_decode":        begin vit_decode = new(env); return vit_decode; end
       "vit_false_detect":  begin vit_false_detect = new(env); return vit_false_detect; end
       "workload":          begin workload = new(env); return workload; end
+      "dfe_framing":       begin dfe_framing = new(env); return dfe_framing; end
       default:             return ak_tb_top_tests::create(name, env);
     endcase
   endfunction

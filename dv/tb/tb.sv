@@ -88,6 +88,10 @@ module tb;
   assign trc.cpl = u_dut.cpl_trace;
   assign trc.abt = u_dut.abort_trace;
 `endif
+`ifdef AK_TB_CAPTURE
+  assign trc.cap       = u_dut.capture_trace;
+  assign trc.bank_stat = u_dut.bank_stat;
+`endif
 
   // ===========================================================================
   // Cycle count and watchdog

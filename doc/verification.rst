@@ -71,7 +71,8 @@ The following table lists the make targets that run checks.
      - no
    * - ``make tb-long``
      - The top-level feature tests of section 3.4 with more rounds, wider
-       tables and both clusters, on the seeds of ``TB_LONG_SEEDS``
+       tables and both clusters, and the framing detector runs on more
+       seeds, on the seeds of ``TB_LONG_SEEDS``
      - no
 
 A subset runs with ``make test TESTS='top_*'``.
@@ -295,6 +296,21 @@ by feature. Every test of ``tb.list`` runs in under a minute.
        MAC jobs of another group, timer-woken groups of higher rank and,
        with ``+halt_preempt``, HALT and RESUME at random points; banks,
        result words and checksum identical
+   * - Scheduler counters
+     - ``tb_sched_counters_*``
+     - The scheduler checks below with ``+exact_counts``: ``GRP_MIN_SLACK``
+       against the absolute deadline less ``TIME`` at the retire of
+       ``done`` (within two cycles, because no document names the sampling
+       edge), ``CTX_CYCLES`` of a context that runs alone growing by exactly
+       the cycles between two reads, and standing still while it is parked
+       or HALTED
+   * - MAC cluster ranges
+     - ``tb_cmac_audit_*``, ``tb_cmac1_audit_*``, ``tb_cmac_both_audit_*``
+     - The ends of the ranges of the cluster document on CMAC0, CMAC1 and
+       both: CORR with 1,023 taps and with 1,020 lags, MATVEC over 256
+       vectors, shifts 0 and 31 with and without conjugation on every
+       operation, FFT input headroom 5 to 15, and a DOT of a full-scale
+       vector with its own conjugate that must complete SATURATED
    * - Scheduler
      - ``tb_sched_*``
      - Deadline miss aborting its group alone (misses, aborts, cause,
@@ -319,6 +335,25 @@ by feature. Every test of ``tb.list`` runs in under a minute.
        first packet and every fire against a replica of the detector,
        another group running throughout, and with ``+nf_hold`` the
        estimate unchanged while a packet holds the ring
+   * - Detection on the workload framings
+     - ``tb_dfe_framing_*``
+     - The OFDM framing on channel 0 (four antennas, detector on port 0)
+       and the narrowband framing on channel 1, from
+       ``dv/workload/wl_framing.py``. Packets at 20, 6 and 3 dB SNR each fire
+       once in their preamble, and a burst of the preamble shorter than the
+       dwell and the noise do not fire. A false fire on noise is rejected by
+       the packet task (``detect.c``, energy behind the trigger) with an abort
+       while the packet behind it is held and then received, and a decoy
+       preamble is rejected the same way. With the gate closed (``GATE``
+       48), a preamble at 0 dB is not detected and a packet at 10 dB is, and
+       ``DET_NF`` matches the replica before the packet and, held from the
+       trigger, at the end. Every fire is held against a replica of the
+       detector, and shadow runs of the replica with a dwell of one, without
+       hysteresis and without the gate show that each of them decided a
+       region. Trigger indexes, accepts and rejects, aborts, the held ring
+       against the samples taken, written plus dropped against the samples
+       taken, and FAULT and OVERFLOW with their enable and clear against
+       ``o_irq``.
    * - AGC
      - ``tb_dfe_agc_*``
      - Gain words and the number of gain strobes against a replica of the
@@ -329,7 +364,7 @@ by feature. Every test of ``tb.list`` runs in under a minute.
        yield handing over to a context of higher rank and resuming at the
        loop start
    * - Packet during the longest narrowband task, ring nearly full
-     - ``tb_dfe_narrowband_full_*``
+     - ``tb_dfe_narrowband_full_*``, ``tb_dfe_framing_ofdm_narrowband_*``
      - The front-end checks above while another group runs a correlation of
        1,008 lags on CMAC0 over and over, with 1,000 samples of history at
        each trigger that the packet task releases on DETECT; every sample
@@ -341,15 +376,19 @@ by feature. Every test of ``tb.list`` runs in under a minute.
        queued before the give is served, and scalar reads of both edge
        words that wait for the hand-over
 
-The front-end tests use their own stimulus, a preamble with a period of 16
-samples in noise, and run with the power gate open (``GATE`` 0). The replica
-cannot hold the noise floor during a packet, because the ring's return is
-not seen at the ports, so with the gate closed its fires drift from the
-design's after the first packet, and the gate itself is covered only by the
-front end's own tests. The team's OFDM short training repeats every 64 samples
-and the single-carrier preamble every 52, and the detector's delay is at
-most 32 samples, so neither framing has a preamble that the detector can
-match.
+The ``tb_dfe_detect_*`` tests use a preamble of their own with a period of
+16 samples. The ``tb_dfe_framing_*`` tests use the workload framings, whose
+OFDM short training repeats every 32 samples and whose narrowband preamble
+(an 8-symbol pattern at two samples per symbol) every 16, both inside the
+detector's delay range. ``dv/tests/cases/tb/detect_stim.py`` builds their
+stimulus at 8 LSBs of noise RMS and draws noise and channels until a
+detector written from ak_dfe.rst fires once in each planned region, so a
+seed always yields the plan. The narrowband port runs at 12 cycles a sample
+instead of 180, which shortens the run and changes nothing the detector
+sees. The replica cannot follow the noise floor once a ring has been handed
+back, because the return is not seen at the ports, so the gate runs end
+with the one packet whose ring the task keeps, and the detect and false
+runs keep the gate open (``GATE`` 0).
 
 3.5 Fixes of the built units
 ----------------------------
@@ -403,12 +442,51 @@ The invariants of the requirements are checked in every top-level test.
        every program
    * - No sample lost or duplicated between port and capture bank unless
        the overflow count says so
-     - ``tb_capture_rings*`` and ``tb_dfe_detect_*``: the ring is matched
-       to the samples taken at the port, and written plus dropped samples
-       equal the samples taken
+     - ``ak_capture_monitor`` holds the capture trace of interface section
+       10 against the samples presented at the ports: for each lead-port
+       strobe of a live channel every port of the channel shows exactly one
+       write, to its ring bank at the next index with the sample presented,
+       or a drop bit, and nothing is written or dropped without such a
+       strobe. ``CAP_WRIDX`` and ``CAP_DROP`` read over APB while the ports
+       are quiet must equal the written and dropped counts. The bank of
+       every capture write must have the channel as its home in
+       ``bank_stat`` and be owned, by the reference model, by the channel or
+       by a group. ``tb_capture_rings*``, ``tb_dfe_detect_*`` and
+       ``tb_dfe_framing_*`` also match the ring to the samples taken and
+       written plus dropped samples to the samples taken.
 
-Capture writes are not seen at the ports, so the owner check covers them
-only through the ring contents.
+The capture monitor is built when ``rtl/top/ak_top.sv`` carries
+``capture_trace`` (``TB_CAPTURE``). On a design without it the run says so
+in its log, and the capture invariant rests on the ring contents and
+counts only. Retire records of a context whose group is being aborted that
+arrive between the first kill cycle and the restart are held against the
+owners at the first kill cycle.
+
+3.7 Not yet at the top level
+----------------------------
+
+The following items of the plan have no top-level test yet, or only a
+partial one.
+
+* The capture monitor runs only once the design carries ``capture_trace``;
+  it was run on that design outside this tree on ``tb_capture_rings`` and
+  the ``tb_dfe_framing_*`` false-detect runs, and it is not yet part of a
+  CI run.
+* A packet behind an aborted false detect with the ring nearly full
+  (``tb_dfe_framing_ofdm_narrowband_held_brim``) fails, because no document
+  gives the delay from a controller store to ``CAP_REL`` to the edge at
+  which ak_dfe takes it, and the design and the reference model keep a
+  different number of samples of a full ring (known issues).
+* The gate is checked up to the first packet of a run only, because the
+  noise floor depends on when a ring comes back, which is not seen at the
+  ports.
+* The Viterbi corner cases run at the top level through
+  ``vit_top_false_detect_*`` in ``vit.list``; all-maximum soft inputs
+  across the path-metric wrap run only in the unit testbench
+  (``vit_wrap_seed_amber``).
+* The DMA is exercised by the ``top_dma_*`` tests of ``top.list``, not by
+  the class-based testbench, whose AXI memory is used by its idle test
+  only.
 
 4 Cover points
 ==============
@@ -452,9 +530,27 @@ yet.
    * - Bounds fault of each address mode and argument, aborting one group
      - ``tb_agen_bounds_*``
    * - Detector fire rejected by firmware and aborted
-     - ``tb_dfe_detect_*``
+     - ``tb_dfe_detect_*``, ``tb_dfe_framing_*_false_*`` (a fire on noise
+       and a decoy preamble)
+   * - Packet trigger held during a false detect, received after the abort
+     - ``tb_dfe_framing_*_false_*``
    * - Burst shorter than the dwell not detected
-     - ``tb_dfe_detect_*``
+     - ``tb_dfe_detect_*``, ``tb_dfe_framing_*_detect_*`` (a dwell of one
+       fires on it in the replica)
+   * - Packet detected only through hysteresis
+     - ``tb_dfe_framing_*_detect_*`` (without hysteresis the replica misses
+       or splits a packet)
+   * - Preamble refused by the power gate, packet passed
+     - ``tb_dfe_framing_*_gate_*``
+   * - Workload framings detected at 3 dB SNR
+     - ``tb_dfe_framing_ofdm_detect_cove``, ``tb_dfe_framing_nb_detect_inlet``
+   * - FAULT interrupt from an abort of the program's own group, enable and
+       clear
+     - ``tb_dfe_framing_*_false_*``
+   * - 40-bit accumulator saturated in a DOT
+     - ``tb_cmac*_audit_*``
+   * - Running and halted contexts in ``CTX_CYCLES``
+     - ``tb_sched_counters_*``
    * - Capture ring overflow with drops counted
      - ``tb_capture_rings*``, ``tb_dfe_detect_*``
    * - AGC step with settling

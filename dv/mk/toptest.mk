@@ -19,4 +19,11 @@ tb-long:
 	    TB_ARGS="+span=512 +max_cycles=2000000"; \
 	  $(MAKE) -s tb-run TB_NAME=long_dfe_$$seed TB_TEST=dfe_detect TB_SEED_NAME=long$$seed TB_SEED=$$seed \
 	    TB_ARGS=+sample_jitter=4; \
+	  for framing in ofdm nb; do \
+	    for mode in detect false gate; do \
+	      $(MAKE) -s tb-run TB_NAME=long_framing_$${framing}_$${mode}_$$seed TB_TEST=dfe_framing \
+	        TB_SEED_NAME=long$$seed TB_SEED=$$seed TB_ARGS="+sample_period=$$([[ $$framing == nb ]] && echo 12 || echo 9)" \
+	        TB_DETECT="--framing $$framing --mode $$mode --seed $$seed --snr $$([[ $$mode == detect ]] && echo 20,6,3 || echo 10)"; \
+	    done; \
+	  done; \
 	done

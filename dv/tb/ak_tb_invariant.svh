@@ -18,6 +18,12 @@ class ak_tb_invariant;
   // Banks of the outstanding jobs of each context and unit, oldest first
   bit [NUM_BANK-1:0] jobs[NUM_CTX][NUM_UNIT][$];
 
+  // Owners when an abort of the group began. Instructions in MEM and WB at
+  // the first kill cycle still retire (interface section 8), with the
+  // accesses they made under the group's ownership before the abort.
+  bit               aborting[NUM_GROUP];
+  int               owner_at_abort[NUM_GROUP][NUM_BANK];
+
   int unsigned      scalar_checked;
   int unsigned      jobs_checked;
   int unsigned      violations;
@@ -36,6 +42,7 @@ class ak_tb_invariant;
       end
       for (int unit = 0; unit < NUM_UNIT; unit++) jobs[ctx][unit].delete();
     end
+    for (int group = 0; group < NUM_GROUP; group++) aborting[group] = 0;
   endfunction
 
   // ===========================================================================
@@ -48,11 +55,21 @@ class ak_tb_invariant;
     if (offset[5:0] == 6'(ak_tb_regs::CTX_GROUP)) group_of[offset[8:6]] = data[GROUP_W-1:0];
   endfunction
 
+  // Called before the model starts the abort, so its owners are still the
+  // ones from before the kill
   function void abort_first(int group);
+    if (model.active && group < NUM_GROUP) begin
+      aborting[group] = 1;
+      for (int bank = 0; bank < NUM_BANK; bank++) owner_at_abort[group][bank] = model.bank_owner(bank);
+    end
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       if (int'(group_of[ctx]) != group) continue;
       for (int unit = 0; unit < NUM_UNIT; unit++) jobs[ctx][unit].delete();
     end
+  endfunction
+
+  function void abort_restart(int group);
+    if (group < NUM_GROUP) aborting[group] = 0;
   endfunction
 
   // Called with each retire record before the model steps it
@@ -143,7 +160,7 @@ class ak_tb_invariant;
   endfunction
 
   function void expect_owner(int bank, int ctx, string what);
-    int owner = model.bank_owner(bank);
+    int owner = aborting[group_of[ctx]] ? owner_at_abort[group_of[ctx]][bank] : model.bank_owner(bank);
     bit [6:0] expected = {2'(OWN_GROUP), group_of[ctx]};
     if (owner == int'(expected)) begin
       ak_tb_log::checks++;

@@ -11,6 +11,7 @@ class ak_retire_monitor;
   int                 log_fd;
   int unsigned        retired[NUM_CTX];
   bit [XLEN-1:0]      last_pc[NUM_CTX];
+  longint             done_at[NUM_CTX];
   int unsigned        completions;
   longint             since_reset;
 
@@ -76,6 +77,8 @@ class ak_retire_monitor;
       end
       retired[rec.ctx]++;
       last_pc[rec.ctx] = rec.pc;
+      // done (task opcode, funct7 4); the record shows the cycle after it
+      if (rec.insn == 32'h0800_000B) done_at[rec.ctx] = since_reset - 1;
       if (log_fd != 0) begin
         $fdisplay(log_fd, "%0d ctx=%0d pc=%05h insn=%08h rd=%0d%s%08h mem=%0d %05h %b %08h",
                   since_reset, rec.ctx, rec.pc, rec.insn, rec.rd, rec.rd_we ? "=" : "~",

@@ -272,6 +272,7 @@ class ak_tb_scoreboard;
   function void abort_restart(int group);
     int verdict;
     aborts_restarted++;
+    inv.abort_restart(group);
     verdict = model.abort_end(group);
     if (verdict < 0) return;
     ak_tb_log::check(verdict == 0, $sformatf("abort: restart of group %0d: %s", group,

@@ -293,6 +293,7 @@ endclass
 class ak_test_cmac_ops extends ak_test_jobs;
 
   int unit;
+  bit audit;
 
   // Context, first of the four banks and words of each bank that jobs use
   int job_ctx    = 0;
@@ -376,6 +377,41 @@ class ak_test_cmac_ops extends ak_test_jobs;
     endcase
   endfunction
 
+  // +audit: the ends of the ranges of the cluster document. First a DOT of
+  // a full-scale vector with its own conjugate (bank 3 holds a copy of
+  // bank 0), which runs the 40-bit accumulator into saturation, then CORR
+  // with 1,023 taps and with 1,020 lags, MATVEC over 256 vectors, shifts 0
+  // and 31 on every operation with and without conjugation, and FFT input
+  // headroom from 5 to 15
+  function void add_audit();
+    int shifts[2] = '{0, 31};
+    add_job(job_ctx, desc0(0, 0, 1024), desc1(0, 1023, first_bank + 0, 0, 0),
+            desc0(0, 0, 1024), desc1(0, 1023, first_bank + 3, 0, 0), 32'h0, 32'h0, 32'h0000_0020,
+            OP_DOT, cluster());
+    add_corr(1023, 1);
+    add_corr(256, 8);
+    add_corr(4, 1020);
+    add_matvec(4, 4, 256);
+    add_matvec(3, 2, 256);
+    foreach (shifts[k]) begin
+      bit [31:0] param = 32'(shifts[k]) | (32'(k) << 5);
+      add_job(job_ctx, desc0(0, 0, 1024), desc1(0, 1023, first_bank + 1, 0, 0),
+              desc0(0, 0, 1024), desc1(0, 1023, first_bank + 0, 0, 0), 32'h0, 32'h0, param, OP_DOT,
+              cluster());
+      add_job(job_ctx, desc0(0, 0, 1024), desc1(0, 1023, first_bank + 0, 0, 0),
+              desc0(0, 0, 1024), desc1(0, 1023, first_bank + 1, 0, 0),
+              desc0(0, 0, 1024), desc1(0, 1023, first_bank + 2, 0, 1), param, OP_VMUL, cluster());
+      add_job(job_ctx, desc0(16, 0, 16), desc1(0, 1023, first_bank + 0, 0, 0),
+              desc0(0, 0, 16), desc1(0, 1023, first_bank + 1, 0, 0),
+              desc0(0, 0, 16), desc1(0, 1023, first_bank + 2, 0, 1), param, OP_CORR, cluster());
+      add_job(job_ctx, desc0(0, 0, 64), desc1(0, 1023, first_bank + 1, 0, 0),
+              desc0(0, 0, 16), desc1(0, 1023, first_bank + 0, 0, 0),
+              desc0(0, 0, 64), desc1(0, 1023, first_bank + 2, 0, 1),
+              32'(shifts[k]) | (32'h3 << 8) | (32'h3 << 10), OP_MATVEC, cluster());
+    end
+    for (int h_in = 5; h_in < 16; h_in++) add_fft(h_in % 2, h_in % 3 == 0, 0, h_in);
+  endfunction
+
   // Full-scale data in the first bank and small data in the second
   task fill_operands();
     bit [31:0] words[$];
@@ -411,18 +447,25 @@ class ak_test_cmac_ops extends ak_test_jobs;
     env.sb.set_live(RGN_BANK, 1);
     env.reset(4);
     fill_operands();
-
-    for (int size = 0; size < 4; size++) begin
-      for (int inverse = 0; inverse < 2; inverse++) begin
-        add_fft(size, inverse, 1, 0);
-        add_fft(size, inverse, 0, $urandom_range(4));
+    audit = $test$plusargs("audit");
+    if (audit) begin
+      bit [31:0] copy[$];
+      for (int n = 0; n < span; n++) copy.push_back(image[first_bank][n]);
+      fill_bank(first_bank + 3, 0, span - 1, copy);
+      add_audit();
+    end else begin
+      for (int size = 0; size < 4; size++) begin
+        for (int inverse = 0; inverse < 2; inverse++) begin
+          add_fft(size, inverse, 1, 0);
+          add_fft(size, inverse, 0, $urandom_range(4));
+        end
       end
-    end
-    foreach (dot_counts[k]) add_dot(dot_counts[k]);
-    foreach (corr_taps[k]) add_corr(corr_taps[k], 1 + $urandom_range(40));
-    foreach (vmul_counts[k]) add_vmul(vmul_counts[k]);
-    for (int rows = 1; rows <= 4; rows++) begin
-      for (int cols = 1; cols <= 4; cols++) add_matvec(rows, cols, 1 + $urandom_range(8));
+      foreach (dot_counts[k]) add_dot(dot_counts[k]);
+      foreach (corr_taps[k]) add_corr(corr_taps[k], 1 + $urandom_range(40));
+      foreach (vmul_counts[k]) add_vmul(vmul_counts[k]);
+      for (int rows = 1; rows <= 4; rows++) begin
+        for (int cols = 1; cols <= 4; cols++) add_matvec(rows, cols, 1 + $urandom_range(8));
+      end
     end
     add_job(0, desc0(0, 0, 8), desc1(0, 1023, 0, 0, 0), desc0(0, 0, 8), desc1(0, 1023, 1, 0, 0),
             32'h0, 32'h0, 32'h0, 6, cluster());
@@ -446,6 +489,10 @@ class ak_test_cmac_ops extends ak_test_jobs;
         ak_tb_log::check(status_ok(first + n, data), $sformatf(
                          "cmac: job %0d (op %0d) status word 0x%08h", first + n,
                          jobs_table[0][8 * (first + n) + 7][2:0], data));
+        if (audit && first + n == 0) begin
+          ak_tb_log::check(status_of(data) == CST_SATURATED, $sformatf(
+                           "cmac: DOT of a full-scale vector with its conjugate, status word 0x%08h", data));
+        end
       end
       first += count;
     end
@@ -632,7 +679,11 @@ class ak_test_sched extends ak_tb_test;
   localparam int              PICK_ROUNDS   = 6;
   localparam int              TIMER_ROUNDS  = 12;
 
-  bit loaded;
+  bit     loaded;
+  longint time_offset;
+
+  // +exact_counts holds GRP_MIN_SLACK and CTX_CYCLES to their exact values
+  bit     exact_counts;
 
   function new(ak_tb_env env);
     super.new(env);
@@ -726,6 +777,7 @@ class ak_test_sched extends ak_tb_test;
   // next in rank: armed groups by deadline, then class, then priority.
   task picks();
     int        order[5] = '{0, 1, 4, 3, 2};
+    bit [31:0] deadline[3];
     bit        reached;
     bit [31:0] data;
     bit [31:0] count;
@@ -738,6 +790,8 @@ class ak_test_sched extends ak_tb_test;
     group_sched(5, 0, 0);
     arm(1, 32'd200000);
     arm(2, 32'd300000);
+    env.apb.peek(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_ABS), deadline[1]);
+    env.apb.peek(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_ABS), deadline[2]);
     for (int ctx = 0; ctx < 5; ctx++) begin
       setup(ctx, ctx + 1, PICK_ROUNDS, FLAG_LOG, EV_SW_MASK, 0);
     end
@@ -755,14 +809,26 @@ class ak_test_sched extends ak_tb_test;
                        order[n / PICK_ROUNDS]));
     end
 
-    // done disarmed groups 1 and 2 with their slack recorded
+    // done disarmed groups 1 and 2 with their slack recorded: the absolute
+    // deadline less TIME at the retire of done (ctx 0 and 1), within the
+    // two cycles by which the document leaves the sampling edge open
+    env.apb.peek(ak_tb_regs::TIME, data);
+    time_offset = longint'(data) - env.retire_mon.since_reset;
     for (int group = 1; group <= 2; group++) begin
       bit [31:0] slack;
+      longint    expected;
       env.apb.peek(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_STATUS), data);
       ak_tb_log::check(!data[0], $sformatf("sched: group %0d still armed after done", group));
       env.apb.peek(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_MIN_SLACK), slack);
-      ak_tb_log::check($signed(slack) > 0 && slack < (group == 1 ? 200000 : 300000), $sformatf(
-                       "sched: group %0d GRP_MIN_SLACK %0d", group, $signed(slack)));
+      expected = longint'(deadline[group]) - (env.retire_mon.done_at[group - 1] + time_offset);
+      ak_tb_log::info($sformatf("sched: group %0d GRP_MIN_SLACK %0d, from the done record %0d", group,
+                                $signed(slack), expected));
+      ak_tb_log::check($signed(slack) > 0 && slack < (group == 1 ? 200000 : 300000) &&
+                       (!exact_counts || (longint'($signed(slack)) >= expected - 2 &&
+                                          longint'($signed(slack)) <= expected + 2)),
+                       $sformatf("sched: group %0d GRP_MIN_SLACK %0d, deadline %0d less done at TIME %0d is %0d",
+                                 group, $signed(slack), deadline[group],
+                                 env.retire_mon.done_at[group - 1] + time_offset, expected));
     end
     for (int group = 3; group <= 5; group++) begin
       read_expect(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_MIN_SLACK), 32'h7FFF_FFFF,
@@ -809,6 +875,39 @@ class ak_test_sched extends ak_tb_test;
     ak_tb_log::check(data[0] == 1'b0, $sformatf("sched: one-shot TMR_CTRL 0x%08h after expiry", data));
   endtask
 
+  // ctx 3, parked after its picks, is halted and started again to spin
+  // without yielding as the only runnable context: its CTX_CYCLES grows by
+  // exactly the cycles between two reads, a parked context's count stands
+  // still, and once ctx 3 is HALTED its count stands still too
+  task running_count();
+    bit [31:0] first, second, parked_first, parked_second;
+    longint    first_at, second_at;
+    bit        reached;
+    env.apb.poke(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CTRL), 32'h2);
+    setup(3, 4, 32'h00FF_FFFF, FLAG_NO_YIELD, 0, 0);
+    wait_state_of(3, ST_READY, 100, reached);
+    env.wait_cycles(40);
+    env.apb.peek(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CYCLES), first);
+    first_at = longint'(env.sys.cycle);
+    env.apb.peek(ak_tb_regs::ctx_reg(0, ak_tb_regs::CTX_CYCLES), parked_first);
+    env.wait_cycles(100 + $urandom_range(400));
+    env.apb.peek(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CYCLES), second);
+    second_at = longint'(env.sys.cycle);
+    env.apb.peek(ak_tb_regs::ctx_reg(0, ak_tb_regs::CTX_CYCLES), parked_second);
+    ak_tb_log::info($sformatf("sched: running ctx 3 counted %0d cycles in %0d, parked ctx 0 %0d",
+                              second - first, second_at - first_at, parked_second - parked_first));
+    ak_tb_log::check(longint'(second - first) == second_at - first_at, $sformatf(
+                     "sched: running ctx 3 counted %0d cycles in %0d", second - first, second_at - first_at));
+    ak_tb_log::check(parked_second == parked_first, $sformatf(
+                     "sched: parked ctx 0 counted %0d cycles", parked_second - parked_first));
+    env.apb.poke(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CTRL), 32'h2);
+    env.wait_cycles(20);
+    env.apb.peek(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CYCLES), first);
+    env.wait_cycles(50 + $urandom_range(100));
+    env.apb.peek(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CYCLES), second);
+    ak_tb_log::check(second == first, $sformatf("sched: HALTED ctx 3 counted %0d cycles", second - first));
+  endtask
+
   // Cycle counters: every context that ran counted, idle ones did not, and
   // a write sets the count
   task counters(longint elapsed);
@@ -829,6 +928,7 @@ class ak_test_sched extends ak_tb_test;
     longint    start;
     int        first_restart = env.sb.aborts_restarted;
 
+    exact_counts = $test$plusargs("exact_counts");
     env.sb.set_live(RGN_DTCM, 1);
     env.reset(4);
     start = longint'(env.sys.cycle);
@@ -838,6 +938,7 @@ class ak_test_sched extends ak_tb_test;
     deadline_miss(first_restart);
     picks();
     timers(300 + $urandom_range(300));
+    if (exact_counts) running_count();
     counters(longint'(env.sys.cycle) - start);
     for (int group = 1; group <= 5; group++) begin
       read_expect(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_ABORTS), 32'h0, "sched: aborts");

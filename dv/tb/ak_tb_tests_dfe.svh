@@ -333,7 +333,7 @@ class ak_test_dfe_framing extends ak_tb_test;
       int placed = 0;
       foreach (regions[r]) begin
         int hits = fires_in(fires, regions[r].first, region_end(regions[r]));
-        bit want = regions[r].kind inside {"packet", "decoy", "noise"};
+        bit want = regions[r].kind == "packet" || regions[r].kind == "decoy" || regions[r].kind == "noise";
         placed += hits;
         ak_tb_log::check(hits == int'(want), $sformatf("framing: %0d replica fires in %s %0d to %0d",
                                                          hits, regions[r].kind, regions[r].first,

@@ -370,6 +370,13 @@ by feature. Every test of ``tb.list`` runs in under a minute.
        each trigger that the packet task releases on DETECT; every sample
        written or counted as dropped, the narrowband jobs checked by the
        model and never aborted
+   * - All-maximum soft inputs across the path-metric wrap
+     - ``tb_vit_allmax_*``
+     - Two whole rate 1/2 blocks of 900 steps from ``vit_allmax.c``, every
+       soft value +31 (terminated from state 0) and -32 (truncated, all
+       states equal), so that the 12-bit metrics wrap about fourteen times;
+       the output must be all zeros and all ones, checked by the program and
+       over APB, and both completion records by the reference model
    * - Circular window across the bank edge during a hand-over
      - ``tb_handover_wrap_*``
      - A circular write, a give behind it, a circular read of the receiver
@@ -480,10 +487,13 @@ partial one.
 * The gate is checked up to the first packet of a run only, because the
   noise floor depends on when a ring comes back, which is not seen at the
   ports.
-* The Viterbi corner cases run at the top level through
-  ``vit_top_false_detect_*`` in ``vit.list``; all-maximum soft inputs
-  across the path-metric wrap run only in the unit testbench
-  (``vit_wrap_seed_amber``).
+* The false detect aborted while the narrowband task holds the Viterbi
+  decoder runs at the top level as ``vit_top_false_detect_*`` in
+  ``vit.list``, with the Viterbi owner's checker, not in ``tb.list``.
+* Preemption invariance (``tb_preempt_*``) covers MAC cluster kernels
+  only. Kernels of the ALU cluster, the Viterbi decoder and the bit
+  accelerator are not yet run alone and under random preemption at the top
+  level, because the job-table program ``jobs.c`` issues MAC jobs only.
 * The DMA is exercised by the ``top_dma_*`` tests of ``top.list``, not by
   the class-based testbench, whose AXI memory is used by its idle test
   only.
@@ -576,7 +586,7 @@ yet.
        trigger); the combined workload on the design is in the known issues
    * - All-maximum soft inputs across path-metric renormalization
      - ``vit_wrap_seed_amber`` (metrics wrap several times and are never
-       renormalized)
+       renormalized), ``tb_vit_allmax_*`` at the top level
 
 5 Mutants
 =========

@@ -581,6 +581,7 @@ class ak_tb_test_list;
     ak_test_vit_false_detect  vit_false_detect;
     ak_test_workload          workload;
     ak_test_dfe_framing       dfe_framing;
+    ak_test_vit_allmax        vit_allmax;
 
     case (name)
       "reset_outputs":     begin reset_outputs = new(env); return reset_outputs; end
@@ -607,6 +608,7 @@ class ak_tb_test_list;
       "vit_false_detect":  begin vit_false_detect = new(env); return vit_false_detect; end
       "workload":          begin workload = new(env); return workload; end
       "dfe_framing":       begin dfe_framing = new(env); return dfe_framing; end
+      "vit_allmax":        begin vit_allmax = new(env); return vit_allmax; end
       default:             return ak_tb_top_tests::create(name, env);
     endcase
   endfunction

@@ -171,3 +171,52 @@ class ak_test_vit_false_detect extends ak_test_vit_decode;
   endtask
 
 endclass
+
+// dv/tests/cases/fw/vit_allmax: two whole rate 1/2 blocks of 900 steps with
+// every soft value at its maximum, +31 (terminated from state 0) and -32
+// (truncated, all states equal), so that the 12-bit path metrics wrap about
+// fourteen times. The maximum-likelihood path is then the all-zero and the
+// all-one input sequence, which the output bank must hold exactly; the
+// completion records are checked by the reference model.
+class ak_test_vit_allmax extends ak_tb_test;
+
+  localparam int              OUT_BANK = 6;
+  localparam int              STEPS    = 900;
+  localparam bit [ADDR_W-1:0] MBOX     = 20'h1_1F40;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    bit        reached;
+    bit [31:0] status, differ, data;
+    bit [31:0] wanted[2] = '{32'h0, 32'hFFFF_FFFF};
+
+    env.reset(4);
+    env.sb.set_live(RGN_DTCM, 1);
+    env.sb.set_live(RGN_BANK, 1);
+    boot_program("vit_allmax");
+    wait_state(ST_DONE, 20000, reached);
+    if (!reached) return;
+
+    for (int block = 0; block < 2; block++) begin
+      env.apb.peek(MBOX + ADDR_W'(16 * block), status);
+      env.apb.peek(MBOX + ADDR_W'(16 * block + 12), differ);
+      ak_tb_log::check(status[31] && status[2:0] == 3'(UNIT_VIT) && status[6:4] == 3'(CST_DONE), $sformatf(
+                       "vit all-max: block %0d status word 0x%08h, expected valid, VIT, done", block, status));
+      ak_tb_log::check(differ == 0, $sformatf("vit all-max: block %0d, the program counted %0d wrong bits",
+                                              block, differ));
+    end
+
+    // The second block's output is still in the bank
+    for (int w = 0; w < (STEPS + 31) / 32; w++) begin
+      bit [31:0] want = wanted[1];
+      if (w == STEPS / 32) want &= (32'h1 << (STEPS % 32)) - 1;
+      env.apb.peek(ak_tb_regs::bank_word(OUT_BANK, w), data);
+      ak_tb_log::check(data == want, $sformatf("vit all-max: output word %0d 0x%08h, expected 0x%08h", w,
+                                               data, want));
+    end
+  endtask
+
+endclass

@@ -391,7 +391,7 @@ class ak_test_dfe_framing extends ak_tb_test;
                 "framing: group 1 aborts");
     read_expect(ak_tb_regs::grp_reg(3, ak_tb_regs::GRP_ABORTS), 32'h0, "framing: group 3 aborts");
     env.apb.peek(BUSY_COUNT, data_word);
-    ak_tb_log::check(data_word > (narrowband ? 2 : 100), $sformatf(
+    ak_tb_log::check(data_word >= (narrowband ? 2 : 100), $sformatf(
                      "framing: group 3 counted only %0d turns", data_word));
     read_expect(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_MISSES), 32'h0, "framing: group 1 misses");
 

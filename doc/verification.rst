@@ -291,11 +291,12 @@ by feature. Every test of ``tb.list`` runs in under a minute.
        document, every matrix shape, both conjugations, random shifts, and
        undefined op codes; on CMAC0, CMAC1 and both
    * - Preemption invariance
-     - ``tb_preempt_*``
-     - A table of MAC jobs with a scalar checksum run alone and then with
-       MAC jobs of another group, timer-woken groups of higher rank and,
-       with ``+halt_preempt``, HALT and RESUME at random points; banks,
-       result words and checksum identical
+     - ``tb_preempt_*``, ``tb_preempt_calu_*`` (ALU cluster kernels)
+     - A table of MAC jobs, or of ALU cluster jobs (ADD, SUB, COPY, MAG2,
+       MAX, ROT, CORDIC) with ``+calu``, with a scalar checksum run alone
+       and then with MAC jobs of another group, timer-woken groups of
+       higher rank and, with ``+halt_preempt``, HALT and RESUME at random
+       points; banks, result words and checksum identical
    * - Scheduler counters
      - ``tb_sched_counters_*``
      - The scheduler checks below with ``+exact_counts``: ``GRP_MIN_SLACK``
@@ -475,10 +476,17 @@ owners at the first kill cycle.
 The following items of the plan have no top-level test yet, or only a
 partial one.
 
-* The capture monitor runs only once the design carries ``capture_trace``;
-  it was run on that design outside this tree on ``tb_capture_rings`` and
-  the ``tb_dfe_framing_*`` false-detect runs, and it is not yet part of a
-  CI run.
+* The capture monitor runs only once the design carries ``capture_trace``.
+  Ahead of that landing it was run on that design, outside CI, in
+  ``tb_capture_rings``, ``tb_capture_rings_jitter``,
+  ``tb_reset_mid_traffic_amber``, ``tb_reset_outputs``,
+  ``tb_dfe_detect_lagoon``, ``tb_dfe_narrowband_full_brim``,
+  ``tb_dfe_agc_dial``, ``tb_fft_capture_full_scale``,
+  ``tb_fft_reset_in_job``, ``tb_dfe_framing_ofdm_false_cove``,
+  ``tb_dfe_framing_nb_false_inlet``, ``tb_dfe_framing_ofdm_narrowband_held_brim``
+  and ``vit_top_false_detect_model_amber``, and found no sample lost,
+  repeated, misplaced or written to a bank of another home. The other
+  tests have not been run with it.
 * A packet behind an aborted false detect with the ring nearly full
   (``tb_dfe_framing_ofdm_narrowband_held_brim``) fails, because no document
   gives the delay from a controller store to ``CAP_REL`` to the edge at
@@ -490,10 +498,12 @@ partial one.
 * The false detect aborted while the narrowband task holds the Viterbi
   decoder runs at the top level as ``vit_top_false_detect_*`` in
   ``vit.list``, with the Viterbi owner's checker, not in ``tb.list``.
-* Preemption invariance (``tb_preempt_*``) covers MAC cluster kernels
-  only. Kernels of the ALU cluster, the Viterbi decoder and the bit
-  accelerator are not yet run alone and under random preemption at the top
-  level, because the job-table program ``jobs.c`` issues MAC jobs only.
+* Preemption invariance covers the MAC cluster kernels (``tb_preempt_*``)
+  and the ALU cluster kernels other than DEMAP (``tb_preempt_calu_*``).
+  DEMAP and the kernels of the Viterbi decoder and the bit accelerator are
+  not yet run alone and under random preemption at the top level, because
+  the job table of ``jobs.c`` carries one parameter word per job and they
+  need more.
 * The DMA is exercised by the ``top_dma_*`` tests of ``top.list``, not by
   the class-based testbench, whose AXI memory is used by its idle test
   only.

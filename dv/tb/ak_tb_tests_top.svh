@@ -366,6 +366,25 @@ class ak_test_cmac_ops extends ak_test_jobs;
             32'($urandom_range(20)) | (32'(rows - 1) << 8) | (32'(cols - 1) << 10), OP_MATVEC, cluster());
   endfunction
 
+  // One ALU cluster job of ops 1 to 7 (ADD, SUB, COPY, MAG2, MAX, ROT,
+  // CORDIC) with its descriptor set. ROT runs with parameter words 1 and 2
+  // as jobs.c leaves them, at zero.
+  function void add_calu_op();
+    int        count  = 1 + $urandom_range(span - 1);
+    int        op     = 1 + $urandom_range(6);
+    int        swap   = $urandom_range(1);
+    int        a_base = $urandom_range(span - count);
+    int        b_base = $urandom_range(span - count);
+    int        d_base = $urandom_range(span - count);
+    bit [31:0] param  = 32'h0;
+    if (op == 4) param = 32'($urandom_range(31)) << 8;
+    if (op == 5) param = 32'($urandom_range(1));
+    add_job(job_ctx, desc0(a_base, 0, count), desc1(0, 1023, first_bank + swap, 0, 0),
+            desc0(b_base, 0, count), desc1(0, 1023, first_bank + 1 - swap, 0, 0),
+            desc0(d_base, 0, count), desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1), param, op,
+            UNIT_CALU);
+  endfunction
+
   function void add_random_op();
     int sizes = span >= 1024 ? 4 : span >= 256 ? 3 : span >= 64 ? 2 : 1;
     case ($urandom_range(4))
@@ -568,7 +587,11 @@ class ak_test_preempt extends ak_test_cmac_ops;
     for (int bank = 0; bank < 4; bank++) begin
       for (int n = 0; n < span; n++) inputs[bank].push_back(image[bank][n]);
     end
-    while (jobs_of(0) < MAX_JOBS) add_random_op();
+    // +calu puts ALU cluster kernels under preemption instead of MAC ones
+    while (jobs_of(0) < MAX_JOBS) begin
+      if ($test$plusargs("calu")) add_calu_op();
+      else add_random_op();
+    end
     banks[0] = 16'h000F;
     flags[0] = FLAG_SUM | FLAG_YIELD;
     write_table(0);
@@ -600,7 +623,9 @@ class ak_test_preempt extends ak_test_cmac_ops;
       env.apb.poke(region(ctx, W_FLAGS), FLAG_SPIN);
       env.apb.poke(region(ctx, W_STATE), ST_BOOT);
       env.apb.poke(region(ctx, W_WAIT), 32'h100 << timer);
-      env.apb.poke(20'h2_0804 + ADDR_W'(16 * timer), 32'(40 + $urandom_range(200)));
+      // A spin round takes up to about 60 cycles, so a shorter period would
+      // keep the higher-ranked group on the controller for good
+      env.apb.poke(20'h2_0804 + ADDR_W'(16 * timer), 32'(120 + $urandom_range(200)));
       env.apb.poke(20'h2_0800 + ADDR_W'(16 * timer), 32'h3 | (32'(ctx + 1) << 8));
       start_ctx(ctx, ctx + 1);
     end

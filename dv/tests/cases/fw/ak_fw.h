@@ -84,8 +84,9 @@
 #define AK_JOBS_FLAG_SPIN     4u
 #define AK_JOBS_FLAG_REPEAT   8u
 
-/* Job word 7: bits 2:0 op (6 and 7 undefined), bit 4 CMAC1 */
-#define AK_JOB_CTL_ISSUE_MASK 0x17u
+/* Job word 7: bits 2:0 op, bits 5:4 unit (CMAC0, CMAC1, CALU). On the MAC
+ * clusters ops 6 and 7 are undefined. */
+#define AK_JOB_CTL_ISSUE_MASK 0x37u
 
 /* ============================================================================
  * Regions of sched.c, 0x100 bytes per context, and the shared pick log

@@ -38,6 +38,13 @@ static void issue(uint32_t control)
     case 0x15: AK_ISSUE(1, 5, 0, 7); break;
     case 0x16: AK_ISSUE(1, 6, 0, 3); break;
     case 0x17: AK_ISSUE(1, 127, 0, 3); break;
+    case 0x21: AK_ISSUE(2, 1, 0, 7); break;
+    case 0x22: AK_ISSUE(2, 2, 0, 7); break;
+    case 0x23: AK_ISSUE(2, 3, 0, 5); break;
+    case 0x24: AK_ISSUE(2, 4, 0, 5); break;
+    case 0x25: AK_ISSUE(2, 5, 0, 1); break;
+    case 0x26: AK_ISSUE(2, 6, 0, 5); break;
+    case 0x27: AK_ISSUE(2, 7, 0, 5); break;
     default: break;
   }
 }
@@ -100,7 +107,7 @@ int main(void)
       AK_SETDESC(2, job[4], job[5]);
       AK_SETPARAM(0, job[6]);
       issue(control);
-      ak_vwait(1u << ((control >> 4) & 1u));
+      ak_vwait(1u << ((control >> 4) & 3u));
       result[4 * n + 0] = AK_VRES(0, 0, 0);
       result[4 * n + 1] = AK_VRES(0, 1, 0);
       result[4 * n + 2] = AK_VRES(0, 2, 1);

@@ -262,7 +262,11 @@ by the reference model, which checks every retired instruction, every
 completion and every register read. Where a result can be computed from the
 unit document alone, the test computes it a second way (address sequences,
 detector, noise floor and AGC replicas). The following table lists the tests
-by feature. Every test of ``tb.list`` runs in under a minute.
+by feature. Each test of ``tb.list`` simulates at most about 130,000
+cycles, which took under a minute on a lightly loaded machine. With the
+machine at a load of 50 to 60 on 8 cores, the longest of them
+(``tb_preempt_*``, ``tb_cmac*_audit_*``, ``tb_dfe_framing_*``) took 60 to
+170 s, still inside the three-minute limit of ``make test``.
 
 .. list-table:: Top-level feature tests
    :header-rows: 1
@@ -488,10 +492,10 @@ partial one.
   repeated, misplaced or written to a bank of another home. The other
   tests have not been run with it.
 * A packet behind an aborted false detect with the ring nearly full
-  (``tb_dfe_framing_ofdm_narrowband_held_brim``) fails, because no document
-  gives the delay from a controller store to ``CAP_REL`` to the edge at
-  which ak_dfe takes it, and the design and the reference model keep a
-  different number of samples of a full ring (known issues).
+  (``tb_dfe_framing_ofdm_narrowband_held_brim``) fails, because the
+  reference model takes the program's ``CAP_REL`` store five cycles later
+  than the register unit document has the front end take it, so the model
+  drops one sample more of the full ring than the design (known issues).
 * The gate is checked up to the first packet of a run only, because the
   noise floor depends on when a ring comes back, which is not seen at the
   ports.

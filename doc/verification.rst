@@ -460,7 +460,8 @@ The invariants of the requirements are checked in every top-level test.
        write, to its ring bank at the next index with the sample presented,
        or a drop bit, and nothing is written or dropped without such a
        strobe. ``CAP_WRIDX`` and ``CAP_DROP`` read over APB while the ports
-       are quiet must equal the written and dropped counts. The bank of
+       are quiet, which every test does for each live channel at its end,
+       must equal the written and dropped counts. The bank of
        every capture write must have the channel as its home in
        ``bank_stat`` and be owned, by the reference model, by the channel or
        by a group. ``tb_capture_rings*``, ``tb_dfe_detect_*`` and

@@ -40,7 +40,28 @@ class ak_tb_test;
   // bank's owner against the model once the block is quiet
   virtual task finish();
     env.wait_cycles(20);
+    check_capture_counts();
     check_owners();
+  endtask
+
+  // Every live channel's CAP_WRIDX and CAP_DROP are read with the strobes
+  // held, so that the capture monitor holds them against its counts
+  task check_capture_counts();
+`ifdef AK_TB_CAPTURE
+    bit [31:0] data;
+    bit        any = 0;
+    if (!env.sys.rst_n) return;
+    for (int chan = 0; chan < NUM_CHAN; chan++) any |= env.cap_mon.live[chan];
+    if (!any) return;
+    env.samples.pause();
+    env.wait_cycles(16);
+    for (int chan = 0; chan < NUM_CHAN; chan++) begin
+      if (!env.cap_mon.live[chan]) continue;
+      env.apb.peek(ak_tb_regs::cap_reg(chan, ak_tb_regs::CAP_WRIDX), data);
+      env.apb.peek(ak_tb_regs::cap_reg(chan, ak_tb_regs::CAP_DROP), data);
+    end
+    env.samples.resume();
+`endif
   endtask
 
   // The owner is compared only when STATUS shows no job and no abort, and

@@ -482,16 +482,18 @@ The following items of the plan have no top-level test yet, or only a
 partial one.
 
 * The capture monitor runs only once the design carries ``capture_trace``.
-  Ahead of that landing it was run on that design, outside CI, in
-  ``tb_capture_rings``, ``tb_capture_rings_jitter``,
-  ``tb_reset_mid_traffic_amber``, ``tb_reset_outputs``,
-  ``tb_dfe_detect_lagoon``, ``tb_dfe_narrowband_full_brim``,
+  Ahead of that landing it was run outside CI on that design, and on a
+  merge of it with the other open branches, in ``tb_capture_rings``,
+  ``tb_capture_rings_jitter``, ``tb_reset_mid_traffic_amber``,
+  ``tb_reset_outputs``, ``tb_dfe_detect_lagoon``, ``tb_dfe_detect_swell``,
+  ``tb_dfe_detect_nf_hold``, ``tb_dfe_narrowband_full_brim``,
   ``tb_dfe_agc_dial``, ``tb_fft_capture_full_scale``,
   ``tb_fft_reset_in_job``, ``tb_dfe_framing_ofdm_false_cove``,
-  ``tb_dfe_framing_nb_false_inlet``, ``tb_dfe_framing_ofdm_narrowband_held_brim``
-  and ``vit_top_false_detect_model_amber``, and found no sample lost,
-  repeated, misplaced or written to a bank of another home. The other
-  tests have not been run with it.
+  ``tb_dfe_framing_nb_false_inlet``, ``tb_dfe_framing_nb_detect_inlet``,
+  ``tb_dfe_framing_ofdm_narrowband_held_brim`` and
+  ``vit_top_false_detect_model_amber``, and found no sample lost, repeated,
+  misplaced or written to a bank of another home. The other tests have not
+  been run with it.
 * A packet behind an aborted false detect with the ring nearly full
   (``tb_dfe_framing_ofdm_narrowband_held_brim``) fails, because the
   reference model takes the program's ``CAP_REL`` store five cycles later

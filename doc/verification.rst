@@ -472,8 +472,9 @@ The capture monitor is built when ``rtl/top/ak_top.sv`` carries
 ``capture_trace`` (``TB_CAPTURE``). On a design without it the run says so
 in its log, and the capture invariant rests on the ring contents and
 counts only. Retire records of a context whose group is being aborted that
-arrive between the first kill cycle and the restart are held against the
-owners at the first kill cycle.
+arrive between the first kill cycle and the restart belong to instructions
+older than the squash point (interface section 8), so they are held against
+the owners at the first kill cycle.
 
 3.7 Not yet at the top level
 ----------------------------

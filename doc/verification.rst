@@ -295,9 +295,12 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
        document, every matrix shape, both conjugations, random shifts, and
        undefined op codes; on CMAC0, CMAC1 and both
    * - Preemption invariance
-     - ``tb_preempt_*``, ``tb_preempt_calu_*`` (ALU cluster kernels)
-     - A table of MAC jobs, or of ALU cluster jobs (ADD, SUB, COPY, MAG2,
-       MAX, ROT, CORDIC) with ``+calu``, with a scalar checksum run alone
+     - ``tb_preempt_*``, ``tb_preempt_calu_*`` (ALU cluster kernels),
+       ``tb_preempt_vit_*`` (Viterbi blocks)
+     - A table of MAC jobs, of ALU cluster jobs (ADD, SUB, COPY, MAG2,
+       MAX, ROT, CORDIC) with ``+calu``, or of eight whole Viterbi blocks of
+       random soft values at the four puncturing patterns, terminated or
+       truncated, with ``+vit``, with a scalar checksum run alone
        and then with MAC jobs of another group, timer-woken groups of
        higher rank and, with ``+halt_preempt``, HALT and RESUME at random
        points; banks, result words and checksum identical
@@ -506,12 +509,13 @@ partial one.
 * The false detect aborted while the narrowband task holds the Viterbi
   decoder runs at the top level as ``vit_top_false_detect_*`` in
   ``vit.list``, with the Viterbi owner's checker, not in ``tb.list``.
-* Preemption invariance covers the MAC cluster kernels (``tb_preempt_*``)
-  and the ALU cluster kernels other than DEMAP (``tb_preempt_calu_*``).
-  DEMAP and the kernels of the Viterbi decoder and the bit accelerator are
-  not yet run alone and under random preemption at the top level, because
-  the job table of ``jobs.c`` carries one parameter word per job and they
-  need more.
+* Preemption invariance covers the MAC cluster kernels (``tb_preempt_*``),
+  the ALU cluster kernels other than DEMAP (``tb_preempt_calu_*``) and
+  whole Viterbi blocks (``tb_preempt_vit_*``). DEMAP, chained Viterbi
+  blocks and the bit accelerator are not yet run alone and under random
+  preemption at the top level: the job control word of ``jobs.c`` names
+  units 0 to 3 only, and a chain's output bases depend on the chained
+  output rule that is being revised.
 * The DMA is exercised by the ``top_dma_*`` tests of ``top.list``, not by
   the class-based testbench, whose AXI memory is used by its idle test
   only.

@@ -129,6 +129,9 @@ class ak_test_jobs extends ak_tb_test;
   localparam int              W_WAIT        = 6;
   localparam int              W_TABLE       = 8;
   localparam int              W_RESULT      = 200;
+  localparam int              W_EXT         = 296;
+  localparam int              EXT_JOBS      = 8;
+  localparam int              CTL_EXT       = 32'h40;
   localparam int              MAX_JOBS      = 24;
 
   localparam bit [31:0]       FLAG_YIELD    = 32'h1;
@@ -149,6 +152,8 @@ class ak_test_jobs extends ak_tb_test;
   bit        known[NUM_BANK];
 
   bit [31:0] jobs_table[NUM_CTX][$];
+  // Parameter words 1 to 3 of the first EXT_JOBS jobs of a table
+  bit [31:0] ext_params[NUM_CTX][$];
   bit [31:0] flags[NUM_CTX];
   bit [15:0] banks[NUM_CTX];
   bit [31:0] results[NUM_CTX][$];
@@ -254,6 +259,11 @@ class ak_test_jobs extends ak_tb_test;
     env.apb.poke(region(ctx, W_SUM), 32'h0);
     for (int n = 0; n < 8 * count; n++) begin
       env.apb.poke(region(ctx, W_TABLE + n), jobs_table[ctx][8 * first_job + n]);
+    end
+    if (first_job == 0) begin
+      for (int n = 0; n < ext_params[ctx].size() && n < 3 * EXT_JOBS; n++) begin
+        env.apb.poke(region(ctx, W_EXT + n), ext_params[ctx][n]);
+      end
     end
   endtask
 

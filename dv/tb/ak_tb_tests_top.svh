@@ -385,6 +385,26 @@ class ak_test_cmac_ops extends ak_test_jobs;
             UNIT_CALU);
   endfunction
 
+  // One whole Viterbi block (first and last) of random soft values at a
+  // random puncturing pattern, terminated or truncated, from state 0 or all
+  // states equal. The input count covers rate 1/2, so punctured blocks leave
+  // values unread.
+  function void add_vit_op();
+    bit [31:0] patterns[4] = '{32'h0000_0101, 32'h0001_0103, 32'h0002_0503, 32'h0004_150B};
+    int        steps  = 1 + $urandom_range(499);
+    int        words  = (steps + 1) / 2;
+    int        a_base = $urandom_range(span - words);
+    int        d_base = $urandom_range(span - 40);
+    bit [31:0] p0     = 32'h0000_795B | (32'h3 << 16) | (32'($urandom_range(1)) << 19) |
+                        (32'($urandom_range(1)) << 20);
+    ext_params[job_ctx].push_back(32'(steps));
+    ext_params[job_ctx].push_back(patterns[$urandom_range(3)]);
+    ext_params[job_ctx].push_back(32'h0);
+    add_job(job_ctx, desc0(a_base, 0, words), desc1(0, 1023, first_bank + $urandom_range(1), 0, 0),
+            desc0(d_base, 0, 40), desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1), 32'h0, 32'h0, p0,
+            1 | CTL_EXT, UNIT_VIT);
+  endfunction
+
   function void add_random_op();
     int sizes = span >= 1024 ? 4 : span >= 256 ? 3 : span >= 64 ? 2 : 1;
     case ($urandom_range(4))
@@ -587,10 +607,15 @@ class ak_test_preempt extends ak_test_cmac_ops;
     for (int bank = 0; bank < 4; bank++) begin
       for (int n = 0; n < span; n++) inputs[bank].push_back(image[bank][n]);
     end
-    // +calu puts ALU cluster kernels under preemption instead of MAC ones
-    while (jobs_of(0) < MAX_JOBS) begin
-      if ($test$plusargs("calu")) add_calu_op();
-      else add_random_op();
+    // +calu puts ALU cluster kernels under preemption instead of MAC ones,
+    // +vit a shorter table of Viterbi blocks
+    if ($test$plusargs("vit")) begin
+      while (jobs_of(0) < EXT_JOBS) add_vit_op();
+    end else begin
+      while (jobs_of(0) < MAX_JOBS) begin
+        if ($test$plusargs("calu")) add_calu_op();
+        else add_random_op();
+      end
     end
     banks[0] = 16'h000F;
     flags[0] = FLAG_SUM | FLAG_YIELD;

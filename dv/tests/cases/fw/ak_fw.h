@@ -74,6 +74,10 @@
 #define AK_JOBS_WAIT          6
 #define AK_JOBS_TABLE         8
 #define AK_JOBS_RESULT        200
+/* Parameter words 1 to 3 of the first eight jobs, three words a job, used by
+ * jobs whose control word has AK_JOB_CTL_EXT set */
+#define AK_JOBS_EXT           296
+#define AK_JOBS_EXT_MAX       8u
 
 #define AK_JOBS_MAX           24
 #define AK_JOB_WORDS          8
@@ -84,9 +88,11 @@
 #define AK_JOBS_FLAG_SPIN     4u
 #define AK_JOBS_FLAG_REPEAT   8u
 
-/* Job word 7: bits 2:0 op, bits 5:4 unit (CMAC0, CMAC1, CALU). On the MAC
- * clusters ops 6 and 7 are undefined. */
+/* Job word 7: bits 2:0 op, bits 5:4 unit (CMAC0, CMAC1, CALU, VIT), bit 6
+ * parameter words 1 to 3 from AK_JOBS_EXT. On the MAC clusters ops 6 and 7
+ * are undefined. */
 #define AK_JOB_CTL_ISSUE_MASK 0x37u
+#define AK_JOB_CTL_EXT        0x40u
 
 /* ============================================================================
  * Regions of sched.c, 0x100 bytes per context, and the shared pick log

@@ -45,6 +45,7 @@ static void issue(uint32_t control)
     case 0x25: AK_ISSUE(2, 5, 0, 1); break;
     case 0x26: AK_ISSUE(2, 6, 0, 5); break;
     case 0x27: AK_ISSUE(2, 7, 0, 5); break;
+    case 0x31: AK_ISSUE(3, 1, 0, 3); break;
     default: break;
   }
 }
@@ -106,6 +107,12 @@ int main(void)
       AK_SETDESC(1, job[2], job[3]);
       AK_SETDESC(2, job[4], job[5]);
       AK_SETPARAM(0, job[6]);
+      if ((control & AK_JOB_CTL_EXT) && n < AK_JOBS_EXT_MAX) {
+        volatile uint32_t *ext = region + AK_JOBS_EXT + 3u * n;
+        AK_SETPARAM(1, ext[0]);
+        AK_SETPARAM(2, ext[1]);
+        AK_SETPARAM(3, ext[2]);
+      }
       issue(control);
       ak_vwait(1u << ((control >> 4) & 3u));
       result[4 * n + 0] = AK_VRES(0, 0, 0);

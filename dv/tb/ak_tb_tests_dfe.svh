@@ -35,6 +35,7 @@ class ak_test_dfe_framing extends ak_tb_test;
   localparam bit [ADDR_W-1:0] CHECK_WORDS = 20'h1_1FA0;
   localparam bit [ADDR_W-1:0] ENERGY_MIN  = 20'h1_1FA4;
   localparam bit [ADDR_W-1:0] ENERGIES    = 20'h1_1FA8;
+  localparam bit [ADDR_W-1:0] DROPS       = 20'h1_1FC8;
 
   typedef struct {
     int delay;
@@ -228,6 +229,8 @@ class ak_test_dfe_framing extends ak_tb_test;
     bit [31:0] data_word, banks, mask;
     bit [31:0] wr, fill, drop, stat, base, stat_det, nf;
     int        taken, hold_from, handled, last_trig;
+    int        shift, last_k = -1;
+    bit [31:0] drops_at[8];
     int        shadow[$];
     longint    expected_nf;
     det_cfg_t  other;
@@ -373,18 +376,31 @@ class ak_test_dfe_framing extends ak_tb_test;
       ak_tb_log::check(differ > 0, "framing: every packet fires once without hysteresis as well");
     end
 
-    // Firmware: every fire handled in order, packets kept, the rest aborted
+    // Firmware: every fire handled in order, packets kept, the rest aborted.
+    // Ring indexes run behind sample numbers by the samples dropped before,
+    // which the program reads once the ring has room again (a held trigger
+    // applied into a full ring drops until the release).
     handled = count("packet") + count("decoy") + count("noise");
     for (int k = 0; k < fires.size() && k < 8; k++) begin
       bit [31:0] energy;
       env.apb.peek(TRIGS + ADDR_W'(4 * k), data_word);
       env.apb.peek(ENERGIES + ADDR_W'(4 * k), energy);
-      ak_tb_log::info($sformatf("framing: detect %0d trigger %0d energy %0d", k, data_word, energy));
-      ak_tb_log::check(int'(data_word) > fires[k] && int'(data_word) <= fires[k] + 3, $sformatf(
-                       "framing: trigger %0d at index %0d, replica fired at sample %0d", k, data_word,
-                       fires[k]));
+      env.apb.peek(DROPS + ADDR_W'(4 * k), drops_at[k]);
+      ak_tb_log::info($sformatf("framing: detect %0d trigger %0d energy %0d, %0d dropped by its check", k,
+                                data_word, energy, drops_at[k]));
+      shift = k == 0 ? 0 : int'(drops_at[k - 1]);
+      ak_tb_log::check(int'(data_word) > fires[k] - shift && int'(data_word) <= fires[k] - shift + 3,
+                       $sformatf("framing: trigger %0d at index %0d, replica fired at sample %0d with %0d dropped before",
+                                 k, data_word, fires[k], shift));
       last_trig = int'(data_word);
+      last_k    = k;
     end
+    // The held ring is matched from BASE with one shift, so no sample may
+    // have dropped between the last trigger and its check
+    ak_tb_log::check(last_k < 1 || drops_at[last_k] == drops_at[last_k - 1], $sformatf(
+                     "framing: %0d samples dropped inside the last packet's span, its ring cannot be matched",
+                     last_k < 1 ? 0 : drops_at[last_k] - drops_at[last_k - 1]));
+    shift = last_k < 0 ? 0 : int'(drops_at[last_k]);
     read_expect(ACCEPTS, 32'(count("packet")), "framing: packets accepted");
     read_expect(REJECTS, 32'(count("decoy") + count("noise")), "framing: false detects rejected");
     read_expect(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_ABORTS), 32'(count("decoy") + count("noise")),
@@ -429,8 +445,8 @@ class ak_test_dfe_framing extends ak_tb_test;
       int bad = 0;
       for (int n = 0; n < RING; n++) begin
         int index = int'(base[15:0]) + n;
-        bit [31:0] expected = {env.samples.port[port_index].taken_q[index], 4'h0,
-                               env.samples.port[port_index].taken_i[index], 4'h0};
+        bit [31:0] expected = {env.samples.port[port_index].taken_q[index + shift], 4'h0,
+                               env.samples.port[port_index].taken_i[index + shift], 4'h0};
         env.apb.peek(ak_tb_regs::bank_word(port_index, index % RING), data_word);
         bad += data_word != expected;
       end

@@ -24,6 +24,7 @@
 #define CHECK_WORDS AK_REG(0x11FA0u)
 #define ENERGY_MIN  AK_REG(0x11FA4u)
 #define ENERGIES(n) AK_REG(0x11FA8u + 4u * (n))
+#define DROPS(n)    AK_REG(0x11FC8u + 4u * (n))
 
 static inline uint32_t hart_id(void)
 {
@@ -101,6 +102,8 @@ int main(void)
 
     uint32_t sum = energy(CHECK_BANK, trig + CHECK_FROM, CHECK_WORDS);
     ENERGIES(seen) = sum;
+    /* The ring has room again here, so no drop is in flight */
+    DROPS(seen) = AK_CAP_DROP(channel);
     if (sum < ENERGY_MIN) {
       REJECTS = REJECTS + 1u;
       ak_abort(group_id());

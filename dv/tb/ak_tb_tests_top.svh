@@ -293,6 +293,7 @@ endclass
 class ak_test_cmac_ops extends ak_test_jobs;
 
   int unit;
+  bit audit;
 
   // Context, first of the four banks and words of each bank that jobs use
   int job_ctx    = 0;
@@ -365,6 +366,45 @@ class ak_test_cmac_ops extends ak_test_jobs;
             32'($urandom_range(20)) | (32'(rows - 1) << 8) | (32'(cols - 1) << 10), OP_MATVEC, cluster());
   endfunction
 
+  // One ALU cluster job of ops 1 to 7 (ADD, SUB, COPY, MAG2, MAX, ROT,
+  // CORDIC) with its descriptor set. ROT runs with parameter words 1 and 2
+  // as jobs.c leaves them, at zero.
+  function void add_calu_op();
+    int        count  = 1 + $urandom_range(span - 1);
+    int        op     = 1 + $urandom_range(6);
+    int        swap   = $urandom_range(1);
+    int        a_base = $urandom_range(span - count);
+    int        b_base = $urandom_range(span - count);
+    int        d_base = $urandom_range(span - count);
+    bit [31:0] param  = 32'h0;
+    if (op == 4) param = 32'($urandom_range(31)) << 8;
+    if (op == 5) param = 32'($urandom_range(1));
+    add_job(job_ctx, desc0(a_base, 0, count), desc1(0, 1023, first_bank + swap, 0, 0),
+            desc0(b_base, 0, count), desc1(0, 1023, first_bank + 1 - swap, 0, 0),
+            desc0(d_base, 0, count), desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1), param, op,
+            UNIT_CALU);
+  endfunction
+
+  // One whole Viterbi block (first and last) of random soft values at a
+  // random puncturing pattern, terminated or truncated, from state 0 or all
+  // states equal. The input count covers rate 1/2, so punctured blocks leave
+  // values unread.
+  function void add_vit_op();
+    bit [31:0] patterns[4] = '{32'h0000_0101, 32'h0001_0103, 32'h0002_0503, 32'h0004_150B};
+    int        steps  = 1 + $urandom_range(499);
+    int        words  = (steps + 1) / 2;
+    int        a_base = $urandom_range(span - words);
+    int        d_base = $urandom_range(span - 40);
+    bit [31:0] p0     = 32'h0000_795B | (32'h3 << 16) | (32'($urandom_range(1)) << 19) |
+                        (32'($urandom_range(1)) << 20);
+    ext_params[job_ctx].push_back(32'(steps));
+    ext_params[job_ctx].push_back(patterns[$urandom_range(3)]);
+    ext_params[job_ctx].push_back(32'h0);
+    add_job(job_ctx, desc0(a_base, 0, words), desc1(0, 1023, first_bank + $urandom_range(1), 0, 0),
+            desc0(d_base, 0, 40), desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1), 32'h0, 32'h0, p0,
+            1 | CTL_EXT, UNIT_VIT);
+  endfunction
+
   function void add_random_op();
     int sizes = span >= 1024 ? 4 : span >= 256 ? 3 : span >= 64 ? 2 : 1;
     case ($urandom_range(4))
@@ -374,6 +414,41 @@ class ak_test_cmac_ops extends ak_test_jobs;
       3: add_vmul(1 + $urandom_range(span - 1));
       default: add_matvec(1 + $urandom_range(3), 1 + $urandom_range(3), 1 + $urandom_range(16));
     endcase
+  endfunction
+
+  // +audit: the ends of the ranges of the cluster document. First a DOT of
+  // a full-scale vector with its own conjugate (bank 3 holds a copy of
+  // bank 0), which runs the 40-bit accumulator into saturation, then CORR
+  // with 1,023 taps and with 1,020 lags, MATVEC over 256 vectors, shifts 0
+  // and 31 on every operation with and without conjugation, and FFT input
+  // headroom from 5 to 15
+  function void add_audit();
+    int shifts[2] = '{0, 31};
+    add_job(job_ctx, desc0(0, 0, 1024), desc1(0, 1023, first_bank + 0, 0, 0),
+            desc0(0, 0, 1024), desc1(0, 1023, first_bank + 3, 0, 0), 32'h0, 32'h0, 32'h0000_0020,
+            OP_DOT, cluster());
+    add_corr(1023, 1);
+    add_corr(256, 8);
+    add_corr(4, 1020);
+    add_matvec(4, 4, 256);
+    add_matvec(3, 2, 256);
+    foreach (shifts[k]) begin
+      bit [31:0] param = 32'(shifts[k]) | (32'(k) << 5);
+      add_job(job_ctx, desc0(0, 0, 1024), desc1(0, 1023, first_bank + 1, 0, 0),
+              desc0(0, 0, 1024), desc1(0, 1023, first_bank + 0, 0, 0), 32'h0, 32'h0, param, OP_DOT,
+              cluster());
+      add_job(job_ctx, desc0(0, 0, 1024), desc1(0, 1023, first_bank + 0, 0, 0),
+              desc0(0, 0, 1024), desc1(0, 1023, first_bank + 1, 0, 0),
+              desc0(0, 0, 1024), desc1(0, 1023, first_bank + 2, 0, 1), param, OP_VMUL, cluster());
+      add_job(job_ctx, desc0(16, 0, 16), desc1(0, 1023, first_bank + 0, 0, 0),
+              desc0(0, 0, 16), desc1(0, 1023, first_bank + 1, 0, 0),
+              desc0(0, 0, 16), desc1(0, 1023, first_bank + 2, 0, 1), param, OP_CORR, cluster());
+      add_job(job_ctx, desc0(0, 0, 64), desc1(0, 1023, first_bank + 1, 0, 0),
+              desc0(0, 0, 16), desc1(0, 1023, first_bank + 0, 0, 0),
+              desc0(0, 0, 64), desc1(0, 1023, first_bank + 2, 0, 1),
+              32'(shifts[k]) | (32'h3 << 8) | (32'h3 << 10), OP_MATVEC, cluster());
+    end
+    for (int h_in = 5; h_in < 16; h_in++) add_fft(h_in % 2, h_in % 3 == 0, 0, h_in);
   endfunction
 
   // Full-scale data in the first bank and small data in the second
@@ -411,18 +486,25 @@ class ak_test_cmac_ops extends ak_test_jobs;
     env.sb.set_live(RGN_BANK, 1);
     env.reset(4);
     fill_operands();
-
-    for (int size = 0; size < 4; size++) begin
-      for (int inverse = 0; inverse < 2; inverse++) begin
-        add_fft(size, inverse, 1, 0);
-        add_fft(size, inverse, 0, $urandom_range(4));
+    audit = $test$plusargs("audit");
+    if (audit) begin
+      bit [31:0] copy[$];
+      for (int n = 0; n < span; n++) copy.push_back(image[first_bank][n]);
+      fill_bank(first_bank + 3, 0, span - 1, copy);
+      add_audit();
+    end else begin
+      for (int size = 0; size < 4; size++) begin
+        for (int inverse = 0; inverse < 2; inverse++) begin
+          add_fft(size, inverse, 1, 0);
+          add_fft(size, inverse, 0, $urandom_range(4));
+        end
       end
-    end
-    foreach (dot_counts[k]) add_dot(dot_counts[k]);
-    foreach (corr_taps[k]) add_corr(corr_taps[k], 1 + $urandom_range(40));
-    foreach (vmul_counts[k]) add_vmul(vmul_counts[k]);
-    for (int rows = 1; rows <= 4; rows++) begin
-      for (int cols = 1; cols <= 4; cols++) add_matvec(rows, cols, 1 + $urandom_range(8));
+      foreach (dot_counts[k]) add_dot(dot_counts[k]);
+      foreach (corr_taps[k]) add_corr(corr_taps[k], 1 + $urandom_range(40));
+      foreach (vmul_counts[k]) add_vmul(vmul_counts[k]);
+      for (int rows = 1; rows <= 4; rows++) begin
+        for (int cols = 1; cols <= 4; cols++) add_matvec(rows, cols, 1 + $urandom_range(8));
+      end
     end
     add_job(0, desc0(0, 0, 8), desc1(0, 1023, 0, 0, 0), desc0(0, 0, 8), desc1(0, 1023, 1, 0, 0),
             32'h0, 32'h0, 32'h0, 6, cluster());
@@ -446,6 +528,10 @@ class ak_test_cmac_ops extends ak_test_jobs;
         ak_tb_log::check(status_ok(first + n, data), $sformatf(
                          "cmac: job %0d (op %0d) status word 0x%08h", first + n,
                          jobs_table[0][8 * (first + n) + 7][2:0], data));
+        if (audit && first + n == 0) begin
+          ak_tb_log::check(status_of(data) == CST_SATURATED, $sformatf(
+                           "cmac: DOT of a full-scale vector with its conjugate, status word 0x%08h", data));
+        end
       end
       first += count;
     end
@@ -521,7 +607,16 @@ class ak_test_preempt extends ak_test_cmac_ops;
     for (int bank = 0; bank < 4; bank++) begin
       for (int n = 0; n < span; n++) inputs[bank].push_back(image[bank][n]);
     end
-    while (jobs_of(0) < MAX_JOBS) add_random_op();
+    // +calu puts ALU cluster kernels under preemption instead of MAC ones,
+    // +vit a shorter table of Viterbi blocks
+    if ($test$plusargs("vit")) begin
+      while (jobs_of(0) < EXT_JOBS) add_vit_op();
+    end else begin
+      while (jobs_of(0) < MAX_JOBS) begin
+        if ($test$plusargs("calu")) add_calu_op();
+        else add_random_op();
+      end
+    end
     banks[0] = 16'h000F;
     flags[0] = FLAG_SUM | FLAG_YIELD;
     write_table(0);
@@ -553,7 +648,9 @@ class ak_test_preempt extends ak_test_cmac_ops;
       env.apb.poke(region(ctx, W_FLAGS), FLAG_SPIN);
       env.apb.poke(region(ctx, W_STATE), ST_BOOT);
       env.apb.poke(region(ctx, W_WAIT), 32'h100 << timer);
-      env.apb.poke(20'h2_0804 + ADDR_W'(16 * timer), 32'(40 + $urandom_range(200)));
+      // A spin round takes up to about 60 cycles, so a shorter period would
+      // keep the higher-ranked group on the controller for good
+      env.apb.poke(20'h2_0804 + ADDR_W'(16 * timer), 32'(120 + $urandom_range(200)));
       env.apb.poke(20'h2_0800 + ADDR_W'(16 * timer), 32'h3 | (32'(ctx + 1) << 8));
       start_ctx(ctx, ctx + 1);
     end
@@ -632,7 +729,11 @@ class ak_test_sched extends ak_tb_test;
   localparam int              PICK_ROUNDS   = 6;
   localparam int              TIMER_ROUNDS  = 12;
 
-  bit loaded;
+  bit     loaded;
+  longint time_offset;
+
+  // +exact_counts holds GRP_MIN_SLACK and CTX_CYCLES to their exact values
+  bit     exact_counts;
 
   function new(ak_tb_env env);
     super.new(env);
@@ -726,6 +827,7 @@ class ak_test_sched extends ak_tb_test;
   // next in rank: armed groups by deadline, then class, then priority.
   task picks();
     int        order[5] = '{0, 1, 4, 3, 2};
+    bit [31:0] deadline[3];
     bit        reached;
     bit [31:0] data;
     bit [31:0] count;
@@ -738,6 +840,8 @@ class ak_test_sched extends ak_tb_test;
     group_sched(5, 0, 0);
     arm(1, 32'd200000);
     arm(2, 32'd300000);
+    env.apb.peek(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_ABS), deadline[1]);
+    env.apb.peek(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_ABS), deadline[2]);
     for (int ctx = 0; ctx < 5; ctx++) begin
       setup(ctx, ctx + 1, PICK_ROUNDS, FLAG_LOG, EV_SW_MASK, 0);
     end
@@ -755,14 +859,26 @@ class ak_test_sched extends ak_tb_test;
                        order[n / PICK_ROUNDS]));
     end
 
-    // done disarmed groups 1 and 2 with their slack recorded
+    // done disarmed groups 1 and 2 with their slack recorded: the absolute
+    // deadline less TIME at the retire of done (ctx 0 and 1), within the
+    // two cycles by which the document leaves the sampling edge open
+    env.apb.peek(ak_tb_regs::TIME, data);
+    time_offset = longint'(data) - env.retire_mon.since_reset;
     for (int group = 1; group <= 2; group++) begin
       bit [31:0] slack;
+      longint    expected;
       env.apb.peek(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_STATUS), data);
       ak_tb_log::check(!data[0], $sformatf("sched: group %0d still armed after done", group));
       env.apb.peek(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_MIN_SLACK), slack);
-      ak_tb_log::check($signed(slack) > 0 && slack < (group == 1 ? 200000 : 300000), $sformatf(
-                       "sched: group %0d GRP_MIN_SLACK %0d", group, $signed(slack)));
+      expected = longint'(deadline[group]) - (env.retire_mon.done_at[group - 1] + time_offset);
+      ak_tb_log::info($sformatf("sched: group %0d GRP_MIN_SLACK %0d, from the done record %0d", group,
+                                $signed(slack), expected));
+      ak_tb_log::check($signed(slack) > 0 && slack < (group == 1 ? 200000 : 300000) &&
+                       (!exact_counts || (longint'($signed(slack)) >= expected - 2 &&
+                                          longint'($signed(slack)) <= expected + 2)),
+                       $sformatf("sched: group %0d GRP_MIN_SLACK %0d, deadline %0d less done at TIME %0d is %0d",
+                                 group, $signed(slack), deadline[group],
+                                 env.retire_mon.done_at[group - 1] + time_offset, expected));
     end
     for (int group = 3; group <= 5; group++) begin
       read_expect(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_MIN_SLACK), 32'h7FFF_FFFF,
@@ -809,6 +925,39 @@ class ak_test_sched extends ak_tb_test;
     ak_tb_log::check(data[0] == 1'b0, $sformatf("sched: one-shot TMR_CTRL 0x%08h after expiry", data));
   endtask
 
+  // ctx 3, parked after its picks, is halted and started again to spin
+  // without yielding as the only runnable context: its CTX_CYCLES grows by
+  // exactly the cycles between two reads, a parked context's count stands
+  // still, and once ctx 3 is HALTED its count stands still too
+  task running_count();
+    bit [31:0] first, second, parked_first, parked_second;
+    longint    first_at, second_at;
+    bit        reached;
+    env.apb.poke(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CTRL), 32'h2);
+    setup(3, 4, 32'h00FF_FFFF, FLAG_NO_YIELD, 0, 0);
+    wait_state_of(3, ST_READY, 100, reached);
+    env.wait_cycles(40);
+    env.apb.peek(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CYCLES), first);
+    first_at = longint'(env.sys.cycle);
+    env.apb.peek(ak_tb_regs::ctx_reg(0, ak_tb_regs::CTX_CYCLES), parked_first);
+    env.wait_cycles(100 + $urandom_range(400));
+    env.apb.peek(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CYCLES), second);
+    second_at = longint'(env.sys.cycle);
+    env.apb.peek(ak_tb_regs::ctx_reg(0, ak_tb_regs::CTX_CYCLES), parked_second);
+    ak_tb_log::info($sformatf("sched: running ctx 3 counted %0d cycles in %0d, parked ctx 0 %0d",
+                              second - first, second_at - first_at, parked_second - parked_first));
+    ak_tb_log::check(longint'(second - first) == second_at - first_at, $sformatf(
+                     "sched: running ctx 3 counted %0d cycles in %0d", second - first, second_at - first_at));
+    ak_tb_log::check(parked_second == parked_first, $sformatf(
+                     "sched: parked ctx 0 counted %0d cycles", parked_second - parked_first));
+    env.apb.poke(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CTRL), 32'h2);
+    env.wait_cycles(20);
+    env.apb.peek(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CYCLES), first);
+    env.wait_cycles(50 + $urandom_range(100));
+    env.apb.peek(ak_tb_regs::ctx_reg(3, ak_tb_regs::CTX_CYCLES), second);
+    ak_tb_log::check(second == first, $sformatf("sched: HALTED ctx 3 counted %0d cycles", second - first));
+  endtask
+
   // Cycle counters: every context that ran counted, idle ones did not, and
   // a write sets the count
   task counters(longint elapsed);
@@ -829,6 +978,7 @@ class ak_test_sched extends ak_tb_test;
     longint    start;
     int        first_restart = env.sb.aborts_restarted;
 
+    exact_counts = $test$plusargs("exact_counts");
     env.sb.set_live(RGN_DTCM, 1);
     env.reset(4);
     start = longint'(env.sys.cycle);
@@ -838,6 +988,7 @@ class ak_test_sched extends ak_tb_test;
     deadline_miss(first_restart);
     picks();
     timers(300 + $urandom_range(300));
+    if (exact_counts) running_count();
     counters(longint'(env.sys.cycle) - start);
     for (int group = 1; group <= 5; group++) begin
       read_expect(ak_tb_regs::grp_reg(group, ak_tb_regs::GRP_ABORTS), 32'h0, "sched: aborts");

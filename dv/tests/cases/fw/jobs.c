@@ -38,6 +38,14 @@ static void issue(uint32_t control)
     case 0x15: AK_ISSUE(1, 5, 0, 7); break;
     case 0x16: AK_ISSUE(1, 6, 0, 3); break;
     case 0x17: AK_ISSUE(1, 127, 0, 3); break;
+    case 0x21: AK_ISSUE(2, 1, 0, 7); break;
+    case 0x22: AK_ISSUE(2, 2, 0, 7); break;
+    case 0x23: AK_ISSUE(2, 3, 0, 5); break;
+    case 0x24: AK_ISSUE(2, 4, 0, 5); break;
+    case 0x25: AK_ISSUE(2, 5, 0, 1); break;
+    case 0x26: AK_ISSUE(2, 6, 0, 5); break;
+    case 0x27: AK_ISSUE(2, 7, 0, 5); break;
+    case 0x31: AK_ISSUE(3, 1, 0, 3); break;
     default: break;
   }
 }
@@ -99,8 +107,14 @@ int main(void)
       AK_SETDESC(1, job[2], job[3]);
       AK_SETDESC(2, job[4], job[5]);
       AK_SETPARAM(0, job[6]);
+      if ((control & AK_JOB_CTL_EXT) && n < AK_JOBS_EXT_MAX) {
+        volatile uint32_t *ext = region + AK_JOBS_EXT + 3u * n;
+        AK_SETPARAM(1, ext[0]);
+        AK_SETPARAM(2, ext[1]);
+        AK_SETPARAM(3, ext[2]);
+      }
       issue(control);
-      ak_vwait(1u << ((control >> 4) & 1u));
+      ak_vwait(1u << ((control >> 4) & 3u));
       result[4 * n + 0] = AK_VRES(0, 0, 0);
       result[4 * n + 1] = AK_VRES(0, 1, 0);
       result[4 * n + 2] = AK_VRES(0, 2, 1);

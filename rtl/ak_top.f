@@ -33,6 +33,7 @@ rtl/mem/ak_mem.sv
 rtl/cmac/ak_cmac_pkg.sv
 rtl/cmac/ak_cmac_twiddle.sv
 rtl/common/ak_job_queue.sv
+rtl/cmac/ak_cmac_acc.sv
 rtl/cmac/ak_cmac_dp.sv
 rtl/cmac/ak_cmac_ctl.sv
 rtl/cmac/ak_cmac.sv

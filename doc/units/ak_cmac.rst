@@ -17,19 +17,24 @@ or returns scalar results in its completion record. Each stream port of the
 cluster is connected by ak_mem to one bank, and the bank's address generator
 produces every address, so the cluster sees only beats of four lanes.
 
-The datapath is one pipeline of nine stages shared by every job: input
-capture, operand select with twiddle lookup, multiply, complex add, two
-butterfly or lane-sum adder stages, accumulate, and two rounding stages. Each
-stage holds one multiply or one add of at most 40 bits with its mux. The four
-complex multipliers are sixteen 16 x 16 multipliers. A beat issues every
+The datapath is one pipeline of eleven stages shared by every job: input
+capture, operand select with twiddle lookup, two multiply stages, complex add,
+two butterfly or lane-sum adder stages, accumulate, clamp, and two rounding
+stages. Each stage holds one multiply or one add of at most 40 bits with its
+mux. The four complex multipliers are sixteen 16 x 16 multipliers, each taken
+as two 16 x 8 products in the first multiply stage and summed in the second.
+The accumulator keeps its sum and a clamp flag, and the clamp to 40 bits is
+applied in the stage after it, so the accumulate loop holds one add and its
+mux. A beat issues every
 cycle while the streams flow. Output beats go through a sixteen-entry output
 queue, and a read beat is taken only while the queue has room for every beat
 in flight, so the pipeline never stalls on the write port.
 
-The unit is made of four modules: ``ak_cmac`` (top), ``ak_job_queue`` (job
+The unit is made of five modules: ``ak_cmac`` (top), ``ak_job_queue`` (job
 queue and start choice), ``ak_cmac_ctl`` (passes, stream control,
-completion and kill) and ``ak_cmac_dp`` (pipeline and output queue), with the
-twiddle table ``ak_cmac_twiddle``. The file list is ``rtl/cmac/cmac.f``.
+completion and kill), ``ak_cmac_dp`` (pipeline and output queue) and
+``ak_cmac_acc`` (accumulate and clamp stages), with the twiddle table
+``ak_cmac_twiddle``. The file list is ``rtl/cmac/cmac.f``.
 
 A complex word holds I in bits 15:0 and Q in bits 31:16, both two's
 complement. Lane ``m`` of a beat is bits ``32m+31:32m`` of ``rd_data`` and
@@ -597,7 +602,7 @@ Conjugation does not apply. Both passes use the descriptors as issued.
 6 Performance
 =============
 
-A pass takes one cycle per beat while its streams flow. A beat spends nine
+A pass takes one cycle per beat while its streams flow. A beat spends eleven
 cycles in the pipeline before it enters the output queue. Between two FFT
 passes the pipeline drains and the written bank must show ``idle``, so each
 pass adds its drain and the bank's read latency to the N/4 beats. CORR runs
@@ -620,20 +625,20 @@ through the memory unit's RTL.
      - Cycles, memory unit
    * - 16
      - 3
-     - 51
-     - 66
+     - 55
+     - 73
    * - 64
      - 4
-     - 119
-     - 139
+     - 125
+     - 149
    * - 256
      - 5
-     - 391
-     - 416
+     - 399
+     - 429
    * - 1,024
      - 6
-     - 1,623
-     - 1,653
+     - 1,633
+     - 1,669
 
 The FFT's SQNR against a double-precision FFT of the same 16-bit input is
 measured by ``make sqnr`` on the RTL with the headroom pass, for every size,

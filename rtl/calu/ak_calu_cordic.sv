@@ -23,8 +23,10 @@ module ak_calu_cordic
     output logic                  o_busy
 );
 
-  localparam int unsigned STAGES = 1 + CORDIC_ITER / 2 + 2;
+  localparam int unsigned STAGES = 2 + CORDIC_ITER + 3;
   localparam int unsigned PROD_W = CORDIC_W + 16;
+  localparam int unsigned PART_W = CORDIC_W + 8;
+  localparam int unsigned HALF_W = PROD_W / 2;
 
   // Iteration angles round(2^21 atan(2^-i) / pi)
   localparam logic [ANGLE_W-1:0] ALPHA[CORDIC_ITER] = '{
@@ -54,64 +56,22 @@ module ak_calu_cordic
 
   typedef vec_t [NUM_LANE-1:0] vbeat_t;
 
-  // Iterations i and i + 1 of one stage. The operands of the second are
-  // written out in terms of the stage inputs, with a carry from the bits that
-  // the shifts drop, so both of its outcomes are summed while the sign of the
-  // first iteration's y resolves. Two chained adders missed the clock.
-  function automatic vec_t iterate_pair(input vec_t v, input int unsigned i);
-    int unsigned j;
-    logic p1;
-    logic s2;
-    logic [CORDIC_W-1:0] low;
+  // One iteration. Both directions are summed and the sign of y selects,
+  // so the sign does not sit in front of the adders.
+  function automatic vec_t iterate(input vec_t v, input int unsigned i);
     logic signed [CORDIC_W-1:0] xi;
     logic signed [CORDIC_W-1:0] yi;
-    logic signed [CORDIC_W-1:0] xj;
-    logic signed [CORDIC_W-1:0] yj;
-    logic signed [CORDIC_W-1:0] xij;
-    logic signed [CORDIC_W-1:0] yij;
-    logic signed [CORDIC_W-1:0] y1;
-    logic signed [CORDIC_W-1:0] cx;
-    logic signed [CORDIC_W-1:0] cy;
-    logic signed [ANGLE_W-1:0] z1;
-    vec_t pos;
-    vec_t neg;
-
-    j   = i + 1;
-    p1  = !v.y[CORDIC_W-1];
-    low = (CORDIC_W'(1) << j) - CORDIC_W'(1);
-    xi  = v.x >>> i;
-    yi  = v.y >>> i;
-    xj  = v.x >>> j;
-    yj  = v.y >>> j;
-    xij = v.x >>> (i + j);
-    yij = v.y >>> (i + j);
-
-    // First iteration y, for the second iteration's direction
-    y1  = p1 ? v.y - xi : v.y + xi;
-    s2  = !y1[CORDIC_W-1];
-
-    // Both outcomes of the second iteration
-    if (p1) begin
-      cy    = ((v.y & low) < (xi & low)) ? -CORDIC_W'(1) : '0;
-      cx    = (((v.x & low) + (yi & low)) > low) ? CORDIC_W'(1) : '0;
-      pos.x = v.x + yi + yj - xij + cy;
-      neg.x = v.x + yi - yj + xij - cy;
-      pos.y = v.y - xi - xj - yij - cx;
-      neg.y = v.y - xi + xj + yij + cx;
-      z1    = v.z + $signed(ALPHA[i]);
-    end else begin
-      cy    = (((v.y & low) + (xi & low)) > low) ? CORDIC_W'(1) : '0;
-      cx    = ((v.x & low) < (yi & low)) ? -CORDIC_W'(1) : '0;
-      pos.x = v.x - yi + yj + xij + cy;
-      neg.x = v.x - yi - yj - xij - cy;
-      pos.y = v.y + xi - xj + yij - cx;
-      neg.y = v.y + xi + xj - yij + cx;
-      z1    = v.z - $signed(ALPHA[i]);
-    end
-    pos.z = z1 + $signed(ALPHA[j]);
-    neg.z = z1 - $signed(ALPHA[j]);
-
-    return s2 ? pos : neg;
+    vec_t down;
+    vec_t up;
+    xi     = v.x >>> i;
+    yi     = v.y >>> i;
+    down.x = v.x + yi;
+    down.y = v.y - xi;
+    down.z = v.z + $signed(ALPHA[i]);
+    up.x   = v.x - yi;
+    up.y   = v.y + xi;
+    up.z   = v.z - $signed(ALPHA[i]);
+    return v.y[CORDIC_W-1] ? up : down;
   endfunction
 
   // ===========================================================================
@@ -134,28 +94,42 @@ module ak_calu_cordic
   end
 
   // ===========================================================================
-  // Stage 1: turn into the right half plane
+  // Stages 1 and 2: turn into the right half plane
   // ===========================================================================
 
-  vbeat_t vec_r  [CORDIC_ITER/2+1];
-  vbeat_t turned;
+  // The negated inputs get a stage of their own, ahead of the select
+  typedef struct packed {
+    logic signed [SAMPLE_W:0] x;
+    logic signed [SAMPLE_W:0] y;
+    logic signed [SAMPLE_W:0] neg_x;
+    logic signed [SAMPLE_W:0] neg_y;
+  } turn_t;
+
+  turn_t  [NUM_LANE-1:0] turn_r;
+  vbeat_t                vec_r  [CORDIC_ITER+1];
+  vbeat_t                turned;
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < NUM_LANE; m++) begin
+      turn_r[m].x     <= (SAMPLE_W + 1)'(i_data[m].re);
+      turn_r[m].y     <= (SAMPLE_W + 1)'(i_data[m].im);
+      turn_r[m].neg_x <= -(SAMPLE_W + 1)'(i_data[m].re);
+      turn_r[m].neg_y <= -(SAMPLE_W + 1)'(i_data[m].im);
+    end
+  end
 
   always_comb begin
     for (int m = 0; m < NUM_LANE; m++) begin
-      logic signed [CORDIC_W-1:0] x;
-      logic signed [CORDIC_W-1:0] y;
-      x = CORDIC_W'(i_data[m].re) <<< CORDIC_GUARD;
-      y = CORDIC_W'(i_data[m].im) <<< CORDIC_GUARD;
-      turned[m].x = x;
-      turned[m].y = y;
+      turned[m].x = CORDIC_W'(turn_r[m].x) <<< CORDIC_GUARD;
+      turned[m].y = CORDIC_W'(turn_r[m].y) <<< CORDIC_GUARD;
       turned[m].z = '0;
-      if (x < 0 && y >= 0) begin
-        turned[m].x = y;
-        turned[m].y = -x;
+      if (turn_r[m].x < 0 && turn_r[m].y >= 0) begin
+        turned[m].x = CORDIC_W'(turn_r[m].y) <<< CORDIC_GUARD;
+        turned[m].y = CORDIC_W'(turn_r[m].neg_x) <<< CORDIC_GUARD;
         turned[m].z = ANGLE_W'(1) <<< (ANGLE_FRAC - 1);
-      end else if (x < 0) begin
-        turned[m].x = -y;
-        turned[m].y = x;
+      end else if (turn_r[m].x < 0) begin
+        turned[m].x = CORDIC_W'(turn_r[m].neg_y) <<< CORDIC_GUARD;
+        turned[m].y = CORDIC_W'(turn_r[m].x) <<< CORDIC_GUARD;
         turned[m].z = -(ANGLE_W'(1) <<< (ANGLE_FRAC - 1));
       end
     end
@@ -166,33 +140,62 @@ module ak_calu_cordic
   end
 
   // ===========================================================================
-  // Stages 2 to 9: two iterations each
+  // Stages 3 to 18: one iteration each
   // ===========================================================================
 
-  for (genvar s = 0; s < CORDIC_ITER / 2; s++) begin : g_stage
+  for (genvar s = 0; s < CORDIC_ITER; s++) begin : g_stage
     always_ff @(posedge i_clk) begin
       for (int m = 0; m < NUM_LANE; m++) begin
-        vec_r[s+1][m] <= iterate_pair(vec_r[s][m], 2 * s);
+        vec_r[s+1][m] <= iterate(vec_r[s][m], s);
       end
     end
   end
 
   // ===========================================================================
-  // Stage 10: gain compensation product
+  // Stages 19 and 20: gain compensation product
   // ===========================================================================
 
+  // The constant is taken in two bytes, and the halves are summed with a
+  // carry select, to keep each carry chain within a stage
+  logic signed [NUM_LANE-1:0][ PART_W-1:0] mag_hi_r;
+  logic signed [NUM_LANE-1:0][ PART_W-1:0] mag_lo_r;
+  logic signed [NUM_LANE-1:0][ANGLE_W-1:0] angle_part_r;
   logic signed [NUM_LANE-1:0][ PROD_W-1:0] mag_prod_r;
   logic signed [NUM_LANE-1:0][ANGLE_W-1:0] angle_r;
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < NUM_LANE; m++) begin
-      mag_prod_r[m] <= vec_r[CORDIC_ITER/2][m].x * $signed({1'b0, CORDIC_KINV});
-      angle_r[m]    <= vec_r[CORDIC_ITER/2][m].z;
+      mag_hi_r[m]     <= vec_r[CORDIC_ITER][m].x * $signed({1'b0, CORDIC_KINV[15:8]});
+      mag_lo_r[m]     <= vec_r[CORDIC_ITER][m].x * $signed({1'b0, CORDIC_KINV[7:0]});
+      angle_part_r[m] <= vec_r[CORDIC_ITER][m].z;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < NUM_LANE; m++) begin
+      logic signed [PROD_W-1:0] hi;
+      logic signed [PROD_W-1:0] lo;
+      logic [HALF_W:0] low;
+      logic [PROD_W-HALF_W-1:0] high_plain;
+      logic [PROD_W-HALF_W-1:0] high_carry;
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [PROD_W-HALF_W:0] high_both;
+      /* verilator lint_on UNUSEDSIGNAL */
+      hi         = PROD_W'($signed(mag_hi_r[m])) <<< 8;
+      lo         = PROD_W'($signed(mag_lo_r[m]));
+      low        = {1'b0, hi[HALF_W-1:0]} + {1'b0, lo[HALF_W-1:0]};
+      high_plain = hi[PROD_W-1:HALF_W] + lo[PROD_W-1:HALF_W];
+      // The carry enters as a low bit of both operands, so that synthesis
+      // does not build this sum on top of the plain one
+      high_both  = {hi[PROD_W-1:HALF_W], 1'b1} + {lo[PROD_W-1:HALF_W], 1'b1};
+      high_carry = high_both[PROD_W-HALF_W:1];
+      mag_prod_r[m] <= {low[HALF_W] ? high_carry : high_plain, low[HALF_W-1:0]};
+      angle_r[m]    <= angle_part_r[m];
     end
   end
 
   // ===========================================================================
-  // Stage 11: round and saturate
+  // Stage 21: round and saturate
   // ===========================================================================
 
   // Magnitude rnd(x * KINV, 23) and angle rnd(z, 6), each as a shift by one

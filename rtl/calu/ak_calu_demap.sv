@@ -46,6 +46,45 @@ module ak_calu_demap
   typedef logic [NUM_LANE-1:0][NUM_AXIS-1:0][AXIS_BITS-1:0] flags_t;
   typedef fold_t [NUM_LANE-1:0][AXIS_BITS-2:0] thresholds_t;
 
+  // T - |L| as T + L or T - L over two stages, the low half and its carry
+  // first, so that no carry chain runs the whole width in one stage
+  localparam int unsigned FOLD_LOW_W = FOLD_W / 2;
+  localparam int unsigned FOLD_HIGH_W = FOLD_W - FOLD_LOW_W;
+
+  typedef struct packed {
+    logic [FOLD_LOW_W-1:0]  low;
+    logic                   carry;
+    logic [FOLD_HIGH_W-1:0] threshold;
+    logic [FOLD_HIGH_W-1:0] fold;
+  } half_t;
+
+  typedef half_t [NUM_LANE-1:0][NUM_AXIS-1:0] halves_t;
+
+  // The carry enters as a low bit of both operands, so that synthesis keeps
+  // one adder per sum
+  function automatic half_t fold_low(input fold_t threshold, input fold_t fold);
+    fold_t                  operand;
+    logic                   carry_in;
+    logic  [FOLD_LOW_W+1:0] sum;
+    half_t                  half;
+    operand = fold[FOLD_W-1] ? fold : ~fold;
+    carry_in = !fold[FOLD_W-1];
+    sum = {1'b0, threshold[FOLD_LOW_W-1:0], 1'b1} + {1'b0, operand[FOLD_LOW_W-1:0], carry_in};
+    half.low = sum[FOLD_LOW_W:1];
+    half.carry = sum[FOLD_LOW_W+1];
+    half.threshold = threshold[FOLD_W-1:FOLD_LOW_W];
+    half.fold = operand[FOLD_W-1:FOLD_LOW_W];
+    return half;
+  endfunction
+
+  function automatic fold_t fold_high(input half_t half);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [FOLD_HIGH_W:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum = {half.threshold, 1'b1} + {half.fold, half.carry};
+    return {sum[FOLD_HIGH_W:1], half.low};
+  endfunction
+
   // ===========================================================================
   // Job constants
   // ===========================================================================
@@ -78,7 +117,7 @@ module ak_calu_demap
   // Valid, mask and last chain
   // ===========================================================================
 
-  localparam int unsigned STAGES = 8;
+  localparam int unsigned STAGES = 13;
 
   logic [STAGES-1:0]               valid_r;
   logic [STAGES-1:0]               last_r;
@@ -98,25 +137,55 @@ module ak_calu_demap
   end
 
   // ===========================================================================
-  // Stage 1: scale products
+  // Stages 1 to 3: scale products
   // ===========================================================================
+
+  // The gain is chosen a stage ahead of the products, and each product is
+  // taken as two 16 x 8 halves that the third stage sums
+  localparam int unsigned GAIN_PART_W = SAMPLE_W + 9;
+
+  cbeat_t                      symbols_r;
+  logic   [NUM_LANE-1:0][15:0] gain_r;
+
+  always_ff @(posedge i_clk) begin
+    symbols_r <= i_symbols;
+    for (int m = 0; m < NUM_LANE; m++) begin
+      gain_r[m] <= i_weight ? i_weights[m].re : i_scale;
+    end
+  end
+
+  logic signed [NUM_LANE-1:0][NUM_AXIS-1:0][GAIN_PART_W-1:0] scaled_hi_r;
+  logic signed [NUM_LANE-1:0][NUM_AXIS-1:0][GAIN_PART_W-1:0] scaled_lo_r;
+  logic        [NUM_LANE-1:0][        23:0]                  spacing_hi_r;
+  logic        [NUM_LANE-1:0][        23:0]                  spacing_lo_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < NUM_LANE; m++) begin
+      scaled_hi_r[m][0] <= symbols_r[m].re * $signed({1'b0, gain_r[m][15:8]});
+      scaled_lo_r[m][0] <= symbols_r[m].re * $signed({1'b0, gain_r[m][7:0]});
+      scaled_hi_r[m][1] <= symbols_r[m].im * $signed({1'b0, gain_r[m][15:8]});
+      scaled_lo_r[m][1] <= symbols_r[m].im * $signed({1'b0, gain_r[m][7:0]});
+      spacing_hi_r[m]   <= i_spacing * gain_r[m][15:8];
+      spacing_lo_r[m]   <= i_spacing * gain_r[m][7:0];
+    end
+  end
 
   folds_t                      fold_r           [FOLD_STAGES+1];
   logic   [NUM_LANE-1:0][31:0] spacing_scaled_r;
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < NUM_LANE; m++) begin
-      logic [15:0] gain;
-      gain = i_weight ? i_weights[m].re : i_scale;
-      fold_r[0][m]        <= '0;
-      fold_r[0][m][0][0]  <= FOLD_W'(i_symbols[m].re * $signed({1'b0, gain}));
-      fold_r[0][m][1][0]  <= FOLD_W'(i_symbols[m].im * $signed({1'b0, gain}));
-      spacing_scaled_r[m] <= i_spacing * gain;
+      fold_r[0][m] <= '0;
+      for (int a = 0; a < NUM_AXIS; a++) begin
+        fold_r[0][m][a][0] <= (FOLD_W'($signed(scaled_hi_r[m][a])) <<< 8) +
+            FOLD_W'($signed(scaled_lo_r[m][a]));
+      end
+      spacing_scaled_r[m] <= {spacing_hi_r[m], 8'd0} + 32'(spacing_lo_r[m]);
     end
   end
 
   // ===========================================================================
-  // Stage 2: thresholds d g 2^(m-j)
+  // Stage 4: thresholds d g 2^(m-j)
   // ===========================================================================
 
   // The thresholds get a stage of their own, so that no shift by the
@@ -133,32 +202,42 @@ module ak_calu_demap
   end
 
   // ===========================================================================
-  // Stages 3 to 5: folds L_j = d g 2^(m-j) - |L_(j-1)|
+  // Stages 5 to 10: folds L_j = d g 2^(m-j) - |L_(j-1)|, two stages each
   // ===========================================================================
+
+  halves_t     half_r         [FOLD_STAGES-1];
+  folds_t      fold_mid_r     [FOLD_STAGES-1];
+  thresholds_t threshold_mid_r[FOLD_STAGES-1];
 
   for (genvar j = 1; j < FOLD_STAGES; j++) begin : g_fold
     always_ff @(posedge i_clk) begin
+      fold_mid_r[j-1]      <= fold_r[j];
+      threshold_mid_r[j-1] <= threshold_r[j-1];
       for (int m = 0; m < NUM_LANE; m++) begin
-        fold_r[j+1][m] <= fold_r[j][m];
         for (int a = 0; a < NUM_AXIS; a++) begin
-          if (fold_r[j][m][a][j-1][FOLD_W-1]) begin
-            fold_r[j+1][m][a][j] <= threshold_r[j-1][m][j-1] + fold_r[j][m][a][j-1];
-          end else begin
-            fold_r[j+1][m][a][j] <= threshold_r[j-1][m][j-1] - fold_r[j][m][a][j-1];
-          end
+          half_r[j-1][m][a] <= fold_low(threshold_r[j-1][m][j-1], fold_r[j][m][a][j-1]);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int m = 0; m < NUM_LANE; m++) begin
+        fold_r[j+1][m] <= fold_mid_r[j-1][m];
+        for (int a = 0; a < NUM_AXIS; a++) begin
+          fold_r[j+1][m][a][j] <= fold_high(half_r[j-1][m][a]);
         end
       end
     end
 
     if (j < FOLD_STAGES - 1) begin : g_pass
       always_ff @(posedge i_clk) begin
-        threshold_r[j] <= threshold_r[j-1];
+        threshold_r[j] <= threshold_mid_r[j-1];
       end
     end
   end
 
   // ===========================================================================
-  // Stage 6: shift, (2L) >> k clamped to 7 bits
+  // Stage 11: shift, (2L) >> k clamped to 7 bits
   // ===========================================================================
 
   logic signed [NUM_LANE-1:0][NUM_AXIS-1:0][AXIS_BITS-1:0][LLR_W:0] shifted_r;
@@ -182,7 +261,7 @@ module ak_calu_demap
   end
 
   // ===========================================================================
-  // Stage 7: round half up and clamp to +-31
+  // Stage 12: round half up and clamp to +-31
   // ===========================================================================
 
   llrs_t  llr_r;
@@ -197,7 +276,7 @@ module ak_calu_demap
           logic                    keep;
           half    = (LLR_W + 2)'($signed(shifted_r[m][a][j])) + (LLR_W + 2)'(1);
           rounded = (LLR_W + 1)'(half >>> 1);
-          keep    = mask_r[5][m] && used[a][j];
+          keep    = mask_r[10][m] && used[a][j];
           if (!keep) begin
             llr_r[m][a][j]   <= '0;
             clamp_r[m][a][j] <= 1'b0;
@@ -217,7 +296,7 @@ module ak_calu_demap
   end
 
   // ===========================================================================
-  // Stage 8: byte order of the beat
+  // Stage 13: byte order of the beat
   // ===========================================================================
 
   logic [BEAT_BYTES-1:0][7:0] bytes;
@@ -245,7 +324,7 @@ module ak_calu_demap
       end
     end
 
-    case (mask_r[6])
+    case (mask_r[11])
       4'b0001: lanes = 3'd1;
       4'b0011: lanes = 3'd2;
       4'b0111: lanes = 3'd3;
@@ -262,10 +341,10 @@ module ak_calu_demap
   always_ff @(posedge i_clk) begin
     words_r       <= bytes;
     words_count_r <= beat_words;
-    events_r      <= valid_r[6] ? clamp_r : '0;
+    events_r      <= valid_r[11] ? clamp_r : '0;
   end
 
-  assign o_events = events_r & {BEAT_BYTES{valid_r[7]}};
+  assign o_events = events_r & {BEAT_BYTES{valid_r[12]}};
 
   // ===========================================================================
   // Packer
@@ -281,7 +360,7 @@ module ak_calu_demap
   logic                               emit;
 
   always_comb begin
-    total = count_r + (valid_r[7] ? words_count_r : '0);
+    total = count_r + (valid_r[12] ? words_count_r : '0);
     for (int i = 0; i < PACK_WORDS; i++) begin
       combined[i] = buf_r[i];
       if (PACK_CW'(i) >= count_r) begin
@@ -293,7 +372,7 @@ module ak_calu_demap
         end
       end
     end
-    ending = flush_r || (valid_r[7] && last_r[7]);
+    ending = flush_r || (valid_r[12] && last_r[12]);
     emit   = (total >= PACK_CW'(NUM_LANE)) || (ending && total != '0);
   end
 
@@ -334,6 +413,6 @@ module ak_calu_demap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) total <= PACK_CW'(PACK_WORDS - 1));
 
   a_no_input_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !valid_r[7]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !valid_r[12]);
 
 endmodule

@@ -59,22 +59,38 @@ module ak_calu_nco
     endcase
   end
 
+  // The end phase is summed in the cycle after the last beat, from the
+  // registered phase and step, to keep the lane mask off the adder
+  logic               end_pending_r;
+  logic [PHASE_W-1:0] end_base_r;
+  logic [PHASE_W-1:0] end_step_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_phase_r <= '0;
-      freq3_r      <= '0;
-      end_phase_r  <= '0;
+      beat_phase_r  <= '0;
+      freq3_r       <= '0;
+      end_phase_r   <= '0;
+      end_pending_r <= 1'b0;
     end else begin
-      freq3_r <= i_freq + (i_freq << 1);
+      freq3_r       <= i_freq + (i_freq << 1);
+      end_pending_r <= 1'b0;
+      if (end_pending_r) begin
+        end_phase_r <= end_base_r + end_step_r;
+      end
       if (i_job_start) begin
         beat_phase_r <= i_phase;
         end_phase_r  <= i_phase;
       end else if (i_valid) begin
-        beat_phase_r <= beat_phase_r + (i_freq << 2);
-        if (i_last) begin
-          end_phase_r <= beat_phase_r + last_step;
-        end
+        beat_phase_r  <= beat_phase_r + (i_freq << 2);
+        end_pending_r <= i_last;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid && i_last) begin
+      end_base_r <= beat_phase_r;
+      end_step_r <= last_step;
     end
   end
 
@@ -84,8 +100,8 @@ module ak_calu_nco
   // Stage 1: lane phases
   // ===========================================================================
 
-  logic   [         5:0]               valid_r;
-  logic   [         5:0][NUM_LANE-1:0] mask_r;
+  logic   [         6:0]               valid_r;
+  logic   [         6:0][NUM_LANE-1:0] mask_r;
   cbeat_t                              x1_r;
   cbeat_t                              x2_r;
   cbeat_t                              x3_r;
@@ -95,12 +111,12 @@ module ak_calu_nco
     if (!i_rst_n || i_flush) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[4:0], i_valid};
+      valid_r <= {valid_r[5:0], i_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mask_r <= {mask_r[4:0], i_mask};
+    mask_r <= {mask_r[5:0], i_mask};
     x1_r   <= i_data;
     x2_r   <= x1_r;
     x3_r   <= x2_r;
@@ -170,8 +186,41 @@ module ak_calu_nco
   end
 
   // ===========================================================================
-  // Stage 4: products
+  // Stages 4 and 5: products, as two 16 x 8 halves summed a stage later
   // ===========================================================================
+
+  localparam int unsigned PART_W = SAMPLE_W + SAMPLE_W / 2;
+
+  typedef struct packed {
+    logic signed [PART_W-1:0] hi;
+    logic signed [PART_W-1:0] lo;
+  } part_t;
+
+  function automatic part_t split_product(input logic signed [SAMPLE_W-1:0] a,
+                                          input logic signed [SAMPLE_W-1:0] b);
+    part_t part;
+    part.hi = a * $signed(b[SAMPLE_W-1:SAMPLE_W/2]);
+    part.lo = a * $signed({1'b0, b[SAMPLE_W/2-1:0]});
+    return part;
+  endfunction
+
+  function automatic logic signed [PROD_W-1:0] join_product(input part_t part);
+    return (PROD_W'(part.hi) <<< (SAMPLE_W / 2)) + PROD_W'(part.lo);
+  endfunction
+
+  part_t [NUM_LANE-1:0] re_cos_part_r;
+  part_t [NUM_LANE-1:0] im_sin_part_r;
+  part_t [NUM_LANE-1:0] re_sin_part_r;
+  part_t [NUM_LANE-1:0] im_cos_part_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < NUM_LANE; m++) begin
+      re_cos_part_r[m] <= split_product(x3_r[m].re, cos_r[m]);
+      im_sin_part_r[m] <= split_product(x3_r[m].im, sin_r[m]);
+      re_sin_part_r[m] <= split_product(x3_r[m].re, sin_r[m]);
+      im_cos_part_r[m] <= split_product(x3_r[m].im, cos_r[m]);
+    end
+  end
 
   logic signed [NUM_LANE-1:0][PROD_W-1:0] re_cos_r;
   logic signed [NUM_LANE-1:0][PROD_W-1:0] im_sin_r;
@@ -180,15 +229,15 @@ module ak_calu_nco
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < NUM_LANE; m++) begin
-      re_cos_r[m] <= x3_r[m].re * $signed(cos_r[m]);
-      im_sin_r[m] <= x3_r[m].im * $signed(sin_r[m]);
-      re_sin_r[m] <= x3_r[m].re * $signed(sin_r[m]);
-      im_cos_r[m] <= x3_r[m].im * $signed(cos_r[m]);
+      re_cos_r[m] <= join_product(re_cos_part_r[m]);
+      im_sin_r[m] <= join_product(im_sin_part_r[m]);
+      re_sin_r[m] <= join_product(re_sin_part_r[m]);
+      im_cos_r[m] <= join_product(im_cos_part_r[m]);
     end
   end
 
   // ===========================================================================
-  // Stage 5: sums
+  // Stage 6: sums
   // ===========================================================================
 
   logic signed [NUM_LANE-1:0][SUM_W-1:0] sum_re_r;
@@ -202,7 +251,7 @@ module ak_calu_nco
   end
 
   // ===========================================================================
-  // Stage 6: round half up by 15 and saturate
+  // Stage 7: round half up by 15 and saturate
   // ===========================================================================
 
   function automatic logic signed [SAMPLE_W-1:0] round15(input logic signed [SUM_W-1:0] value,
@@ -235,16 +284,16 @@ module ak_calu_nco
   always_ff @(posedge i_clk) begin
     out_r <= out_nxt;
     for (int m = 0; m < NUM_LANE; m++) begin
-      events_r[2*m]   <= clamp_nxt[2*m] && mask_r[4][m];
-      events_r[2*m+1] <= clamp_nxt[2*m+1] && mask_r[4][m];
+      events_r[2*m]   <= clamp_nxt[2*m] && mask_r[5][m];
+      events_r[2*m+1] <= clamp_nxt[2*m+1] && mask_r[5][m];
     end
   end
 
-  assign o_valid  = valid_r[5];
-  assign o_mask   = mask_r[5];
+  assign o_valid  = valid_r[6];
+  assign o_mask   = mask_r[6];
   assign o_data   = out_r;
-  assign o_events = valid_r[5] ? events_r : '0;
-  assign o_busy   = |valid_r;
+  assign o_events = valid_r[6] ? events_r : '0;
+  assign o_busy   = (|valid_r) || end_pending_r;
 
   // ===========================================================================
   // Assertions

@@ -40,9 +40,9 @@ package ak_calu_pkg;
 
   localparam int unsigned SHIFT_W = 5;
   localparam int unsigned PHASE_W = 32;
-  localparam int unsigned OQ_DEPTH = 16;
+  localparam int unsigned OQ_DEPTH = 32;
   localparam int unsigned OQ_WORDS = OQ_DEPTH * NUM_LANE;
-  localparam int unsigned RES_W = 7;
+  localparam int unsigned RES_W = $clog2(2 * OQ_WORDS);
   localparam int unsigned SATCNT_W = 16;
 
   // Demapper: up to eight LLRs per symbol, 6-bit values held in bytes

@@ -122,6 +122,7 @@ module ak_cmac_ctl
   logic                             kill_ack_r;
   logic                             pass_start_r;
   logic                             cfg_err_r;
+  logic                             job_start_r;
 
   // Job parameters
   logic        [               1:0] fft_size;
@@ -258,7 +259,11 @@ module ak_cmac_ctl
   assign start_fast   = (state_r == ST_IDLE) && i_job_valid && i_job_ready && i_job.fast
                      && i_queue_empty && !(i_kill.valid && i_kill.groups[i_job.group]);
   assign start_queued = (state_r == ST_IDLE) && i_pick_valid && !start_fast;
-  assign start_job = start_fast ? i_job : i_pick_job;
+
+  // The issued job is chosen whenever it could start fast, which needs an
+  // empty queue, so nothing can be picked then. The select stays off the
+  // kill and ready terms of start_fast.
+  assign start_job = (i_job_valid && i_job.fast && i_queue_empty) ? i_job : i_pick_job;
 
   // Configuration check at the start of a job. A job that fails it would
   // wait for a stream that never comes, or leave a written port short of its
@@ -575,6 +580,20 @@ module ak_cmac_ctl
   logic running_nxt;
   assign running_nxt = (state_nxt == ST_PASS) || (state_nxt == ST_DRAIN) || (state_nxt == ST_END);
 
+  // Job of the killed groups running in the next cycle. A fast start never
+  // counts, because it is refused for a killed group, and it only happens
+  // with an empty queue, when nothing can be picked. This keeps the issue
+  // port off the acknowledge path.
+  logic kill_hit;
+
+  always_comb begin
+    if (state_r == ST_IDLE) begin
+      kill_hit = i_pick_valid && i_kill.groups[i_pick_job.group];
+    end else begin
+      kill_hit = running_nxt && i_kill.groups[job_r.group];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= ST_IDLE;
@@ -594,6 +613,7 @@ module ak_cmac_ctl
       kill_ack_r   <= 1'b0;
       pass_start_r <= 1'b0;
       cfg_err_r    <= 1'b0;
+      job_start_r  <= 1'b0;
       job_r        <= '0;
     end else begin
       state_r      <= state_nxt;
@@ -608,6 +628,7 @@ module ak_cmac_ctl
       status_r     <= status_nxt;
       ctl_r        <= ctl_nxt;
       pass_start_r <= new_pass;
+      job_start_r  <= (state_r == ST_IDLE) && (state_nxt != ST_IDLE);
       if (state_r == ST_IDLE) cfg_err_r <= !start_ok;
       else if (state_r == ST_END) cfg_err_r <= 1'b0;
 
@@ -632,8 +653,7 @@ module ak_cmac_ctl
       end
 
       idle_r <= (state_nxt == ST_IDLE) && i_queue_empty_nxt && !start_fast;
-      kill_ack_r <= i_kill.valid && !i_queue_has_group
-                 && !(running_nxt && i_kill.groups[job_nxt.group]);
+      kill_ack_r <= i_kill.valid && !i_queue_has_group && !kill_hit;
     end
   end
 
@@ -653,7 +673,7 @@ module ak_cmac_ctl
   assign o_kill_ack   = kill_ack_r;
   assign o_cfg        = cfg_r;
   assign o_flush      = stop;
-  assign o_job_start  = (state_r == ST_IDLE) && (state_nxt != ST_IDLE);
+  assign o_job_start  = job_start_r;
   assign o_pass_start = pass_start_r;
 
   // ===========================================================================

@@ -42,23 +42,28 @@ module ak_cmac_dp
   // Helpers
   // ===========================================================================
 
+  // A 16 x 16 product is taken as two 16 x 8 halves and summed a stage later
+  localparam int unsigned PART_W = SAMPLE_W + SAMPLE_W / 2;
+
+  typedef struct packed {
+    logic signed [PART_W-1:0] hi;
+    logic signed [PART_W-1:0] lo;
+  } part_t;
+
   function automatic logic [SAMPLE_W-2:0] magnitude(input logic [SAMPLE_W-1:0] value);
     return value[SAMPLE_W-2:0] ^ {(SAMPLE_W - 1) {value[SAMPLE_W-1]}};
   endfunction
 
-  function automatic logic signed [ACC_W-1:0] sat40_add(input logic signed [ACC_W-1:0] acc,
-                                                        input logic signed [BFLY_W-1:0] value,
-                                                        output logic overflow);
-    logic signed [ACC_W:0] sum;
-    sum = {acc[ACC_W-1], acc} + (ACC_W + 1)'(value);
-    overflow = sum[ACC_W] != sum[ACC_W-1];
-    if (!overflow) begin
-      return sum[ACC_W-1:0];
-    end else if (sum[ACC_W]) begin
-      return {1'b1, {(ACC_W - 1) {1'b0}}};
-    end else begin
-      return {1'b0, {(ACC_W - 1) {1'b1}}};
-    end
+  function automatic part_t split_product(input logic signed [SAMPLE_W-1:0] a,
+                                          input logic signed [SAMPLE_W-1:0] b);
+    part_t part;
+    part.hi = a * $signed(b[SAMPLE_W-1:SAMPLE_W/2]);
+    part.lo = a * $signed({1'b0, b[SAMPLE_W/2-1:0]});
+    return part;
+  endfunction
+
+  function automatic logic signed [PROD_W-1:0] join_product(input part_t part);
+    return (PROD_W'(part.hi) <<< (SAMPLE_W / 2)) + PROD_W'(part.lo);
   endfunction
 
   // ===========================================================================
@@ -92,9 +97,12 @@ module ak_cmac_dp
     end
   end
 
+  // The job start is registered, so it can arrive with the first scan beat
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_job_start) begin
+    if (!i_rst_n) begin
       scan_or_r <= '0;
+    end else if (i_job_start) begin
+      scan_or_r <= (i_take && i_cfg.kind == PK_SCAN) ? scan_beat : '0;
     end else if (i_take && i_cfg.kind == PK_SCAN) begin
       scan_or_r <= scan_or_r | scan_beat;
     end
@@ -226,35 +234,70 @@ module ak_cmac_dp
       p2_r.valid <= 1'b0;
     end else begin
       p2_r <= p1_beat;
-      if (p1_beat.valid) begin
-        p2_a_r <= op_a;
-        p2_b_r <= op_b;
-      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p1_beat.valid) begin
+      p2_a_r <= op_a;
+      p2_b_r <= op_b;
     end
   end
 
   // ===========================================================================
-  // P3 multiply
+  // P3 partial products
   // ===========================================================================
 
-  beat_t                    p3_r;
-  logic signed [PROD_W-1:0] prod_rr_r[NUM_LANE];
-  logic signed [PROD_W-1:0] prod_ii_r[NUM_LANE];
-  logic signed [PROD_W-1:0] prod_ri_r[NUM_LANE];
-  logic signed [PROD_W-1:0] prod_ir_r[NUM_LANE];
+  beat_t p3_r;
+  part_t part_rr_r[NUM_LANE];
+  part_t part_ii_r[NUM_LANE];
+  part_t part_ri_r[NUM_LANE];
+  part_t part_ir_r[NUM_LANE];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       p3_r.valid <= 1'b0;
     end else begin
       p3_r <= p2_r;
-      if (p2_r.valid) begin
-        for (int m = 0; m < NUM_LANE; m++) begin
-          prod_rr_r[m] <= p2_a_r[m].re * p2_b_r[m].re;
-          prod_ii_r[m] <= p2_a_r[m].im * p2_b_r[m].im;
-          prod_ri_r[m] <= p2_a_r[m].re * p2_b_r[m].im;
-          prod_ir_r[m] <= p2_a_r[m].im * p2_b_r[m].re;
-        end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p2_r.valid) begin
+      for (int m = 0; m < NUM_LANE; m++) begin
+        part_rr_r[m] <= split_product(p2_a_r[m].re, p2_b_r[m].re);
+        part_ii_r[m] <= split_product(p2_a_r[m].im, p2_b_r[m].im);
+        part_ri_r[m] <= split_product(p2_a_r[m].re, p2_b_r[m].im);
+        part_ir_r[m] <= split_product(p2_a_r[m].im, p2_b_r[m].re);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Products
+  // ===========================================================================
+
+  beat_t                    prod_beat_r;
+  logic signed [PROD_W-1:0] prod_rr_r   [NUM_LANE];
+  logic signed [PROD_W-1:0] prod_ii_r   [NUM_LANE];
+  logic signed [PROD_W-1:0] prod_ri_r   [NUM_LANE];
+  logic signed [PROD_W-1:0] prod_ir_r   [NUM_LANE];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      prod_beat_r.valid <= 1'b0;
+    end else begin
+      prod_beat_r <= p3_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p3_r.valid) begin
+      for (int m = 0; m < NUM_LANE; m++) begin
+        prod_rr_r[m] <= join_product(part_rr_r[m]);
+        prod_ii_r[m] <= join_product(part_ii_r[m]);
+        prod_ri_r[m] <= join_product(part_ri_r[m]);
+        prod_ir_r[m] <= join_product(part_ir_r[m]);
       end
     end
   end
@@ -264,27 +307,44 @@ module ak_cmac_dp
   // ===========================================================================
 
   beat_t                    p4_r;
-  logic signed [CPLX_W-1:0] z_re_r[NUM_LANE];
-  logic signed [CPLX_W-1:0] z_im_r[NUM_LANE];
+  logic signed [CPLX_W-1:0] z_re_r [NUM_LANE];
+  logic signed [CPLX_W-1:0] z_im_r [NUM_LANE];
 
-  logic                     conj;
-  assign conj = kind_pair && i_cfg.conj;
+  logic                     conj_r;
+
+  always_ff @(posedge i_clk) begin
+    conj_r <= kind_pair && i_cfg.conj;
+  end
+
+  // Both sums are formed and the conjugate flag selects late, because it
+  // fans out to every bit of the stage
+  logic signed [CPLX_W-1:0] plain_re[NUM_LANE];
+  logic signed [CPLX_W-1:0] plain_im[NUM_LANE];
+  logic signed [CPLX_W-1:0] conj_re [NUM_LANE];
+  logic signed [CPLX_W-1:0] conj_im [NUM_LANE];
+
+  always_comb begin
+    for (int m = 0; m < NUM_LANE; m++) begin
+      plain_re[m] = CPLX_W'(prod_rr_r[m]) - CPLX_W'(prod_ii_r[m]);
+      plain_im[m] = CPLX_W'(prod_ri_r[m]) + CPLX_W'(prod_ir_r[m]);
+      conj_re[m]  = CPLX_W'(prod_rr_r[m]) + CPLX_W'(prod_ii_r[m]);
+      conj_im[m]  = CPLX_W'(prod_ir_r[m]) - CPLX_W'(prod_ri_r[m]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       p4_r.valid <= 1'b0;
     end else begin
-      p4_r <= p3_r;
-      if (p3_r.valid) begin
-        for (int m = 0; m < NUM_LANE; m++) begin
-          if (conj) begin
-            z_re_r[m] <= CPLX_W'(prod_rr_r[m]) + CPLX_W'(prod_ii_r[m]);
-            z_im_r[m] <= CPLX_W'(prod_ir_r[m]) - CPLX_W'(prod_ri_r[m]);
-          end else begin
-            z_re_r[m] <= CPLX_W'(prod_rr_r[m]) - CPLX_W'(prod_ii_r[m]);
-            z_im_r[m] <= CPLX_W'(prod_ri_r[m]) + CPLX_W'(prod_ir_r[m]);
-          end
-        end
+      p4_r <= prod_beat_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (prod_beat_r.valid) begin
+      for (int m = 0; m < NUM_LANE; m++) begin
+        z_re_r[m] <= conj_r ? conj_re[m] : plain_re[m];
+        z_im_r[m] <= conj_r ? conj_im[m] : plain_im[m];
       end
     end
   end
@@ -305,21 +365,24 @@ module ak_cmac_dp
       p5_r.valid <= 1'b0;
     end else begin
       p5_r <= p4_r;
-      if (p4_r.valid) begin
-        if (bfly) begin
-          u_re_r[0] <= (BFLY_W - 1)'(z_re_r[0]) + (BFLY_W - 1)'(z_re_r[2]);
-          u_im_r[0] <= (BFLY_W - 1)'(z_im_r[0]) + (BFLY_W - 1)'(z_im_r[2]);
-          u_re_r[1] <= (BFLY_W - 1)'(z_re_r[0]) - (BFLY_W - 1)'(z_re_r[2]);
-          u_im_r[1] <= (BFLY_W - 1)'(z_im_r[0]) - (BFLY_W - 1)'(z_im_r[2]);
-          u_re_r[2] <= (BFLY_W - 1)'(z_re_r[1]) + (BFLY_W - 1)'(z_re_r[3]);
-          u_im_r[2] <= (BFLY_W - 1)'(z_im_r[1]) + (BFLY_W - 1)'(z_im_r[3]);
-          u_re_r[3] <= (BFLY_W - 1)'(z_re_r[1]) - (BFLY_W - 1)'(z_re_r[3]);
-          u_im_r[3] <= (BFLY_W - 1)'(z_im_r[1]) - (BFLY_W - 1)'(z_im_r[3]);
-        end else begin
-          for (int m = 0; m < NUM_LANE; m++) begin
-            u_re_r[m] <= (BFLY_W - 1)'(z_re_r[m]);
-            u_im_r[m] <= (BFLY_W - 1)'(z_im_r[m]);
-          end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p4_r.valid) begin
+      if (bfly) begin
+        u_re_r[0] <= (BFLY_W - 1)'(z_re_r[0]) + (BFLY_W - 1)'(z_re_r[2]);
+        u_im_r[0] <= (BFLY_W - 1)'(z_im_r[0]) + (BFLY_W - 1)'(z_im_r[2]);
+        u_re_r[1] <= (BFLY_W - 1)'(z_re_r[0]) - (BFLY_W - 1)'(z_re_r[2]);
+        u_im_r[1] <= (BFLY_W - 1)'(z_im_r[0]) - (BFLY_W - 1)'(z_im_r[2]);
+        u_re_r[2] <= (BFLY_W - 1)'(z_re_r[1]) + (BFLY_W - 1)'(z_re_r[3]);
+        u_im_r[2] <= (BFLY_W - 1)'(z_im_r[1]) + (BFLY_W - 1)'(z_im_r[3]);
+        u_re_r[3] <= (BFLY_W - 1)'(z_re_r[1]) - (BFLY_W - 1)'(z_re_r[3]);
+        u_im_r[3] <= (BFLY_W - 1)'(z_im_r[1]) - (BFLY_W - 1)'(z_im_r[3]);
+      end else begin
+        for (int m = 0; m < NUM_LANE; m++) begin
+          u_re_r[m] <= (BFLY_W - 1)'(z_re_r[m]);
+          u_im_r[m] <= (BFLY_W - 1)'(z_im_r[m]);
         end
       end
     end
@@ -348,78 +411,77 @@ module ak_cmac_dp
       p6_r.valid <= 1'b0;
     end else begin
       p6_r <= p5_r;
-      if (p5_r.valid) begin
-        if (bfly) begin
-          v_re_r[0] <= BFLY_W'(u_re_r[0]) + BFLY_W'(u_re_r[2]);
-          v_im_r[0] <= BFLY_W'(u_im_r[0]) + BFLY_W'(u_im_r[2]);
-          v_re_r[2] <= BFLY_W'(u_re_r[0]) - BFLY_W'(u_re_r[2]);
-          v_im_r[2] <= BFLY_W'(u_im_r[0]) - BFLY_W'(u_im_r[2]);
-          v_re_r[1] <= i_cfg.inverse ? odd_b_re : odd_a_re;
-          v_im_r[1] <= i_cfg.inverse ? odd_b_im : odd_a_im;
-          v_re_r[3] <= i_cfg.inverse ? odd_a_re : odd_b_re;
-          v_im_r[3] <= i_cfg.inverse ? odd_a_im : odd_b_im;
-        end else begin
-          for (int m = 0; m < NUM_LANE; m++) begin
-            v_re_r[m] <= BFLY_W'(u_re_r[m]);
-            v_im_r[m] <= BFLY_W'(u_im_r[m]);
-          end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p5_r.valid) begin
+      if (bfly) begin
+        v_re_r[0] <= BFLY_W'(u_re_r[0]) + BFLY_W'(u_re_r[2]);
+        v_im_r[0] <= BFLY_W'(u_im_r[0]) + BFLY_W'(u_im_r[2]);
+        v_re_r[2] <= BFLY_W'(u_re_r[0]) - BFLY_W'(u_re_r[2]);
+        v_im_r[2] <= BFLY_W'(u_im_r[0]) - BFLY_W'(u_im_r[2]);
+        v_re_r[1] <= i_cfg.inverse ? odd_b_re : odd_a_re;
+        v_im_r[1] <= i_cfg.inverse ? odd_b_im : odd_a_im;
+        v_re_r[3] <= i_cfg.inverse ? odd_a_re : odd_b_re;
+        v_im_r[3] <= i_cfg.inverse ? odd_a_im : odd_b_im;
+      end else begin
+        for (int m = 0; m < NUM_LANE; m++) begin
+          v_re_r[m] <= BFLY_W'(u_re_r[m]);
+          v_im_r[m] <= BFLY_W'(u_im_r[m]);
         end
       end
     end
   end
 
   // ===========================================================================
-  // P7 accumulate
+  // P7 accumulate and clamp
   // ===========================================================================
 
-  beat_t                      p7_r;
-  logic signed [   ACC_W-1:0] acc_re_r      [NUM_LANE];
-  logic signed [   ACC_W-1:0] acc_im_r      [NUM_LANE];
-  logic        [NUM_LANE-1:0] acc_over_re_r;
-  logic        [NUM_LANE-1:0] acc_over_im_r;
-
-  logic        [NUM_LANE-1:0] acc_lane;
-  logic        [NUM_LANE-1:0] row_en;
-  logic signed [   ACC_W-1:0] acc_re_nxt    [NUM_LANE];
-  logic signed [   ACC_W-1:0] acc_im_nxt    [NUM_LANE];
-  logic        [NUM_LANE-1:0] over_re;
-  logic        [NUM_LANE-1:0] over_im;
+  // Lanes that start from the beat value instead of the accumulator, taken
+  // with the P6 beat so that the accumulator loop sees a register
+  logic [NUM_LANE-1:0] acc_lane;
+  logic [NUM_LANE-1:0] row_en;
+  logic [NUM_LANE-1:0] load_re_r;
+  logic [NUM_LANE-1:0] load_im_r;
 
   always_comb begin
     for (int m = 0; m < NUM_LANE; m++) begin
       row_en[m] = 2'(m) <= i_cfg.rows;
     end
     acc_lane = kind_mat ? row_en : (kind_sum ? 4'b0001 : 4'b0000);
-
-    for (int m = 0; m < NUM_LANE; m++) begin
-      acc_re_nxt[m] = sat40_add(p6_r.clear ? '0 : acc_re_r[m], v_re_r[m], over_re[m]);
-      acc_im_nxt[m] = sat40_add(p6_r.clear ? '0 : acc_im_r[m], v_im_r[m], over_im[m]);
-      if (!acc_lane[m]) begin
-        acc_re_nxt[m] = ACC_W'(v_re_r[m]);
-        acc_im_nxt[m] = ACC_W'(v_im_r[m]);
-        over_re[m]    = 1'b0;
-        over_im[m]    = 1'b0;
-      end
-    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      p7_r.valid    <= 1'b0;
-      acc_over_re_r <= '0;
-      acc_over_im_r <= '0;
-    end else begin
-      p7_r          <= p6_r;
-      acc_over_re_r <= '0;
-      acc_over_im_r <= '0;
-      if (p6_r.valid) begin
-        acc_re_r      <= acc_re_nxt;
-        acc_im_r      <= acc_im_nxt;
-        acc_over_re_r <= over_re;
-        acc_over_im_r <= over_im;
-      end
+    if (p5_r.valid) begin
+      load_re_r <= ~acc_lane | {NUM_LANE{p5_r.clear}};
+      load_im_r <= ~acc_lane | {NUM_LANE{p5_r.clear}};
     end
   end
+
+  beat_t                      p7_r;
+  logic signed [   ACC_W-1:0] acc_re_r      [NUM_LANE];
+  logic signed [   ACC_W-1:0] acc_im_r      [NUM_LANE];
+  logic        [NUM_LANE-1:0] acc_over_re_r;
+  logic        [NUM_LANE-1:0] acc_over_im_r;
+  logic                       acc_busy;
+
+  ak_cmac_acc u_acc (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_flush  (i_flush),
+      .i_beat   (p6_r),
+      .i_load_re(load_re_r),
+      .i_load_im(load_im_r),
+      .i_v_re   (v_re_r),
+      .i_v_im   (v_im_r),
+      .o_beat   (p7_r),
+      .o_acc_re (acc_re_r),
+      .o_acc_im (acc_im_r),
+      .o_over_re(acc_over_re_r),
+      .o_over_im(acc_over_im_r),
+      .o_busy   (acc_busy)
+  );
 
   // ===========================================================================
   // P8 and P9 convergent rounding and saturation
@@ -469,11 +531,14 @@ module ak_cmac_dp
       p8_r       <= p7_r;
       p8_r.valid <= p7_r.valid && p7_r.emit;
       p8_en_r    <= lane_en;
-      if (p7_r.valid && p7_r.emit) begin
-        for (int m = 0; m < NUM_LANE; m++) begin
-          {up_re_r[m], q_re_r[m]} <= round_first(acc_re_r[m], round_shift);
-          {up_im_r[m], q_im_r[m]} <= round_first(acc_im_r[m], round_shift);
-        end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p7_r.valid && p7_r.emit) begin
+      for (int m = 0; m < NUM_LANE; m++) begin
+        {up_re_r[m], q_re_r[m]} <= round_first(acc_re_r[m], round_shift);
+        {up_im_r[m], q_im_r[m]} <= round_first(acc_im_r[m], round_shift);
       end
     end
   end
@@ -510,6 +575,22 @@ module ak_cmac_dp
   logic   [NUM_LANE-1:0] out_sat_re_r;
   logic   [NUM_LANE-1:0] out_sat_im_r;
 
+  cbeat_t                out_nxt;
+  logic   [NUM_LANE-1:0] out_sat_re;
+  logic   [NUM_LANE-1:0] out_sat_im;
+
+  always_comb begin
+    for (int m = 0; m < NUM_LANE; m++) begin
+      {out_sat_re[m], out_nxt[m].re} = round_second(q_re_r[m], up_re_r[m]);
+      {out_sat_im[m], out_nxt[m].im} = round_second(q_im_r[m], up_im_r[m]);
+      if (!p8_en_r[m]) begin
+        out_nxt[m]    = '0;
+        out_sat_re[m] = 1'b0;
+        out_sat_im[m] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       p9_r.valid   <= 1'b0;
@@ -517,18 +598,14 @@ module ak_cmac_dp
       out_sat_im_r <= '0;
     end else begin
       p9_r         <= p8_r;
-      out_sat_re_r <= '0;
-      out_sat_im_r <= '0;
-      if (p8_r.valid) begin
-        for (int m = 0; m < NUM_LANE; m++) begin
-          if (p8_en_r[m]) begin
-            {out_sat_re_r[m], out_r[m].re} <= round_second(q_re_r[m], up_re_r[m]);
-            {out_sat_im_r[m], out_r[m].im} <= round_second(q_im_r[m], up_im_r[m]);
-          end else begin
-            out_r[m] <= '0;
-          end
-        end
-      end
+      out_sat_re_r <= p8_r.valid ? out_sat_re : '0;
+      out_sat_im_r <= p8_r.valid ? out_sat_im : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p8_r.valid) begin
+      out_r <= out_nxt;
     end
   end
 
@@ -644,8 +721,8 @@ module ak_cmac_dp
   assign o_oq_empty = oq_count_r == '0;
   assign o_oq_head = oq_mem_r[oq_rd_r];
 
-  assign o_busy = p1_r.valid || p2_r.valid || p3_r.valid || p4_r.valid || p5_r.valid
-               || p6_r.valid || p7_r.valid || p8_r.valid || p9_r.valid
+  assign o_busy = p1_r.valid || p2_r.valid || p3_r.valid || prod_beat_r.valid || p4_r.valid
+               || p5_r.valid || p6_r.valid || acc_busy || p8_r.valid || p9_r.valid
                || (mat_left_r != 2'd0);
 
   // ===========================================================================

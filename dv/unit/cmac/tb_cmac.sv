@@ -496,13 +496,13 @@ module tb;
             if (job_word(i, 15) == NO_CPL) begin
               $error("job %0d: completion not expected", i);
               errors++;
-            end else if (cpl.status != cpl_status_e'(job_word(
+            end else if (cpl.status !== cpl_status_e'(job_word(
                     i, 15
-                ) [2:0]) || cpl.result[0] != job_word(
+                ) [2:0]) || cpl.result[0] !== job_word(
                     i, 16
-                ) || cpl.result[1] != job_word(
+                ) || cpl.result[1] !== job_word(
                     i, 17
-                ) || cpl.unit != UNIT_CMAC0 || cpl.group != job_word(
+                ) || cpl.unit !== UNIT_CMAC0 || cpl.group !== job_word(
                     i, 9
                 ) [GROUP_W-1:0]) begin
               $error("job %0d: completion status %0d %08x %08x, expected %0d %08x %08x", i,

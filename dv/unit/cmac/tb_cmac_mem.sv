@@ -235,11 +235,11 @@ module tb_cmac_mem;
       end
       $display("[%0d] job %0d complete: status %0d result %08x %08x, %0d cycles", cycle, i,
                last_cpl.status, last_cpl.result[0], last_cpl.result[1], cycle - start);
-      if (last_cpl.status != cpl_status_e'(job_word(
+      if (last_cpl.status !== cpl_status_e'(job_word(
               i, 15
-          ) [1:0]) || last_cpl.result[0] != job_word(
+          ) [2:0]) || last_cpl.result[0] !== job_word(
               i, 16
-          ) || last_cpl.result[1] != job_word(
+          ) || last_cpl.result[1] !== job_word(
               i, 17
           )) begin
         $error("job %0d: completion %0d %08x %08x, expected %0d %08x %08x", i, last_cpl.status,

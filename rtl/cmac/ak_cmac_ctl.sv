@@ -265,68 +265,18 @@ module ak_cmac_ctl
   // kill and ready terms of start_fast.
   assign start_job = (i_job_valid && i_job.fast && i_queue_empty) ? i_job : i_pick_job;
 
-  // Configuration check at the start of a job. A job that fails it would
-  // wait for a stream that never comes, or leave a written port short of its
-  // count, so it completes at once with CST_ERROR instead.
-  sdesc_t               cfg_a;
-  sdesc_t               cfg_b;
-  sdesc_t               cfg_d;
-  logic   [COUNT_W-1:0] count_a;
-  logic   [COUNT_W-1:0] count_b;
-  logic   [COUNT_W-1:0] count_d;
-  logic   [COUNT_W-1:0] points;
-  logic   [ STEP_W-1:0] step_a;
-  logic   [ STEP_W-1:0] step_b;
-  logic                 start_ok;
+  // Configuration check at the start of a job
+  logic start_ok;
 
-  always_comb begin
-    cfg_a   = start_job.desc[CPORT_A];
-    cfg_b   = start_job.desc[CPORT_B];
-    cfg_d   = start_job.desc[CPORT_D];
-    count_a = full_count(cfg_a.count);
-    count_b = full_count(cfg_b.count);
-    count_d = full_count(cfg_d.count);
-    points  = 11'd16 << (2 * start_job.param[0][1:0]);
-    step_a  = {4'd0, 1'b1, 3'd0, 3'(start_job.param[0][1:0] + 2'd2)};
-    step_b  = {4'd0, 1'b0, 3'd0, 3'(start_job.param[0][1:0] + 2'd2)};
+  ak_cmac_check u_check (
+      .i_op        (start_job.op),
+      .i_param     (start_job.param[0][3:0]),
+      .i_desc_valid(start_job.desc_valid),
+      .i_desc      (start_job.desc),
+      .o_ok        (start_ok)
+  );
 
-    case (start_job.op)
-      CMAC_OP_FFT: begin
-        start_ok = (start_job.desc_valid == 4'b0011) && (cfg_a.dir == DIR_READ)
-          && (cfg_b.dir == DIR_WRITE) && (count_a == points) && (count_b == points)
-          && (cfg_b.mode == AM_FFT) && (cfg_b.step == step_b)
-          && ((cfg_a.base & (points[WORD_AW-1:0] - 1'b1)) == '0)
-          && ((cfg_b.base & (points[WORD_AW-1:0] - 1'b1)) == '0)
-          && (start_job.param[0][3] ? (cfg_a.mode == AM_LINEAR)
-                                    : ((cfg_a.mode == AM_FFT) && (cfg_a.step == step_a)));
-      end
-      CMAC_OP_DOT: begin
-        start_ok = (start_job.desc_valid == 4'b0011) && (cfg_a.dir == DIR_READ)
-          && (cfg_b.dir == DIR_READ) && (count_b >= count_a);
-      end
-      CMAC_OP_CORR: begin
-        start_ok = (start_job.desc_valid == 4'b0111) && (cfg_a.dir == DIR_READ)
-          && (cfg_b.dir == DIR_READ) && (cfg_d.dir == DIR_WRITE) && (cfg_a.mode == AM_LINEAR)
-          && (count_a == count_b);
-      end
-      CMAC_OP_VMUL: begin
-        start_ok = (start_job.desc_valid == 4'b0111) && (cfg_a.dir == DIR_READ)
-          && (cfg_b.dir == DIR_READ) && (cfg_d.dir == DIR_WRITE) && (count_b >= count_a)
-          && (count_d == count_a);
-      end
-      CMAC_OP_MATVEC: begin
-        start_ok = (start_job.desc_valid == 4'b0111) && (cfg_a.dir == DIR_READ)
-          && (cfg_b.dir == DIR_READ) && (cfg_d.dir == DIR_WRITE) && (count_b == 11'd16)
-          && (count_d == count_a);
-      end
-      default: start_ok = 1'b0;
-    endcase
-  end
-
-  // Bank and window fields belong to ak_mem
-  logic unused_cfg;
-  assign unused_cfg = ^{cfg_a.bank, cfg_a.hi, cfg_a.lo, cfg_b.bank, cfg_b.hi, cfg_b.lo, cfg_d};
-  assign o_start = start_queued;
+  assign o_start  = start_queued;
   assign o_bypass = start_fast;
 
   state_e                      state_nxt;

@@ -610,14 +610,12 @@ module ak_cmac_dp
   end
 
   // ===========================================================================
-  // Output packing, headroom and saturation count
+  // Output packing and job results
   // ===========================================================================
 
-  cbeat_t                   pack_r;
-  logic                     oq_push;
-  oq_entry_t                oq_in;
-  logic      [SAMPLE_W-2:0] out_or_r;
-  cword_t                   dot_r;
+  cbeat_t    pack_r;
+  logic      oq_push;
+  oq_entry_t oq_in;
 
   always_comb begin
     oq_push    = p9_r.valid && p9_r.push;
@@ -640,54 +638,23 @@ module ak_cmac_dp
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_pass_start) begin
-      out_or_r <= '0;
-    end else if (p9_r.valid && p9_r.push && i_cfg.kind == PK_FFT) begin
-      out_or_r <= out_or_r | magnitude(out_r[0].re) | magnitude(out_r[0].im) |
-          magnitude(out_r[1].re) | magnitude(out_r[1].im) | magnitude(out_r[2].re) |
-          magnitude(out_r[2].im) | magnitude(out_r[3].re) | magnitude(out_r[3].im);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_job_start) begin
-      dot_r <= '0;
-    end else if (p9_r.valid && p9_r.result) begin
-      dot_r <= out_r[0];
-    end
-  end
-
-  assign o_out_or = out_or_r;
-  assign o_dot    = dot_r;
-
-  // Saturation count
-  logic [         4:0] events;
-  logic [SATCNT_W-1:0] sat_count_r;
-  logic                sat_any_r;
-  logic [  SATCNT_W:0] sat_sum;
-
-  always_comb begin
-    events = '0;
-    for (int m = 0; m < NUM_LANE; m++) begin
-      events = events + 5'(out_sat_re_r[m]) + 5'(out_sat_im_r[m])
-             + 5'(acc_over_re_r[m]) + 5'(acc_over_im_r[m]);
-    end
-    sat_sum = {1'b0, sat_count_r} + (SATCNT_W + 1)'(events);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_job_start) begin
-      sat_count_r <= '0;
-      sat_any_r   <= 1'b0;
-    end else if (events != '0) begin
-      sat_count_r <= sat_sum[SATCNT_W] ? '1 : sat_sum[SATCNT_W-1:0];
-      sat_any_r   <= 1'b1;
-    end
-  end
-
-  assign o_sat_count = sat_count_r;
-  assign o_sat_any   = sat_any_r;
+  ak_cmac_result u_result (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_job_start  (i_job_start),
+      .i_pass_start (i_pass_start),
+      .i_fft_push   (p9_r.valid && p9_r.push && i_cfg.kind == PK_FFT),
+      .i_dot_valid  (p9_r.valid && p9_r.result),
+      .i_out        (out_r),
+      .i_out_sat_re (out_sat_re_r),
+      .i_out_sat_im (out_sat_im_r),
+      .i_acc_over_re(acc_over_re_r),
+      .i_acc_over_im(acc_over_im_r),
+      .o_out_or     (o_out_or),
+      .o_dot        (o_dot),
+      .o_sat_count  (o_sat_count),
+      .o_sat_any    (o_sat_any)
+  );
 
   // ===========================================================================
   // Output queue

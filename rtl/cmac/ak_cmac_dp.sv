@@ -196,7 +196,6 @@ module ak_cmac_dp
   beat_t  p2_r;
   cbeat_t p2_a_r;
   cbeat_t p2_b_r;
-  cbeat_t p2_b_inv_r;
 
   cbeat_t op_a;
   cbeat_t op_b;
@@ -242,9 +241,6 @@ module ak_cmac_dp
     if (p1_beat.valid) begin
       p2_a_r <= op_a;
       p2_b_r <= op_b;
-      // An inverted copy feeds the cross products, halving the load on each
-      // register bit. A plain copy would be merged with p2_b_r by synthesis.
-      p2_b_inv_r <= ~op_b;
     end
   end
 
@@ -271,8 +267,8 @@ module ak_cmac_dp
       for (int m = 0; m < NUM_LANE; m++) begin
         part_rr_r[m] <= split_product(p2_a_r[m].re, p2_b_r[m].re);
         part_ii_r[m] <= split_product(p2_a_r[m].im, p2_b_r[m].im);
-        part_ri_r[m] <= split_product(p2_a_r[m].re, ~p2_b_inv_r[m].im);
-        part_ir_r[m] <= split_product(p2_a_r[m].im, ~p2_b_inv_r[m].re);
+        part_ri_r[m] <= split_product(p2_a_r[m].re, p2_b_r[m].im);
+        part_ir_r[m] <= split_product(p2_a_r[m].im, p2_b_r[m].re);
       end
     end
   end

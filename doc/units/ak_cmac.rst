@@ -17,12 +17,14 @@ or returns scalar results in its completion record. Each stream port of the
 cluster is connected by ak_mem to one bank, and the bank's address generator
 produces every address, so the cluster sees only beats of four lanes.
 
-The datapath is one pipeline of eleven stages shared by every job: input
-capture, operand select with twiddle lookup, two multiply stages, complex add,
-two butterfly or lane-sum adder stages, accumulate, clamp, and two rounding
-stages. Each stage holds one multiply or one add of at most 40 bits with its
-mux. The four complex multipliers are sixteen 16 x 16 multipliers, each taken
-as two 16 x 8 products in the first multiply stage and summed in the second.
+The datapath is one pipeline of twelve stages shared by every job: input
+capture, operand select with twiddle lookup, three multiply stages, complex
+add, two butterfly or lane-sum adder stages, accumulate, clamp, and two
+rounding stages. Each stage holds one multiply or one add of at most 40 bits
+with its mux. The four complex multipliers are sixteen 16 x 16 multipliers.
+Each is taken as four 8 x 8 byte products in the first multiply stage, the
+two cross products are summed in the second, and the third adds that sum,
+shifted by eight bits, to the high and low byte products.
 The accumulator keeps its sum and a clamp flag, and the clamp to 40 bits is
 applied in the stage after it, so the accumulate loop holds one add and its
 mux. A beat issues every
@@ -602,7 +604,7 @@ Conjugation does not apply. Both passes use the descriptors as issued.
 6 Performance
 =============
 
-A pass takes one cycle per beat while its streams flow. A beat spends eleven
+A pass takes one cycle per beat while its streams flow. A beat spends twelve
 cycles in the pipeline before it enters the output queue. Between two FFT
 passes the pipeline drains and the written bank must show ``idle``, so each
 pass adds its drain and the bank's read latency to the N/4 beats. CORR runs
@@ -625,20 +627,20 @@ through the memory unit's RTL.
      - Cycles, memory unit
    * - 16
      - 3
-     - 55
-     - 73
+     - 57
+     - 75
    * - 64
      - 4
-     - 125
-     - 149
+     - 128
+     - 152
    * - 256
      - 5
-     - 399
-     - 429
+     - 403
+     - 433
    * - 1,024
      - 6
-     - 1,633
-     - 1,669
+     - 1,638
+     - 1,674
 
 The FFT's SQNR against a double-precision FFT of the same 16-bit input is
 measured by ``make sqnr`` on the RTL with the headroom pass, for every size,

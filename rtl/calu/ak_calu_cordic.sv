@@ -25,7 +25,7 @@ module ak_calu_cordic
 
   localparam int unsigned STAGES = 2 + CORDIC_ITER + 3;
   localparam int unsigned PROD_W = CORDIC_W + 16;
-  localparam int unsigned PART_W = CORDIC_W + 8;
+  localparam int unsigned MAG_PART_W = CORDIC_W + 8;
   localparam int unsigned HALF_W = PROD_W / 2;
 
   // Iteration angles round(2^21 atan(2^-i) / pi)
@@ -157,10 +157,10 @@ module ak_calu_cordic
 
   // The constant is taken in two bytes, and the halves are summed with a
   // carry select, to keep each carry chain within a stage
-  logic signed [NUM_LANE-1:0][ PART_W-1:0] mag_hi_r;
-  logic signed [NUM_LANE-1:0][ PART_W-1:0] mag_lo_r;
+  logic signed [NUM_LANE-1:0][MAG_PART_W-1:0] mag_hi_r;
+  logic signed [NUM_LANE-1:0][MAG_PART_W-1:0] mag_lo_r;
   logic signed [NUM_LANE-1:0][ANGLE_W-1:0] angle_part_r;
-  logic signed [NUM_LANE-1:0][ PROD_W-1:0] mag_prod_r;
+  logic signed [NUM_LANE-1:0][PROD_W-1:0] mag_prod_r;
   logic signed [NUM_LANE-1:0][ANGLE_W-1:0] angle_r;
 
   always_ff @(posedge i_clk) begin

@@ -117,7 +117,7 @@ module ak_calu_demap
   // Valid, mask and last chain
   // ===========================================================================
 
-  localparam int unsigned STAGES = 13;
+  localparam int unsigned STAGES = 14;
 
   logic [STAGES-1:0]               valid_r;
   logic [STAGES-1:0]               last_r;
@@ -137,13 +137,12 @@ module ak_calu_demap
   end
 
   // ===========================================================================
-  // Stages 1 to 3: scale products
+  // Stages 1 to 4: scale products
   // ===========================================================================
 
-  // The gain is chosen a stage ahead of the products, and each product is
-  // taken as two 16 x 8 halves that the third stage sums
-  localparam int unsigned GAIN_PART_W = SAMPLE_W + 9;
-
+  // The gain is chosen a stage ahead of the products, which are taken from
+  // byte products over three stages. The symbol and spacing products share
+  // the gain operand.
   cbeat_t                      symbols_r;
   logic   [NUM_LANE-1:0][15:0] gain_r;
 
@@ -154,19 +153,26 @@ module ak_calu_demap
     end
   end
 
-  logic signed [NUM_LANE-1:0][NUM_AXIS-1:0][GAIN_PART_W-1:0] scaled_hi_r;
-  logic signed [NUM_LANE-1:0][NUM_AXIS-1:0][GAIN_PART_W-1:0] scaled_lo_r;
-  logic        [NUM_LANE-1:0][        23:0]                  spacing_hi_r;
-  logic        [NUM_LANE-1:0][        23:0]                  spacing_lo_r;
+  part_t [NUM_LANE-1:0][NUM_AXIS-1:0] scaled_part_r;
+  part_t [NUM_LANE-1:0]               spacing_part_r;
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < NUM_LANE; m++) begin
-      scaled_hi_r[m][0] <= symbols_r[m].re * $signed({1'b0, gain_r[m][15:8]});
-      scaled_lo_r[m][0] <= symbols_r[m].re * $signed({1'b0, gain_r[m][7:0]});
-      scaled_hi_r[m][1] <= symbols_r[m].im * $signed({1'b0, gain_r[m][15:8]});
-      scaled_lo_r[m][1] <= symbols_r[m].im * $signed({1'b0, gain_r[m][7:0]});
-      spacing_hi_r[m]   <= i_spacing * gain_r[m][15:8];
-      spacing_lo_r[m]   <= i_spacing * gain_r[m][7:0];
+      scaled_part_r[m][0] <= split_product(WIDE_W'(symbols_r[m].re), {1'b0, gain_r[m]});
+      scaled_part_r[m][1] <= split_product(WIDE_W'(symbols_r[m].im), {1'b0, gain_r[m]});
+      spacing_part_r[m]   <= split_product({1'b0, i_spacing}, {1'b0, gain_r[m]});
+    end
+  end
+
+  middle_t [NUM_LANE-1:0][NUM_AXIS-1:0] scaled_middle_r;
+  middle_t [NUM_LANE-1:0]               spacing_middle_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < NUM_LANE; m++) begin
+      for (int a = 0; a < NUM_AXIS; a++) begin
+        scaled_middle_r[m][a] <= sum_cross(scaled_part_r[m][a]);
+      end
+      spacing_middle_r[m] <= sum_cross(spacing_part_r[m]);
     end
   end
 
@@ -177,15 +183,14 @@ module ak_calu_demap
     for (int m = 0; m < NUM_LANE; m++) begin
       fold_r[0][m] <= '0;
       for (int a = 0; a < NUM_AXIS; a++) begin
-        fold_r[0][m][a][0] <= (FOLD_W'($signed(scaled_hi_r[m][a])) <<< 8) +
-            FOLD_W'($signed(scaled_lo_r[m][a]));
+        fold_r[0][m][a][0] <= FOLD_W'(join_product(scaled_middle_r[m][a]));
       end
-      spacing_scaled_r[m] <= {spacing_hi_r[m], 8'd0} + 32'(spacing_lo_r[m]);
+      spacing_scaled_r[m] <= 32'(join_product(spacing_middle_r[m]));
     end
   end
 
   // ===========================================================================
-  // Stage 4: thresholds d g 2^(m-j)
+  // Stage 5: thresholds d g 2^(m-j)
   // ===========================================================================
 
   // The thresholds get a stage of their own, so that no shift by the
@@ -202,7 +207,7 @@ module ak_calu_demap
   end
 
   // ===========================================================================
-  // Stages 5 to 10: folds L_j = d g 2^(m-j) - |L_(j-1)|, two stages each
+  // Stages 6 to 11: folds L_j = d g 2^(m-j) - |L_(j-1)|, two stages each
   // ===========================================================================
 
   halves_t     half_r         [FOLD_STAGES-1];
@@ -237,7 +242,7 @@ module ak_calu_demap
   end
 
   // ===========================================================================
-  // Stage 11: shift, (2L) >> k clamped to 7 bits
+  // Stage 12: shift, (2L) >> k clamped to 7 bits
   // ===========================================================================
 
   logic signed [NUM_LANE-1:0][NUM_AXIS-1:0][AXIS_BITS-1:0][LLR_W:0] shifted_r;
@@ -261,7 +266,7 @@ module ak_calu_demap
   end
 
   // ===========================================================================
-  // Stage 12: round half up and clamp to +-31
+  // Stage 13: round half up and clamp to +-31
   // ===========================================================================
 
   llrs_t  llr_r;
@@ -276,7 +281,7 @@ module ak_calu_demap
           logic                    keep;
           half    = (LLR_W + 2)'($signed(shifted_r[m][a][j])) + (LLR_W + 2)'(1);
           rounded = (LLR_W + 1)'(half >>> 1);
-          keep    = mask_r[10][m] && used[a][j];
+          keep    = mask_r[11][m] && used[a][j];
           if (!keep) begin
             llr_r[m][a][j]   <= '0;
             clamp_r[m][a][j] <= 1'b0;
@@ -296,7 +301,7 @@ module ak_calu_demap
   end
 
   // ===========================================================================
-  // Stage 13: byte order of the beat
+  // Stage 14: byte order of the beat
   // ===========================================================================
 
   logic [BEAT_BYTES-1:0][7:0] bytes;
@@ -324,7 +329,7 @@ module ak_calu_demap
       end
     end
 
-    case (mask_r[11])
+    case (mask_r[12])
       4'b0001: lanes = 3'd1;
       4'b0011: lanes = 3'd2;
       4'b0111: lanes = 3'd3;
@@ -341,10 +346,10 @@ module ak_calu_demap
   always_ff @(posedge i_clk) begin
     words_r       <= bytes;
     words_count_r <= beat_words;
-    events_r      <= valid_r[11] ? clamp_r : '0;
+    events_r      <= valid_r[12] ? clamp_r : '0;
   end
 
-  assign o_events = events_r & {BEAT_BYTES{valid_r[12]}};
+  assign o_events = events_r & {BEAT_BYTES{valid_r[13]}};
 
   // ===========================================================================
   // Packer
@@ -360,7 +365,7 @@ module ak_calu_demap
   logic                               emit;
 
   always_comb begin
-    total = count_r + (valid_r[12] ? words_count_r : '0);
+    total = count_r + (valid_r[13] ? words_count_r : '0);
     for (int i = 0; i < PACK_WORDS; i++) begin
       combined[i] = buf_r[i];
       if (PACK_CW'(i) >= count_r) begin
@@ -372,7 +377,7 @@ module ak_calu_demap
         end
       end
     end
-    ending = flush_r || (valid_r[12] && last_r[12]);
+    ending = flush_r || (valid_r[13] && last_r[13]);
     emit   = (total >= PACK_CW'(NUM_LANE)) || (ending && total != '0);
   end
 
@@ -413,6 +418,6 @@ module ak_calu_demap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) total <= PACK_CW'(PACK_WORDS - 1));
 
   a_no_input_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !valid_r[12]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !valid_r[13]);
 
 endmodule

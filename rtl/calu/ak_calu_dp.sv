@@ -158,33 +158,35 @@ module ak_calu_dp
   // Squared magnitude, shared by MAG2 and MAX
   // ===========================================================================
 
-  logic [         1:0]               sq_valid_r;
-  logic [         1:0][NUM_LANE-1:0] sq_mask_r;
-  logic [         1:0][  BEAT_W-1:0] sq_beat_r;
-  logic [NUM_LANE-1:0][    SQ_W-1:0] sq_re_r;
-  logic [NUM_LANE-1:0][    SQ_W-1:0] sq_im_r;
-  logic [NUM_LANE-1:0][SAMPLE_W-1:0] real_r;
-  key_t [NUM_LANE-1:0]               key_r;
+  logic    [         2:0]                             sq_valid_r;
+  logic    [         2:0][NUM_LANE-1:0]               sq_mask_r;
+  logic    [         2:0][  BEAT_W-1:0]               sq_beat_r;
+  square_t [NUM_LANE-1:0][         1:0]               sq_part_r;
+  logic    [NUM_LANE-1:0][         1:0][    SQ_W-1:0] sq_r;
+  logic    [         1:0][NUM_LANE-1:0][SAMPLE_W-1:0] real_r;
+  key_t    [NUM_LANE-1:0]                             key_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       sq_valid_r <= '0;
     end else begin
-      sq_valid_r <= {sq_valid_r[0], mag_in || max_in};
+      sq_valid_r <= {sq_valid_r[1:0], mag_in || max_in};
     end
   end
 
+  // Squares from byte products, summed a stage later
   always_ff @(posedge i_clk) begin
-    sq_mask_r <= {sq_mask_r[0], mask_r};
-    sq_beat_r <= {sq_beat_r[0], beat_r};
+    sq_mask_r <= {sq_mask_r[1:0], mask_r};
+    sq_beat_r <= {sq_beat_r[1:0], beat_r};
     for (int m = 0; m < NUM_LANE; m++) begin
-      sq_re_r[m] <= SQ_W'(a_r[m].re * a_r[m].re);
-      sq_im_r[m] <= SQ_W'(a_r[m].im * a_r[m].im);
-      real_r[m]  <= a_r[m].re;
+      sq_part_r[m] <= {split_square(a_r[m].im), split_square(a_r[m].re)};
+      sq_r[m]      <= {join_square(sq_part_r[m][1]), join_square(sq_part_r[m][0])};
+      real_r[0][m] <= a_r[m].re;
+      real_r[1][m] <= real_r[0][m];
       if (i_cfg.key_real) begin
-        key_r[m] <= KEY_W'($signed(real_r[m]));
+        key_r[m] <= KEY_W'($signed(real_r[1][m]));
       end else begin
-        key_r[m] <= $signed({1'b0, sq_re_r[m]}) + $signed({1'b0, sq_im_r[m]});
+        key_r[m] <= $signed({1'b0, sq_r[m][0]}) + $signed({1'b0, sq_r[m][1]});
       end
     end
   end
@@ -203,19 +205,17 @@ module ak_calu_dp
     if (!i_rst_n || i_flush) begin
       mag_valid_r <= '0;
     end else begin
-      mag_valid_r <= {mag_valid_r[0], sq_valid_r[1] && (i_cfg.path == PATH_MAG)};
+      mag_valid_r <= {mag_valid_r[0], sq_valid_r[2] && (i_cfg.path == PATH_MAG)};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mag_mask_r <= {mag_mask_r[0], sq_mask_r[1]};
+    mag_mask_r <= {mag_mask_r[0], sq_mask_r[2]};
     for (int m = 0; m < NUM_LANE; m++) begin
       logic [KEY_W:0] doubled;
+      logic [SAMPLE_W:0] rounded;
       doubled = {key_r[m], 1'b0} >> i_cfg.shift;
       mag_shifted_r[m] <= (doubled > (KEY_W + 1)'(16'hffff)) ? 16'hffff : doubled[SAMPLE_W-1:0];
-    end
-    for (int m = 0; m < NUM_LANE; m++) begin
-      logic [SAMPLE_W:0] rounded;
       rounded = ({1'b0, mag_shifted_r[m]} + 17'd1) >> 1;
       mag_r[m].im     <= '0;
       mag_r[m].re     <= rounded > 17'd32767 ? 16'sh7fff : SAMPLE_W'(rounded);
@@ -244,7 +244,7 @@ module ak_calu_dp
       max_pair_valid_r <= 1'b0;
       max_beat_valid_r <= 1'b0;
     end else begin
-      max_pair_valid_r <= sq_valid_r[1] && (i_cfg.path == PATH_MAX);
+      max_pair_valid_r <= sq_valid_r[2] && (i_cfg.path == PATH_MAX);
       max_beat_valid_r <= max_pair_valid_r && (max_pair_any_r != '0);
     end
   end
@@ -253,12 +253,12 @@ module ak_calu_dp
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < 2; p++) begin
       logic upper;
-      upper = sq_mask_r[1][2*p+1] && (!sq_mask_r[1][2*p] || key_r[2*p+1] > key_r[2*p]);
+      upper = sq_mask_r[2][2*p+1] && (!sq_mask_r[2][2*p] || key_r[2*p+1] > key_r[2*p]);
       max_pair_key_r[p]  <= upper ? key_r[2*p+1] : key_r[2*p];
       max_pair_lane_r[p] <= upper ? 2'(2 * p + 1) : 2'(2 * p);
-      max_pair_any_r[p]  <= sq_mask_r[1][2*p] || sq_mask_r[1][2*p+1];
+      max_pair_any_r[p]  <= sq_mask_r[2][2*p] || sq_mask_r[2][2*p+1];
     end
-    max_pair_beat_r <= sq_beat_r[1];
+    max_pair_beat_r <= sq_beat_r[2];
   end
 
   always_ff @(posedge i_clk) begin

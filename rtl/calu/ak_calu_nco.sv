@@ -100,8 +100,8 @@ module ak_calu_nco
   // Stage 1: lane phases
   // ===========================================================================
 
-  logic   [         6:0]               valid_r;
-  logic   [         6:0][NUM_LANE-1:0] mask_r;
+  logic   [         7:0]               valid_r;
+  logic   [         7:0][NUM_LANE-1:0] mask_r;
   cbeat_t                              x1_r;
   cbeat_t                              x2_r;
   cbeat_t                              x3_r;
@@ -111,12 +111,12 @@ module ak_calu_nco
     if (!i_rst_n || i_flush) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[5:0], i_valid};
+      valid_r <= {valid_r[6:0], i_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mask_r <= {mask_r[5:0], i_mask};
+    mask_r <= {mask_r[6:0], i_mask};
     x1_r   <= i_data;
     x2_r   <= x1_r;
     x3_r   <= x2_r;
@@ -186,27 +186,8 @@ module ak_calu_nco
   end
 
   // ===========================================================================
-  // Stages 4 and 5: products, as two 16 x 8 halves summed a stage later
+  // Stages 4 to 6: products from byte products, over three stages
   // ===========================================================================
-
-  localparam int unsigned PART_W = SAMPLE_W + SAMPLE_W / 2;
-
-  typedef struct packed {
-    logic signed [PART_W-1:0] hi;
-    logic signed [PART_W-1:0] lo;
-  } part_t;
-
-  function automatic part_t split_product(input logic signed [SAMPLE_W-1:0] a,
-                                          input logic signed [SAMPLE_W-1:0] b);
-    part_t part;
-    part.hi = a * $signed(b[SAMPLE_W-1:SAMPLE_W/2]);
-    part.lo = a * $signed({1'b0, b[SAMPLE_W/2-1:0]});
-    return part;
-  endfunction
-
-  function automatic logic signed [PROD_W-1:0] join_product(input part_t part);
-    return (PROD_W'(part.hi) <<< (SAMPLE_W / 2)) + PROD_W'(part.lo);
-  endfunction
 
   part_t [NUM_LANE-1:0] re_cos_part_r;
   part_t [NUM_LANE-1:0] im_sin_part_r;
@@ -215,10 +196,24 @@ module ak_calu_nco
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < NUM_LANE; m++) begin
-      re_cos_part_r[m] <= split_product(x3_r[m].re, cos_r[m]);
-      im_sin_part_r[m] <= split_product(x3_r[m].im, sin_r[m]);
-      re_sin_part_r[m] <= split_product(x3_r[m].re, sin_r[m]);
-      im_cos_part_r[m] <= split_product(x3_r[m].im, cos_r[m]);
+      re_cos_part_r[m] <= split_product(WIDE_W'(x3_r[m].re), WIDE_W'($signed(cos_r[m])));
+      im_sin_part_r[m] <= split_product(WIDE_W'(x3_r[m].im), WIDE_W'($signed(sin_r[m])));
+      re_sin_part_r[m] <= split_product(WIDE_W'(x3_r[m].re), WIDE_W'($signed(sin_r[m])));
+      im_cos_part_r[m] <= split_product(WIDE_W'(x3_r[m].im), WIDE_W'($signed(cos_r[m])));
+    end
+  end
+
+  middle_t [NUM_LANE-1:0] re_cos_middle_r;
+  middle_t [NUM_LANE-1:0] im_sin_middle_r;
+  middle_t [NUM_LANE-1:0] re_sin_middle_r;
+  middle_t [NUM_LANE-1:0] im_cos_middle_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < NUM_LANE; m++) begin
+      re_cos_middle_r[m] <= sum_cross(re_cos_part_r[m]);
+      im_sin_middle_r[m] <= sum_cross(im_sin_part_r[m]);
+      re_sin_middle_r[m] <= sum_cross(re_sin_part_r[m]);
+      im_cos_middle_r[m] <= sum_cross(im_cos_part_r[m]);
     end
   end
 
@@ -229,15 +224,15 @@ module ak_calu_nco
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < NUM_LANE; m++) begin
-      re_cos_r[m] <= join_product(re_cos_part_r[m]);
-      im_sin_r[m] <= join_product(im_sin_part_r[m]);
-      re_sin_r[m] <= join_product(re_sin_part_r[m]);
-      im_cos_r[m] <= join_product(im_cos_part_r[m]);
+      re_cos_r[m] <= PROD_W'(join_product(re_cos_middle_r[m]));
+      im_sin_r[m] <= PROD_W'(join_product(im_sin_middle_r[m]));
+      re_sin_r[m] <= PROD_W'(join_product(re_sin_middle_r[m]));
+      im_cos_r[m] <= PROD_W'(join_product(im_cos_middle_r[m]));
     end
   end
 
   // ===========================================================================
-  // Stage 6: sums
+  // Stage 7: sums
   // ===========================================================================
 
   logic signed [NUM_LANE-1:0][SUM_W-1:0] sum_re_r;
@@ -251,7 +246,7 @@ module ak_calu_nco
   end
 
   // ===========================================================================
-  // Stage 7: round half up by 15 and saturate
+  // Stage 8: round half up by 15 and saturate
   // ===========================================================================
 
   function automatic logic signed [SAMPLE_W-1:0] round15(input logic signed [SUM_W-1:0] value,
@@ -284,15 +279,15 @@ module ak_calu_nco
   always_ff @(posedge i_clk) begin
     out_r <= out_nxt;
     for (int m = 0; m < NUM_LANE; m++) begin
-      events_r[2*m]   <= clamp_nxt[2*m] && mask_r[5][m];
-      events_r[2*m+1] <= clamp_nxt[2*m+1] && mask_r[5][m];
+      events_r[2*m]   <= clamp_nxt[2*m] && mask_r[6][m];
+      events_r[2*m+1] <= clamp_nxt[2*m+1] && mask_r[6][m];
     end
   end
 
-  assign o_valid  = valid_r[6];
-  assign o_mask   = mask_r[6];
+  assign o_valid  = valid_r[7];
+  assign o_mask   = mask_r[7];
   assign o_data   = out_r;
-  assign o_events = valid_r[6] ? events_r : '0;
+  assign o_events = valid_r[7] ? events_r : '0;
   assign o_busy   = (|valid_r) || end_pending_r;
 
   // ===========================================================================

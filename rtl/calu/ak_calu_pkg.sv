@@ -105,4 +105,65 @@ package ak_calu_pkg;
     endcase
   endfunction
 
+  // Products are taken as four 8 x 8 byte products. The next stage sums
+  // the two cross products, and the one after adds them, shifted by a byte,
+  // to the high and low products set side by side. Operands are 17 bits, so
+  // that 16-bit unsigned values fit, and products 34 bits.
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned WIDE_W = SAMPLE_W + 1;
+  localparam int unsigned BYTE_PROD_W = 2 * (WIDE_W - BYTE_W);
+  localparam int unsigned WIDE_PROD_W = 2 * WIDE_W;
+
+  typedef struct packed {
+    logic signed [BYTE_PROD_W-1:0] high;
+    logic signed [BYTE_PROD_W-1:0] cross_a;
+    logic signed [BYTE_PROD_W-1:0] cross_b;
+    logic [2*BYTE_W-1:0]           low;
+  } part_t;
+
+  typedef struct packed {
+    logic [WIDE_PROD_W-1:0]      outer;
+    logic signed [BYTE_PROD_W:0] middle;
+  } middle_t;
+
+  function automatic part_t split_product(input logic signed [WIDE_W-1:0] a,
+                                          input logic signed [WIDE_W-1:0] b);
+    part_t part;
+    part.high    = $signed(a[WIDE_W-1:BYTE_W]) * $signed(b[WIDE_W-1:BYTE_W]);
+    part.cross_a = $signed(a[WIDE_W-1:BYTE_W]) * $signed({1'b0, b[BYTE_W-1:0]});
+    part.cross_b = $signed({1'b0, a[BYTE_W-1:0]}) * $signed(b[WIDE_W-1:BYTE_W]);
+    part.low     = a[BYTE_W-1:0] * b[BYTE_W-1:0];
+    return part;
+  endfunction
+
+  function automatic middle_t sum_cross(input part_t part);
+    middle_t sum;
+    sum.outer  = {part.high, part.low};
+    sum.middle = (BYTE_PROD_W + 1)'(part.cross_a) + (BYTE_PROD_W + 1)'(part.cross_b);
+    return sum;
+  endfunction
+
+  function automatic logic signed [WIDE_PROD_W-1:0] join_product(input middle_t sum);
+    return sum.outer + (WIDE_PROD_W'(sum.middle) <<< BYTE_W);
+  endfunction
+
+  // A square needs one cross product, doubled, so it takes two stages
+  typedef struct packed {
+    logic signed [2*BYTE_W-1:0] high;
+    logic signed [2*BYTE_W-1:0] middle;
+    logic [2*BYTE_W-1:0]        low;
+  } square_t;
+
+  function automatic square_t split_square(input logic signed [SAMPLE_W-1:0] a);
+    square_t part;
+    part.high   = $signed(a[SAMPLE_W-1:BYTE_W]) * $signed(a[SAMPLE_W-1:BYTE_W]);
+    part.middle = $signed(a[SAMPLE_W-1:BYTE_W]) * $signed({1'b0, a[BYTE_W-1:0]});
+    part.low    = a[BYTE_W-1:0] * a[BYTE_W-1:0];
+    return part;
+  endfunction
+
+  function automatic logic signed [2*SAMPLE_W-1:0] join_square(input square_t part);
+    return {part.high, part.low} + ((2 * SAMPLE_W)'(part.middle) <<< (BYTE_W + 1));
+  endfunction
+
 endpackage

@@ -31,3 +31,15 @@ calu-synth:
 	@cat rtl/calu/ak_calu.f > $(CALU_BUILD)/ak_calu_synth.f
 	@echo rtl/common/ak_ram_sp.sv >> $(CALU_BUILD)/ak_calu_synth.f
 	@$(SYNTH) $(CALU_BUILD)/ak_calu_synth.f ak_calu
+
+# The unit alone built for the period less the margin, then the timing of that
+# netlist with the margin; the endpoints under it are listed in
+# $(CALU_BUILD)/timing_margin/ak_calu.ends
+.PHONY: calu-margin
+calu-margin:
+	@mkdir -p $(CALU_BUILD)
+	@cat rtl/calu/ak_calu.f > $(CALU_BUILD)/ak_calu_margin.f
+	@echo rtl/common/ak_ram_sp.sv >> $(CALU_BUILD)/ak_calu_margin.f
+	@$(SYNTH) $(CALU_BUILD)/ak_calu_margin.f ak_calu $(TIMING_MARGIN)
+	@$(TIMING) ak_calu $(TIMING_MARGIN) $(BUILD)/infra/synth_margin/ak_calu.v \
+	  $(CALU_BUILD)/timing_margin

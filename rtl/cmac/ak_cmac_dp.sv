@@ -401,8 +401,19 @@ module ak_cmac_dp
   // P5 and P6 butterfly and lane sums
   // ===========================================================================
 
-  logic bfly;
-  assign bfly = kind_fft || kind_sum;
+  // The pass flags are registered once for each stage that uses them, so
+  // that no decode of the configuration sits in front of the wide selects.
+  // The configuration is constant while a pass runs and changes several
+  // cycles before its first beat reaches these stages.
+  logic bfly_r;
+  logic bfly_second_r;
+  logic inverse_r;
+
+  always_ff @(posedge i_clk) begin
+    bfly_r        <= kind_fft || kind_sum;
+    bfly_second_r <= bfly_r;
+    inverse_r     <= i_cfg.inverse;
+  end
 
   beat_t                    p5_r;
   logic signed [BFLY_W-2:0] u_re_r[NUM_LANE];
@@ -418,7 +429,7 @@ module ak_cmac_dp
 
   always_ff @(posedge i_clk) begin
     if (p4_r.valid) begin
-      if (bfly) begin
+      if (bfly_r) begin
         u_re_r[0] <= (BFLY_W - 1)'(z_re_r[0]) + (BFLY_W - 1)'(z_re_r[2]);
         u_im_r[0] <= (BFLY_W - 1)'(z_im_r[0]) + (BFLY_W - 1)'(z_im_r[2]);
         u_re_r[1] <= (BFLY_W - 1)'(z_re_r[0]) - (BFLY_W - 1)'(z_re_r[2]);
@@ -464,15 +475,15 @@ module ak_cmac_dp
 
   always_ff @(posedge i_clk) begin
     if (p5_r.valid) begin
-      if (bfly) begin
+      if (bfly_second_r) begin
         v_re_r[0] <= BFLY_W'(u_re_r[0]) + BFLY_W'(u_re_r[2]);
         v_im_r[0] <= BFLY_W'(u_im_r[0]) + BFLY_W'(u_im_r[2]);
         v_re_r[2] <= BFLY_W'(u_re_r[0]) - BFLY_W'(u_re_r[2]);
         v_im_r[2] <= BFLY_W'(u_im_r[0]) - BFLY_W'(u_im_r[2]);
-        v_re_r[1] <= i_cfg.inverse ? odd_b_re : odd_a_re;
-        v_im_r[1] <= i_cfg.inverse ? odd_b_im : odd_a_im;
-        v_re_r[3] <= i_cfg.inverse ? odd_a_re : odd_b_re;
-        v_im_r[3] <= i_cfg.inverse ? odd_a_im : odd_b_im;
+        v_re_r[1] <= inverse_r ? odd_b_re : odd_a_re;
+        v_im_r[1] <= inverse_r ? odd_b_im : odd_a_im;
+        v_re_r[3] <= inverse_r ? odd_a_re : odd_b_re;
+        v_im_r[3] <= inverse_r ? odd_a_im : odd_b_im;
       end else begin
         for (int m = 0; m < NUM_LANE; m++) begin
           v_re_r[m] <= BFLY_W'(u_re_r[m]);
@@ -755,6 +766,11 @@ module ak_cmac_dp
   a_twiddle_index_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p1_r.valid && kind_fft |-> tw_e3_r < TWI_W'(768));
+
+  a_pass_flags_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p4_r.valid || p5_r.valid |-> bfly_r == (kind_fft || kind_sum)
+    && bfly_second_r == bfly_r && inverse_r == i_cfg.inverse && conj_r == (kind_pair && i_cfg.conj));
 
   a_take_not_expanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -263,18 +263,34 @@ module ak_cmac_ctl
   // The issued job is chosen whenever it could start fast, which needs an
   // empty queue, so nothing can be picked then. The select stays off the
   // kill and ready terms of start_fast.
-  assign start_job = (i_job_valid && i_job.fast && i_queue_empty) ? i_job : i_pick_job;
+  logic fast_pick;
 
-  // Configuration check at the start of a job
+  assign fast_pick = i_job_valid && i_job.fast && i_queue_empty;
+  assign start_job = fast_pick ? i_job : i_pick_job;
+
+  // Configuration check at the start of a job, on both candidates so that
+  // the choice between them comes after the check
+  logic fast_ok;
+  logic pick_ok;
   logic start_ok;
 
-  ak_cmac_check u_check (
-      .i_op        (start_job.op),
-      .i_param     (start_job.param[0][3:0]),
-      .i_desc_valid(start_job.desc_valid),
-      .i_desc      (start_job.desc),
-      .o_ok        (start_ok)
+  ak_cmac_check u_check_fast (
+      .i_op        (i_job.op),
+      .i_param     (i_job.param[0][3:0]),
+      .i_desc_valid(i_job.desc_valid),
+      .i_desc      (i_job.desc),
+      .o_ok        (fast_ok)
   );
+
+  ak_cmac_check u_check_pick (
+      .i_op        (i_pick_job.op),
+      .i_param     (i_pick_job.param[0][3:0]),
+      .i_desc_valid(i_pick_job.desc_valid),
+      .i_desc      (i_pick_job.desc),
+      .o_ok        (pick_ok)
+  );
+
+  assign start_ok = fast_pick ? fast_ok : pick_ok;
 
   assign o_start  = start_queued;
   assign o_bypass = start_fast;

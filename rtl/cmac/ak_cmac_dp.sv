@@ -355,10 +355,16 @@ module ak_cmac_dp
   // ===========================================================================
 
   beat_t                    p4_r;
-  logic signed [CPLX_W-1:0] z_re_r [NUM_LANE];
-  logic signed [CPLX_W-1:0] z_im_r [NUM_LANE];
+  logic signed [CPLX_W-1:0] z_re_r             [NUM_LANE];
+  logic signed [CPLX_W-1:0] z_im_r             [NUM_LANE];
 
   logic                     conj_r;
+
+  // The imaginary parts take copies of the butterfly flag captured with the
+  // beats, which halves the load on each flag register. A copy with the
+  // same input as bfly_r would be merged with it by synthesis.
+  logic                     bfly_beat_r;
+  logic                     bfly_second_beat_r;
 
   always_ff @(posedge i_clk) begin
     conj_r <= kind_pair && i_cfg.conj;
@@ -394,6 +400,7 @@ module ak_cmac_dp
         z_re_r[m] <= conj_r ? conj_re[m] : plain_re[m];
         z_im_r[m] <= conj_r ? conj_im[m] : plain_im[m];
       end
+      bfly_beat_r <= kind_fft || kind_sum;
     end
   end
 
@@ -431,19 +438,25 @@ module ak_cmac_dp
     if (p4_r.valid) begin
       if (bfly_r) begin
         u_re_r[0] <= (BFLY_W - 1)'(z_re_r[0]) + (BFLY_W - 1)'(z_re_r[2]);
-        u_im_r[0] <= (BFLY_W - 1)'(z_im_r[0]) + (BFLY_W - 1)'(z_im_r[2]);
         u_re_r[1] <= (BFLY_W - 1)'(z_re_r[0]) - (BFLY_W - 1)'(z_re_r[2]);
-        u_im_r[1] <= (BFLY_W - 1)'(z_im_r[0]) - (BFLY_W - 1)'(z_im_r[2]);
         u_re_r[2] <= (BFLY_W - 1)'(z_re_r[1]) + (BFLY_W - 1)'(z_re_r[3]);
-        u_im_r[2] <= (BFLY_W - 1)'(z_im_r[1]) + (BFLY_W - 1)'(z_im_r[3]);
         u_re_r[3] <= (BFLY_W - 1)'(z_re_r[1]) - (BFLY_W - 1)'(z_re_r[3]);
-        u_im_r[3] <= (BFLY_W - 1)'(z_im_r[1]) - (BFLY_W - 1)'(z_im_r[3]);
       end else begin
         for (int m = 0; m < NUM_LANE; m++) begin
           u_re_r[m] <= (BFLY_W - 1)'(z_re_r[m]);
+        end
+      end
+      if (bfly_beat_r) begin
+        u_im_r[0] <= (BFLY_W - 1)'(z_im_r[0]) + (BFLY_W - 1)'(z_im_r[2]);
+        u_im_r[1] <= (BFLY_W - 1)'(z_im_r[0]) - (BFLY_W - 1)'(z_im_r[2]);
+        u_im_r[2] <= (BFLY_W - 1)'(z_im_r[1]) + (BFLY_W - 1)'(z_im_r[3]);
+        u_im_r[3] <= (BFLY_W - 1)'(z_im_r[1]) - (BFLY_W - 1)'(z_im_r[3]);
+      end else begin
+        for (int m = 0; m < NUM_LANE; m++) begin
           u_im_r[m] <= (BFLY_W - 1)'(z_im_r[m]);
         end
       end
+      bfly_second_beat_r <= bfly_beat_r;
     end
   end
 
@@ -477,16 +490,21 @@ module ak_cmac_dp
     if (p5_r.valid) begin
       if (bfly_second_r) begin
         v_re_r[0] <= BFLY_W'(u_re_r[0]) + BFLY_W'(u_re_r[2]);
-        v_im_r[0] <= BFLY_W'(u_im_r[0]) + BFLY_W'(u_im_r[2]);
         v_re_r[2] <= BFLY_W'(u_re_r[0]) - BFLY_W'(u_re_r[2]);
-        v_im_r[2] <= BFLY_W'(u_im_r[0]) - BFLY_W'(u_im_r[2]);
         v_re_r[1] <= inverse_r ? odd_b_re : odd_a_re;
-        v_im_r[1] <= inverse_r ? odd_b_im : odd_a_im;
         v_re_r[3] <= inverse_r ? odd_a_re : odd_b_re;
-        v_im_r[3] <= inverse_r ? odd_a_im : odd_b_im;
       end else begin
         for (int m = 0; m < NUM_LANE; m++) begin
           v_re_r[m] <= BFLY_W'(u_re_r[m]);
+        end
+      end
+      if (bfly_second_beat_r) begin
+        v_im_r[0] <= BFLY_W'(u_im_r[0]) + BFLY_W'(u_im_r[2]);
+        v_im_r[2] <= BFLY_W'(u_im_r[0]) - BFLY_W'(u_im_r[2]);
+        v_im_r[1] <= inverse_r ? odd_b_im : odd_a_im;
+        v_im_r[3] <= inverse_r ? odd_a_im : odd_b_im;
+      end else begin
+        for (int m = 0; m < NUM_LANE; m++) begin
           v_im_r[m] <= BFLY_W'(u_im_r[m]);
         end
       end
@@ -770,7 +788,7 @@ module ak_cmac_dp
   a_pass_flags_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p4_r.valid || p5_r.valid |-> bfly_r == (kind_fft || kind_sum)
-    && bfly_second_r == bfly_r && inverse_r == i_cfg.inverse && conj_r == (kind_pair && i_cfg.conj));
+    && bfly_second_r == bfly_r && bfly_beat_r == bfly_r && inverse_r == i_cfg.inverse && conj_r == (kind_pair && i_cfg.conj));
 
   a_take_not_expanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

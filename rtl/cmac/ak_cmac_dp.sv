@@ -366,6 +366,12 @@ module ak_cmac_dp
   logic                     bfly_beat_r;
   logic                     bfly_second_beat_r;
 
+  // Lane 0 of each butterfly level always adds, with the other operand forced
+  // to zero outside the butterfly kinds, so that no select can be moved in
+  // front of its adder
+  logic signed [CPLX_W-1:0] z_re_gated_r;
+  logic signed [CPLX_W-1:0] z_im_gated_r;
+
   always_ff @(posedge i_clk) begin
     conj_r <= kind_pair && i_cfg.conj;
   end
@@ -400,7 +406,9 @@ module ak_cmac_dp
         z_re_r[m] <= conj_r ? conj_re[m] : plain_re[m];
         z_im_r[m] <= conj_r ? conj_im[m] : plain_im[m];
       end
-      bfly_beat_r <= kind_fft || kind_sum;
+      z_re_gated_r <= (kind_fft || kind_sum) ? (conj_r ? conj_re[2] : plain_re[2]) : '0;
+      z_im_gated_r <= (kind_fft || kind_sum) ? (conj_r ? conj_im[2] : plain_im[2]) : '0;
+      bfly_beat_r  <= kind_fft || kind_sum;
     end
   end
 
@@ -423,8 +431,10 @@ module ak_cmac_dp
   end
 
   beat_t                    p5_r;
-  logic signed [BFLY_W-2:0] u_re_r[NUM_LANE];
-  logic signed [BFLY_W-2:0] u_im_r[NUM_LANE];
+  logic signed [BFLY_W-2:0] u_re_r       [NUM_LANE];
+  logic signed [BFLY_W-2:0] u_im_r       [NUM_LANE];
+  logic signed [BFLY_W-2:0] u_re_gated_r;
+  logic signed [BFLY_W-2:0] u_im_gated_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -436,23 +446,25 @@ module ak_cmac_dp
 
   always_ff @(posedge i_clk) begin
     if (p4_r.valid) begin
+      u_re_r[0]    <= (BFLY_W - 1)'(z_re_r[0]) + (BFLY_W - 1)'(z_re_gated_r);
+      u_im_r[0]    <= (BFLY_W - 1)'(z_im_r[0]) + (BFLY_W - 1)'(z_im_gated_r);
+      u_re_gated_r <= bfly_r ? (BFLY_W - 1)'(z_re_r[1]) + (BFLY_W - 1)'(z_re_r[3]) : '0;
+      u_im_gated_r <= bfly_beat_r ? (BFLY_W - 1)'(z_im_r[1]) + (BFLY_W - 1)'(z_im_r[3]) : '0;
       if (bfly_r) begin
-        u_re_r[0] <= (BFLY_W - 1)'(z_re_r[0]) + (BFLY_W - 1)'(z_re_r[2]);
         u_re_r[1] <= (BFLY_W - 1)'(z_re_r[0]) - (BFLY_W - 1)'(z_re_r[2]);
         u_re_r[2] <= (BFLY_W - 1)'(z_re_r[1]) + (BFLY_W - 1)'(z_re_r[3]);
         u_re_r[3] <= (BFLY_W - 1)'(z_re_r[1]) - (BFLY_W - 1)'(z_re_r[3]);
       end else begin
-        for (int m = 0; m < NUM_LANE; m++) begin
+        for (int m = 1; m < NUM_LANE; m++) begin
           u_re_r[m] <= (BFLY_W - 1)'(z_re_r[m]);
         end
       end
       if (bfly_beat_r) begin
-        u_im_r[0] <= (BFLY_W - 1)'(z_im_r[0]) + (BFLY_W - 1)'(z_im_r[2]);
         u_im_r[1] <= (BFLY_W - 1)'(z_im_r[0]) - (BFLY_W - 1)'(z_im_r[2]);
         u_im_r[2] <= (BFLY_W - 1)'(z_im_r[1]) + (BFLY_W - 1)'(z_im_r[3]);
         u_im_r[3] <= (BFLY_W - 1)'(z_im_r[1]) - (BFLY_W - 1)'(z_im_r[3]);
       end else begin
-        for (int m = 0; m < NUM_LANE; m++) begin
+        for (int m = 1; m < NUM_LANE; m++) begin
           u_im_r[m] <= (BFLY_W - 1)'(z_im_r[m]);
         end
       end
@@ -488,23 +500,23 @@ module ak_cmac_dp
 
   always_ff @(posedge i_clk) begin
     if (p5_r.valid) begin
+      v_re_r[0] <= BFLY_W'(u_re_r[0]) + BFLY_W'(u_re_gated_r);
+      v_im_r[0] <= BFLY_W'(u_im_r[0]) + BFLY_W'(u_im_gated_r);
       if (bfly_second_r) begin
-        v_re_r[0] <= BFLY_W'(u_re_r[0]) + BFLY_W'(u_re_r[2]);
         v_re_r[2] <= BFLY_W'(u_re_r[0]) - BFLY_W'(u_re_r[2]);
         v_re_r[1] <= inverse_r ? odd_b_re : odd_a_re;
         v_re_r[3] <= inverse_r ? odd_a_re : odd_b_re;
       end else begin
-        for (int m = 0; m < NUM_LANE; m++) begin
+        for (int m = 1; m < NUM_LANE; m++) begin
           v_re_r[m] <= BFLY_W'(u_re_r[m]);
         end
       end
       if (bfly_second_beat_r) begin
-        v_im_r[0] <= BFLY_W'(u_im_r[0]) + BFLY_W'(u_im_r[2]);
         v_im_r[2] <= BFLY_W'(u_im_r[0]) - BFLY_W'(u_im_r[2]);
         v_im_r[1] <= inverse_r ? odd_b_im : odd_a_im;
         v_im_r[3] <= inverse_r ? odd_a_im : odd_b_im;
       end else begin
-        for (int m = 0; m < NUM_LANE; m++) begin
+        for (int m = 1; m < NUM_LANE; m++) begin
           v_im_r[m] <= BFLY_W'(u_im_r[m]);
         end
       end

@@ -356,23 +356,55 @@ module ak_cmac_ctl
 
   pass_t pass_nxt;
 
+  // Datapath configuration taken in the idle state, with the first pass of a
+  // job that starts. It is formed for the issued and the picked job apart, so
+  // that the choice between them comes last.
+  function automatic pass_cfg_t idle_cfg(input logic [OP_W-1:0] op, input logic [11:0] param,
+                                         input logic starting);
+    pass_cfg_t cfg;
+    logic      known;
+    /* verilator lint_off UNUSEDSIGNAL */
+    pass_t     pass;
+    /* verilator lint_on UNUSEDSIGNAL */
+    cfg         = '0;
+    cfg.inverse = param[2];
+    cfg.conj    = param[5] && (op != CMAC_OP_FFT);
+    cfg.shift   = param[4:0];
+    cfg.rows    = param[9:8];
+    cfg.cols    = param[11:10];
+    known       = 1'b1;
+    pass        = pass_setup(PK_SCAN, 3'd0, '0, param[4:0]);
+    case (op)
+      CMAC_OP_FFT: pass = pass_setup(param[3] ? PK_SCAN : PK_FFT, 3'd0, param[7:4], param[4:0]);
+      CMAC_OP_DOT: pass = pass_setup(PK_DOT, 3'd0, '0, param[4:0]);
+      CMAC_OP_CORR: pass = pass_setup(PK_CORR, 3'd0, '0, param[4:0]);
+      CMAC_OP_VMUL: pass = pass_setup(PK_VMUL, 3'd0, '0, param[4:0]);
+      CMAC_OP_MATVEC: pass = pass_setup(PK_MLOAD, 3'd0, '0, param[4:0]);
+      default: known = 1'b0;
+    endcase
+    if (starting && known) begin
+      cfg.kind  = pass.kind;
+      cfg.stage = pass.stage;
+      cfg.shift = pass.shift;
+    end
+    return cfg;
+  endfunction
+
   always_comb begin
     cfg_nxt       = cfg_r;
     rd_ports_nxt  = rd_ports_r;
     wr_port_nxt   = wr_port_r;
     last_port_nxt = last_port_r;
     if (state_r == ST_IDLE) begin
-      cfg_nxt         = '0;
-      cfg_nxt.inverse = start_job.param[0][2];
-      cfg_nxt.conj    = start_job.param[0][5] && (start_job.op != CMAC_OP_FFT);
-      cfg_nxt.shift   = start_job.param[0][4:0];
-      cfg_nxt.rows    = start_job.param[0][9:8];
-      cfg_nxt.cols    = start_job.param[0][11:10];
+      cfg_nxt = fast_pick ? idle_cfg(i_job.op, i_job.param[0][11:0], start_fast) :
+          idle_cfg(i_pick_job.op, i_pick_job.param[0][11:0], start_queued);
     end
     if (new_pass) begin
-      cfg_nxt.kind  = pass_nxt.kind;
-      cfg_nxt.stage = pass_nxt.stage;
-      cfg_nxt.shift = pass_nxt.shift;
+      if (state_r != ST_IDLE) begin
+        cfg_nxt.kind  = pass_nxt.kind;
+        cfg_nxt.stage = pass_nxt.stage;
+        cfg_nxt.shift = pass_nxt.shift;
+      end
       rd_ports_nxt  = pass_nxt.rd_ports;
       wr_port_nxt   = pass_nxt.wr_port;
       last_port_nxt = pass_nxt.last_port;
@@ -679,6 +711,11 @@ module ak_cmac_ctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == ST_IDLE |-> o_strm_req[0].rd_ready == 1'b0 && o_strm_req[1].rd_ready == 1'b0
     && o_strm_req[2].rd_ready == 1'b0);
+
+  a_idle_cfg_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_IDLE && new_pass |-> cfg_nxt.kind == pass_nxt.kind
+    && cfg_nxt.stage == pass_nxt.stage && cfg_nxt.shift == pass_nxt.shift);
 
   a_no_load_and_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

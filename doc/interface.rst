@@ -706,6 +706,13 @@ bit in every context bound to that group.
      - TIMER0 to TIMER3
      - Timer expiry, to the timer's group
 
+An event sets its pending bit at the clock edge that ends the cycle in which
+it is posted. A ``wait`` reads the pending bits in its EX cycle, so it takes
+an event posted in an earlier cycle and misses one posted in the same cycle.
+For a watermark this adds to the front end's own delay from its
+``CAP_WMARK`` write, which a controller store makes five cycles before its
+retire record (``doc/units/ak_cfg.rst`` section 3.2).
+
 6.8 Result slots
 ----------------
 
@@ -782,6 +789,34 @@ groups that fail at once. A sequence aborts its set G as follows:
 * ``GRP_ABORTS`` of each group is incremented, its cause is recorded and the
   ABORT interrupt status bit is set,
 * finally any capture channel whose packet group is in G is re-armed.
+
+The first cycle of the sequence, t0, is the cycle in which the kill is
+raised and ``abort_trace.first_valid`` is high. The controller squashes the
+instructions of G as follows, and the model and testbenches rely on exactly
+this rule.
+
+* In t0 every instruction of a context of G in IF, ID and EX is squashed. A
+  bank or register window access of G in MEM whose request has not been
+  accepted by ak_mem or ak_cfg before t0 is squashed as well, because the
+  controller withdraws the request in t0, so the access has no effect.
+* Every other instruction of G in MEM, a bank or register window access
+  accepted before t0 included, and every instruction in WB completes and
+  retires. No instruction younger than these retires.
+* A bank access accepted before t0 makes its bank cycle by t0 + 1 and is
+  checked against the owner at that time. A bank of G shows another owner in
+  the bank status no earlier than t0 + 3, when its return to home is served,
+  so such an access always sees the group as owner. A fault or retry answered
+  to an accepted access in t0 or later is dropped with its instruction (no
+  fault record, no event, no abort request).
+* The retire records of these instructions appear from t0 + 1 on, and all of
+  them before ``abort_trace.restart_valid``, because the restart waits until
+  MEM holds no bank or register window access of G. A record of a context of
+  G between t0 + 1 and the restart therefore belongs to an instruction older
+  than the squash point, and its bank access was served under the ownership
+  before the abort.
+* The final owner of a bank of G (``owner_final``) becomes its home in
+  t0 + 2. An ownership check in EX (``issue``, ``claim``, ``give``,
+  ``release``) of another group in t0 or t0 + 1 still sees G.
 
 Every unit acknowledges the kill within a bound stated in its document, and
 the sequence waits for every acknowledge without a time-out. A unit's bound,
@@ -870,6 +905,57 @@ and is meaningful for the groups of the set. ``restart_valid`` is high for one
 cycle in the cycle in which the contexts of the set are restarted, with the
 same set in ``restart_groups``.
 
+A fourth signal ``capture_trace`` of type ``capture_trace_t`` accounts for
+every sample that ak_dfe captures or drops. A sample presented at rising edge
+``e`` appears in the cycle that follows edge ``e+2``, which is the cycle in
+which ak_mem writes it into its bank. The fields are listed below.
+
+.. list-table:: Capture trace fields
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``wr[p].valid``
+     - 1
+     - Sample port ``p`` (0 to 4) writes a sample in this cycle
+   * - ``wr[p].chan``
+     - 1
+     - Capture channel that drives the write
+   * - ``wr[p].bank``
+     - 4
+     - Bank written, the channel's ``CAP_BANKS.BANKp``
+   * - ``wr[p].word``
+     - 10
+     - Word address in the bank, the write index modulo 1,024
+   * - ``wr[p].data``
+     - 32
+     - Sample word, I in bits 15:0 and Q in bits 31:16, each shifted left by
+       four
+   * - ``drop[c][p]``
+     - 1
+     - Channel ``c`` dropped the sample of port ``p`` because its ring was
+       full
+   * - ``live[c]``
+     - 1
+     - Channel ``c`` was enabled and ARMED, HANDING or TRIGGERED when the
+       sample was taken, with or without a strobe
+
+Every port of a channel can write in the same cycle, so the trace has one
+write record per port and one drop bit per channel and port. A monitor can
+account for every strobe with it. For each lead-port strobe of a live
+channel, every port of the channel's ``CAP_CFG.PORTS`` has either a write of
+that channel or a drop bit, never both, and neither appears without such a
+strobe. The drop bits of a channel's lead port since the channel was enabled
+add up to ``CAP_DROP``, and ak_dfe's ``o_overflow`` is high in the cycle
+before each cycle that has a drop bit. While a channel stays enabled, the
+word of each of its ports steps by one modulo 1,024 from one write to the
+next and a drop leaves it unchanged, so a lost or repeated sample shows as a
+gap or a repeat. The bank of each write has the writing channel as its home
+in ``bank_stat`` in that cycle, which is what ak_mem checks before it writes.
+When both enabled channels name a port, channel 0 drives its write and
+channel 1's write for that port is lost without a drop bit.
+
 11 Rules of the Viterbi and DMA units
 =====================================
 
@@ -886,9 +972,22 @@ its 64 path metrics and the survivors of its unfinished traceback window to a
 124-word state area in its output bank, which its group owns, and a job that
 is not first starts by reading them back. The cycles of the save and restore
 count against the job. The decoded output of a chained block is then the same
-whatever runs on the decoder between its jobs. The unit document
-``doc/units/ak_vit.rst`` gives the parameters, the state area layout and the
-checks that refuse a chain job.
+whatever runs on the decoder between its jobs.
+
+The decoded bits of a chained block are contiguous. Block bit ``u`` is bit
+``u mod 32`` of word ``u div 32`` from the output base of the first job. A
+job that is not last writes only its complete output words and carries the
+bits of its last, partial word in word 2 of its state area. The next job
+restores them into the low bits of its own first word and continues after
+them. Result word 1 bits 15:6 of a job that is not last give ``A``, the
+number of words it wrote, and firmware issues the next job with the output
+descriptor's base moved on by exactly ``A`` words, so no word is merged by
+scalar accesses. A job that is first and last is unchained. It starts at
+bit 0 of its base and writes every word it decodes, the last one padded with
+zeros, and its result word 1 bits 15:6 are zero. The unit document
+``doc/units/ak_vit.rst`` gives the parameters, the output layout (section
+4.3), the state area layout (section 6) and the checks that refuse a chain
+job.
 
 11.2 Write responses of aborted DMA transfers
 ---------------------------------------------

@@ -2,13 +2,12 @@
 # mem_own.ys : read ak_mem with its bank datapaths cut
 # =============================================================================
 
-read_slang -D FORMAL -D SYNTHESIS --blackboxed-module ak_mem_bank --blackboxed-module ak_mem_xbar --top ak_fv_mem -f rtl/mem/ak_mem.f formal/ak_fv_mem.sv
+read_slang -D FORMAL -D SYNTHESIS --blackboxed-module ak_mem_bank --blackboxed-module ak_mem_xbar --top ak_fv_mem -f build/formal/ak_mem.f formal/ak_fv_mem.sv
 hierarchy -top ak_fv_mem
 cutpoint -blackbox
 
-# proc only, because prep takes minutes on the unrolled bank loops and the
-# proof tool prepares the netlist again anyway
+# Prepared here once for all tasks, so that the proof tool finds little
+# left to do in each
 proc
 flatten
-opt_clean
-write_rtlil build/formal/mem_own.il
+prep -top ak_fv_mem

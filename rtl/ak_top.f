@@ -3,6 +3,7 @@ rtl/common/ak_ram_sp.sv
 rtl/ctl/ak_ctl_pkg.sv
 rtl/ctl/ak_ctl_rvc.sv
 rtl/ctl/ak_ctl_decode.sv
+rtl/ctl/ak_ctl_fetch.sv
 rtl/ctl/ak_ctl_regfile.sv
 rtl/ctl/ak_ctl_div.sv
 rtl/ctl/ak_ctl_tcm.sv
@@ -11,6 +12,7 @@ rtl/ctl/ak_ctl_issue.sv
 rtl/ctl/ak_ctl_ex.sv
 rtl/ctl/ak_ctl_mem.sv
 rtl/ctl/ak_ctl_leave.sv
+rtl/ctl/ak_ctl_stages.sv
 rtl/ctl/ak_ctl.sv
 rtl/sched/ak_sched_pkg.sv
 rtl/sched/ak_sched_group.sv
@@ -52,10 +54,14 @@ rtl/dfe/ak_dfe_det.sv
 rtl/dfe/ak_dfe_chan.sv
 rtl/dfe/ak_dfe.sv
 rtl/bit/ak_bit_pkg.sv
+rtl/bit/ak_bit_deint_pkg.sv
 rtl/bit/ak_bit_ctl.sv
 rtl/bit/ak_bit_oq.sv
 rtl/bit/ak_bit_lfsr.sv
 rtl/bit/ak_bit_word.sv
+rtl/bit/ak_bit_deint_wr.sv
+rtl/bit/ak_bit_deint_rd.sv
+rtl/bit/ak_bit_deint_buf.sv
 rtl/bit/ak_bit_deint.sv
 rtl/bit/ak_bit.sv
 rtl/vit/ak_vit_pkg.sv
@@ -63,6 +69,7 @@ rtl/vit/ak_vit_bm.sv
 rtl/vit/ak_vit_acs.sv
 rtl/vit/ak_vit_best.sv
 rtl/vit/ak_vit_trace.sv
+rtl/vit/ak_vit_check.sv
 rtl/vit/ak_vit_ctl.sv
 rtl/vit/ak_vit.sv
 rtl/dma/ak_dma_pkg.sv

@@ -75,17 +75,6 @@ module ak_dma
 );
 
   // ===========================================================================
-  // Kill, registered at the unit boundary
-  // ===========================================================================
-
-  kill_t kill_q;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) kill_q <= '0;
-    else kill_q <= i_kill;
-  end
-
-  // ===========================================================================
   // Queue input
   // ===========================================================================
 
@@ -143,6 +132,7 @@ module ak_dma
   logic       [NUM_CTX-1:0]                  empty;
   logic       [NUM_CTX-1:0]                  kill_busy;
   dma_desc_t  [NUM_CTX-1:0]                  head;
+  logic       [NUM_CTX-1:0]                  load_cand;
   logic       [NUM_CTX-1:0]                  load_req;
   logic       [NUM_CTX-1:0]                  drop_req;
   logic       [NUM_CTX-1:0]                  load_grant;
@@ -197,10 +187,11 @@ module ak_dma
         .o_ready       (ready[c]),
         .o_empty       (empty[c]),
         .i_bank_stat   (i_bank_stat),
-        .i_kill_q      (kill_q),
+        .i_kill        (i_kill),
         .o_kill_busy   (kill_busy[c]),
         .o_head        (head[c]),
         .o_run         (run[c]),
+        .o_load_cand   (load_cand[c]),
         .o_load_req    (load_req[c]),
         .o_drop_req    (drop_req[c]),
         .i_load_grant  (load_grant[c]),
@@ -251,6 +242,7 @@ module ak_dma
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_head       (head),
+      .i_load_cand  (load_cand),
       .i_load_req   (load_req),
       .i_drop_req   (drop_req),
       .o_load_grant (load_grant),
@@ -389,7 +381,7 @@ module ak_dma
     end else begin
       idle_r     <= (&empty) && (enq == '0) && !o_cpl_valid;
       axi_idle_r <= !rd_busy && !wr_busy && !o_axi_arvalid && (rd_any == '0) && (wr_any == '0);
-      kill_ack_r <= i_kill.valid && kill_q.valid && (kill_busy == '0);
+      kill_ack_r <= i_kill.valid && (kill_busy == '0);
     end
   end
 
@@ -476,7 +468,7 @@ module ak_dma
   end
 
   a_kill_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_cycles <= KILL_BOUND);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_cycles <= KILL_UNIT_MAX);
 `endif
 
 endmodule

@@ -122,6 +122,7 @@ module ak_cmac_ctl
   logic                             kill_ack_r;
   logic                             pass_start_r;
   logic                             cfg_err_r;
+  logic                             job_start_r;
 
   // Job parameters
   logic        [               1:0] fft_size;
@@ -258,70 +259,40 @@ module ak_cmac_ctl
   assign start_fast   = (state_r == ST_IDLE) && i_job_valid && i_job_ready && i_job.fast
                      && i_queue_empty && !(i_kill.valid && i_kill.groups[i_job.group]);
   assign start_queued = (state_r == ST_IDLE) && i_pick_valid && !start_fast;
-  assign start_job = start_fast ? i_job : i_pick_job;
 
-  // Configuration check at the start of a job. A job that fails it would
-  // wait for a stream that never comes, or leave a written port short of its
-  // count, so it completes at once with CST_ERROR instead.
-  sdesc_t               cfg_a;
-  sdesc_t               cfg_b;
-  sdesc_t               cfg_d;
-  logic   [COUNT_W-1:0] count_a;
-  logic   [COUNT_W-1:0] count_b;
-  logic   [COUNT_W-1:0] count_d;
-  logic   [COUNT_W-1:0] points;
-  logic   [ STEP_W-1:0] step_a;
-  logic   [ STEP_W-1:0] step_b;
-  logic                 start_ok;
+  // The issued job is chosen whenever it could start fast, which needs an
+  // empty queue, so nothing can be picked then. The select stays off the
+  // kill and ready terms of start_fast.
+  logic fast_pick;
 
-  always_comb begin
-    cfg_a   = start_job.desc[CPORT_A];
-    cfg_b   = start_job.desc[CPORT_B];
-    cfg_d   = start_job.desc[CPORT_D];
-    count_a = full_count(cfg_a.count);
-    count_b = full_count(cfg_b.count);
-    count_d = full_count(cfg_d.count);
-    points  = 11'd16 << (2 * start_job.param[0][1:0]);
-    step_a  = {4'd0, 1'b1, 3'd0, 3'(start_job.param[0][1:0] + 2'd2)};
-    step_b  = {4'd0, 1'b0, 3'd0, 3'(start_job.param[0][1:0] + 2'd2)};
+  assign fast_pick = i_job_valid && i_job.fast && i_queue_empty;
+  assign start_job = fast_pick ? i_job : i_pick_job;
 
-    case (start_job.op)
-      CMAC_OP_FFT: begin
-        start_ok = (start_job.desc_valid == 4'b0011) && (cfg_a.dir == DIR_READ)
-          && (cfg_b.dir == DIR_WRITE) && (count_a == points) && (count_b == points)
-          && (cfg_b.mode == AM_FFT) && (cfg_b.step == step_b)
-          && ((cfg_a.base & (points[WORD_AW-1:0] - 1'b1)) == '0)
-          && ((cfg_b.base & (points[WORD_AW-1:0] - 1'b1)) == '0)
-          && (start_job.param[0][3] ? (cfg_a.mode == AM_LINEAR)
-                                    : ((cfg_a.mode == AM_FFT) && (cfg_a.step == step_a)));
-      end
-      CMAC_OP_DOT: begin
-        start_ok = (start_job.desc_valid == 4'b0011) && (cfg_a.dir == DIR_READ)
-          && (cfg_b.dir == DIR_READ) && (count_b >= count_a);
-      end
-      CMAC_OP_CORR: begin
-        start_ok = (start_job.desc_valid == 4'b0111) && (cfg_a.dir == DIR_READ)
-          && (cfg_b.dir == DIR_READ) && (cfg_d.dir == DIR_WRITE) && (cfg_a.mode == AM_LINEAR)
-          && (count_a == count_b);
-      end
-      CMAC_OP_VMUL: begin
-        start_ok = (start_job.desc_valid == 4'b0111) && (cfg_a.dir == DIR_READ)
-          && (cfg_b.dir == DIR_READ) && (cfg_d.dir == DIR_WRITE) && (count_b >= count_a)
-          && (count_d == count_a);
-      end
-      CMAC_OP_MATVEC: begin
-        start_ok = (start_job.desc_valid == 4'b0111) && (cfg_a.dir == DIR_READ)
-          && (cfg_b.dir == DIR_READ) && (cfg_d.dir == DIR_WRITE) && (count_b == 11'd16)
-          && (count_d == count_a);
-      end
-      default: start_ok = 1'b0;
-    endcase
-  end
+  // Configuration check at the start of a job, on both candidates so that
+  // the choice between them comes after the check
+  logic fast_ok;
+  logic pick_ok;
+  logic start_ok;
 
-  // Bank and window fields belong to ak_mem
-  logic unused_cfg;
-  assign unused_cfg = ^{cfg_a.bank, cfg_a.hi, cfg_a.lo, cfg_b.bank, cfg_b.hi, cfg_b.lo, cfg_d};
-  assign o_start = start_queued;
+  ak_cmac_check u_check_fast (
+      .i_op        (i_job.op),
+      .i_param     (i_job.param[0][3:0]),
+      .i_desc_valid(i_job.desc_valid),
+      .i_desc      (i_job.desc),
+      .o_ok        (fast_ok)
+  );
+
+  ak_cmac_check u_check_pick (
+      .i_op        (i_pick_job.op),
+      .i_param     (i_pick_job.param[0][3:0]),
+      .i_desc_valid(i_pick_job.desc_valid),
+      .i_desc      (i_pick_job.desc),
+      .o_ok        (pick_ok)
+  );
+
+  assign start_ok = fast_pick ? fast_ok : pick_ok;
+
+  assign o_start  = start_queued;
   assign o_bypass = start_fast;
 
   state_e                      state_nxt;
@@ -385,23 +356,55 @@ module ak_cmac_ctl
 
   pass_t pass_nxt;
 
+  // Datapath configuration taken in the idle state, with the first pass of a
+  // job that starts. It is formed for the issued and the picked job apart, so
+  // that the choice between them comes last.
+  function automatic pass_cfg_t idle_cfg(input logic [OP_W-1:0] op, input logic [11:0] param,
+                                         input logic starting);
+    pass_cfg_t cfg;
+    logic      known;
+    /* verilator lint_off UNUSEDSIGNAL */
+    pass_t     pass;
+    /* verilator lint_on UNUSEDSIGNAL */
+    cfg         = '0;
+    cfg.inverse = param[2];
+    cfg.conj    = param[5] && (op != CMAC_OP_FFT);
+    cfg.shift   = param[4:0];
+    cfg.rows    = param[9:8];
+    cfg.cols    = param[11:10];
+    known       = 1'b1;
+    pass        = pass_setup(PK_SCAN, 3'd0, '0, param[4:0]);
+    case (op)
+      CMAC_OP_FFT: pass = pass_setup(param[3] ? PK_SCAN : PK_FFT, 3'd0, param[7:4], param[4:0]);
+      CMAC_OP_DOT: pass = pass_setup(PK_DOT, 3'd0, '0, param[4:0]);
+      CMAC_OP_CORR: pass = pass_setup(PK_CORR, 3'd0, '0, param[4:0]);
+      CMAC_OP_VMUL: pass = pass_setup(PK_VMUL, 3'd0, '0, param[4:0]);
+      CMAC_OP_MATVEC: pass = pass_setup(PK_MLOAD, 3'd0, '0, param[4:0]);
+      default: known = 1'b0;
+    endcase
+    if (starting && known) begin
+      cfg.kind  = pass.kind;
+      cfg.stage = pass.stage;
+      cfg.shift = pass.shift;
+    end
+    return cfg;
+  endfunction
+
   always_comb begin
     cfg_nxt       = cfg_r;
     rd_ports_nxt  = rd_ports_r;
     wr_port_nxt   = wr_port_r;
     last_port_nxt = last_port_r;
     if (state_r == ST_IDLE) begin
-      cfg_nxt         = '0;
-      cfg_nxt.inverse = start_job.param[0][2];
-      cfg_nxt.conj    = start_job.param[0][5] && (start_job.op != CMAC_OP_FFT);
-      cfg_nxt.shift   = start_job.param[0][4:0];
-      cfg_nxt.rows    = start_job.param[0][9:8];
-      cfg_nxt.cols    = start_job.param[0][11:10];
+      cfg_nxt = fast_pick ? idle_cfg(i_job.op, i_job.param[0][11:0], start_fast) :
+          idle_cfg(i_pick_job.op, i_pick_job.param[0][11:0], start_queued);
     end
     if (new_pass) begin
-      cfg_nxt.kind  = pass_nxt.kind;
-      cfg_nxt.stage = pass_nxt.stage;
-      cfg_nxt.shift = pass_nxt.shift;
+      if (state_r != ST_IDLE) begin
+        cfg_nxt.kind  = pass_nxt.kind;
+        cfg_nxt.stage = pass_nxt.stage;
+        cfg_nxt.shift = pass_nxt.shift;
+      end
       rd_ports_nxt  = pass_nxt.rd_ports;
       wr_port_nxt   = pass_nxt.wr_port;
       last_port_nxt = pass_nxt.last_port;
@@ -575,6 +578,20 @@ module ak_cmac_ctl
   logic running_nxt;
   assign running_nxt = (state_nxt == ST_PASS) || (state_nxt == ST_DRAIN) || (state_nxt == ST_END);
 
+  // Job of the killed groups running in the next cycle. A fast start never
+  // counts, because it is refused for a killed group, and it only happens
+  // with an empty queue, when nothing can be picked. This keeps the issue
+  // port off the acknowledge path.
+  logic kill_hit;
+
+  always_comb begin
+    if (state_r == ST_IDLE) begin
+      kill_hit = i_pick_valid && i_kill.groups[i_pick_job.group];
+    end else begin
+      kill_hit = running_nxt && i_kill.groups[job_r.group];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= ST_IDLE;
@@ -594,6 +611,7 @@ module ak_cmac_ctl
       kill_ack_r   <= 1'b0;
       pass_start_r <= 1'b0;
       cfg_err_r    <= 1'b0;
+      job_start_r  <= 1'b0;
       job_r        <= '0;
     end else begin
       state_r      <= state_nxt;
@@ -608,6 +626,7 @@ module ak_cmac_ctl
       status_r     <= status_nxt;
       ctl_r        <= ctl_nxt;
       pass_start_r <= new_pass;
+      job_start_r  <= (state_r == ST_IDLE) && (state_nxt != ST_IDLE);
       if (state_r == ST_IDLE) cfg_err_r <= !start_ok;
       else if (state_r == ST_END) cfg_err_r <= 1'b0;
 
@@ -632,8 +651,7 @@ module ak_cmac_ctl
       end
 
       idle_r <= (state_nxt == ST_IDLE) && i_queue_empty_nxt && !start_fast;
-      kill_ack_r <= i_kill.valid && !i_queue_has_group
-                 && !(running_nxt && i_kill.groups[job_nxt.group]);
+      kill_ack_r <= i_kill.valid && !i_queue_has_group && !kill_hit;
     end
   end
 
@@ -653,7 +671,7 @@ module ak_cmac_ctl
   assign o_kill_ack   = kill_ack_r;
   assign o_cfg        = cfg_r;
   assign o_flush      = stop;
-  assign o_job_start  = (state_r == ST_IDLE) && (state_nxt != ST_IDLE);
+  assign o_job_start  = job_start_r;
   assign o_pass_start = pass_start_r;
 
   // ===========================================================================
@@ -693,6 +711,11 @@ module ak_cmac_ctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == ST_IDLE |-> o_strm_req[0].rd_ready == 1'b0 && o_strm_req[1].rd_ready == 1'b0
     && o_strm_req[2].rd_ready == 1'b0);
+
+  a_idle_cfg_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_IDLE && new_pass |-> cfg_nxt.kind == pass_nxt.kind
+    && cfg_nxt.stage == pass_nxt.stage && cfg_nxt.shift == pass_nxt.shift);
 
   a_no_load_and_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -38,6 +38,11 @@ if ! gatesyn tools/timing.tcl "$top" "$netlist" "$sdc" "$out" "$margin" "${libs[
   echo "timing: FAIL $top (log $out/$top.log)"
   exit 1
 fi
+# A clean report holds only the tool's no-path line, which the grouping
+# script would count as unparsed
+if [[ $(grep -cv '^no path is found$' "$out/$top.ends") -eq 0 && -s $out/$top.ends ]]; then
+  echo "# no endpoint under the margin" > "$out/$top.ends"
+fi
 for report in ends paths results; do
   [[ -s $out/$top.$report ]] || { echo "timing: FAIL $top, empty $out/$top.$report"; exit 1; }
 done

@@ -905,6 +905,57 @@ and is meaningful for the groups of the set. ``restart_valid`` is high for one
 cycle in the cycle in which the contexts of the set are restarted, with the
 same set in ``restart_groups``.
 
+A fourth signal ``capture_trace`` of type ``capture_trace_t`` accounts for
+every sample that ak_dfe captures or drops. A sample presented at rising edge
+``e`` appears in the cycle that follows edge ``e+2``, which is the cycle in
+which ak_mem writes it into its bank. The fields are listed below.
+
+.. list-table:: Capture trace fields
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``wr[p].valid``
+     - 1
+     - Sample port ``p`` (0 to 4) writes a sample in this cycle
+   * - ``wr[p].chan``
+     - 1
+     - Capture channel that drives the write
+   * - ``wr[p].bank``
+     - 4
+     - Bank written, the channel's ``CAP_BANKS.BANKp``
+   * - ``wr[p].word``
+     - 10
+     - Word address in the bank, the write index modulo 1,024
+   * - ``wr[p].data``
+     - 32
+     - Sample word, I in bits 15:0 and Q in bits 31:16, each shifted left by
+       four
+   * - ``drop[c][p]``
+     - 1
+     - Channel ``c`` dropped the sample of port ``p`` because its ring was
+       full
+   * - ``live[c]``
+     - 1
+     - Channel ``c`` was enabled and ARMED, HANDING or TRIGGERED when the
+       sample was taken, with or without a strobe
+
+Every port of a channel can write in the same cycle, so the trace has one
+write record per port and one drop bit per channel and port. A monitor can
+account for every strobe with it. For each lead-port strobe of a live
+channel, every port of the channel's ``CAP_CFG.PORTS`` has either a write of
+that channel or a drop bit, never both, and neither appears without such a
+strobe. The drop bits of a channel's lead port since the channel was enabled
+add up to ``CAP_DROP``, and ak_dfe's ``o_overflow`` is high in the cycle
+before each cycle that has a drop bit. While a channel stays enabled, the
+word of each of its ports steps by one modulo 1,024 from one write to the
+next and a drop leaves it unchanged, so a lost or repeated sample shows as a
+gap or a repeat. The bank of each write has the writing channel as its home
+in ``bank_stat`` in that cycle, which is what ak_mem checks before it writes.
+When both enabled channels name a port, channel 0 drives its write and
+channel 1's write for that port is lost without a drop bit.
+
 11 Rules of the Viterbi and DMA units
 =====================================
 
@@ -921,9 +972,22 @@ its 64 path metrics and the survivors of its unfinished traceback window to a
 124-word state area in its output bank, which its group owns, and a job that
 is not first starts by reading them back. The cycles of the save and restore
 count against the job. The decoded output of a chained block is then the same
-whatever runs on the decoder between its jobs. The unit document
-``doc/units/ak_vit.rst`` gives the parameters, the state area layout and the
-checks that refuse a chain job.
+whatever runs on the decoder between its jobs.
+
+The decoded bits of a chained block are contiguous. Block bit ``u`` is bit
+``u mod 32`` of word ``u div 32`` from the output base of the first job. A
+job that is not last writes only its complete output words and carries the
+bits of its last, partial word in word 2 of its state area. The next job
+restores them into the low bits of its own first word and continues after
+them. Result word 1 bits 15:6 of a job that is not last give ``A``, the
+number of words it wrote, and firmware issues the next job with the output
+descriptor's base moved on by exactly ``A`` words, so no word is merged by
+scalar accesses. A job that is first and last is unchained. It starts at
+bit 0 of its base and writes every word it decodes, the last one padded with
+zeros, and its result word 1 bits 15:6 are zero. The unit document
+``doc/units/ak_vit.rst`` gives the parameters, the output layout (section
+4.3), the state area layout (section 6) and the checks that refuse a chain
+job.
 
 11.2 Write responses of aborted DMA transfers
 ---------------------------------------------

@@ -51,10 +51,14 @@ rtl/dfe/ak_dfe_det.sv
 rtl/dfe/ak_dfe_chan.sv
 rtl/dfe/ak_dfe.sv
 rtl/bit/ak_bit_pkg.sv
+rtl/bit/ak_bit_deint_pkg.sv
 rtl/bit/ak_bit_ctl.sv
 rtl/bit/ak_bit_oq.sv
 rtl/bit/ak_bit_lfsr.sv
 rtl/bit/ak_bit_word.sv
+rtl/bit/ak_bit_deint_wr.sv
+rtl/bit/ak_bit_deint_rd.sv
+rtl/bit/ak_bit_deint_buf.sv
 rtl/bit/ak_bit_deint.sv
 rtl/bit/ak_bit.sv
 rtl/vit/ak_vit_pkg.sv
@@ -62,6 +66,7 @@ rtl/vit/ak_vit_bm.sv
 rtl/vit/ak_vit_acs.sv
 rtl/vit/ak_vit_best.sv
 rtl/vit/ak_vit_trace.sv
+rtl/vit/ak_vit_check.sv
 rtl/vit/ak_vit_ctl.sv
 rtl/vit/ak_vit.sv
 rtl/dma/ak_dma_pkg.sv

@@ -75,6 +75,7 @@ module ak_vit
   logic        [  PHASE_W-1:0]              period_m1;
   logic        [  PHASE_W-1:0]              phase_in;
   logic                                     run;
+  logic                                     trace_run;
   logic                                     bm_valid;
   logic signed [          3:0][   BM_W-1:0] bm;
   logic                                     runout;
@@ -97,6 +98,7 @@ module ak_vit
   logic                                     last;
   logic                                     trunc;
   logic        [  COUNT_W-1:0]              out_words;
+  logic        [          1:0]              carry_bytes;
   logic                                     restore_done;
   logic                                     out_enable;
   logic                                     rs_valid;
@@ -147,6 +149,7 @@ module ak_vit
       .o_period_m1      (period_m1),
       .o_phase          (phase_in),
       .o_run            (run),
+      .o_trace_run      (trace_run),
       .i_bm_valid       (bm_valid),
       .i_runout         (runout),
       .i_phase_end      (phase_end),
@@ -166,6 +169,7 @@ module ak_vit
       .o_last           (last),
       .o_trunc          (trunc),
       .o_out_words      (out_words),
+      .o_carry_bytes    (carry_bytes),
       .o_restore_done   (restore_done),
       .o_out_enable     (out_enable),
       .o_rs_valid       (rs_valid),
@@ -252,7 +256,8 @@ module ak_vit
       .i_last        (last),
       .i_trunc       (trunc),
       .i_out_words   (out_words),
-      .i_run         (run),
+      .i_carry_bytes (carry_bytes),
+      .i_run         (trace_run),
       .i_restore_done(restore_done),
       .i_out_enable  (out_enable),
       .i_acs_step    (acs_step),

@@ -533,6 +533,7 @@ class Model {
   uint32_t                        halt_pending_ = 0;
   uint32_t                        step_pending_ = 0;
   uint32_t                        resumed_      = 0;
+  uint32_t                        halt_resumed_ = 0;
   uint32_t                        parked_       = 0;
   uint32_t                        aborting_     = 0;
   bool                            ctl_store_    = false;

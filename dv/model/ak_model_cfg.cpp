@@ -284,6 +284,19 @@ void Model::cfg_write(uint32_t offset, uint32_t value) {
         if ((value & 4) && c.state == kHalted) {
           make_ready(n);
           resumed_ |= 1u << n;
+        } else if ((value & 4) && c.state == kRunning && (halt_pending_ >> n & 1)) {
+          // The register map gives no RESUME for a pending halt, and the
+          // design may have taken the halt already. Either way the context
+          // runs on: it is READY when it has retired nothing for a while,
+          // and otherwise its next leave is taken as that halt.
+          halt_pending_ &= ~(1u << n);
+          resumed_ |= 1u << n;
+          if (now_ - c.retired_at >= kFaultSettle) {
+            make_ready(n);
+            if (running_ == n) running_ = -1;
+          } else {
+            halt_resumed_ |= 1u << n;
+          }
         }
         if ((value & 8) && c.state == kHalted) {
           make_ready(n);

@@ -151,6 +151,10 @@ void Model::make_ready(int ctx) {
 bool Model::leave_is_legal(int ctx, std::string &why) {
   Context &c = ctx_[ctx];
   if (parked_ >> ctx & 1) return true;
+  if (halt_resumed_ >> ctx & 1) {
+    halt_resumed_ &= ~(1u << ctx);
+    return true;
+  }
   if (halt_pending_ >> ctx & 1) {
     halt_pending_ &= ~(1u << ctx);
     c.state = kHalted;
@@ -260,6 +264,7 @@ int Model::retire(int ctx, const Retire &seen) {
   }
   resumed_ &= ~(1u << ctx);
   halted_idle_ &= ~(1u << ctx);
+  halt_resumed_ &= ~(1u << ctx);
   c.state = kRunning;
   c.retired_at = now_;
   last_yield_ = false;

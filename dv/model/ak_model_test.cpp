@@ -957,6 +957,32 @@ void test_halt_settle() {
   b.model.set_time(560);
   const int resumed = b.retire_next(0);
   check(resumed == 0, "halt settle: the resumed context retires: " + b.model.error());
+
+  // RESUME 30 cycles after the last record: the halt has taken the context,
+  // which is READY again; RESUME 5 cycles after: the context runs on, and a
+  // leave in between is taken as the halt
+  b.place(1, 2, 0x300, {addi(a0, zero, 4), addi(a1, zero, 5), addi(a2, zero, 6)});
+  b.model.set_time(600);
+  b.model.apb_write(0x20100, 2, 0xf);
+  b.model.set_time(590 + 40);
+  b.model.apb_write(0x20100, 4, 0xf);
+  check(b.model.context(0).state == ak::kReady, "halt settle: RESUME 30 cycles later makes it READY");
+  b.model.set_time(640);
+  const int other = b.retire_next(1);
+  check(other == 0, "halt settle: another context runs: " + b.model.error());
+  b.model.set_time(650);
+  b.model.apb_write(0x20140, 2, 0xf);
+  b.model.set_time(655);
+  b.model.apb_write(0x20140, 4, 0xf);
+  check(b.model.context(1).state == ak::kRunning, "halt settle: RESUME 15 cycles later keeps it running");
+  b.model.set_time(660);
+  const int switched = b.retire_next(0);
+  check(switched == 0, "halt settle: the leave of context 1 is taken as its halt: " + b.model.error());
+  b.model.set_time(670);
+  const int back = b.retire_next(1);
+  b.model.set_time(690);
+  const int again = b.retire_next(1);
+  check(back == 0 && again == 0, "halt settle: context 1 runs again after the RESUME: " + b.model.error());
 }
 
 int main() {

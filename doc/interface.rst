@@ -801,7 +801,11 @@ this rule.
   controller withdraws the request in t0, so the access has no effect.
 * Every other instruction of G in MEM, a bank or register window access
   accepted before t0 included, and every instruction in WB completes and
-  retires. No instruction younger than these retires.
+  retires, unless its access is answered with a fault or retry as described
+  below. No instruction younger than these retires.
+* A divide or remainder of G that has left EX and is still in the divider in
+  t0 is dropped. Its result is never written, and the restarted context sees
+  no write from it.
 * A bank access accepted before t0 makes its bank cycle by t0 + 1 and is
   checked against the owner at that time. A bank of G shows another owner in
   the bank status no earlier than t0 + 3, when its return to home is served,

@@ -45,6 +45,9 @@
 #define T_BITS_WORDS 240u
 #define T_FULL       768u    /* TABLE: sum |H|^2, its reciprocal, then each symbol's bins */
 #define F_SECOND     512u    /* FFT0, FFT1: second long symbol's estimate, turned */
+#define W_INDEX      0u      /* WORK0: reciprocal index per bin, once a packet */
+#define W_RECIP      512u    /* WORK0: reciprocal table, kept across packets */
+#define L_SCALE      1020u   /* LLR: four words of the index scale */
 #define C_FIRST      0u      /* COMB: first long symbol's estimates, 256 a apart */
 #define C_DEINT      512u    /* COMB: deinterleaved LLRs */
 #define L_BUFFER     320u    /* LLR: two symbol buffers, 320 words apart */
@@ -75,17 +78,21 @@ static uint32_t packets __attribute__((section(".data"))) = 0;
 static uint32_t last_end __attribute__((section(".data"))) = 0;
 static uint32_t have_last __attribute__((section(".data"))) = 0;
 
-/* 2^GAIN_ONE / (16 i + 8), so that a bin's reciprocal is one table read.
- * The compiler fills the table, because 2,048 divides at start-up take
- * about 90,000 cycles of the iterative divider. */
-#define RECIPROCALS  2048u
-#define RECIP(i)     ((1u << GAIN_ONE) / (16u * (i) + 8u) > 32767u ? 32767u : (1u << GAIN_ONE) / (16u * (i) + 8u))
+/* Reciprocal gains are gathered per bin from a table of 512 entries. The
+ * index of a bin is rnd(511 s / 2^15) for its power sum s (a multiply job),
+ * so entry i stands for s = 2^15 i / 511 and holds
+ * 2^GAIN_ONE / s = 2^(GAIN_ONE - 15) * 511 / i, clamped to 16 bits. The
+ * compiler fills it, because the divides at start-up would take about
+ * 17,000 cycles of the iterative divider. */
+#define RECIPROCALS  512u
+#define INDEX_SCALE  511u
+#define RECIP(i)     ((i) == 0u || (1u << (GAIN_ONE - 15u)) * INDEX_SCALE / (i) > 32767u ? 32767u \
+                      : ((1u << (GAIN_ONE - 15u)) * INDEX_SCALE * 2u + (i)) / (2u * (i)))
 #define RECIP4(i)    RECIP(i), RECIP((i) + 1u), RECIP((i) + 2u), RECIP((i) + 3u)
 #define RECIP16(i)   RECIP4(i), RECIP4((i) + 4u), RECIP4((i) + 8u), RECIP4((i) + 12u)
 #define RECIP64(i)   RECIP16(i), RECIP16((i) + 16u), RECIP16((i) + 32u), RECIP16((i) + 48u)
 #define RECIP256(i)  RECIP64(i), RECIP64((i) + 64u), RECIP64((i) + 128u), RECIP64((i) + 192u)
-#define RECIP1024(i) RECIP256(i), RECIP256((i) + 256u), RECIP256((i) + 512u), RECIP256((i) + 768u)
-static const uint16_t reciprocal[RECIPROCALS] = {RECIP1024(0u), RECIP1024(1024u)};
+static const uint16_t reciprocal[RECIPROCALS] = {RECIP256(0u), RECIP256(256u)};
 static uint32_t tables_ready __attribute__((section(".data"))) = 0;
 
 /* Exponents: antenna 0 of the first long symbol, the largest long one, and
@@ -101,8 +108,6 @@ static volatile uint32_t produced;
 static volatile uint32_t consumed;
 static volatile uint32_t packet_rate;
 static volatile uint32_t packet_symbols;
-static volatile uint32_t gain_request;
-static volatile uint32_t gain_ready;
 static volatile uint32_t back_busy;
 static volatile uint32_t front_idle;
 static volatile uint32_t packet_index;
@@ -158,6 +163,13 @@ static void build_tables(void)
     }
   }
 
+  /* reciprocal table and the index scale */
+  for (bin = 0; bin < RECIPROCALS; bin++) {
+    AK_BANK_WORD(WL_B_WORK0, W_RECIP + bin) = reciprocal[bin];
+  }
+  for (bin = 0; bin < 4u; bin++) {
+    AK_BANK_WORD(WL_B_LLR, L_SCALE + bin) = INDEX_SCALE;
+  }
 }
 
 /* ============================================================================
@@ -279,8 +291,11 @@ static void long_estimate(uint32_t second)
   }
 }
 
-/* Sum over antennas of |H|^2 of the first long symbol into T_FULL; the back
- * turns it into reciprocals while the second long symbol is received */
+/* Reciprocal of the sum over antennas of |H|^2 of the first long symbol,
+ * per bin, into T_FULL. The sum is scaled into a table index by a multiply
+ * with the index scale, and the reciprocal is gathered through the index
+ * table by an indirect read (ak_mem section 3.3). The second long symbol's
+ * transforms wait for the gather through the work banks' tickets. */
 static void gain(void)
 {
   static const uint8_t temp_bank[ANTENNAS] = {WL_B_FFT0, WL_B_FFT1, WL_B_WORK0, WL_B_WORK1};
@@ -295,33 +310,19 @@ static void gain(void)
   add(WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_WORK0, N, 0u);
   add(WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, N, 0u);
   add(WL_B_WORK0, N, WL_B_FFT0, N, WL_B_TABLE, T_FULL, 0u);
-  ak_vwait(1u << AK_UNIT_CALU);
-  gain_ready = 0;
-  gain_request = 1;
-  ak_post(WL_CTX_OFDM_BACK);
-}
 
-static void reciprocals(void)
-{
-  volatile uint32_t *gains = &AK_BANK_WORD(WL_B_TABLE, T_FULL);
-  uint32_t bin = 1;
-  uint32_t pair;
+  /* index per bin */
+  AK_SETDESC(0, wl_w0(T_FULL, 0u, N), wl_lin(WL_B_TABLE, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(L_SCALE, 1u, N), AK_DESC_W1(L_SCALE, L_SCALE + 3u, WL_B_LLR, AK_AM_CIRC, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(W_INDEX, 0u, N), wl_lin(WL_B_WORK0, AK_DIR_WRITE));
+  AK_SETPARAM(0, CMAC_SHIFT(15));
+  AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 1, 7);
 
-  /* Used bins only, two at a time, with a yield after every second pair.
-   * The controller switches only at a yield or wait, and each pair costs
-   * about 40 cycles of scalar bank accesses, so a longer run would hold
-   * up the front, which has the nearer work. */
-  for (pair = 0; pair < USED / 2u; pair++) {
-    uint32_t first = gains[bin];
-    uint32_t second = gains[bin + 1u];
-
-    gains[bin] = reciprocal[(first & 0x7FFFu) >> 4];
-    gains[bin + 1u] = reciprocal[(second & 0x7FFFu) >> 4];
-    bin = (bin == 103u) ? 152u : bin + 2u;
-    if ((pair & 1u) == 1u) {
-      ak_yield();
-    }
-  }
+  /* gather */
+  AK_SETDESC(0, wl_w0(W_RECIP, W_INDEX, N),
+             AK_DESC_W1(W_RECIP, W_RECIP + RECIPROCALS - 1u, WL_B_WORK0, AK_AM_INDIRECT, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(T_FULL, 0u, N), wl_lin(WL_B_TABLE, AK_DIR_WRITE));
+  AK_ISSUE(AK_UNIT_CALU, CALU_COPY, 1, 5);
 }
 
 /* Sum over antennas of A times conj(B), from bin offset of A and bin 0 of
@@ -438,9 +439,6 @@ static void normalize(void)
 {
   uint32_t antenna;
 
-  while (!gain_ready) {
-    (void)ak_wait(AK_EV_SW);
-  }
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     vmul(cluster(antenna), WL_B_COMB, N * antenna, WL_B_TABLE, T_FULL, WL_B_CHAN, N * antenna,
          CMAC_SHIFT(SHIFT_NORM));
@@ -538,23 +536,36 @@ static void deinterleave(uint32_t llrs, uint32_t buffer)
 }
 
 /* A chained job's bits start on any multiple of eight, so they are merged
- * into the packet's bit array by the controller. */
-static void merge(uint32_t position, uint32_t bits)
+ * into the packet's bit array by the controller. The word that holds the
+ * position is kept in partial, so every word of the array is written once
+ * and never read back, and the array needs no clearing. */
+static uint32_t merge(uint32_t position, uint32_t bits, uint32_t partial)
 {
   uint32_t word;
   uint32_t offset = position & 31u;
-  volatile uint32_t *out = &AK_BANK_WORD(WL_B_TABLE, T_BITS + position / 32u);
+  uint32_t at = T_BITS + position / 32u;
 
   for (word = 0; word < (bits + 31u) / 32u; word++) {
     uint32_t value = AK_BANK_WORD(WL_B_BACK, K_OUT + word);
-    if (word == bits / 32u) {
-      value &= (1u << (bits & 31u)) - 1u;
+    uint32_t taken = bits - 32u * word;
+
+    if (taken < 32u) {
+      value &= (1u << taken) - 1u;
+    } else {
+      taken = 32u;
     }
-    out[word] |= value << offset;
-    if (offset) {
-      out[word + 1u] |= value >> (32u - offset);
+    partial |= value << offset;
+    if (offset + taken >= 32u) {
+      AK_BANK_WORD(WL_B_TABLE, at) = partial;
+      at++;
+      partial = offset ? value >> (32u - offset) : 0u;
     }
+    offset = (offset + taken) & 31u;
   }
+  if (offset) {
+    AK_BANK_WORD(WL_B_TABLE, at) = partial;
+  }
+  return partial;
 }
 
 /* Descrambling with seed recovery, CRC-32 over the payload, and the DMA to
@@ -590,20 +601,13 @@ void wl_ofdm_back_task(void)
   uint32_t index = 0;
   uint32_t trig = 0;
   uint32_t start = 0;
+  uint32_t partial = 0;
 
   for (;;) {
     uint32_t symbol;
     uint32_t bits;
-    uint32_t word;
 
     while (consumed >= produced) {
-      if (gain_request) {
-        gain_request = 0;
-        reciprocals();
-        gain_ready = 1;
-        ak_post(WL_CTX_OFDM);
-        continue;
-      }
       (void)ak_wait(AK_EV_SW);
     }
     symbol = consumed + 1u;
@@ -615,12 +619,7 @@ void wl_ofdm_back_task(void)
       trig = packet_trig;
       start = packet_start;
       position = 0;
-      for (word = 0; word < T_BITS_WORDS; word++) {
-        AK_BANK_WORD(WL_B_TABLE, T_BITS + word) = 0;
-        if ((word & 63u) == 63u) {
-          ak_yield();
-        }
-      }
+      partial = 0;
     }
 
     deinterleave(DATA * rate_bits[rate], symbol & 1u);
@@ -630,7 +629,7 @@ void wl_ofdm_back_task(void)
     /* the LLR buffer is free once the decoder has read it */
     consumed = symbol;
     ak_post(WL_CTX_OFDM);
-    merge(position, bits);
+    partial = merge(position, bits, partial);
     position += bits;
     if (symbol == symbols) {
       packet_end(position, rate, length, index, trig, start);
@@ -847,8 +846,6 @@ void wl_ofdm_task(void)
 
   produced = 0;
   consumed = 0;
-  gain_request = 0;
-  gain_ready = 0;
   back_busy = 0;
   front_idle = 1;
   for (bank = WL_B_FFT0; bank <= WL_B_TABLE; bank++) {

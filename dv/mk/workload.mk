@@ -85,3 +85,11 @@ workload-design-seed: $(WL_PROGRAM) $(WL_IMAGES)
 workload-design-relaxed: $(WL_RELAXED_PROGRAM) $(WL_RELAXED_PROGRAM:.elf=.itcm.hex) $(WL_RELAXED_PROGRAM:.elf=.dtcm.hex)
 	@WL_DEADLINE_SCALE=4 python3 dv/workload/wl_run.py --program $(WL_RELAXED_PROGRAM) \
 	  --engine dv/workload/wl_tb_run.sh --out build/workload/relaxed --seeds $(WL_CASE) --jobs 1 --timeout 7200
+
+# Per-symbol unit time of the OFDM data symbols, from the retire traces of
+# design runs: make workload-budget WL_TRACES='build/tb/run/wl_seed_00*/retire.log'
+WL_TRACES ?= $(wildcard build/tb/run/wl_seed_*/retire.log)
+
+.PHONY: workload-budget
+workload-budget:
+	@python3 dv/workload/wl_budget.py $(WL_TRACES)

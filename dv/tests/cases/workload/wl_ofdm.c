@@ -44,14 +44,16 @@
 #define T_BITS       528u    /* TABLE: decoded bits of the packet */
 #define T_BITS_WORDS 240u
 #define T_FULL       768u    /* TABLE: sum |H|^2, its reciprocal, then each symbol's bins */
-#define F_SECOND     512u    /* FFT0, FFT1: second long symbol's estimate, turned */
+#define F_FIRST      512u    /* FFT0, FFT1: first long symbol's estimate at the true start */
 #define W_INDEX      0u      /* WORK0: reciprocal index per bin, once a packet */
 #define W_RECIP      512u    /* WORK0: reciprocal table, kept across packets */
 #define L_SCALE      1020u   /* LLR: four words of the index scale */
-#define C_FIRST      0u      /* COMB: first long symbol's estimates, 256 a apart */
-#define C_DEINT      512u    /* COMB: deinterleaved LLRs */
+#define C_DEINT      512u    /* COMB: deinterleaved LLRs of data symbols */
+#define C_HEADER     0u      /* COMB: deinterleaved LLRs of the header */
 #define L_BUFFER     320u    /* LLR: two symbol buffers, 320 words apart */
+#define L_HEADER     2u      /* LLR: buffer of the header's LLRs */
 #define K_OUT        0u      /* BACK: decoded bits of one job */
+#define K_HEADER     192u    /* BACK: decoded bits of the header */
 #define K_STATE      64u     /* BACK: decoder state area */
 #define K_PLAIN      256u    /* BACK: descrambled bits, payload from the next word */
 
@@ -275,7 +277,7 @@ static void front_wait(void)
  * Channel estimate
  * ============================================================================ */
 
-/* Each spectrum times the known value of each bin: into COMB at 256 a for
+/* Each spectrum times the known value of each bin: into CHAN at 256 a for
  * the first long symbol, into the cluster's work bank for the second */
 static void long_estimate(uint32_t second)
 {
@@ -286,7 +288,7 @@ static void long_estimate(uint32_t second)
 
     exp_long = exp_fft[antenna] > exp_long ? exp_fft[antenna] : exp_long;
     vmul(cluster(antenna), fft_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_SIGN,
-         second ? work_bank(antenna) : WL_B_COMB, second ? N * (antenna & 1u) : C_FIRST + N * antenna,
+         second ? work_bank(antenna) : WL_B_CHAN, second ? N * (antenna & 1u) : N * antenna,
          CMAC_SHIFT(shift));
   }
 }
@@ -298,18 +300,20 @@ static void long_estimate(uint32_t second)
  * transforms wait for the gather through the work banks' tickets. */
 static void gain(void)
 {
-  static const uint8_t temp_bank[ANTENNAS] = {WL_B_FFT0, WL_B_FFT1, WL_B_WORK0, WL_B_WORK1};
+  /* |H|^2 of each antenna to a bank that is free at this point, so that
+   * each add names three banks */
+  static const uint8_t temp_bank[ANTENNAS] = {WL_B_WORK1, WL_B_WORK0, WL_B_FFT0, WL_B_CHAN};
   uint32_t antenna;
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    AK_SETDESC(0, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_READ));
+    AK_SETDESC(0, wl_w0(F_FIRST + N * (antenna & 1u), 0u, N), wl_lin(fft_bank(antenna), AK_DIR_READ));
     AK_SETDESC(2, wl_w0(0u, 0u, N), wl_lin(temp_bank[antenna], AK_DIR_WRITE));
     AK_SETPARAM(0, CALU_K(SHIFT_GAIN));
     AK_ISSUE(AK_UNIT_CALU, CALU_MAG2, 1, 5);
   }
-  add(WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_WORK0, N, 0u);
-  add(WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, N, 0u);
-  add(WL_B_WORK0, N, WL_B_FFT0, N, WL_B_TABLE, T_FULL, 0u);
+  add(WL_B_WORK1, 0u, WL_B_WORK0, 0u, WL_B_CHAN, N, 0u);
+  add(WL_B_FFT0, 0u, WL_B_CHAN, 0u, WL_B_WORK1, N, 0u);
+  add(WL_B_CHAN, N, WL_B_WORK1, N, WL_B_TABLE, T_FULL, 0u);
 
   /* index per bin */
   AK_SETDESC(0, wl_w0(T_FULL, 0u, N), wl_lin(WL_B_TABLE, AK_DIR_READ));
@@ -326,9 +330,10 @@ static void gain(void)
 }
 
 /* Sum over antennas of A times conj(B), from bin offset of A and bin 0 of
- * B. A bank of WORK means each cluster's work bank at 256 (a & 1), any
- * other bank holds antenna a at 256 a. Returns the angle of the sum and
- * its magnitude. */
+ * B. A bank of WORK0 means each cluster's work bank at 256 (a & 1), FFT0
+ * each cluster's FFT bank at F_FIRST + 256 (a & 1), and any other bank
+ * holds antenna a at 256 a. Returns the angle of the sum and its
+ * magnitude. */
 static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset, uint32_t *magnitude)
 {
   uint32_t antenna;
@@ -338,9 +343,10 @@ static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset, uint
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     uint32_t a = a_bank == WL_B_WORK0 ? work_bank(antenna) : a_bank;
-    uint32_t b = b_bank == WL_B_WORK0 ? work_bank(antenna) : b_bank;
+    uint32_t b = b_bank == WL_B_WORK0 ? work_bank(antenna) : (b_bank == WL_B_FFT0 ? fft_bank(antenna) : b_bank);
     uint32_t a_base = a_bank == WL_B_WORK0 ? N * (antenna & 1u) : N * antenna;
-    uint32_t b_base = b_bank == WL_B_WORK0 ? N * (antenna & 1u) : N * antenna;
+    uint32_t b_base = b_bank == WL_B_WORK0 ? N * (antenna & 1u)
+                                           : (b_bank == WL_B_FFT0 ? F_FIRST + N * (antenna & 1u) : N * antenna);
 
     AK_SETDESC(0, wl_w0(a_base + offset, 0u, N - offset), wl_lin(a, AK_DIR_READ));
     AK_SETDESC(1, wl_w0(b_base, 0u, N - offset), wl_lin(b, AK_DIR_READ));
@@ -365,7 +371,7 @@ static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset, uint
   return wl_atan2(im, re);
 }
 
-/* H of antenna a at 256 a of COMB, from both long symbols. The first is
+/* H of antenna a at 256 (a & 1) of its work bank, from both long symbols. The first is
  * transformed at a
  * guessed start, and the phase slope of its estimate gives the true one;
  * a rotation across the bins then moves that estimate to the true window.
@@ -382,7 +388,7 @@ static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
   uint32_t coherent;
   uint32_t long_first;
 
-  /* first long symbol at the guess: COMB at 256 a, and a copy in the
+  /* first long symbol at the guess: CHAN at 256 a, and a copy in the
    * cluster's work bank for the slope */
   front_issue(guess, freq, 0u);
   front_wait();
@@ -390,7 +396,7 @@ static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
   exp_long = exp_fft[0];
   long_estimate(0u);
   long_estimate(1u);
-  slope = correlate(WL_B_COMB, WL_B_WORK0, 1u, &coherent);
+  slope = correlate(WL_B_CHAN, WL_B_WORK0, 1u, &coherent);
   if (coherent < COHERENT_MIN) {
     /* Neighbouring bins of a long training agree in phase; a tone or noise
      * that passed the detector does not, and is rejected here rather than
@@ -402,8 +408,8 @@ static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
   shift = (slope + (1 << 23)) >> 24;
   long_first = guess - (uint32_t)shift - BACKOFF;
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    AK_SETDESC(0, wl_w0(C_FIRST + N * antenna, 0u, N), wl_lin(WL_B_COMB, AK_DIR_READ));
-    AK_SETDESC(2, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_WRITE));
+    AK_SETDESC(0, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_READ));
+    AK_SETDESC(2, wl_w0(F_FIRST + N * (antenna & 1u), 0u, N), wl_lin(fft_bank(antenna), AK_DIR_WRITE));
     AK_SETPARAM(1, (long_first - guess) << 24);
     AK_SETPARAM(2, 0u);
     AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5);
@@ -416,17 +422,17 @@ static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
   front_wait();
   AK_CAP_REL(WL_CHAN_OFDM) = (long_first + 2u * N) & 0xFFFFu;
   long_estimate(1u);
-  turn = correlate(WL_B_WORK0, WL_B_CHAN, 0u, &coherent);
+  turn = correlate(WL_B_WORK0, WL_B_FFT0, 0u, &coherent);
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     uint32_t base = N * (antenna & 1u);
 
     AK_SETDESC(0, wl_w0(base, 0u, N), wl_lin(work_bank(antenna), AK_DIR_READ));
-    AK_SETDESC(2, wl_w0(F_SECOND + base, 0u, N), wl_lin(fft_bank(antenna), AK_DIR_WRITE));
+    AK_SETDESC(2, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_WRITE));
     AK_SETPARAM(1, 0u);
     AK_SETPARAM(2, (uint32_t)-turn);
     AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5);
-    add(WL_B_CHAN, N * antenna, fft_bank(antenna), F_SECOND + base, WL_B_COMB, N * antenna, 0u);
+    add(fft_bank(antenna), F_FIRST + base, WL_B_CHAN, N * antenna, work_bank(antenna), base, 0u);
   }
 
   *freq_fix = (uint32_t)(-(turn / (int32_t)N));
@@ -440,7 +446,7 @@ static void normalize(void)
   uint32_t antenna;
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    vmul(cluster(antenna), WL_B_COMB, N * antenna, WL_B_TABLE, T_FULL, WL_B_CHAN, N * antenna,
+    vmul(cluster(antenna), work_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_FULL, WL_B_CHAN, N * antenna,
          CMAC_SHIFT(SHIFT_NORM));
   }
 }
@@ -512,10 +518,10 @@ static void demap(uint32_t rate, uint32_t spacing, uint32_t buffer)
  * ============================================================================ */
 
 /* One Viterbi job; returns the bits written, or 0 on a failed job */
-static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t flags)
+static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t flags, uint32_t from, uint32_t to)
 {
-  AK_SETDESC(0, wl_w0(C_DEINT, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(K_OUT, 0u, K_STATE - K_OUT), AK_DESC_W1(K_OUT, 1023u, WL_B_BACK, AK_AM_LINEAR, AK_DIR_WRITE));
+  AK_SETDESC(0, wl_w0(from, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(to, 0u, K_STATE - K_OUT), AK_DESC_W1(K_OUT, 1023u, WL_B_BACK, AK_AM_LINEAR, AK_DIR_WRITE));
   AK_SETPARAM(0, VIT_POLY_133_171 | flags);
   AK_SETPARAM(1, steps | (K_STATE << 16));
   AK_SETPARAM(2, punct);
@@ -527,10 +533,10 @@ static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t f
   return (uint32_t)WL_RES(0, 0);
 }
 
-static void deinterleave(uint32_t llrs, uint32_t buffer)
+static void deinterleave(uint32_t llrs, uint32_t buffer, uint32_t to)
 {
   AK_SETDESC(0, wl_w0(L_BUFFER * buffer, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(C_DEINT, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_WRITE));
+  AK_SETDESC(1, wl_w0(to, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_WRITE));
   AK_SETPARAM(0, (llrs / 8u) | (8u << 11));
   AK_ISSUE(AK_UNIT_BIT, BIT_DEINT_RC, 0, 3);
 }
@@ -561,6 +567,12 @@ static uint32_t merge(uint32_t position, uint32_t bits, uint32_t partial)
       partial = offset ? value >> (32u - offset) : 0u;
     }
     offset = (offset + taken) & 31u;
+
+    /* The front's issues must not wait behind a whole merge, because the
+     * controller switches only at a yield or wait. */
+    if ((word & 3u) == 3u) {
+      ak_yield();
+    }
   }
   if (offset) {
     AK_BANK_WORD(WL_B_TABLE, at) = partial;
@@ -622,9 +634,10 @@ void wl_ofdm_back_task(void)
       partial = 0;
     }
 
-    deinterleave(DATA * rate_bits[rate], symbol & 1u);
+    deinterleave(DATA * rate_bits[rate], symbol & 1u, C_DEINT);
     bits = decode(DATA * rate_bits[rate], rate_dbps[rate], rate_punct[rate],
-                  (symbol == 1u ? VIT_FIRST : VIT_CONT) | (symbol == symbols ? (VIT_LAST | VIT_TRUNC) : 0u));
+                  (symbol == 1u ? VIT_FIRST : VIT_CONT) | (symbol == symbols ? (VIT_LAST | VIT_TRUNC) : 0u),
+                  C_DEINT, K_OUT);
 
     /* the LLR buffer is free once the decoder has read it */
     consumed = symbol;
@@ -749,22 +762,28 @@ static void packet(void)
   freq += fix;
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
 
+  /* The estimates sit in the work banks, so they are scaled before the
+   * header's transforms take those banks. */
+  normalize();
+
   /* header symbol: BPSK, rate 1/2, decoded here up to the tail after the
    * CRC; the fill bits after it are not decoded */
   first = long_first + 2u * N + CP;
   rearm_for(first + N, SYMBOL_LATENCY);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
   front_issue(first, freq, freq * (first - long_first));
-  normalize();
   front_wait();
   combine_issue();
   combine_wait();
   phase = (uint32_t)-pilots(1u, &spacing);
-  demap(0u, spacing, 0u);
-  deinterleave(DATA, 0u);
-  bits = decode(DATA, HEADER_STEPS, VIT_PUNCT_12, VIT_FIRST | VIT_LAST);
-  crc_ok = bits == HEADER_STEPS && wl_crc_check(WL_B_BACK, K_OUT, 16u, 16u, 0x1021u, 0xFFFFu, 0u);
-  header = AK_BANK_WORD(WL_B_BACK, K_OUT);
+
+  /* The header has its own buffers, because the back may still be decoding
+   * the packet before this one. */
+  demap(0u, spacing, L_HEADER);
+  deinterleave(DATA, L_HEADER, C_HEADER);
+  bits = decode(DATA, HEADER_STEPS, VIT_PUNCT_12, VIT_FIRST | VIT_LAST, C_HEADER, K_HEADER);
+  crc_ok = bits == HEADER_STEPS && wl_crc_check(WL_B_BACK, K_HEADER, 16u, 16u, 0x1021u, 0xFFFFu, 0u);
+  header = AK_BANK_WORD(WL_B_BACK, K_HEADER);
   rate = header & 0xFu;
   length = (header >> 4) & 0xFFFu;
   if (!crc_ok || rate > 6u || length == 0u) {

@@ -808,11 +808,12 @@ static void packet(void)
   consumed = 0;
   back_busy = 1;
 
-  /* Data symbols. The transforms of the next symbol are issued while this
-   * one's sums and demapping run, and the pilots' phase of each symbol
-   * turns the next one's rotation. Every job of this symbol that reports to
-   * a slot is issued before the next transforms, whose exponents are read
-   * from slots 0 to 3, so that no later completion overwrites them. */
+  /* Data symbols. Each symbol is demapped as soon as its sums are in, and
+   * the pilots' phase of each symbol turns the next one's rotation, so the
+   * next transforms are issued once its samples are held. Every job of this
+   * symbol that reports to a slot is issued before the next transforms,
+   * whose exponents are read from slots 0 to 3, so that no later completion
+   * overwrites them. */
   first += SYMBOL;
   rearm_for(first + N, SYMBOL_LATENCY);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
@@ -821,13 +822,6 @@ static void packet(void)
     front_wait();
     AK_CAP_REL(WL_CHAN_OFDM) = (first + N - PRE) & 0xFFFFu;
     combine_issue();
-    if (symbol < symbols) {
-      first += SYMBOL;
-      rearm_for(first + N, SYMBOL_LATENCY);
-      (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
-    } else {
-      rearm_for(first + N, PACKET_LATENCY);
-    }
     combine_wait();
     if (AK_CAP_DROP(WL_CHAN_OFDM) != drops) {
       /* samples were dropped, so the ring indexes no longer follow the air */
@@ -841,7 +835,12 @@ static void packet(void)
     produced = symbol;
     ak_post(WL_CTX_OFDM_BACK);
     if (symbol < symbols) {
+      first += SYMBOL;
+      rearm_for(first + N, SYMBOL_LATENCY);
+      (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
       front_issue(first, freq, freq * (first - long_first) + phase);
+    } else {
+      rearm_for(first + N, PACKET_LATENCY);
     }
   }
 

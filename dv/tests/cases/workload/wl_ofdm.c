@@ -40,6 +40,7 @@
 
 /* Bank layout */
 #define T_SIGN       0u      /* TABLE: long training value per bin, Q14 */
+#define T_PILOT_IDX  256u    /* TABLE: pilot bins, offsets from T_FULL */
 #define T_DATA_IDX   328u    /* TABLE: data bins, offsets from T_FULL */
 #define T_BITS       528u    /* TABLE: decoded bits of the packet */
 #define T_BITS_WORDS 240u
@@ -47,6 +48,7 @@
 #define F_FIRST      512u    /* FFT0, FFT1: first long symbol's estimate at the true start */
 #define W_INDEX      0u      /* WORK0: reciprocal index per bin, once a packet */
 #define W_RECIP      512u    /* WORK0: reciprocal table, kept across packets */
+#define L_ONE        1016u   /* LLR: four words of one */
 #define L_SCALE      1020u   /* LLR: four words of the index scale */
 #define C_DEINT      512u    /* COMB: deinterleaved LLRs of data symbols */
 #define C_HEADER     0u      /* COMB: deinterleaved LLRs of the header */
@@ -171,6 +173,10 @@ static void build_tables(void)
   }
   for (bin = 0; bin < 4u; bin++) {
     AK_BANK_WORD(WL_B_LLR, L_SCALE + bin) = INDEX_SCALE;
+    AK_BANK_WORD(WL_B_LLR, L_ONE + bin) = 1u;
+  }
+  for (bin = 0; bin < PILOTS; bin++) {
+    AK_BANK_WORD(WL_B_TABLE, T_PILOT_IDX + bin) = pilot_bin[bin];
   }
 }
 
@@ -460,9 +466,12 @@ static void normalize(void)
  * first, so that its completion can be polled while later jobs run. */
 static void combine_issue(void)
 {
-  uint32_t antenna;
+  static const uint8_t order[ANTENNAS] = {0, 2, 1, 3};
+  uint32_t k;
 
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+  /* both clusters at once, so the first add can start after two products */
+  for (k = 0; k < ANTENNAS; k++) {
+    uint32_t antenna = order[k];
     uint32_t shift = clamp_shift((int32_t)SHIFT_COMB + exp_long - exp_fft[antenna]);
     vmul(cluster(antenna), fft_bank(antenna), N * (antenna & 1u), WL_B_CHAN, N * antenna, work_bank(antenna),
          N * (antenna & 1u), CMAC_SHIFT(shift) | CMAC_CONJ);
@@ -485,16 +494,21 @@ static void combine_wait(void)
  * phase, and the level spacing d through spacing. */
 static int32_t pilots(uint32_t bits_per, uint32_t *spacing)
 {
-  uint32_t pilot;
-  int32_t re = 0;
-  int32_t im = 0;
+  uint32_t mean;
+  int32_t re;
+  int32_t im;
 
-  for (pilot = 0; pilot < PILOTS; pilot++) {
-    uint32_t word = AK_BANK_WORD(WL_B_TABLE, T_FULL + pilot_bin[pilot]);
-    re += (int16_t)(word & 0xFFFFu);
-    im += (int16_t)(word >> 16);
-  }
-  *spacing = ((wl_magnitude(re, im) / PILOTS) * level_scale[bits_per]) >> 15;
+  /* mean of the pilot bins by a dot product with ones, read through the
+   * pilot index; eight scalar bank reads would take longer */
+  AK_SETDESC(0, wl_w0(T_FULL, T_PILOT_IDX, PILOTS), AK_DESC_W1(0u, 1023u, WL_B_TABLE, AK_AM_INDIRECT, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(L_ONE, 1u, PILOTS), AK_DESC_W1(L_ONE, L_ONE + 3u, WL_B_LLR, AK_AM_CIRC, AK_DIR_READ));
+  AK_SETPARAM(0, CMAC_SHIFT(3));
+  AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3);
+  ak_vwait(1u << AK_UNIT_CMAC0);
+  mean = AK_VRES(0, 1, 1);
+  re = (int16_t)(mean & 0xFFFFu);
+  im = (int16_t)(mean >> 16);
+  *spacing = (wl_magnitude(re, im) * level_scale[bits_per]) >> 15;
   return wl_atan2(im, re);
 }
 
@@ -570,9 +584,7 @@ static uint32_t merge(uint32_t position, uint32_t bits, uint32_t partial)
 
     /* The front's issues must not wait behind a whole merge, because the
      * controller switches only at a yield or wait. */
-    if ((word & 3u) == 3u) {
-      ak_yield();
-    }
+    ak_yield();
   }
   if (offset) {
     AK_BANK_WORD(WL_B_TABLE, at) = partial;

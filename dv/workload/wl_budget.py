@@ -68,7 +68,8 @@ def data_windows(issues, front):
     """Start times of the transform batches of data symbols, grouped by packet.
     A batch is four FFT issues. The header batch is the last one before the
     front issues a Viterbi job, and a packet's data batches run until the
-    front issues a dot product for the next packet."""
+    front issues a dot product on CMAC1 for the next packet (the pilots'
+    dot product of each symbol runs on CMAC0)."""
     batches = []
     count = 0
     events = []
@@ -82,7 +83,7 @@ def data_windows(issues, front):
             events.append(("fft", time))
         elif unit == UNIT_VIT:
             events.append(("vit", time))
-        elif unit in (0, 1) and op == CMAC_DOT:
+        elif unit == 1 and op == CMAC_DOT:
             events.append(("dot", time))
     packets = []
     current = None

@@ -490,6 +490,26 @@ static void combine_wait(void)
   }
 }
 
+/* Angle of a value within 45 degrees of the positive real axis, 2^32 a
+ * turn, by atan(x) = x (pi/4 + 0.273 (1 - |x|)) with x = im / re, within
+ * 0.005 rad; other values take the CORDIC loop, which costs about 250
+ * cycles a symbol on the controller */
+static int32_t pilot_angle(int32_t im, int32_t re)
+{
+  int32_t x;
+  int32_t magnitude;
+  int32_t radians;
+
+  if (re <= 0 || im > re || -im > re) {
+    return wl_atan2(im, re);
+  }
+  /* both parts are 16-bit results of the pilots' dot product */
+  x = (int32_t)((uint32_t)im << 16) / re;
+  magnitude = x < 0 ? -x : x;
+  radians = ((x >> 2) * ((51472 + ((17891 * (65536 - magnitude)) >> 16)) >> 2)) >> 12;
+  return radians * 10430;
+}
+
 /* Common phase and amplitude from the pilots, which are all +1. Returns the
  * phase, and the level spacing d through spacing. */
 static int32_t pilots(uint32_t bits_per, uint32_t *spacing)
@@ -509,7 +529,7 @@ static int32_t pilots(uint32_t bits_per, uint32_t *spacing)
   re = (int16_t)(mean & 0xFFFFu);
   im = (int16_t)(mean >> 16);
   *spacing = (wl_magnitude(re, im) * level_scale[bits_per]) >> 15;
-  return wl_atan2(im, re);
+  return pilot_angle(im, re);
 }
 
 /* LLRs of the data bins, read through the index table, into a buffer of

@@ -635,7 +635,7 @@ static void packet_end(uint32_t position, uint32_t rate, uint32_t length, uint32
 
 /* Symbol 0 is the header, decoded by the front itself. The back takes data
  * symbols 1 to packet_symbols and finishes the packet, while the front may
- * already receive the next one. It also computes the reciprocal gains. */
+ * already receive the next one. */
 void wl_ofdm_back_task(void)
 {
   uint32_t position = 0;

@@ -41,6 +41,11 @@ constexpr uint32_t kPickSlack = 40;
 // taken as done when its registers are read
 constexpr uint32_t kFaultSettle = 16;
 
+// Cycles after its last record before a running context with a halt pending
+// is taken as halted when its registers are read or written; longer than a
+// divide wait and a scalar bank access
+constexpr uint32_t kHaltSettle = 40;
+
 // The scheduler takes a CTX_CTRL write a few cycles before its APB transfer
 // ends, so a leave or a record that such a write explains is held this long
 // before it is reported
@@ -51,6 +56,16 @@ constexpr uint32_t kCtrlLag = 6;
 // cycles after the HALT are taken as a running context's, with the halt
 // pending
 constexpr uint32_t kHaltPicked = 12;
+
+// A context that faults at an ownership check within this many cycles of its
+// last retire around the first cycle of another group's abort may have seen
+// that group as the final owner (interface section 8)
+constexpr int32_t kKilledViewSlack = 4;
+
+// A controller write to a forwarded register is taken this many cycles before
+// its retire record (ak_cfg.rst 3.2); capture samples are kept a little longer
+constexpr uint32_t kWindowTaken = 5;
+constexpr uint32_t kFlowKept    = 8;
 
 constexpr uint32_t kItcmBase  = 0x00000;
 constexpr uint32_t kItcmBytes = 0x04000;
@@ -242,6 +257,17 @@ struct JobResult {
 };
 
 // Capture channel of the front end
+// One lead-port sample of a channel in HANDING or TRIGGERED, kept for a few
+// cycles so that a controller release can be applied at the edge its owner
+// took it
+struct FlowRecord {
+  uint32_t time    = 0;
+  bool     dropped = false;
+  uint32_t word[5] = {};
+  bool     ovf_before = false;
+  bool     irq_before = false;
+};
+
 struct Channel {
   bool     enable  = false;
   int      state   = 0;
@@ -264,6 +290,7 @@ struct Channel {
   uint32_t stat_flags = 0;
   uint32_t cfg_raw    = 0;
   uint32_t banks_raw  = 0;
+  std::deque<FlowRecord> flow;
 
   // trigger bookkeeping
   bool     trigger_due  = false;
@@ -335,6 +362,7 @@ struct Step {
   bool     may_retry = false;
   bool     resource = false;
   bool     is_divide = false;
+  bool     taken = false;
   uint32_t wait_mask = 0;
   uint32_t wait_units = 0;
   uint32_t next_pc = 0;
@@ -433,6 +461,7 @@ class Model {
   void serve_bank(int bank);
   void finish_job(int job_id);
   bool leave_is_legal(int ctx, std::string &why);
+  Step execute_fault_view(int ctx);
   void apply_fault(int ctx, const Step &step);
   void compare(int ctx, const Retire &exp, const Retire &seen);
 
@@ -444,6 +473,7 @@ class Model {
   bool slot_has_port(int unit, int slot) const;
   uint32_t reg_read(uint32_t addr, bool &is_volatile);
   bool reg_write(uint32_t addr, uint32_t value);
+  void capture_release_late(int c, uint32_t value);
   int  reg_access(uint32_t addr, bool write) const;
   Owner op_result(int bank, const Ticket &t) const;
   JobResult run_cmac(const Job &job);
@@ -505,6 +535,15 @@ class Model {
   uint32_t                        resumed_      = 0;
   uint32_t                        parked_       = 0;
   uint32_t                        aborting_     = 0;
+  bool                            ctl_store_    = false;
+
+  // Banks each group owned when its last abort sequence started, and that
+  // cycle. Older instructions of the group that retire during the sequence
+  // access them as the owner, and other groups' ownership checks in the
+  // first cycles still see the group as final owner (interface section 8).
+  std::array<uint32_t, kGroups>   killed_banks_{};
+  std::array<uint32_t, kGroups>   killed_at_{};
+  mutable int                     killed_view_  = -1;
   uint32_t                        resource_wait_ = 0;
   std::array<int, kGroups>        abort_cause_{};
   int                             next_job_id_ = 0;
@@ -524,6 +563,48 @@ class Model {
   std::vector<Deferred> deferred_;
   std::string error_;
   const Retire *seen_ = nullptr;
+};
+
+// =============================================================================
+// Controller cycle estimate
+// =============================================================================
+
+// Issue cycles of each executed instruction on the single-issue controller,
+// from the pipeline, divider, scalar bank and register window timing of the
+// ak_ctl, ak_mem and ak_cfg documents. Stalls on an earlier instruction of the
+// same context are charged to the instruction that waits.
+class CtlTiming {
+ public:
+  static constexpr uint32_t kBankRead       = 5;
+  static constexpr uint32_t kBankWrite      = 3;
+  static constexpr uint32_t kBankRefused    = 2;
+  static constexpr uint32_t kRegLocal       = 1;
+  static constexpr uint32_t kRegForwarded   = 3;
+  static constexpr uint32_t kDivide         = 34;
+  static constexpr uint32_t kSwitch         = 1;
+
+  // Cycles from the issue of this step to the next issue, starting at `now`
+  uint32_t charge(int ctx, const Step &step, uint32_t now);
+
+  // Counters by cause, since construction
+  uint64_t cycles = 0;
+  uint64_t instructions = 0;
+  uint64_t bank_cycles = 0;
+  uint64_t reg_cycles = 0;
+  uint64_t divide_cycles = 0;
+  uint64_t hazard_cycles = 0;
+  uint64_t redirect_cycles = 0;
+  uint64_t switch_cycles = 0;
+
+ private:
+  struct Pending {
+    int      load_rd = 0;
+    bool     subword_store = false;
+    int      divide_rd = 0;
+    uint32_t divide_ready = 0;
+  };
+  std::array<Pending, kContexts> pending_{};
+  int last_ctx_ = -1;
 };
 
 // =============================================================================

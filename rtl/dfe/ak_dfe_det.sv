@@ -43,7 +43,6 @@ module ak_dfe_det
   localparam int unsigned CMP_W = MAG_W + THR_W;
 
   typedef logic signed [ADC_W-1:0] sample_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [TERM_W-1:0] term_t;
 
   // ===========================================================================
@@ -82,17 +81,26 @@ module ak_dfe_det
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
+      a_valid_r <= 1'b0;
+    end else begin
+      a_valid_r <= in_valid;
+    end
+  end
+
+  // Delay line, window and sums are cleared while the channel is disabled,
+  // which it is from the first edge after reset, so they leave the reset
+  // input alone and keep its fan-out small.
+  always_ff @(posedge i_clk) begin
+    if (!i_run) begin
       for (int k = 0; k < DET_LEN; k++) begin
         delay_i_r[k] <= '0;
         delay_q_r[k] <= '0;
       end
-      a_valid_r <= 1'b0;
-      a_i_r     <= '0;
-      a_q_r     <= '0;
-      a_di_r    <= '0;
-      a_dq_r    <= '0;
+      a_i_r  <= '0;
+      a_q_r  <= '0;
+      a_di_r <= '0;
+      a_dq_r <= '0;
     end else begin
-      a_valid_r <= in_valid;
       if (in_valid) begin
         a_i_r        <= in_i;
         a_q_r        <= in_q;
@@ -109,16 +117,38 @@ module ak_dfe_det
   end
 
   // ===========================================================================
-  // B: products
+  // B: products in halves
   // ===========================================================================
 
-  logic  b_valid_r;
-  prod_t b_ii_r;
-  prod_t b_qq_r;
-  prod_t b_qi_r;
-  prod_t b_iq_r;
-  prod_t b_pi_r;
-  prod_t b_pq_r;
+  // Each 12 x 12 product is formed as two 12 x 6 halves of the delayed
+  // operand, and C adds the four halves of each term. A whole product does
+  // not fit one stage with the fan-out of its operands.
+  localparam int unsigned HALF_W = ADC_W / 2;
+  localparam int unsigned PART_W = ADC_W + HALF_W + 1;
+
+  typedef logic signed [PART_W-1:0] part_t;
+
+  typedef struct packed {
+    part_t high;
+    part_t low;
+  } halves_t;
+
+  function automatic halves_t product_halves(sample_t value, sample_t delayed);
+    product_halves.high = PART_W'(value * $signed(delayed[ADC_W-1:HALF_W]));
+    product_halves.low  = PART_W'(value * $signed({1'b0, delayed[HALF_W-1:0]}));
+  endfunction
+
+  function automatic term_t term_of(halves_t halves);
+    term_of = (TERM_W'(halves.high) <<< HALF_W) + TERM_W'(halves.low);
+  endfunction
+
+  logic    b_valid_r;
+  halves_t b_ii_r;
+  halves_t b_qq_r;
+  halves_t b_qi_r;
+  halves_t b_iq_r;
+  halves_t b_pi_r;
+  halves_t b_pq_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -129,12 +159,12 @@ module ak_dfe_det
   end
 
   always_ff @(posedge i_clk) begin
-    b_ii_r <= a_i_r * a_di_r;
-    b_qq_r <= a_q_r * a_dq_r;
-    b_qi_r <= a_q_r * a_di_r;
-    b_iq_r <= a_i_r * a_dq_r;
-    b_pi_r <= a_di_r * a_di_r;
-    b_pq_r <= a_dq_r * a_dq_r;
+    b_ii_r <= product_halves(a_i_r, a_di_r);
+    b_qq_r <= product_halves(a_q_r, a_dq_r);
+    b_qi_r <= product_halves(a_q_r, a_di_r);
+    b_iq_r <= product_halves(a_i_r, a_dq_r);
+    b_pi_r <= product_halves(a_di_r, a_di_r);
+    b_pq_r <= product_halves(a_dq_r, a_dq_r);
   end
 
   // ===========================================================================
@@ -155,40 +185,63 @@ module ak_dfe_det
   end
 
   always_ff @(posedge i_clk) begin
-    c_cr_r <= TERM_W'(b_ii_r) + TERM_W'(b_qq_r);
-    c_ci_r <= TERM_W'(b_qi_r) - TERM_W'(b_iq_r);
-    c_p_r  <= TERM_W'(b_pi_r) + TERM_W'(b_pq_r);
+    c_cr_r <= term_of(b_ii_r) + term_of(b_qq_r);
+    c_ci_r <= term_of(b_qi_r) - term_of(b_iq_r);
+    c_p_r  <= term_of(b_pi_r) + term_of(b_pq_r);
   end
 
   // ===========================================================================
   // D: window, term entering minus term leaving
   // ===========================================================================
 
-  term_t                    win_cr_r  [DET_LEN];
-  term_t                    win_ci_r  [DET_LEN];
-  term_t                    win_p_r   [DET_LEN];
-  logic                     d_valid_r;
-  logic signed [DIFF_W-1:0] d_cr_r;
-  logic signed [DIFF_W-1:0] d_ci_r;
-  logic signed [DIFF_W-1:0] d_p_r;
+  term_t                       win_cr_r   [DET_LEN];
+  term_t                       win_ci_r   [DET_LEN];
+  term_t                       win_p_r    [DET_LEN];
+  logic                        d_valid_r;
+  logic signed [   DIFF_W-1:0] d_cr_r;
+  logic signed [   DIFF_W-1:0] d_ci_r;
+  logic signed [   DIFF_W-1:0] d_p_r;
+  term_t                       leave_cr_r;
+  term_t                       leave_ci_r;
+  term_t                       leave_p_r;
+  logic                        window_one;
+  logic        [DET_LEN_W-1:0] leave_tap;
+
+  // The term that leaves the window with the next sample is picked as this
+  // one enters, so that the window mux does not sit before the subtraction.
+  // It is the one that will then be W - 1 entries back.
+  assign window_one = (window_tap == '0);
+  assign leave_tap  = window_tap - DET_LEN_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
+      d_valid_r <= 1'b0;
+    end else begin
+      d_valid_r <= c_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_run) begin
       for (int k = 0; k < DET_LEN; k++) begin
         win_cr_r[k] <= '0;
         win_ci_r[k] <= '0;
         win_p_r[k]  <= '0;
       end
-      d_valid_r <= 1'b0;
-      d_cr_r    <= '0;
-      d_ci_r    <= '0;
-      d_p_r     <= '0;
+      d_cr_r     <= '0;
+      d_ci_r     <= '0;
+      d_p_r      <= '0;
+      leave_cr_r <= '0;
+      leave_ci_r <= '0;
+      leave_p_r  <= '0;
     end else begin
-      d_valid_r <= c_valid_r;
       if (c_valid_r) begin
-        d_cr_r      <= DIFF_W'(c_cr_r) - DIFF_W'(win_cr_r[window_tap]);
-        d_ci_r      <= DIFF_W'(c_ci_r) - DIFF_W'(win_ci_r[window_tap]);
-        d_p_r       <= DIFF_W'(c_p_r) - DIFF_W'(win_p_r[window_tap]);
+        d_cr_r      <= DIFF_W'(c_cr_r) - DIFF_W'(leave_cr_r);
+        d_ci_r      <= DIFF_W'(c_ci_r) - DIFF_W'(leave_ci_r);
+        d_p_r       <= DIFF_W'(c_p_r) - DIFF_W'(leave_p_r);
+        leave_cr_r  <= window_one ? c_cr_r : win_cr_r[leave_tap];
+        leave_ci_r  <= window_one ? c_ci_r : win_ci_r[leave_tap];
+        leave_p_r   <= window_one ? c_p_r : win_p_r[leave_tap];
         win_cr_r[0] <= c_cr_r;
         win_ci_r[0] <= c_ci_r;
         win_p_r[0]  <= c_p_r;
@@ -197,6 +250,10 @@ module ak_dfe_det
           win_ci_r[k] <= win_ci_r[k-1];
           win_p_r[k]  <= win_p_r[k-1];
         end
+      end else begin
+        d_cr_r <= '0;
+        d_ci_r <= '0;
+        d_p_r  <= '0;
       end
     end
   end
@@ -213,36 +270,161 @@ module ak_dfe_det
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       e_valid_r <= 1'b0;
-      sum_cr_r  <= '0;
-      sum_ci_r  <= '0;
-      sum_p_r   <= '0;
     end else begin
       e_valid_r <= d_valid_r;
-      if (d_valid_r) begin
-        sum_cr_r <= sum_cr_r + SUM_W'(d_cr_r);
-        sum_ci_r <= sum_ci_r + SUM_W'(d_ci_r);
-        sum_p_r  <= sum_p_r + SUM_W'(d_p_r);
-      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_run) begin
+      sum_cr_r <= '0;
+      sum_ci_r <= '0;
+      sum_p_r  <= '0;
+    end else begin
+      // a cycle without a sample carries zero differences, so the sums need
+      // no enable in this stage
+      sum_cr_r <= sum_cr_r + SUM_W'(d_cr_r);
+      sum_ci_r <= sum_ci_r + SUM_W'(d_ci_r);
+      sum_p_r  <= sum_p_r + SUM_W'(d_p_r);
     end
   end
 
   // ===========================================================================
-  // F: magnitudes and noise floor
+  // Noise-floor shift and product pieces
   // ===========================================================================
 
-  logic             f_valid_r;
-  logic [MAG_W-1:0] f_ar_r;
-  logic [MAG_W-1:0] f_ai_r;
-  logic [POW_W-1:0] f_p_r;
-  logic [POW_W-1:0] f_nf_prev_r;
-  logic [POW_W-1:0] nf_r;
-  logic [POW_W-1:0] e_p;
+  // The shift amount is held decoded beside the noise-floor loop, because
+  // the shared setting register fans out too far for the one-cycle update. It can
+  // trail the setting by a cycle, since DET_CFG changes only while the
+  // detector is stopped.
+  localparam int unsigned NUM_SHIFT = 1 << SHIFT_W;
+
+  logic [NUM_SHIFT-1:0] shift_sel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) shift_sel_r <= NUM_SHIFT'(1);
+    else shift_sel_r <= NUM_SHIFT'(1) << i_cfg.nf_shift;
+  end
+
+  function automatic logic [POW_W-1:0] shift_down(logic [POW_W-1:0] value,
+                                                  logic [NUM_SHIFT-1:0] sel);
+    shift_down = '0;
+    for (int k = 0; k < NUM_SHIFT; k++) begin
+      shift_down |= sel[k] ? (value >> k) : '0;
+    end
+  endfunction
+
+  // Noise-floor update NF - (NF >> S) + (P >> S) as a carry-save step and a
+  // carry-select add in blocks. Synthesis builds plain rippling adders, which
+  // are too slow for this loop at full width.
+  localparam int unsigned NF_BLOCK = 10;
+  localparam int unsigned NUM_NF_BLOCK = POW_W / NF_BLOCK;
+
+  function automatic logic [POW_W-1:0] nf_update(logic [POW_W-1:0] nf, logic [POW_W-1:0] nf_shift,
+                                                 logic [POW_W-1:0] p_shift);
+    logic [POW_W-1:0] minus;
+    logic [POW_W-1:0] sum;
+    logic [POW_W-1:0] carry;
+    logic [POW_W-1:0] result;
+    logic [NF_BLOCK:0] block0;
+    logic [NF_BLOCK:0] block1;
+    logic cin;
+    // the subtraction's +1 enters at the free bit 0 of the carry word
+    minus = ~nf_shift;
+    sum = nf ^ minus ^ p_shift;
+    carry = {
+      (nf[POW_W-2:0] & minus[POW_W-2:0]) | (nf[POW_W-2:0] & p_shift[POW_W-2:0]) |
+             (minus[POW_W-2:0] & p_shift[POW_W-2:0]),
+      1'b1
+    };
+    cin = 1'b0;
+    for (int k = 0; k < NUM_NF_BLOCK; k++) begin
+      block0 = (NF_BLOCK + 1)'(sum[k*NF_BLOCK+:NF_BLOCK]) +
+               (NF_BLOCK + 1)'(carry[k*NF_BLOCK+:NF_BLOCK]);
+      block1 = (NF_BLOCK + 1)'(sum[k*NF_BLOCK+:NF_BLOCK]) +
+               (NF_BLOCK + 1)'(carry[k*NF_BLOCK+:NF_BLOCK]) + (NF_BLOCK + 1)'(1);
+      result[k*NF_BLOCK+:NF_BLOCK] = cin ? block1[NF_BLOCK-1:0] : block0[NF_BLOCK-1:0];
+      cin = cin ? block1[NF_BLOCK] : block0[NF_BLOCK];
+    end
+    nf_update = result;
+  endfunction
+
+  // The 8 x 30 threshold and gate products are summed as shifted rows over
+  // three stages: pairs of rows, pairs of pairs, then the whole. A product
+  // in one stage, with the fan-out of its setting, is too slow.
+  localparam int unsigned PAIR_W = POW_W + 2;
+  localparam int unsigned QUAD_W = POW_W + 4;
+  localparam int unsigned NUM_PAIR = THR_W / 2;
+  localparam int unsigned NUM_QUAD = THR_W / 4;
+
+  typedef logic [NUM_PAIR-1:0][PAIR_W-1:0] pairs_t;
+  typedef logic [NUM_QUAD-1:0][QUAD_W-1:0] quads_t;
+
+  function automatic pairs_t product_pairs(logic [THR_W-1:0] factor, logic [POW_W-1:0] value);
+    for (int k = 0; k < NUM_PAIR; k++) begin
+      product_pairs[k] = (factor[2*k] ? PAIR_W'(value) : '0) +
+                         (factor[2*k+1] ? (PAIR_W'(value) << 1) : '0);
+    end
+  endfunction
+
+  function automatic quads_t product_quads(pairs_t pairs);
+    for (int k = 0; k < NUM_QUAD; k++) begin
+      product_quads[k] = QUAD_W'(pairs[2*k]) + (QUAD_W'(pairs[2*k+1]) << 2);
+    end
+  endfunction
+
+  function automatic logic [CMP_W-1:0] product_sum(quads_t quads);
+    product_sum = CMP_W'(quads[0]) + (CMP_W'(quads[1]) << 4);
+  endfunction
+
+  // ===========================================================================
+  // F: magnitudes, threshold pieces, power shifted for the noise floor
+  // ===========================================================================
+
+  logic               f_valid_r;
+  logic   [MAG_W-1:0] f_ar_r;
+  logic   [MAG_W-1:0] f_ai_r;
+  logic   [POW_W-1:0] f_p_r;
+  logic   [POW_W-1:0] f_p_shift_r;
+  pairs_t             f_hi_r;
+  pairs_t             f_lo_r;
+  logic   [POW_W-1:0] e_p;
 
   assign e_p = sum_p_r[POW_W-1:0];
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      f_valid_r <= 1'b0;
+    end else begin
+      f_valid_r <= e_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    f_ar_r      <= sum_cr_r[SUM_W-1] ? $unsigned(-sum_cr_r) : $unsigned(sum_cr_r);
+    f_ai_r      <= sum_ci_r[SUM_W-1] ? $unsigned(-sum_ci_r) : $unsigned(sum_ci_r);
+    f_p_r       <= e_p;
+    f_p_shift_r <= e_p >> i_cfg.nf_shift;
+    f_hi_r      <= product_pairs(i_cfg.th_hi, e_p);
+    f_lo_r      <= product_pairs(i_cfg.th_lo, e_p);
+  end
+
+  // ===========================================================================
+  // G: noise floor, larger and smaller magnitude, gate pieces
+  // ===========================================================================
+
+  logic               g_valid_r;
+  logic   [MAG_W-1:0] g_max_r;
+  logic   [MAG_W-1:0] g_min_r;
+  logic   [POW_W-1:0] g_p_r;
+  logic   [POW_W-1:0] nf_r;
+  quads_t             g_hi_r;
+  quads_t             g_lo_r;
+  pairs_t             g_gate_r;
+
   // Capture flag of each sample, taken when the sample enters stage A and
   // carried to the update
-  localparam int unsigned CAP_DEPTH = 5;
+  localparam int unsigned CAP_DEPTH = 6;
   logic [CAP_DEPTH-1:0] cap_r;
 
   always_ff @(posedge i_clk) begin
@@ -254,61 +436,39 @@ module ak_dfe_det
   // sees the estimate left by the one before it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      f_valid_r   <= 1'b0;
-      nf_r        <= '0;
-      f_nf_prev_r <= '0;
+      g_valid_r <= 1'b0;
+      nf_r      <= '0;
     end else begin
-      f_valid_r <= e_valid_r;
-      if (e_valid_r) begin
-        // frozen while the channel's packet is captured, so that a long
-        // packet does not raise the gate for the next detection
-        if (!cap_r[CAP_DEPTH-1]) nf_r <= nf_r - (nf_r >> i_cfg.nf_shift) + (e_p >> i_cfg.nf_shift);
-        f_nf_prev_r <= nf_r;
+      g_valid_r <= f_valid_r;
+      // frozen while the channel's packet is captured, so that a long
+      // packet does not raise the gate for the next detection
+      if (f_valid_r && !cap_r[CAP_DEPTH-1]) begin
+        nf_r <= nf_update(nf_r, shift_down(nf_r, shift_sel_r), f_p_shift_r);
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    f_ar_r <= sum_cr_r[SUM_W-1] ? $unsigned(-sum_cr_r) : $unsigned(sum_cr_r);
-    f_ai_r <= sum_ci_r[SUM_W-1] ? $unsigned(-sum_ci_r) : $unsigned(sum_ci_r);
-    f_p_r  <= e_p;
-  end
-
-  // ===========================================================================
-  // G: larger and smaller magnitude, gate product
-  // ===========================================================================
-
-  logic             g_valid_r;
-  logic [MAG_W-1:0] g_max_r;
-  logic [MAG_W-1:0] g_min_r;
-  logic [POW_W-1:0] g_p_r;
-  logic [CMP_W-1:0] g_gate_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      g_valid_r <= 1'b0;
-    end else begin
-      g_valid_r <= f_valid_r;
-    end
-  end
-
+  // The gate pieces take nf_r before this sample's own update, which is the
+  // estimate left by the sample before it
   always_ff @(posedge i_clk) begin
     g_max_r  <= (f_ar_r >= f_ai_r) ? f_ar_r : f_ai_r;
     g_min_r  <= (f_ar_r >= f_ai_r) ? f_ai_r : f_ar_r;
     g_p_r    <= f_p_r;
-    g_gate_r <= CMP_W'(i_cfg.gate) * CMP_W'(f_nf_prev_r);
+    g_hi_r   <= product_quads(f_hi_r);
+    g_lo_r   <= product_quads(f_lo_r);
+    g_gate_r <= product_pairs(i_cfg.gate, nf_r);
   end
 
   // ===========================================================================
-  // H: metric, threshold products, gate
+  // H: metric, threshold products, gate pairs
   // ===========================================================================
 
-  logic             h_valid_r;
-  logic [  MAG_W:0] h_metric_r;
-  logic [CMP_W-1:0] h_hi_r;
-  logic [CMP_W-1:0] h_lo_r;
-  logic [POW_W-1:0] h_p_r;
-  logic             h_gate_r;
+  logic               h_valid_r;
+  logic   [  MAG_W:0] h_metric_r;
+  logic   [CMP_W-1:0] h_hi_r;
+  logic   [CMP_W-1:0] h_lo_r;
+  quads_t             h_gate_r;
+  logic   [POW_W-1:0] h_p_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -320,10 +480,10 @@ module ak_dfe_det
 
   always_ff @(posedge i_clk) begin
     h_metric_r <= (MAG_W + 1)'(g_max_r) + (MAG_W + 1)'(g_min_r >> 1);
-    h_hi_r     <= CMP_W'(i_cfg.th_hi) * CMP_W'(g_p_r);
-    h_lo_r     <= CMP_W'(i_cfg.th_lo) * CMP_W'(g_p_r);
+    h_hi_r     <= product_sum(g_hi_r);
+    h_lo_r     <= product_sum(g_lo_r);
+    h_gate_r   <= product_quads(g_gate_r);
     h_p_r      <= g_p_r;
-    h_gate_r   <= (CMP_W'(g_p_r) << 4) > g_gate_r;
   end
 
   // ===========================================================================
@@ -351,7 +511,7 @@ module ak_dfe_det
   always_ff @(posedge i_clk) begin
     i_hi_r    <= (h_p_r != '0) && (metric_scaled >= (CMP_W + 1)'(h_hi_r));
     i_lo_r    <= (h_p_r != '0) && (metric_scaled >= (CMP_W + 1)'(h_lo_r));
-    i_gate_r  <= h_gate_r;
+    i_gate_r  <= (CMP_W'(h_p_r) << 4) > product_sum(h_gate_r);
     i_above_r <= h_p_r > i_agc.hi;
     i_below_r <= h_p_r < i_agc.lo;
   end
@@ -474,6 +634,11 @@ module ak_dfe_det
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // The noise-floor adder blocks cover the estimate exactly
+  if (NUM_NF_BLOCK * NF_BLOCK != POW_W) begin : g_nf_block_chk
+    $error("noise-floor adder blocks do not cover POW_W");
+  end
+
   // Two fires are at least two samples apart
   a_fire_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fire |=> !o_fire);

@@ -42,8 +42,7 @@
 #define T_SIGN       0u      /* TABLE: long training value per bin, Q14 */
 #define T_PILOT_IDX  256u    /* TABLE: pilot bins, offsets from T_FULL */
 #define T_DATA_IDX   328u    /* TABLE: data bins, offsets from T_FULL */
-#define T_BITS       528u    /* TABLE: decoded bits of the packet */
-#define T_BITS_WORDS 240u
+#define BITS_WORDS   240u    /* longest packet's decoded bits, in words */
 #define T_FULL       768u    /* TABLE: sum |H|^2, its reciprocal, then each symbol's bins */
 #define F_FIRST      512u    /* FFT0, FFT1: first long symbol's estimate at the true start */
 #define W_INDEX      0u      /* WORK0: reciprocal index per bin, once a packet */
@@ -52,12 +51,13 @@
 #define L_SCALE      1020u   /* LLR: four words of the index scale */
 #define C_DEINT      512u    /* COMB: deinterleaved LLRs of data symbols */
 #define C_HEADER     0u      /* COMB: deinterleaved LLRs of the header */
+#define C_PLAIN      64u     /* COMB: descrambled bits, payload from the next word */
 #define L_BUFFER     320u    /* LLR: two symbol buffers, 320 words apart */
 #define L_HEADER     2u      /* LLR: buffer of the header's LLRs */
 #define K_OUT        0u      /* BACK: decoded bits of one job */
 #define K_HEADER     192u    /* BACK: decoded bits of the header */
 #define K_STATE      64u     /* BACK: decoder state area */
-#define K_PLAIN      256u    /* BACK: descrambled bits, payload from the next word */
+#define K_BITS       512u    /* BACK: decoded bits of the packet */
 
 /* Right shifts of the fixed-point chain */
 #define SHIFT_CHAN   14u
@@ -551,6 +551,10 @@ static void demap(uint32_t rate, uint32_t spacing, uint32_t buffer)
  * Back: deinterleaving, Viterbi and the packet's bits
  * ============================================================================ */
 
+/* Words that a job of a chain has completed, by which the next job's
+ * output moves on (ak_vit section 4.3) */
+static uint32_t decoded_words;
+
 /* One Viterbi job; returns the bits written, or 0 on a failed job */
 static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t flags, uint32_t from, uint32_t to)
 {
@@ -564,6 +568,7 @@ static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t f
   if (((AK_VRES(0, 0, 0) >> 4) & 7u) != 0u) {
     return 0u;
   }
+  decoded_words = (AK_VRES(0, 2, 0) >> 6) & 0x3FFu;
   return (uint32_t)WL_RES(0, 0);
 }
 
@@ -575,43 +580,6 @@ static void deinterleave(uint32_t llrs, uint32_t buffer, uint32_t to)
   AK_ISSUE(AK_UNIT_BIT, BIT_DEINT_RC, 0, 3);
 }
 
-/* A chained job's bits start on any multiple of eight, so they are merged
- * into the packet's bit array by the controller. The word that holds the
- * position is kept in partial, so every word of the array is written once
- * and never read back, and the array needs no clearing. */
-static uint32_t merge(uint32_t position, uint32_t bits, uint32_t partial)
-{
-  uint32_t word;
-  uint32_t offset = position & 31u;
-  uint32_t at = T_BITS + position / 32u;
-
-  for (word = 0; word < (bits + 31u) / 32u; word++) {
-    uint32_t value = AK_BANK_WORD(WL_B_BACK, K_OUT + word);
-    uint32_t taken = bits - 32u * word;
-
-    if (taken < 32u) {
-      value &= (1u << taken) - 1u;
-    } else {
-      taken = 32u;
-    }
-    partial |= value << offset;
-    if (offset + taken >= 32u) {
-      AK_BANK_WORD(WL_B_TABLE, at) = partial;
-      at++;
-      partial = offset ? value >> (32u - offset) : 0u;
-    }
-    offset = (offset + taken) & 31u;
-
-    /* The front's issues must not wait behind a whole merge, because the
-     * controller switches only at a yield or wait. */
-    ak_yield();
-  }
-  if (offset) {
-    AK_BANK_WORD(WL_B_TABLE, at) = partial;
-  }
-  return partial;
-}
-
 /* Descrambling with seed recovery, CRC-32 over the payload, and the DMA to
  * system memory */
 static void packet_end(uint32_t position, uint32_t rate, uint32_t length, uint32_t index, uint32_t trig,
@@ -619,16 +587,16 @@ static void packet_end(uint32_t position, uint32_t rate, uint32_t length, uint32
 {
   uint32_t crc_ok;
 
-  AK_SETDESC(0, wl_w0(T_BITS, 0u, (position + 31u) / 32u), wl_lin(WL_B_TABLE, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(K_PLAIN, 0u, (position + 31u) / 32u), wl_lin(WL_B_BACK, AK_DIR_WRITE));
+  AK_SETDESC(0, wl_w0(K_BITS, 0u, (position + 31u) / 32u), wl_lin(WL_B_BACK, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(C_PLAIN, 0u, (position + 31u) / 32u), wl_lin(WL_B_COMB, AK_DIR_WRITE));
   AK_SETPARAM(0, position | BIT_RECOVER);
   AK_SETPARAM(1, BIT_POLY_X7_X4);
   AK_SETPARAM(2, 0u);
   AK_ISSUE(AK_UNIT_BIT, BIT_DESCRAMBLE, 0, 3);
   ak_vwait(1u << AK_UNIT_BIT);
-  crc_ok = wl_crc_check(WL_B_BACK, K_PLAIN + 1u, 8u * length, 32u, 0x04C11DB7u, 0xFFFFFFFFu, 0xFFFFFFFFu);
+  crc_ok = wl_crc_check(WL_B_COMB, C_PLAIN + 1u, 8u * length, 32u, 0x04C11DB7u, 0xFFFFFFFFu, 0xFFFFFFFFu);
   if (crc_ok) {
-    crc_ok = wl_dma_out(WL_B_BACK, K_PLAIN + 1u, length, WL_SYS_OFDM + WL_SYS_SLOT * (index % WL_RECORD_MAX)) == 0u;
+    crc_ok = wl_dma_out(WL_B_COMB, C_PLAIN + 1u, length, WL_SYS_OFDM + WL_SYS_SLOT * (index % WL_RECORD_MAX)) == 0u;
   }
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DONE, rate, length, crc_ok, start);
 }
@@ -645,7 +613,7 @@ void wl_ofdm_back_task(void)
   uint32_t index = 0;
   uint32_t trig = 0;
   uint32_t start = 0;
-  uint32_t partial = 0;
+  uint32_t at = K_BITS;
 
   for (;;) {
     uint32_t symbol;
@@ -663,18 +631,18 @@ void wl_ofdm_back_task(void)
       trig = packet_trig;
       start = packet_start;
       position = 0;
-      partial = 0;
+      at = K_BITS;
     }
 
     deinterleave(DATA * rate_bits[rate], symbol & 1u, C_DEINT);
     bits = decode(DATA * rate_bits[rate], rate_dbps[rate], rate_punct[rate],
                   (symbol == 1u ? VIT_FIRST : VIT_CONT) | (symbol == symbols ? (VIT_LAST | VIT_TRUNC) : 0u),
-                  C_DEINT, K_OUT);
+                  C_DEINT, at);
 
     /* the LLR buffer is free once the decoder has read it */
     consumed = symbol;
     ak_post(WL_CTX_OFDM);
-    partial = merge(position, bits, partial);
+    at += decoded_words;
     position += bits;
     if (symbol == symbols) {
       packet_end(position, rate, length, index, trig, start);
@@ -822,7 +790,7 @@ static void packet(void)
     reject(index, trig, WL_STAGE_REJECT, rate, length, start);
   }
   symbols = (32u + 8u * length + 32u + 6u + rate_dbps[rate] - 1u) / rate_dbps[rate];
-  if (symbols * rate_dbps[rate] > 32u * T_BITS_WORDS) {
+  if (symbols * rate_dbps[rate] > 32u * BITS_WORDS) {
     /* longer than this program's bit array */
     reject(index, trig, WL_STAGE_REJECT, rate, length, start);
   }

@@ -55,8 +55,8 @@ workload-fw: $(WL_PROGRAM) $(WL_IMAGES)
 
 workload-engine: $(WL_ENGINE)
 
-# Until the testbench has a workload test, the runs use the reference model
-# alone, with job times estimated from the unit documents.
+# Runs on the reference model alone, with job times estimated from the unit
+# documents
 workload: $(WL_PROGRAM) $(WL_ENGINE)
 	@python3 dv/workload/wl_run.py --program $(WL_PROGRAM) --engine $(WL_ENGINE) \
 	  --seeds $(WL_SEEDS) --jobs $(WL_JOBS)

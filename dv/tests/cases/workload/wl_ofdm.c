@@ -40,17 +40,24 @@
 
 /* Bank layout */
 #define T_SIGN       0u      /* TABLE: long training value per bin, Q14 */
+#define T_PILOT_IDX  256u    /* TABLE: pilot bins, offsets from T_FULL */
 #define T_DATA_IDX   328u    /* TABLE: data bins, offsets from T_FULL */
-#define T_BITS       528u    /* TABLE: decoded bits of the packet */
-#define T_BITS_WORDS 240u
+#define BITS_WORDS   240u    /* longest packet's decoded bits, in words */
 #define T_FULL       768u    /* TABLE: sum |H|^2, its reciprocal, then each symbol's bins */
-#define F_SECOND     512u    /* FFT0, FFT1: second long symbol's estimate, turned */
-#define C_FIRST      0u      /* COMB: first long symbol's estimates, 256 a apart */
-#define C_DEINT      512u    /* COMB: deinterleaved LLRs */
+#define F_FIRST      512u    /* FFT0, FFT1: first long symbol's estimate at the true start */
+#define W_INDEX      0u      /* WORK0: reciprocal index per bin, once a packet */
+#define W_RECIP      512u    /* WORK0: reciprocal table, kept across packets */
+#define L_ONE        1016u   /* LLR: four words of one */
+#define L_SCALE      1020u   /* LLR: four words of the index scale */
+#define C_DEINT      512u    /* COMB: deinterleaved LLRs of data symbols */
+#define C_HEADER     0u      /* COMB: deinterleaved LLRs of the header */
+#define C_PLAIN      64u     /* COMB: descrambled bits, payload from the next word */
 #define L_BUFFER     320u    /* LLR: two symbol buffers, 320 words apart */
+#define L_HEADER     2u      /* LLR: buffer of the header's LLRs */
 #define K_OUT        0u      /* BACK: decoded bits of one job */
+#define K_HEADER     192u    /* BACK: decoded bits of the header */
 #define K_STATE      64u     /* BACK: decoder state area */
-#define K_PLAIN      256u    /* BACK: descrambled bits, payload from the next word */
+#define K_BITS       512u    /* BACK: decoded bits of the packet */
 
 /* Right shifts of the fixed-point chain */
 #define SHIFT_CHAN   14u
@@ -75,17 +82,21 @@ static uint32_t packets __attribute__((section(".data"))) = 0;
 static uint32_t last_end __attribute__((section(".data"))) = 0;
 static uint32_t have_last __attribute__((section(".data"))) = 0;
 
-/* 2^GAIN_ONE / (16 i + 8), so that a bin's reciprocal is one table read.
- * The compiler fills the table, because 2,048 divides at start-up take
- * about 90,000 cycles of the iterative divider. */
-#define RECIPROCALS  2048u
-#define RECIP(i)     ((1u << GAIN_ONE) / (16u * (i) + 8u) > 32767u ? 32767u : (1u << GAIN_ONE) / (16u * (i) + 8u))
+/* Reciprocal gains are gathered per bin from a table of 512 entries. The
+ * index of a bin is rnd(511 s / 2^15) for its power sum s (a multiply job),
+ * so entry i stands for s = 2^15 i / 511 and holds
+ * 2^GAIN_ONE / s = 2^(GAIN_ONE - 15) * 511 / i, clamped to 16 bits. The
+ * compiler fills it, because the divides at start-up would take about
+ * 17,000 cycles of the iterative divider. */
+#define RECIPROCALS  512u
+#define INDEX_SCALE  511u
+#define RECIP(i)     ((i) == 0u || (1u << (GAIN_ONE - 15u)) * INDEX_SCALE / (i) > 32767u ? 32767u \
+                      : ((1u << (GAIN_ONE - 15u)) * INDEX_SCALE * 2u + (i)) / (2u * (i)))
 #define RECIP4(i)    RECIP(i), RECIP((i) + 1u), RECIP((i) + 2u), RECIP((i) + 3u)
 #define RECIP16(i)   RECIP4(i), RECIP4((i) + 4u), RECIP4((i) + 8u), RECIP4((i) + 12u)
 #define RECIP64(i)   RECIP16(i), RECIP16((i) + 16u), RECIP16((i) + 32u), RECIP16((i) + 48u)
 #define RECIP256(i)  RECIP64(i), RECIP64((i) + 64u), RECIP64((i) + 128u), RECIP64((i) + 192u)
-#define RECIP1024(i) RECIP256(i), RECIP256((i) + 256u), RECIP256((i) + 512u), RECIP256((i) + 768u)
-static const uint16_t reciprocal[RECIPROCALS] = {RECIP1024(0u), RECIP1024(1024u)};
+static const uint16_t reciprocal[RECIPROCALS] = {RECIP256(0u), RECIP256(256u)};
 static uint32_t tables_ready __attribute__((section(".data"))) = 0;
 
 /* Exponents: antenna 0 of the first long symbol, the largest long one, and
@@ -101,8 +112,6 @@ static volatile uint32_t produced;
 static volatile uint32_t consumed;
 static volatile uint32_t packet_rate;
 static volatile uint32_t packet_symbols;
-static volatile uint32_t gain_request;
-static volatile uint32_t gain_ready;
 static volatile uint32_t back_busy;
 static volatile uint32_t front_idle;
 static volatile uint32_t packet_index;
@@ -158,6 +167,17 @@ static void build_tables(void)
     }
   }
 
+  /* reciprocal table and the index scale */
+  for (bin = 0; bin < RECIPROCALS; bin++) {
+    AK_BANK_WORD(WL_B_WORK0, W_RECIP + bin) = reciprocal[bin];
+  }
+  for (bin = 0; bin < 4u; bin++) {
+    AK_BANK_WORD(WL_B_LLR, L_SCALE + bin) = INDEX_SCALE;
+    AK_BANK_WORD(WL_B_LLR, L_ONE + bin) = 1u;
+  }
+  for (bin = 0; bin < PILOTS; bin++) {
+    AK_BANK_WORD(WL_B_TABLE, T_PILOT_IDX + bin) = pilot_bin[bin];
+  }
 }
 
 /* ============================================================================
@@ -263,7 +283,7 @@ static void front_wait(void)
  * Channel estimate
  * ============================================================================ */
 
-/* Each spectrum times the known value of each bin: into COMB at 256 a for
+/* Each spectrum times the known value of each bin: into CHAN at 256 a for
  * the first long symbol, into the cluster's work bank for the second */
 static void long_estimate(uint32_t second)
 {
@@ -274,60 +294,52 @@ static void long_estimate(uint32_t second)
 
     exp_long = exp_fft[antenna] > exp_long ? exp_fft[antenna] : exp_long;
     vmul(cluster(antenna), fft_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_SIGN,
-         second ? work_bank(antenna) : WL_B_COMB, second ? N * (antenna & 1u) : C_FIRST + N * antenna,
+         second ? work_bank(antenna) : WL_B_CHAN, second ? N * (antenna & 1u) : N * antenna,
          CMAC_SHIFT(shift));
   }
 }
 
-/* Sum over antennas of |H|^2 of the first long symbol into T_FULL; the back
- * turns it into reciprocals while the second long symbol is received */
+/* Reciprocal of the sum over antennas of |H|^2 of the first long symbol,
+ * per bin, into T_FULL. The sum is scaled into a table index by a multiply
+ * with the index scale, and the reciprocal is gathered through the index
+ * table by an indirect read (ak_mem section 3.3). The second long symbol's
+ * transforms wait for the gather through the work banks' tickets. */
 static void gain(void)
 {
-  static const uint8_t temp_bank[ANTENNAS] = {WL_B_FFT0, WL_B_FFT1, WL_B_WORK0, WL_B_WORK1};
+  /* |H|^2 of each antenna to a bank that is free at this point, so that
+   * each add names three banks */
+  static const uint8_t temp_bank[ANTENNAS] = {WL_B_WORK1, WL_B_WORK0, WL_B_FFT0, WL_B_CHAN};
   uint32_t antenna;
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    AK_SETDESC(0, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_READ));
+    AK_SETDESC(0, wl_w0(F_FIRST + N * (antenna & 1u), 0u, N), wl_lin(fft_bank(antenna), AK_DIR_READ));
     AK_SETDESC(2, wl_w0(0u, 0u, N), wl_lin(temp_bank[antenna], AK_DIR_WRITE));
     AK_SETPARAM(0, CALU_K(SHIFT_GAIN));
     AK_ISSUE(AK_UNIT_CALU, CALU_MAG2, 1, 5);
   }
-  add(WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_WORK0, N, 0u);
-  add(WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, N, 0u);
-  add(WL_B_WORK0, N, WL_B_FFT0, N, WL_B_TABLE, T_FULL, 0u);
-  ak_vwait(1u << AK_UNIT_CALU);
-  gain_ready = 0;
-  gain_request = 1;
-  ak_post(WL_CTX_OFDM_BACK);
-}
+  add(WL_B_WORK1, 0u, WL_B_WORK0, 0u, WL_B_CHAN, N, 0u);
+  add(WL_B_FFT0, 0u, WL_B_CHAN, 0u, WL_B_WORK1, N, 0u);
+  add(WL_B_CHAN, N, WL_B_WORK1, N, WL_B_TABLE, T_FULL, 0u);
 
-static void reciprocals(void)
-{
-  volatile uint32_t *gains = &AK_BANK_WORD(WL_B_TABLE, T_FULL);
-  uint32_t bin = 1;
-  uint32_t pair;
+  /* index per bin */
+  AK_SETDESC(0, wl_w0(T_FULL, 0u, N), wl_lin(WL_B_TABLE, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(L_SCALE, 1u, N), AK_DESC_W1(L_SCALE, L_SCALE + 3u, WL_B_LLR, AK_AM_CIRC, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(W_INDEX, 0u, N), wl_lin(WL_B_WORK0, AK_DIR_WRITE));
+  AK_SETPARAM(0, CMAC_SHIFT(15));
+  AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 1, 7);
 
-  /* Used bins only, two at a time, with a yield after every second pair.
-   * The controller switches only at a yield or wait, and each pair costs
-   * about 40 cycles of scalar bank accesses, so a longer run would hold
-   * up the front, which has the nearer work. */
-  for (pair = 0; pair < USED / 2u; pair++) {
-    uint32_t first = gains[bin];
-    uint32_t second = gains[bin + 1u];
-
-    gains[bin] = reciprocal[(first & 0x7FFFu) >> 4];
-    gains[bin + 1u] = reciprocal[(second & 0x7FFFu) >> 4];
-    bin = (bin == 103u) ? 152u : bin + 2u;
-    if ((pair & 1u) == 1u) {
-      ak_yield();
-    }
-  }
+  /* gather */
+  AK_SETDESC(0, wl_w0(W_RECIP, W_INDEX, N),
+             AK_DESC_W1(W_RECIP, W_RECIP + RECIPROCALS - 1u, WL_B_WORK0, AK_AM_INDIRECT, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(T_FULL, 0u, N), wl_lin(WL_B_TABLE, AK_DIR_WRITE));
+  AK_ISSUE(AK_UNIT_CALU, CALU_COPY, 1, 5);
 }
 
 /* Sum over antennas of A times conj(B), from bin offset of A and bin 0 of
- * B. A bank of WORK means each cluster's work bank at 256 (a & 1), any
- * other bank holds antenna a at 256 a. Returns the angle of the sum and
- * its magnitude. */
+ * B. A bank of WORK0 means each cluster's work bank at 256 (a & 1), FFT0
+ * each cluster's FFT bank at F_FIRST + 256 (a & 1), and any other bank
+ * holds antenna a at 256 a. Returns the angle of the sum and its
+ * magnitude. */
 static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset, uint32_t *magnitude)
 {
   uint32_t antenna;
@@ -337,9 +349,10 @@ static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset, uint
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     uint32_t a = a_bank == WL_B_WORK0 ? work_bank(antenna) : a_bank;
-    uint32_t b = b_bank == WL_B_WORK0 ? work_bank(antenna) : b_bank;
+    uint32_t b = b_bank == WL_B_WORK0 ? work_bank(antenna) : (b_bank == WL_B_FFT0 ? fft_bank(antenna) : b_bank);
     uint32_t a_base = a_bank == WL_B_WORK0 ? N * (antenna & 1u) : N * antenna;
-    uint32_t b_base = b_bank == WL_B_WORK0 ? N * (antenna & 1u) : N * antenna;
+    uint32_t b_base = b_bank == WL_B_WORK0 ? N * (antenna & 1u)
+                                           : (b_bank == WL_B_FFT0 ? F_FIRST + N * (antenna & 1u) : N * antenna);
 
     AK_SETDESC(0, wl_w0(a_base + offset, 0u, N - offset), wl_lin(a, AK_DIR_READ));
     AK_SETDESC(1, wl_w0(b_base, 0u, N - offset), wl_lin(b, AK_DIR_READ));
@@ -364,7 +377,7 @@ static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset, uint
   return wl_atan2(im, re);
 }
 
-/* H of antenna a at 256 a of COMB, from both long symbols. The first is
+/* H of antenna a at 256 (a & 1) of its work bank, from both long symbols. The first is
  * transformed at a
  * guessed start, and the phase slope of its estimate gives the true one;
  * a rotation across the bins then moves that estimate to the true window.
@@ -381,7 +394,7 @@ static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
   uint32_t coherent;
   uint32_t long_first;
 
-  /* first long symbol at the guess: COMB at 256 a, and a copy in the
+  /* first long symbol at the guess: CHAN at 256 a, and a copy in the
    * cluster's work bank for the slope */
   front_issue(guess, freq, 0u);
   front_wait();
@@ -389,7 +402,7 @@ static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
   exp_long = exp_fft[0];
   long_estimate(0u);
   long_estimate(1u);
-  slope = correlate(WL_B_COMB, WL_B_WORK0, 1u, &coherent);
+  slope = correlate(WL_B_CHAN, WL_B_WORK0, 1u, &coherent);
   if (coherent < COHERENT_MIN) {
     /* Neighbouring bins of a long training agree in phase; a tone or noise
      * that passed the detector does not, and is rejected here rather than
@@ -401,8 +414,8 @@ static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
   shift = (slope + (1 << 23)) >> 24;
   long_first = guess - (uint32_t)shift - BACKOFF;
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    AK_SETDESC(0, wl_w0(C_FIRST + N * antenna, 0u, N), wl_lin(WL_B_COMB, AK_DIR_READ));
-    AK_SETDESC(2, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_WRITE));
+    AK_SETDESC(0, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_READ));
+    AK_SETDESC(2, wl_w0(F_FIRST + N * (antenna & 1u), 0u, N), wl_lin(fft_bank(antenna), AK_DIR_WRITE));
     AK_SETPARAM(1, (long_first - guess) << 24);
     AK_SETPARAM(2, 0u);
     AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5);
@@ -415,17 +428,17 @@ static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
   front_wait();
   AK_CAP_REL(WL_CHAN_OFDM) = (long_first + 2u * N) & 0xFFFFu;
   long_estimate(1u);
-  turn = correlate(WL_B_WORK0, WL_B_CHAN, 0u, &coherent);
+  turn = correlate(WL_B_WORK0, WL_B_FFT0, 0u, &coherent);
 
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     uint32_t base = N * (antenna & 1u);
 
     AK_SETDESC(0, wl_w0(base, 0u, N), wl_lin(work_bank(antenna), AK_DIR_READ));
-    AK_SETDESC(2, wl_w0(F_SECOND + base, 0u, N), wl_lin(fft_bank(antenna), AK_DIR_WRITE));
+    AK_SETDESC(2, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_WRITE));
     AK_SETPARAM(1, 0u);
     AK_SETPARAM(2, (uint32_t)-turn);
     AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5);
-    add(WL_B_CHAN, N * antenna, fft_bank(antenna), F_SECOND + base, WL_B_COMB, N * antenna, 0u);
+    add(fft_bank(antenna), F_FIRST + base, WL_B_CHAN, N * antenna, work_bank(antenna), base, 0u);
   }
 
   *freq_fix = (uint32_t)(-(turn / (int32_t)N));
@@ -438,11 +451,8 @@ static void normalize(void)
 {
   uint32_t antenna;
 
-  while (!gain_ready) {
-    (void)ak_wait(AK_EV_SW);
-  }
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    vmul(cluster(antenna), WL_B_COMB, N * antenna, WL_B_TABLE, T_FULL, WL_B_CHAN, N * antenna,
+    vmul(cluster(antenna), work_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_FULL, WL_B_CHAN, N * antenna,
          CMAC_SHIFT(SHIFT_NORM));
   }
 }
@@ -456,9 +466,12 @@ static void normalize(void)
  * first, so that its completion can be polled while later jobs run. */
 static void combine_issue(void)
 {
-  uint32_t antenna;
+  static const uint8_t order[ANTENNAS] = {0, 2, 1, 3};
+  uint32_t k;
 
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+  /* both clusters at once, so the first add can start after two products */
+  for (k = 0; k < ANTENNAS; k++) {
+    uint32_t antenna = order[k];
     uint32_t shift = clamp_shift((int32_t)SHIFT_COMB + exp_long - exp_fft[antenna]);
     vmul(cluster(antenna), fft_bank(antenna), N * (antenna & 1u), WL_B_CHAN, N * antenna, work_bank(antenna),
          N * (antenna & 1u), CMAC_SHIFT(shift) | CMAC_CONJ);
@@ -477,21 +490,46 @@ static void combine_wait(void)
   }
 }
 
+/* Angle of a value within 45 degrees of the positive real axis, 2^32 a
+ * turn, by atan(x) = x (pi/4 + 0.273 (1 - |x|)) with x = im / re, within
+ * 0.005 rad; other values take the CORDIC loop, which costs about 250
+ * cycles a symbol on the controller */
+static int32_t pilot_angle(int32_t im, int32_t re)
+{
+  int32_t x;
+  int32_t magnitude;
+  int32_t radians;
+
+  if (re <= 0 || im > re || -im > re) {
+    return wl_atan2(im, re);
+  }
+  /* both parts are 16-bit results of the pilots' dot product */
+  x = (int32_t)((uint32_t)im << 16) / re;
+  magnitude = x < 0 ? -x : x;
+  radians = ((x >> 2) * ((51472 + ((17891 * (65536 - magnitude)) >> 16)) >> 2)) >> 12;
+  return radians * 10430;
+}
+
 /* Common phase and amplitude from the pilots, which are all +1. Returns the
  * phase, and the level spacing d through spacing. */
 static int32_t pilots(uint32_t bits_per, uint32_t *spacing)
 {
-  uint32_t pilot;
-  int32_t re = 0;
-  int32_t im = 0;
+  uint32_t mean;
+  int32_t re;
+  int32_t im;
 
-  for (pilot = 0; pilot < PILOTS; pilot++) {
-    uint32_t word = AK_BANK_WORD(WL_B_TABLE, T_FULL + pilot_bin[pilot]);
-    re += (int16_t)(word & 0xFFFFu);
-    im += (int16_t)(word >> 16);
-  }
-  *spacing = ((wl_magnitude(re, im) / PILOTS) * level_scale[bits_per]) >> 15;
-  return wl_atan2(im, re);
+  /* mean of the pilot bins by a dot product with ones, read through the
+   * pilot index; eight scalar bank reads would take longer */
+  AK_SETDESC(0, wl_w0(T_FULL, T_PILOT_IDX, PILOTS), AK_DESC_W1(0u, 1023u, WL_B_TABLE, AK_AM_INDIRECT, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(L_ONE, 1u, PILOTS), AK_DESC_W1(L_ONE, L_ONE + 3u, WL_B_LLR, AK_AM_CIRC, AK_DIR_READ));
+  AK_SETPARAM(0, CMAC_SHIFT(3));
+  AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3);
+  ak_vwait(1u << AK_UNIT_CMAC0);
+  mean = AK_VRES(0, 1, 1);
+  re = (int16_t)(mean & 0xFFFFu);
+  im = (int16_t)(mean >> 16);
+  *spacing = (wl_magnitude(re, im) * level_scale[bits_per]) >> 15;
+  return pilot_angle(im, re);
 }
 
 /* LLRs of the data bins, read through the index table, into a buffer of
@@ -513,11 +551,15 @@ static void demap(uint32_t rate, uint32_t spacing, uint32_t buffer)
  * Back: deinterleaving, Viterbi and the packet's bits
  * ============================================================================ */
 
+/* Words that a job of a chain has completed, by which the next job's
+ * output moves on (ak_vit section 4.3) */
+static uint32_t decoded_words;
+
 /* One Viterbi job; returns the bits written, or 0 on a failed job */
-static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t flags)
+static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t flags, uint32_t from, uint32_t to)
 {
-  AK_SETDESC(0, wl_w0(C_DEINT, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(K_OUT, 0u, K_STATE - K_OUT), AK_DESC_W1(K_OUT, 1023u, WL_B_BACK, AK_AM_LINEAR, AK_DIR_WRITE));
+  AK_SETDESC(0, wl_w0(from, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(to, 0u, K_STATE - K_OUT), AK_DESC_W1(K_OUT, 1023u, WL_B_BACK, AK_AM_LINEAR, AK_DIR_WRITE));
   AK_SETPARAM(0, VIT_POLY_133_171 | flags);
   AK_SETPARAM(1, steps | (K_STATE << 16));
   AK_SETPARAM(2, punct);
@@ -526,35 +568,16 @@ static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t f
   if (((AK_VRES(0, 0, 0) >> 4) & 7u) != 0u) {
     return 0u;
   }
+  decoded_words = (AK_VRES(0, 2, 0) >> 6) & 0x3FFu;
   return (uint32_t)WL_RES(0, 0);
 }
 
-static void deinterleave(uint32_t llrs, uint32_t buffer)
+static void deinterleave(uint32_t llrs, uint32_t buffer, uint32_t to)
 {
   AK_SETDESC(0, wl_w0(L_BUFFER * buffer, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_LLR, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(C_DEINT, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_WRITE));
+  AK_SETDESC(1, wl_w0(to, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_WRITE));
   AK_SETPARAM(0, (llrs / 8u) | (8u << 11));
   AK_ISSUE(AK_UNIT_BIT, BIT_DEINT_RC, 0, 3);
-}
-
-/* A chained job's bits start on any multiple of eight, so they are merged
- * into the packet's bit array by the controller. */
-static void merge(uint32_t position, uint32_t bits)
-{
-  uint32_t word;
-  uint32_t offset = position & 31u;
-  volatile uint32_t *out = &AK_BANK_WORD(WL_B_TABLE, T_BITS + position / 32u);
-
-  for (word = 0; word < (bits + 31u) / 32u; word++) {
-    uint32_t value = AK_BANK_WORD(WL_B_BACK, K_OUT + word);
-    if (word == bits / 32u) {
-      value &= (1u << (bits & 31u)) - 1u;
-    }
-    out[word] |= value << offset;
-    if (offset) {
-      out[word + 1u] |= value >> (32u - offset);
-    }
-  }
 }
 
 /* Descrambling with seed recovery, CRC-32 over the payload, and the DMA to
@@ -564,23 +587,23 @@ static void packet_end(uint32_t position, uint32_t rate, uint32_t length, uint32
 {
   uint32_t crc_ok;
 
-  AK_SETDESC(0, wl_w0(T_BITS, 0u, (position + 31u) / 32u), wl_lin(WL_B_TABLE, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(K_PLAIN, 0u, (position + 31u) / 32u), wl_lin(WL_B_BACK, AK_DIR_WRITE));
+  AK_SETDESC(0, wl_w0(K_BITS, 0u, (position + 31u) / 32u), wl_lin(WL_B_BACK, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(C_PLAIN, 0u, (position + 31u) / 32u), wl_lin(WL_B_COMB, AK_DIR_WRITE));
   AK_SETPARAM(0, position | BIT_RECOVER);
   AK_SETPARAM(1, BIT_POLY_X7_X4);
   AK_SETPARAM(2, 0u);
   AK_ISSUE(AK_UNIT_BIT, BIT_DESCRAMBLE, 0, 3);
   ak_vwait(1u << AK_UNIT_BIT);
-  crc_ok = wl_crc_check(WL_B_BACK, K_PLAIN + 1u, 8u * length, 32u, 0x04C11DB7u, 0xFFFFFFFFu, 0xFFFFFFFFu);
+  crc_ok = wl_crc_check(WL_B_COMB, C_PLAIN + 1u, 8u * length, 32u, 0x04C11DB7u, 0xFFFFFFFFu, 0xFFFFFFFFu);
   if (crc_ok) {
-    crc_ok = wl_dma_out(WL_B_BACK, K_PLAIN + 1u, length, WL_SYS_OFDM + WL_SYS_SLOT * (index % WL_RECORD_MAX)) == 0u;
+    crc_ok = wl_dma_out(WL_B_COMB, C_PLAIN + 1u, length, WL_SYS_OFDM + WL_SYS_SLOT * (index % WL_RECORD_MAX)) == 0u;
   }
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DONE, rate, length, crc_ok, start);
 }
 
 /* Symbol 0 is the header, decoded by the front itself. The back takes data
  * symbols 1 to packet_symbols and finishes the packet, while the front may
- * already receive the next one. It also computes the reciprocal gains. */
+ * already receive the next one. */
 void wl_ofdm_back_task(void)
 {
   uint32_t position = 0;
@@ -590,20 +613,13 @@ void wl_ofdm_back_task(void)
   uint32_t index = 0;
   uint32_t trig = 0;
   uint32_t start = 0;
+  uint32_t at = K_BITS;
 
   for (;;) {
     uint32_t symbol;
     uint32_t bits;
-    uint32_t word;
 
     while (consumed >= produced) {
-      if (gain_request) {
-        gain_request = 0;
-        reciprocals();
-        gain_ready = 1;
-        ak_post(WL_CTX_OFDM);
-        continue;
-      }
       (void)ak_wait(AK_EV_SW);
     }
     symbol = consumed + 1u;
@@ -615,22 +631,18 @@ void wl_ofdm_back_task(void)
       trig = packet_trig;
       start = packet_start;
       position = 0;
-      for (word = 0; word < T_BITS_WORDS; word++) {
-        AK_BANK_WORD(WL_B_TABLE, T_BITS + word) = 0;
-        if ((word & 63u) == 63u) {
-          ak_yield();
-        }
-      }
+      at = K_BITS;
     }
 
-    deinterleave(DATA * rate_bits[rate], symbol & 1u);
+    deinterleave(DATA * rate_bits[rate], symbol & 1u, C_DEINT);
     bits = decode(DATA * rate_bits[rate], rate_dbps[rate], rate_punct[rate],
-                  (symbol == 1u ? VIT_FIRST : VIT_CONT) | (symbol == symbols ? (VIT_LAST | VIT_TRUNC) : 0u));
+                  (symbol == 1u ? VIT_FIRST : VIT_CONT) | (symbol == symbols ? (VIT_LAST | VIT_TRUNC) : 0u),
+                  C_DEINT, at);
 
     /* the LLR buffer is free once the decoder has read it */
     consumed = symbol;
     ak_post(WL_CTX_OFDM);
-    merge(position, bits);
+    at += decoded_words;
     position += bits;
     if (symbol == symbols) {
       packet_end(position, rate, length, index, trig, start);
@@ -750,29 +762,35 @@ static void packet(void)
   freq += fix;
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
 
+  /* The estimates sit in the work banks, so they are scaled before the
+   * header's transforms take those banks. */
+  normalize();
+
   /* header symbol: BPSK, rate 1/2, decoded here up to the tail after the
    * CRC; the fill bits after it are not decoded */
   first = long_first + 2u * N + CP;
   rearm_for(first + N, SYMBOL_LATENCY);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
   front_issue(first, freq, freq * (first - long_first));
-  normalize();
   front_wait();
   combine_issue();
   combine_wait();
   phase = (uint32_t)-pilots(1u, &spacing);
-  demap(0u, spacing, 0u);
-  deinterleave(DATA, 0u);
-  bits = decode(DATA, HEADER_STEPS, VIT_PUNCT_12, VIT_FIRST | VIT_LAST);
-  crc_ok = bits == HEADER_STEPS && wl_crc_check(WL_B_BACK, K_OUT, 16u, 16u, 0x1021u, 0xFFFFu, 0u);
-  header = AK_BANK_WORD(WL_B_BACK, K_OUT);
+
+  /* The header has its own buffers, because the back may still be decoding
+   * the packet before this one. */
+  demap(0u, spacing, L_HEADER);
+  deinterleave(DATA, L_HEADER, C_HEADER);
+  bits = decode(DATA, HEADER_STEPS, VIT_PUNCT_12, VIT_FIRST | VIT_LAST, C_HEADER, K_HEADER);
+  crc_ok = bits == HEADER_STEPS && wl_crc_check(WL_B_BACK, K_HEADER, 16u, 16u, 0x1021u, 0xFFFFu, 0u);
+  header = AK_BANK_WORD(WL_B_BACK, K_HEADER);
   rate = header & 0xFu;
   length = (header >> 4) & 0xFFFu;
   if (!crc_ok || rate > 6u || length == 0u) {
     reject(index, trig, WL_STAGE_REJECT, rate, length, start);
   }
   symbols = (32u + 8u * length + 32u + 6u + rate_dbps[rate] - 1u) / rate_dbps[rate];
-  if (symbols * rate_dbps[rate] > 32u * T_BITS_WORDS) {
+  if (symbols * rate_dbps[rate] > 32u * BITS_WORDS) {
     /* longer than this program's bit array */
     reject(index, trig, WL_STAGE_REJECT, rate, length, start);
   }
@@ -790,11 +808,12 @@ static void packet(void)
   consumed = 0;
   back_busy = 1;
 
-  /* Data symbols. The transforms of the next symbol are issued while this
-   * one's sums and demapping run, and the pilots' phase of each symbol
-   * turns the next one's rotation. Every job of this symbol that reports to
-   * a slot is issued before the next transforms, whose exponents are read
-   * from slots 0 to 3, so that no later completion overwrites them. */
+  /* Data symbols. Each symbol is demapped as soon as its sums are in, and
+   * the pilots' phase of each symbol turns the next one's rotation, so the
+   * next transforms are issued once its samples are held. Every job of this
+   * symbol that reports to a slot is issued before the next transforms,
+   * whose exponents are read from slots 0 to 3, so that no later completion
+   * overwrites them. */
   first += SYMBOL;
   rearm_for(first + N, SYMBOL_LATENCY);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
@@ -803,13 +822,6 @@ static void packet(void)
     front_wait();
     AK_CAP_REL(WL_CHAN_OFDM) = (first + N - PRE) & 0xFFFFu;
     combine_issue();
-    if (symbol < symbols) {
-      first += SYMBOL;
-      rearm_for(first + N, SYMBOL_LATENCY);
-      (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
-    } else {
-      rearm_for(first + N, PACKET_LATENCY);
-    }
     combine_wait();
     if (AK_CAP_DROP(WL_CHAN_OFDM) != drops) {
       /* samples were dropped, so the ring indexes no longer follow the air */
@@ -823,7 +835,12 @@ static void packet(void)
     produced = symbol;
     ak_post(WL_CTX_OFDM_BACK);
     if (symbol < symbols) {
+      first += SYMBOL;
+      rearm_for(first + N, SYMBOL_LATENCY);
+      (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
       front_issue(first, freq, freq * (first - long_first) + phase);
+    } else {
+      rearm_for(first + N, PACKET_LATENCY);
     }
   }
 
@@ -847,8 +864,6 @@ void wl_ofdm_task(void)
 
   produced = 0;
   consumed = 0;
-  gain_request = 0;
-  gain_ready = 0;
   back_busy = 0;
   front_idle = 1;
   for (bank = WL_B_FFT0; bank <= WL_B_TABLE; bank++) {

@@ -67,6 +67,7 @@ rtl/vit/ak_vit_acs.sv
 rtl/vit/ak_vit_best.sv
 rtl/vit/ak_vit_trace.sv
 rtl/vit/ak_vit_check.sv
+rtl/vit/ak_vit_spread.sv
 rtl/vit/ak_vit_ctl.sv
 rtl/vit/ak_vit.sv
 rtl/dma/ak_dma_pkg.sv

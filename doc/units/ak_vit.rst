@@ -163,7 +163,9 @@ job skips the save.
    section 5.6 decodes the remaining bits.
 4. Save (not last). When every output word has reached its bank
    (``wr_last``), VIT_OUT is reloaded as a linear write of the state area
-   and the 31 beats of section 6 are written.
+   and the 31 beats of section 6 are written, beat 0 with its marker field
+   zero. When they have all reached the bank, VIT_OUT is reloaded once more
+   and beat 0 is written again with the marker (section 6).
 5. End. When the last write of VIT_OUT has reached its bank, ``drop`` is
    sent on both ports and the completion record is offered in the same
    cycle.
@@ -192,6 +194,10 @@ descriptor, uses mode 0 (linear) and step 0, and sets ``dir``, ``base`` and
      - write
      - ``S0``
      - 124
+   * - Save header
+     - write
+     - ``S0``
+     - 4
 
 3.3 Completion record
 ---------------------
@@ -262,21 +268,42 @@ issued. A job that fails any of them is refused.
   ``[base, base + N1)`` of descriptor 1, where ``N1`` is its count with 0
   meaning 1,024.
 * For a first job, ``Wout > N1``.
+* For a first job that is not last, ``L`` is below 6. Before step 6 the
+  spread of metrics started from state 0 can exceed the bound that the
+  restore checks (up to ``1024 + 128 t``, section 5.3), so such a state is
+  never saved.
 
-A job that is not first makes two more checks when the restore has read the
-header and path metrics (beat 10), and is refused if either fails:
+A job that is not first makes more checks when the restore has read the
+header and path metrics (beat 10), and is refused if any fails:
 
-* the header marker is not 0x7E11, ``U`` is above 47, the phase is not
-  below ``P``, or ``tau_start - U`` is not a multiple of 8. A continue or
-  last job whose first job never ran finds no marker and is refused this
-  way,
+* the header marker is not 0x7E11, or the phase is not below ``P``. A
+  continue or last job whose first job never ran, or whose area was left
+  by a save that was stopped (section 6), finds no marker and is refused
+  this way,
+* ``U`` is not the value that a save writes for the step count
+  ``tau_start``, which is ``tau_start`` when ``tau_start`` is below 48 and
+  ``40 + (tau_start mod 8)`` otherwise. ``u_start = tau_start - U`` is then
+  the ``u_end`` of the job that wrote the area (section 4.3),
+* the path metrics spread more than 768. The spread is taken relative to
+  ``PM[0]``: with ``d[s]`` the value of ``(PM[s] - PM[0]) mod 4096`` as a
+  signed 12-bit number (-2,048 to 2,047), the job is refused when
+  ``max d - min d > 768``, which for metrics within 2,047 of ``PM[0]`` is
+  the spread of section 5.3,
 * ``Wout > N1``.
+
+The spread bound 768 is the bound of section 5.3 for ``t >= 6``, so every
+area that a save can write passes. From any restored metrics that pass, the
+spread grows by at most 128 per step, to at most 1,408 in the five steps
+before every state has been reached from every state, and is at most 768
+after that. The modulo compare is then exact and the assertion of section
+5.3 holds for restored metrics as for a first job.
 
 A refused job writes nothing through VIT_OUT, drops the ports that were
 loaded for it and offers its completion with ``CST_ERROR`` two cycles after
 the check. The check is made in the cycle after the start for the first list
-and in the cycle after beat 10 of the restore for the second. A refused job
-waits for no soft input.
+and in the fifth cycle after beat 10 of the restore for the second, because
+the spread of the restored metrics is found in a four-stage pipeline. A
+refused job waits for no soft input.
 
 3.5 Bounds faults
 -----------------
@@ -452,7 +479,10 @@ block steps ``u_start`` to ``u_end - 1``, where
 * ``u_end = 8 * floor((tau_end - 40) / 8)`` for any other job with
   ``tau_end >= 48``, and 0 when ``tau_end < 48``.
 
-``Nout = u_end - u_start`` is the number of bits the job decides.
+``Nout = u_end - u_start`` is the number of bits the job decides. It is
+never negative, because a restore accepts only the ``U`` that the save
+writes for its step count (section 3.4), so ``u_start`` is the ``u_end`` of
+the job before, and ``u_end`` does not decrease as ``tau_end`` grows.
 
 The output of a block is one bit stream. Bit ``u`` of the block, the decoded
 bit of step ``u``, belongs in bit ``u mod 32`` of output word ``u div 32``,
@@ -646,6 +676,23 @@ never been cut. It takes its carried bit count as
 of the carried word. The bits of the carried word at and above ``c`` are
 ignored.
 
+A save writes beat 0 twice. Its first pass writes beats 0 to 30 in order
+with bits 31:16 of the header zero, so the area holds no marker from its
+first write on. When every beat of that pass has reached the bank, a second
+pass writes beat 0 again with the marker. A save that a kill or a reset stops
+therefore leaves one of the following:
+
+* the area as it was, when the job was stopped before its first save beat
+  was written (in the restore, the decode or the output write),
+* an area without a marker, which every continue or last job refuses with
+  ``CST_ERROR``,
+* the complete new area, when the job was stopped after the marker beat had
+  reached the bank but before its completion.
+
+A chain whose job was killed is therefore restarted from its first job,
+unless the job was killed before its save began. The job that was stopped
+reports ``CST_ABORTED`` in every case.
+
 7 Timing
 ========
 
@@ -656,10 +703,11 @@ The decoder takes one trellis step per cycle while soft inputs are
 available. A beat of VIT_IN holds 16 values, enough for eight steps at rate
 1/2 and more at higher rates, so the input port is never the limit when it
 delivers a beat per cycle. A job of ``L`` steps that restores and saves
-completes about ``L + 85`` cycles after its start. In the unit testbench,
+completes about ``L + 99`` cycles after its start. In the unit testbench,
 whose ports answer a load after six cycles and land a write after three, the
-first step comes 23 cycles after the start, the save reload 18 cycles after
-the last step and the completion 43 cycles after that reload. The target is that a job of 900 steps at rate 3/4 with both
+first step comes 27 cycles after the start, the save reload 18 cycles after
+the last step and the completion 55 cycles after that reload, of which 12
+are the second pass of the header (section 6). The target is that a job of 900 steps at rate 3/4 with both
 completes within 1,000 cycles of its start. The measured figure is given in
 section 8.
 
@@ -804,11 +852,11 @@ The following results were measured.
      - Target
      - Measured by
    * - 900-step continue job at rate 3/4, start to completion
-     - 983 cycles
+     - 999 cycles
      - 1,000
      - ``vit_throughput``
    * - The same job at the top level, issue to the return of ``vwait``
-     - 991 cycles
+     - 1,000 cycles
      - 1,000
      - ``vit_top_decode_amber``
    * - Kill to acknowledge

@@ -7,5 +7,6 @@ rtl/vit/ak_vit_acs.sv
 rtl/vit/ak_vit_best.sv
 rtl/vit/ak_vit_trace.sv
 rtl/vit/ak_vit_check.sv
+rtl/vit/ak_vit_spread.sv
 rtl/vit/ak_vit_ctl.sv
 rtl/vit/ak_vit.sv

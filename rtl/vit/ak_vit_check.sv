@@ -59,6 +59,7 @@ module ak_vit_check
                     || (i_job.desc[VPORT_IN].mode != AM_LINEAR)
                     || (cfg.g0 == '0) || (cfg.g1 == '0)
                     || pattern_bad || (cfg.len == '0) || flags_bad || state_bad
+                    || (cfg.first && !cfg.last && (cfg.len < LEN_W'(MIN_SAVE_LEN)))
                     || (cfg.first && (o_first_words > out_window));
 
   // ===========================================================================

@@ -135,6 +135,11 @@ module ak_vit_ctl
   logic        [  PHASE_W-1:0] phase_in_r;
   logic        [     XLEN-1:0] tau_start_r;
   logic                        header_ok_r;
+  logic        [          2:0] rwait_r;
+  logic                        hdr_pass_r;
+  logic                        hdr_sent_r;
+  logic                        hdr_done_r;
+  logic        [   BEAT_W-1:0] hdr_beat_r;
 
   logic        [     XLEN-1:0] tau_end;
 
@@ -189,14 +194,29 @@ module ak_vit_ctl
 
   // Restored header
   logic [CWORD_W-1:0] header;
-  logic [        2:0] carry_pos;
 
-  assign header    = i_strm_rsp[VPORT_OUT].rd_data[0];
-  assign carry_pos = i_strm_rsp[VPORT_OUT].rd_data[1][2:0] - header[2:0];
+  logic [   XLEN-1:0] tau_head;
+  logic [UNDEC_W-1:0] undec_want;
+
+  assign header = i_strm_rsp[VPORT_OUT].rd_data[0];
+  assign tau_head = i_strm_rsp[VPORT_OUT].rd_data[1];
+
+  // A save keeps every step below 48, and 40 to 47 steps after that
+  assign undec_want = (tau_head <= MAX_UNDEC) ? tau_head[UNDEC_W-1:0]
+                    : UNDEC_W'(MAX_UNDEC - 7) + UNDEC_W'(tau_head[2:0]);
 
   // Reserved header bits are not checked
   logic unused_header;
   assign unused_header = ^{header[15:11], header[7:6], tau_end[31:16]};
+
+  // Restored metrics
+  logic spread_bad;
+
+  ak_vit_spread u_spread (
+      .i_clk(i_clk),
+      .i_pm (i_pm),
+      .o_bad(spread_bad)
+  );
 
   // ===========================================================================
   // Restore and save beats
@@ -217,12 +237,13 @@ module ak_vit_ctl
 
   always_comb begin
     save_data = i_save_data;
-    if (sbeat_r == SBEAT_W'(SB_HEADER)) begin
+    if (hdr_pass_r) begin
+      save_data = hdr_beat_r;
+    end else if (sbeat_r == SBEAT_W'(SB_HEADER)) begin
       save_data = '0;
       save_data[2*CWORD_W+:CWORD_W] = i_save_data[2*CWORD_W+:CWORD_W];
       save_data[5:0] = i_undec_end;
       save_data[10:8] = i_phase_end;
-      save_data[31:16] = STATE_MARKER;
       save_data[63:32] = tau_end;
     end else if (sbeat_r >= SBEAT_W'(SB_PM) && sbeat_r < SBEAT_W'(SB_SLOTS)) begin
       save_data = pm_beats[3'(sbeat_r-SBEAT_W'(SB_PM))];
@@ -230,7 +251,7 @@ module ak_vit_ctl
   end
 
   assign save_valid = (state_r == ST_SAVE) && save_sent_r && !stop
-                   && (sbeat_r < SBEAT_W'(STATE_BEATS));
+                   && (hdr_pass_r ? (hdr_sent_r && !hdr_done_r) : (sbeat_r < SBEAT_W'(STATE_BEATS)));
   assign save_take = save_valid && i_strm_rsp[VPORT_OUT].wr_ready;
 
   // ===========================================================================
@@ -320,7 +341,9 @@ module ak_vit_ctl
         if (stop) begin
           state_nxt  = ST_END;
           status_nxt = fault ? CST_BOUNDS : CST_ABORTED;
-        end else if (rcheck_bad) begin
+        end else if (rwait_r != 3'(SPREAD_LAT)) begin
+          state_nxt = ST_RCHECK;
+        end else if (rcheck_bad || spread_bad) begin
           state_nxt  = ST_END;
           status_nxt = CST_ERROR;
         end else begin
@@ -357,8 +380,14 @@ module ak_vit_ctl
         if (stop) begin
           state_nxt  = ST_END;
           status_nxt = fault ? CST_BOUNDS : CST_ABORTED;
+        end else if (hdr_pass_r) begin
+          if (hdr_done_r && i_strm_rsp[VPORT_OUT].wr_last) begin
+            state_nxt = ST_END;
+          end
         end else if (sbeat_r == SBEAT_W'(STATE_BEATS) && i_strm_rsp[VPORT_OUT].wr_last) begin
-          state_nxt = ST_END;
+          ctl_nxt[VPORT_OUT].load = 1'b1;
+          ctl_nxt[VPORT_OUT].desc =
+              out_desc(job_r.desc[VPORT_OUT], DIR_WRITE, cfg.state_off, COUNT_W'(NUM_LANE));
         end
       end
 
@@ -426,6 +455,11 @@ module ak_vit_ctl
       phase_in_r     <= '0;
       tau_start_r    <= '0;
       header_ok_r    <= 1'b0;
+      rwait_r        <= '0;
+      hdr_pass_r     <= 1'b0;
+      hdr_sent_r     <= 1'b0;
+      hdr_done_r     <= 1'b0;
+      hdr_beat_r     <= '0;
     end else begin
       state_r  <= state_nxt;
       job_r    <= job_nxt;
@@ -444,6 +478,10 @@ module ak_vit_ctl
           phase_in_r     <= '0;
           tau_start_r    <= '0;
           header_ok_r    <= 1'b0;
+          rwait_r        <= '0;
+          hdr_pass_r     <= 1'b0;
+          hdr_sent_r     <= 1'b0;
+          hdr_done_r     <= 1'b0;
         end
         ST_CHECK: begin
           out_words_r    <= first_words;
@@ -453,6 +491,7 @@ module ak_vit_ctl
         ST_RCHECK: begin
           out_words_r <= cont_words;
           restoring_r <= 1'b1;
+          rwait_r     <= rwait_r + 1'b1;
         end
         ST_DECODE: begin
           if (restoring_r && rd_take && sbeat_r == SBEAT_W'(STATE_BEATS - 1)) begin
@@ -469,6 +508,17 @@ module ak_vit_ctl
         end
         ST_SAVE: begin
           save_sent_r <= 1'b1;
+          hdr_sent_r  <= hdr_pass_r;
+          if (!hdr_pass_r && sbeat_r == SBEAT_W'(STATE_BEATS) && i_strm_rsp[VPORT_OUT].wr_last) begin
+            hdr_pass_r <= 1'b1;
+          end
+          if (save_take && hdr_pass_r) begin
+            hdr_done_r <= 1'b1;
+          end
+          if (save_take && !hdr_pass_r && sbeat_r == SBEAT_W'(SB_HEADER)) begin
+            hdr_beat_r        <= save_data;
+            hdr_beat_r[31:16] <= STATE_MARKER;
+          end
         end
         default: ;
       endcase
@@ -479,11 +529,11 @@ module ak_vit_ctl
           undec_r <= header[5:0];
           phase_in_r <= header[10:8];
           tau_start_r <= i_strm_rsp[VPORT_OUT].rd_data[1];
-          header_ok_r <= (header[31:16] == STATE_MARKER) && (header[5:0] <= 6'(MAX_UNDEC))
-                      && (header[10:8] <= cfg.period_m1) && (carry_pos == '0);
+          header_ok_r <= (header[31:16] == STATE_MARKER) && (header[5:0] == undec_want)
+                      && (header[10:8] <= cfg.period_m1);
         end
       end
-      if (save_take) begin
+      if (save_take && !hdr_pass_r) begin
         sbeat_r <= sbeat_r + 1'b1;
       end
 
@@ -574,7 +624,7 @@ module ak_vit_ctl
   assign o_rs_data = i_strm_rsp[VPORT_OUT].rd_data;
   assign o_save_start = (state_r == ST_SAVE) && !save_sent_r;
   assign o_save_beat = sbeat_r;
-  assign o_save_take = save_take;
+  assign o_save_take = save_take && !hdr_pass_r;
 
   // ===========================================================================
   // Assertions

@@ -27,6 +27,13 @@ package ak_vit_pkg;
   localparam logic [PM_W-1:0] PM_PENALTY = 12'd3072;
   localparam int unsigned SPREAD_MAX = 1664;
 
+  // Largest metric spread a restore takes, and the cycles its check needs
+  localparam int unsigned RESTORE_SPREAD = 768;
+  localparam int unsigned SPREAD_LAT = 4;
+
+  // Shortest first job that saves its state
+  localparam int unsigned MIN_SAVE_LEN = 6;
+
   // ===========================================================================
   // Soft input window and pattern
   // ===========================================================================

@@ -18,6 +18,8 @@ SEG = 8
 MERGE_WORDS = 5
 STATE_WORDS = 124
 MARKER = 0x7E11
+RESTORE_SPREAD = 768
+MIN_SAVE_LEN = 6
 MAX_UNDEC = 47
 
 CST_DONE, CST_ABORTED, CST_BOUNDS, CST_SATURATED, CST_ERROR = 0, 1, 2, 3, 4
@@ -141,7 +143,8 @@ def decode_job(op, desc_valid, d0, d1, param, bank_read):
     bad = (op != 1 or not (desc_valid & 1) or not (desc_valid & 2) or (desc_valid & 0xC)
            or d0.dir != 0 or d0.mode != 0 or p.g0 == 0 or p.g1 == 0
            or ((p.keep0 | p.keep1) & ((1 << p.period) - 1)) == 0 or p.length == 0
-           or p.first == p.cont)
+           or p.first == p.cont
+           or (p.first and not p.last and p.length < MIN_SAVE_LEN))
     if chained and not bad:
         s_end = p.state_off + STATE_WORDS
         if (s_end > 1024 or p.state_off < d1.lo or s_end - 1 > d1.hi
@@ -167,18 +170,21 @@ def decode_job(op, desc_valid, d0, d1, param, bank_read):
         head = area[0]
         undec = head & 0x3F
         phase = (head >> 8) & 7
-        if (head >> 16) != MARKER or undec > MAX_UNDEC or phase >= p.period:
-            return refused()
         tau_start = area[1]
-        carry = (tau_start - undec) % 32
-        if carry % 8:
+        # The header must hold the U that a save writes for its step count
+        want = tau_start if tau_start <= MAX_UNDEC else MAX_UNDEC - 7 + tau_start % 8
+        if (head >> 16) != MARKER or undec != want or phase >= p.period:
             return refused()
+        carry = (tau_start - undec) % 32
         carried = area[2] & ((1 << carry) - 1)
         flat = 0
         for j in range(6):
             for m in range(4):
                 flat |= area[4 * (5 + j) + m] << (128 * j + 32 * m)
         pm = np.array([(flat >> (12 * s)) & 0xFFF for s in range(NUM_STATE)], dtype=np.int64)
+        offset = (pm - pm[0] + 2048) % 4096 - 2048
+        if offset.max() - offset.min() > RESTORE_SPREAD:
+            return refused()
         full_words = undec >> 3
         part = undec & 7
         rows = {}

@@ -766,8 +766,9 @@ and run with ``make test TESTS='vit_*'``.
        about 18 times, in one job and chained
    * - ``vit_errors_*``
      - Every refused configuration of section 3.4, a continue job without
-       a first and one whose restored header gives ``tau_start - U`` off a
-       multiple of 8, each followed at once by a chained job of another
+       a first, one whose restored header gives ``tau_start - U`` off a
+       multiple of 8, one whose ``U`` is not the saved one for its step count
+       and one whose metrics spread by 769, each followed at once by a chained job of another
        group, an input run-out and an output window that faults
    * - ``vit_kill_*``
      - Kills of a running chain job at random points with another group's job
@@ -868,7 +869,7 @@ The following results were measured.
      - 0.5 dB
      - ``make vit-ber``
    * - ak_vit alone at the slow corner, 2.78 ns
-     - met, worst slack 4 ps by the synthesis estimate, 59,675 cells
+     - met, worst slack 23 ps by the synthesis estimate, 66,636 cells
      - 0 ps
      - ``make vit-synth``
    * - ak_vit alone built for the period less 278 ps, netlist timing with

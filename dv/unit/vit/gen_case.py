@@ -283,9 +283,9 @@ def case_errors(case):
     """Each refused configuration, followed at once by a good job of another group."""
     rng = case.rng
     pattern = vm.PATTERNS["3/4"]
-    _, soft = block_soft(case, 300, pattern)
+    _, soft = block_soft(case, 400, pattern)
     good = Chain(case, 9, [4, 5], 6, 0, 900, pattern, soft=soft)
-    good_cuts = [20] * 15
+    good_cuts = [20] * 18
     g = 0
 
     def good_job():
@@ -323,6 +323,23 @@ def case_errors(case):
     area = [0] * vm.STATE_WORDS
     area[0] = 13 | (vm.MARKER << 16)
     area[1] = 100
+    case.add_job(p(first=0, cont=1), vm.Desc(0, 0, 8), vm.Desc(2, 0, 64, dir_write=1), 4,
+                 raw=(2, 900, area), wait=0)
+    good_job()
+    # A first job too short to save its state
+    bad(p(last=0, length=5))
+    # A header whose U is not the one a save writes for its step count
+    area = [0] * vm.STATE_WORDS
+    area[0] = vm.MARKER << 16
+    area[1] = 200
+    case.add_job(p(first=0, cont=1), vm.Desc(0, 0, 8), vm.Desc(2, 0, 64, dir_write=1), 4,
+                 raw=(2, 900, area), wait=0)
+    good_job()
+    # A valid header over path metrics that spread by 769
+    area = [0] * vm.STATE_WORDS
+    area[0] = 20 | (vm.MARKER << 16)
+    area[1] = 20
+    area[20] = 769 << 12
     case.add_job(p(first=0, cont=1), vm.Desc(0, 0, 8), vm.Desc(2, 0, 64, dir_write=1), 4,
                  raw=(2, 900, area), wait=0)
     good_job()

@@ -874,6 +874,6 @@ The following results were measured.
      - ``make vit-synth``
    * - ak_vit alone built for the period less 278 ps, netlist timing with
        ideal clock and wires by fan-out
-     - worst slack 305 ps, no endpoint under 278 ps
+     - worst slack 209 ps, 248 endpoints under 278 ps, all from ``i_kill``
      - 278 ps
      - ``make synth-margin-vit``, then ``tools/timing.sh`` on its netlist

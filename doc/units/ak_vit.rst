@@ -869,11 +869,11 @@ The following results were measured.
      - 0.5 dB
      - ``make vit-ber``
    * - ak_vit alone at the slow corner, 2.78 ns
-     - met, worst slack 23 ps by the synthesis estimate, 66,636 cells
+     - met, worst slack 25 ps by the synthesis estimate, 66,675 cells
      - 0 ps
      - ``make vit-synth``
    * - ak_vit alone built for the period less 278 ps, netlist timing with
        ideal clock and wires by fan-out
-     - worst slack 209 ps, 248 endpoints under 278 ps, all from ``i_kill``
+     - worst slack 464 ps, no endpoint under 278 ps
      - 278 ps
      - ``make synth-margin-vit``, then ``tools/timing.sh`` on its netlist

@@ -228,6 +228,12 @@ module ak_vit_ctl
   assign rd_open = (state_r == ST_RESTORE) || (state_r == ST_DECODE && restoring_r && !i_rs_stall);
   assign rd_take = rd_open && !stop && i_strm_rsp[VPORT_OUT].rd_valid;
 
+  // The datapath sees restore and save beats without the stop term, so the
+  // kill input stays off the metric and survivor memory paths. A beat seen
+  // there but not taken belongs to a job that is ending and is never used.
+  logic rd_seen;
+  assign rd_seen = rd_open && i_strm_rsp[VPORT_OUT].rd_valid;
+
   logic [       7:0][BEAT_W-1:0] pm_beats;
   logic [BEAT_W-1:0]             save_data;
 
@@ -253,6 +259,10 @@ module ak_vit_ctl
   assign save_valid = (state_r == ST_SAVE) && save_sent_r && !stop
                    && (hdr_pass_r ? (hdr_sent_r && !hdr_done_r) : (sbeat_r < SBEAT_W'(STATE_BEATS)));
   assign save_take = save_valid && i_strm_rsp[VPORT_OUT].wr_ready;
+
+  logic save_seen;
+  assign save_seen = (state_r == ST_SAVE) && save_sent_r && !hdr_pass_r
+                  && (sbeat_r < SBEAT_W'(STATE_BEATS)) && i_strm_rsp[VPORT_OUT].wr_ready;
 
   // ===========================================================================
   // Start
@@ -605,7 +615,7 @@ module ak_vit_ctl
   assign o_g1 = cfg.g1;
   assign o_acs_init = dec_init && cfg.first;
   assign o_equal = cfg.equal;
-  assign o_pm_load = rd_take && sbeat_r >= SBEAT_W'(SB_PM) && sbeat_r < SBEAT_W'(SB_SLOTS);
+  assign o_pm_load = rd_seen && sbeat_r >= SBEAT_W'(SB_PM) && sbeat_r < SBEAT_W'(SB_SLOTS);
   assign o_pm_beat = 3'(sbeat_r - SBEAT_W'(SB_PM));
   assign o_acs_step = run && i_bm_valid && !i_acs_hold;
 
@@ -619,12 +629,12 @@ module ak_vit_ctl
                         : (state_r == ST_RCHECK) ? cont_words : out_words_r;
   assign o_restore_done = restore_done_r;
   assign o_out_enable = out_enable_r && (state_r == ST_DECODE) && !stop;
-  assign o_rs_valid = rd_take;
+  assign o_rs_valid = rd_seen;
   assign o_rs_beat = sbeat_r;
   assign o_rs_data = i_strm_rsp[VPORT_OUT].rd_data;
   assign o_save_start = (state_r == ST_SAVE) && !save_sent_r;
   assign o_save_beat = sbeat_r;
-  assign o_save_take = save_take && !hdr_pass_r;
+  assign o_save_take = save_seen;
 
   // ===========================================================================
   // Assertions

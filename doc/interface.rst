@@ -989,6 +989,12 @@ zeros, and its result word 1 bits 15:6 are zero. The unit document
 4.3), the state area layout (section 6) and the checks that refuse a chain
 job.
 
+A first job that is not last must be at least 6 steps long. A save writes
+the marker of its state area last, so a save stopped by a kill or a reset
+leaves an area that every later continue job refuses with ``CST_ERROR``.
+Firmware restarts a chain from its first job after a kill of one of its
+jobs, unless the killed job had not yet begun its save.
+
 11.2 Write responses of aborted DMA transfers
 ---------------------------------------------
 

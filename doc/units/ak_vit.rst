@@ -152,7 +152,8 @@ job skips the save.
 
 1. Restore (not first). VIT_OUT reads the 124-word state area (section 6).
    Decoding starts once the header, the partial survivor word and the path
-   metrics have arrived (beat 10). The remaining survivor words are written
+   metrics have arrived (beat 10), and the first trellis step waits for the
+   spread check of the restored metrics (section 3.4). The remaining survivor words are written
    into the survivor memory while decoding runs, and tracebacks wait until
    they are in.
 2. Decode. One trellis step per cycle while soft inputs are available.
@@ -301,9 +302,10 @@ after that. The modulo compare is then exact and the assertion of section
 A refused job writes nothing through VIT_OUT, drops the ports that were
 loaded for it and offers its completion with ``CST_ERROR`` two cycles after
 the check. The check is made in the cycle after the start for the first list
-and in the fifth cycle after beat 10 of the restore for the second, because
-the spread of the restored metrics is found in a four-stage pipeline. A
-refused job waits for no soft input.
+and in the cycle after beat 10 of the restore for the second, except the
+spread, which is found in a four-stage pipeline and checked in the fifth
+cycle after beat 10. Until then the restore read goes on and no trellis step
+is taken. A refused job waits for no soft input.
 
 3.5 Bounds faults
 -----------------
@@ -703,9 +705,9 @@ The decoder takes one trellis step per cycle while soft inputs are
 available. A beat of VIT_IN holds 16 values, enough for eight steps at rate
 1/2 and more at higher rates, so the input port is never the limit when it
 delivers a beat per cycle. A job of ``L`` steps that restores and saves
-completes about ``L + 99`` cycles after its start. In the unit testbench,
+completes about ``L + 97`` cycles after its start. In the unit testbench,
 whose ports answer a load after six cycles and land a write after three, the
-first step comes 27 cycles after the start, the save reload 18 cycles after
+first step comes 25 cycles after the start, the save reload 18 cycles after
 the last step and the completion 55 cycles after that reload, of which 12
 are the second pass of the header (section 6). The target is that a job of 900 steps at rate 3/4 with both
 completes within 1,000 cycles of its start. The measured figure is given in
@@ -853,11 +855,11 @@ The following results were measured.
      - Target
      - Measured by
    * - 900-step continue job at rate 3/4, start to completion
-     - 999 cycles
+     - 997 cycles
      - 1,000
      - ``vit_throughput``
    * - The same job at the top level, issue to the return of ``vwait``
-     - 1,000 cycles
+     - 998 cycles
      - 1,000
      - ``vit_top_decode_amber``
    * - Kill to acknowledge
@@ -869,11 +871,11 @@ The following results were measured.
      - 0.5 dB
      - ``make vit-ber``
    * - ak_vit alone at the slow corner, 2.78 ns
-     - met, worst slack 25 ps by the synthesis estimate, 66,675 cells
+     - met, worst slack 61 ps by the synthesis estimate, 66,672 cells
      - 0 ps
      - ``make vit-synth``
    * - ak_vit alone built for the period less 278 ps, netlist timing with
        ideal clock and wires by fan-out
-     - worst slack 464 ps, no endpoint under 278 ps
+     - worst slack 350 ps, no endpoint under 278 ps
      - 278 ps
      - ``make synth-margin-vit``, then ``tools/timing.sh`` on its netlist

@@ -351,9 +351,7 @@ module ak_vit_ctl
         if (stop) begin
           state_nxt  = ST_END;
           status_nxt = fault ? CST_BOUNDS : CST_ABORTED;
-        end else if (rwait_r != 3'(SPREAD_LAT)) begin
-          state_nxt = ST_RCHECK;
-        end else if (rcheck_bad || spread_bad) begin
+        end else if (rcheck_bad) begin
           state_nxt  = ST_END;
           status_nxt = CST_ERROR;
         end else begin
@@ -367,6 +365,9 @@ module ak_vit_ctl
           state_nxt  = ST_END;
           status_nxt = fault ? CST_BOUNDS : CST_ABORTED;
         end else if (i_runout) begin
+          state_nxt  = ST_END;
+          status_nxt = CST_ERROR;
+        end else if (cfg.cont && rwait_r == 3'(SPREAD_LAT) && spread_bad) begin
           state_nxt  = ST_END;
           status_nxt = CST_ERROR;
         end else if (restoring_r && rd_take && sbeat_r == SBEAT_W'(STATE_BEATS - 1)
@@ -504,6 +505,9 @@ module ak_vit_ctl
           rwait_r     <= rwait_r + 1'b1;
         end
         ST_DECODE: begin
+          if (rwait_r <= 3'(SPREAD_LAT)) begin
+            rwait_r <= rwait_r + 1'b1;
+          end
           if (restoring_r && rd_take && sbeat_r == SBEAT_W'(STATE_BEATS - 1)) begin
             restoring_r    <= 1'b0;
             restore_done_r <= 1'b1;
@@ -617,7 +621,10 @@ module ak_vit_ctl
   assign o_equal = cfg.equal;
   assign o_pm_load = rd_seen && sbeat_r >= SBEAT_W'(SB_PM) && sbeat_r < SBEAT_W'(SB_SLOTS);
   assign o_pm_beat = 3'(sbeat_r - SBEAT_W'(SB_PM));
-  assign o_acs_step = run && i_bm_valid && !i_acs_hold;
+  // Restored metrics take no step before their spread check
+  logic spread_wait;
+  assign spread_wait = cfg.cont && (rwait_r <= 3'(SPREAD_LAT));
+  assign o_acs_step = run && i_bm_valid && !i_acs_hold && !spread_wait;
 
   assign o_tr_init = dec_init;
   assign o_undec = undec_r;

@@ -94,13 +94,19 @@ module ak_mem
 
   // The kill is taken one cycle late so that its decode starts from a
   // register. The controller issues nothing of the group once the kill is up,
-  // and a ticket taken in that cycle is still made void.
+  // and a ticket taken in that cycle is still made void. The group set is
+  // registered already cleared while the kill is down, so the ownership block
+  // can use it without the valid term in front of its wide fan-out.
   kill_t                                kill_q;
   logic                                 own_ack;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) kill_q <= '0;
-    else kill_q <= i_kill;
+    if (!i_rst_n) begin
+      kill_q <= '0;
+    end else begin
+      kill_q.valid  <= i_kill.valid;
+      kill_q.groups <= i_kill.valid ? i_kill.groups : '0;
+    end
   end
 
   assign o_kill_ack = own_ack && i_kill.valid;

@@ -12,7 +12,8 @@ module ak_mem_agen
     // Load and flush
     input bank_cmd_t i_cmd,
 
-    // Offered access and its acceptance
+    // Offered access and its acceptance, the grant taken without the load
+    // and flush of i_cmd, which win over it here
     output acc_t o_acc,
     input  logic i_go,
 
@@ -307,6 +308,8 @@ module ak_mem_agen
   // ===========================================================================
 
   logic                load_group;
+  logic                load_group_held;
+  logic                load_group_data;
   logic                idx_complete;
   logic [NUM_LANE-1:0] idx_got_nxt;
 
@@ -324,6 +327,20 @@ module ak_mem_agen
       default: load_group = 1'b0;
     endcase
   end
+
+  // The group registers load as if nothing were granted in a flush cycle.
+  // The flush picks between the two forms at the end, so it stays off the
+  // grant and group logic.
+  always_comb begin
+    load_group_held = 1'b0;
+    case (state_r)
+      ST_RUN:   load_group_held = !grp_valid_r && more;
+      ST_TWAIT: load_group_held = idx_complete;
+      default:  load_group_held = 1'b0;
+    endcase
+  end
+
+  assign load_group_data = i_cmd.flush ? load_group_held : load_group;
 
   // Circular step with its wrap, as three parallel adds and a select. The
   // sums with the window length added and taken away are set up in the first
@@ -441,7 +458,7 @@ module ak_mem_agen
         end
       end
 
-      if (load_group) begin
+      if (load_group_data) begin
         grp_table_r <= cg_table;
         grp_addr_r  <= '0;
         for (int j = 0; j < NUM_LANE; j++) begin

@@ -41,6 +41,7 @@ module ak_mem_bank
 
   acc_t                           acc;
   logic                           go;
+  logic                           go_open;
   logic [NUM_LANE-1:0]            tab_valid;
   logic [NUM_LANE-1:0][IDX_W-1:0] tab_data;
   logic                           gen_busy;
@@ -55,7 +56,7 @@ module ak_mem_bank
       .i_rst_n    (i_rst_n),
       .i_cmd      (i_cmd),
       .o_acc      (acc),
-      .i_go       (go),
+      .i_go       (go_open),
       .i_tab_valid(tab_valid),
       .i_tab_data (tab_data),
       .o_busy     (gen_busy),
@@ -122,16 +123,21 @@ module ak_mem_bank
 
   always_comb begin
     if (acc.table_rd) begin
-      go = acc.valid && !side_any && !restart;
+      go_open = acc.valid && !side_any;
     end else if (acc.dir == DIR_WRITE) begin
-      go = acc.valid && !side_any && !restart && wdata_ok;
+      go_open = acc.valid && !side_any && wdata_ok;
     end else begin
-      go = acc.valid && !side_any && !restart && credit_ok;
+      go_open = acc.valid && !side_any && credit_ok;
     end
   end
 
-  assign emit_a = go && !acc.table_rd && (acc.adv || acc.final_acc);
-  assign emit_b = go && !acc.table_rd && acc.final_acc && acc.flush_b;
+  assign go = go_open && !restart;
+
+  // The FIFO pops take the grant before the restart term, because a restart
+  // clears the pointers and the count anyway. This keeps the load and kill
+  // decode off the count adder.
+  assign emit_a = go_open && !acc.table_rd && (acc.adv || acc.final_acc);
+  assign emit_b = go_open && !acc.table_rd && acc.final_acc && acc.flush_b;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -385,7 +391,7 @@ module ak_mem_bank
   logic               wr_last_r;
   logic [FIFO_CW-1:0] count_nxt;
 
-  assign count_nxt = restart ? '0 : (count_r + FIFO_CW'(push) - FIFO_CW'(pop_n));
+  assign count_nxt = count_r + FIFO_CW'(push) - FIFO_CW'(pop_n);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -102,7 +102,8 @@ module ak_mem_own
   logic [ NUM_DESC-1:0][PORT_W:0] job_port;
 
   assign kill_first = i_kill.valid && !kill_seen_r;
-  assign kill_set = i_kill.valid ? i_kill.groups : '0;
+  // The group set arrives cleared while the kill is down
+  assign kill_set = i_kill.groups;
   assign job_take = |(i_job_valid & i_job_ready) && !kill_set[i_job.group];
   assign op_take = i_own_op.valid && !kill_set[i_own_op.group];
 
@@ -632,6 +633,8 @@ module ak_mem_own
   // A job names each bank once
   a_bank_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_take |-> !bank_twice);
+  a_kill_set_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_kill.valid |-> i_kill.groups == '0);
 `endif
 
 endmodule

@@ -40,6 +40,7 @@ module ak_mem_xbar
   logic  [NUM_PORT-1:0] prd_valid_r;
   beat_t [NUM_PORT-1:0] prd_beat_r;
   logic  [NUM_PORT-1:0] take;
+  logic  [NUM_PORT-1:0] take_open;
   logic  [NUM_PORT-1:0] port_restart;
 
   always_comb begin
@@ -48,12 +49,17 @@ module ak_mem_xbar
       if (i_restart[b] && i_bank_conn[b]) port_restart[i_bank_port[b]] = 1'b1;
     end
     for (int p = 0; p < NUM_PORT; p++) begin
-      take[p] = i_port_conn[p] && i_rd_valid[i_port_bank[p]] && !i_restart[i_port_bank[p]] &&
-                (!prd_valid_r[p] || i_strm_req[p].rd_ready);
+      take_open[p] = i_port_conn[p] && i_rd_valid[i_port_bank[p]] &&
+                     (!prd_valid_r[p] || i_strm_req[p].rd_ready);
+      take[p] = take_open[p] && !i_restart[i_port_bank[p]];
     end
+
+    // The pop leaves out the restart, which clears the bank FIFO anyway, so
+    // the load and kill decode stays off the bank count adder
     o_rd_pop = '0;
     for (int b = 0; b < NUM_BANK; b++) begin
-      o_rd_pop[b] = i_bank_conn[b] && take[i_bank_port[b]] && (i_port_bank[i_bank_port[b]] == BANK_W'(b));
+      o_rd_pop[b] = i_bank_conn[b] && take_open[i_bank_port[b]] &&
+                    (i_port_bank[i_bank_port[b]] == BANK_W'(b));
     end
   end
 

@@ -141,18 +141,24 @@ module ak_mem
   // Capture writes, lower sample port first per sub-bank
   // ===========================================================================
 
-  logic    [NUM_SPORT-1:0]              cap_valid_r;
-  cap_wr_t [NUM_SPORT-1:0]              cap_r;
-  logic    [NUM_SPORT-1:0][ CHAN_W-1:0] cap_chan_r;
-  side_t   [ NUM_BANK-1:0][NUM_SUB-1:0] cap_side;
-  logic    [NUM_SPORT-1:0]              cap_drop;
-  logic    [NUM_SPORT-1:0]              cap_lost;
+  logic    [NUM_SPORT-1:0][NUM_BANK-1:0] cap_hit_r;
+  cap_wr_t [NUM_SPORT-1:0]               cap_r;
+  logic    [NUM_SPORT-1:0][  CHAN_W-1:0] cap_chan_r;
+  side_t   [ NUM_BANK-1:0][ NUM_SUB-1:0] cap_side;
+  logic    [NUM_SPORT-1:0]               cap_drop;
+  logic    [NUM_SPORT-1:0]               cap_lost;
 
+  // The bank of each write is decoded before its register, so the home
+  // check below reads each bank's home without a select
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cap_valid_r <= '0;
+      cap_hit_r <= '0;
     end else begin
-      for (int p = 0; p < NUM_SPORT; p++) cap_valid_r[p] <= i_cap_wr[p].valid;
+      for (int p = 0; p < NUM_SPORT; p++) begin
+        for (int b = 0; b < NUM_BANK; b++) begin
+          cap_hit_r[p][b] <= i_cap_wr[p].valid && (i_cap_wr[p].bank == BANK_W'(b));
+        end
+      end
     end
   end
 
@@ -165,23 +171,25 @@ module ak_mem
     cap_side = '0;
     cap_drop = '0;
     cap_lost = '0;
-    for (int p = 0; p < NUM_SPORT; p++) begin
-      owner_t       chan;
-      logic   [1:0] sub;
-      chan.kind = OWN_CHAN;
-      chan.id   = GROUP_W'(cap_chan_r[p]);
-      sub       = sub_of(cap_r[p].word);
-      if (cap_valid_r[p]) begin
-        if (!owner_eq(o_bank_stat[cap_r[p].bank].home, chan)) begin
-          cap_drop[p] = 1'b1;
-        end else if (cap_side[cap_r[p].bank][sub].valid) begin
-          cap_lost[p] = 1'b1;
-        end else begin
-          cap_side[cap_r[p].bank][sub].valid = 1'b1;
-          cap_side[cap_r[p].bank][sub].write = 1'b1;
-          cap_side[cap_r[p].bank][sub].sub   = sub;
-          cap_side[cap_r[p].bank][sub].row   = cap_r[p].word[WORD_AW-1:2];
-          cap_side[cap_r[p].bank][sub].data  = cap_r[p].data;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      for (int p = 0; p < NUM_SPORT; p++) begin
+        owner_t       chan;
+        logic   [1:0] sub;
+        chan.kind = OWN_CHAN;
+        chan.id   = GROUP_W'(cap_chan_r[p]);
+        sub       = sub_of(cap_r[p].word);
+        if (cap_hit_r[p][b]) begin
+          if (!owner_eq(o_bank_stat[b].home, chan)) begin
+            cap_drop[p] = 1'b1;
+          end else if (cap_side[b][sub].valid) begin
+            cap_lost[p] = 1'b1;
+          end else begin
+            cap_side[b][sub].valid = 1'b1;
+            cap_side[b][sub].write = 1'b1;
+            cap_side[b][sub].sub   = sub;
+            cap_side[b][sub].row   = cap_r[p].word[WORD_AW-1:2];
+            cap_side[b][sub].data  = cap_r[p].data;
+          end
         end
       end
     end

@@ -168,7 +168,9 @@ point, so the SQNR test covers every scaling point across the 48 dB range
 =========================
 
 The following table lists the findings on the changes made after the first
-review, numbered on from section 2.
+review, numbered on from section 2. Rows DR-25 to DR-31 come from a review
+of the abort squash point, the DMA kill acknowledge, the contiguous chained
+Viterbi output and the capture trace by a member who had no part in them.
 
 .. list-table:: Findings on later changes
    :header-rows: 1
@@ -310,11 +312,16 @@ review, numbered on from section 2.
        ``+verilator+rand+reset`` (unique initial values), leaves reset from
        all ones, all zeros and a random state with every handshake output
        low during reset and answers APB accesses to registers, DTCM and a
-       bank window in the first cycles after reset. The remaining cause lies
-       in the class-based testbench's own Verilator build, which was not
-       rebuilt (``tb_apb_after_reset_from_ones`` stays in the known issues).
+       bank window in the first cycles after reset. A second testbench that
+       drives only the ports passes from the same three start states with a
+       reset from the start state and three during traffic. The class-based
+       testbench's own Verilator build, rebuilt for coverage, still sees no
+       PREADY after reset, while the same test passes in the simulator, so
+       the remaining cause lies in that testbench's Verilator build.
      - ``top_reset_init_ones``, ``top_reset_init_zeros`` (Verilator),
-       ``top_reset_init_random_amber`` (simulator, random start)
+       ``top_reset_init_random_amber`` (simulator, random start),
+       ``reset_vl_ones``, ``reset_vl_zeros``, ``reset_vl_random_amber``,
+       ``reset_sim_random_amber``
    * - DR-24
      - Review of the abort pending set (DR-18) by a member who had no part
        in it, from interface section 8, the scheduler document section 6
@@ -330,3 +337,79 @@ review, numbered on from section 2.
        own sequence is ignored.
      - ``sched_abort_seed_amber`` (requests for a group in its own
        sequence), review only for the last step
+   * - DR-25
+     - ak_vit.rst 3.4 checked only the header of a restored state area. A
+       continue job was accepted with path metrics of any value, or with the
+       area left by a save that a kill stopped after its header was written,
+       and then ran with a metric spread beyond the bound of its modulo
+       arithmetic (``a_spread`` failed; in the kill case the job reported
+       tau_end 260 instead of 160).
+     - medium
+     - A restore is refused (status 4) when the restored path metrics
+       spread by more than 768, the most a save can write, and a first job
+       that is not last is refused below 6 steps. A save writes its beats
+       with the marker clear and then rewrites beat 0 with the marker, so a
+       killed save leaves an area that every continue job refuses
+       (ak_vit.rst 3.4 and 6).
+     - ``review_vit_metrics_random_seed_amber``,
+       ``review_vit_kill_save_seed_amber``
+   * - DR-26
+     - A restored header with U below 40 and tau_start - U a multiple of 8
+       passes the checks, and ak_vit.rst 4.3 as written gives a negative
+       output count for a job that is not last with L = 1. The unit writes
+       nothing and completes with status done.
+     - low
+     - A restore needs U exactly as a save writes it for its step
+       count, so the output count is never negative (ak_vit.rst 3.4, 4.3).
+     - ``review_vit_short_window_seed_amber`` (accepts either outcome)
+   * - DR-27
+     - Interface section 8 said nothing of a divide that has left EX and is
+       still in the divider in the first kill cycle; only ak_ctl.rst 5.4
+       said it is dropped. The design drops it, and the restarted context
+       sees no write from it.
+     - low
+     - Section 8 now states that such a divide is dropped and its
+       result never written.
+     - ``review_abort_div`` (the case reached in 40 of 48 runs)
+   * - DR-28
+     - Interface section 8 said in one item that an accepted access retires
+       and in the next that an access answered with a fault or retry in or
+       after the first kill cycle is dropped.
+     - low
+     - Section 8 now says that an accepted access retires unless it is
+       answered with a fault or retry.
+     - Found by reading; no test
+   * - DR-29
+     - Interface section 10 says every port of a live channel shows a
+       write or a drop bit, against its own rule that channel 1 loses its
+       write for a port that channel 0 also names, and neither document says
+       whether channel 1's word index steps on that lost write.
+     - low
+     - Open. The section is not yet changed; the proposed fix limits
+       the rule to ports that no lower-numbered enabled channel names and
+       states how the index steps.
+     - Found by reading; no test
+   * - DR-30
+     - The delay from a bank owner change to the capture channel's reaction
+       is not given, as ak_dfe.rst section 9 states.
+     - low
+     - Open. The proposed fix states the delay in ak_dfe.rst 3.2.
+     - Found by reading; no test
+   * - DR-31
+     - Review of the abort squash point, the DMA kill acknowledge within 8
+       cycles, the contiguous chained Viterbi output and the capture trace,
+       from their documents and RTL changes. Cases worked without a failure:
+       an abort met by the group's own deadline-arm stores (the group is
+       left unarmed), a claim, store and release met by an abort followed by
+       another group's claim, two groups aborted 4 to 34 cycles apart, an
+       abort at a yield that switches contexts, junk bits above the carried
+       count of a Viterbi state word, and the recomputed DMA acknowledge (8
+       cycles with eight loaded heads) and release (55 cycles) budgets. Not
+       worked: a scalar access retrying for a hand-over, a job issue in MEM
+       at the first kill cycle, two groups in one sequence, and the capture
+       trace under traffic.
+     - low
+     - None needed
+     - ``review_abort_arm_store``, ``review_abort_own``,
+       ``review_abort_pair``, ``review_abort_yield``,
+       ``review_vit_carry_high_seed_amber``

@@ -15,7 +15,8 @@ constexpr int kVitStates    = 64;
 constexpr int kStateWords   = 124;
 constexpr uint32_t kMarker  = 0x7e11;
 constexpr int kDepth        = 48;
-constexpr int kMaxKept      = 47;
+constexpr int kMaxSpread    = 768;
+constexpr int kFirstSteps   = 6;
 constexpr uint32_t kMetric  = 4096;
 
 int parity(uint32_t value) { return __builtin_popcount(value) & 1; }
@@ -89,6 +90,7 @@ JobResult Model::run_vit(const Job &job) {
   if (((keep0 | keep1) & ((1u << period) - 1)) == 0) return error();
   if (steps == 0) return error();
   if (first == cont) return error();
+  if (first && !last && steps < kFirstSteps) return error();
   const bool chained = !(first && last);
   if (chained) {
     if (s0 + kStateWords > kBankWords) return error();
@@ -113,10 +115,11 @@ JobResult Model::run_vit(const Job &job) {
     const uint32_t header = area[0];
     const int kept = header & 0x3f;
     phase = (header >> 8) & 7;
-    if ((header >> 16) != kMarker || kept > kMaxKept || phase >= period) return error();
+    if ((header >> 16) != kMarker || phase >= period) return error();
     tau = area[1];
+    const int64_t saved_kept = tau < kDepth ? tau : 40 + tau % 8;
+    if (kept != saved_kept) return error();
     u_start = tau - kept;
-    if (u_start % 8 != 0) return error();
     carried = area[2];
     for (int s = 0; s < kVitStates; ++s) {
       const int bit = 12 * s;
@@ -124,6 +127,17 @@ JobResult Model::run_vit(const Job &job) {
       const uint64_t high = (bit % 32 > 20) ? area[20 + bit / 32 + 1] : 0;
       pm[s] = static_cast<uint32_t>(((low | high << 32) >> (bit % 32)) & 0xfff);
     }
+
+    // spread check, offsets from PM[0] as signed 12-bit values
+    int lowest = 0;
+    int highest = 0;
+    for (int s = 1; s < kVitStates; ++s) {
+      int offset = static_cast<int>((pm[s] - pm[0]) % kMetric);
+      if (offset >= 2048) offset -= 4096;
+      lowest = std::min(lowest, offset);
+      highest = std::max(highest, offset);
+    }
+    if (highest - lowest > kMaxSpread) return error();
     auto row_at = [area](int beat_base, int r) {
       const int word = 4 * (beat_base + r / 2) + 2 * (r % 2);
       return static_cast<uint64_t>(area[word]) | static_cast<uint64_t>(area[word + 1]) << 32;

@@ -380,23 +380,55 @@ def check_refused():
         elif name != "input runs out" and not np.array_equal(image, banks):
             fail(f"refused {name}: the bank image changed")
 
-    # a restored header whose tau_start - U is not a multiple of 8
-    first = params("1/2", 100, 1, 0)
-    image, status, res = ak_job.run("vit", 1, [good_in, ak_job.desc(OUT_BANK, count=300)], first, banks)
-    header = int(image[OUT_BANK, 900])
-    if status != 0 or header >> 16 != MARKER:
-        fail(f"refused: first job of the restore case gives {status} {res}, header {header:08x}")
-    else:
-        for shift in (1, 4, 7):
-            kept = (header & 0x3F) + shift
-            if kept > 47:
-                kept -= 8
+    # a first job that is not last needs six steps
+    for steps, want in ((5, 4), (6, 0)):
+        image, status, res = ak_job.run("vit", 1, [good_in, ak_job.desc(OUT_BANK, count=300)],
+                                        params("1/2", steps, 1, 0), banks)
+        if status != want:
+            fail(f"first job of {steps} steps gives {status}, expected {want}")
+        elif want == 4 and (res != [0, 0] or not np.array_equal(image, banks)):
+            fail(f"refused first job of {steps} steps: results {res} or bank image changed")
+
+    # restored U must be the save's value for tau_start: tau below 48, else 40 + tau mod 8
+    out = ak_job.desc(OUT_BANK, count=300)
+    long_in = ak_job.desc(IN_BANK, count=256)
+    for steps in (20, 47, 48, 100, 203):
+        image, status, res = ak_job.run("vit", 1, [long_in, out], params("1/2", steps, 1, 0), banks)
+        header = int(image[OUT_BANK, 900])
+        tau = int(image[OUT_BANK, 901])
+        saved = tau if tau < 48 else 40 + tau % 8
+        if status != 0 or header >> 16 != MARKER or header & 0x3F != saved or tau != steps:
+            fail(f"save after {steps} steps: status {status}, header {header:08x}, step {tau}")
+            continue
+        for kept in sorted({saved, saved - 8, saved - 1, saved + 1, saved + 8} & set(range(64))):
             tampered = image.copy()
             tampered[OUT_BANK, 900] = (header & ~0x3F) | kept
-            cont = params("1/2", 40, 0, 0)
-            after, status, res = ak_job.run("vit", 1, [good_in, ak_job.desc(OUT_BANK, count=300)], cont, tampered)
-            if status != 4 or res != [0, 0] or not np.array_equal(after, tampered):
-                fail(f"refused: restored U {kept} at step {int(image[OUT_BANK, 901])} gives {status} {res}")
+            after, status, res = ak_job.run("vit", 1, [good_in, out], params("1/2", 40, 0, 0), tampered)
+            want = 0 if kept == saved else 4
+            if status != want:
+                fail(f"restore of U {kept} at step {tau} gives {status}, expected {want}")
+            elif want == 4 and (res != [0, 0] or not np.array_equal(after, tampered)):
+                fail(f"refused restore of U {kept} at step {tau}: results {res} or bank image changed")
+
+    # restored path metrics: refused when max - min of signed (PM[s] - PM[0]) mod 4096 passes 768
+    image, status, res = ak_job.run("vit", 1, [good_in, out], params("1/2", 100, 1, 0), banks)
+    for base_pm, low, high in ((0, 0, 768), (0, 0, 769), (4000, -400, 368), (4000, -400, 369),
+                               (100, -768, 0), (100, -769, 0), (2047, 0, 2047), (10, 1500, 1500)):
+        metrics = [(base_pm + low) % 4096, (base_pm + high) % 4096] * 32
+        metrics[0] = base_pm
+        packed = 0
+        for s, value in enumerate(metrics):
+            packed |= value << (12 * s)
+        tampered = image.copy()
+        for w in range(24):
+            tampered[OUT_BANK, 920 + w] = (packed >> (32 * w)) & 0xFFFFFFFF
+        offsets = [((m - base_pm) % 4096) - (4096 if (m - base_pm) % 4096 >= 2048 else 0) for m in metrics]
+        want = 4 if max(offsets) - min(offsets) > 768 else 0
+        after, status, res = ak_job.run("vit", 1, [good_in, out], params("1/2", 40, 0, 0), tampered)
+        if status != want:
+            fail(f"restore of metrics {base_pm}{low:+}/{high:+} gives {status}, expected {want}")
+        elif want == 4 and (res != [0, 0] or not np.array_equal(after, tampered)):
+            fail(f"refused restore of metrics {base_pm}{low:+}/{high:+}: results {res} or bank image changed")
 
     # an output window that leaves lo..hi is a bounds fault
     image, status, res = ak_job.run("vit", 1, [good_in, ak_job.desc(OUT_BANK, base=2, count=8, hi=3)], base, banks)

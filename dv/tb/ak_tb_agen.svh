@@ -185,7 +185,7 @@ class ak_test_jobs extends ak_tb_test;
     jobs_table[ctx].push_back(d0);
     jobs_table[ctx].push_back(d1);
     jobs_table[ctx].push_back(param);
-    jobs_table[ctx].push_back(32'(op) | (32'(unit) << 4));
+    jobs_table[ctx].push_back(32'(op) | (32'(unit % 4) << 4) | (32'(unit / 4) << 7));
   endfunction
 
   function int jobs_of(int ctx);

@@ -405,6 +405,114 @@ class ak_test_cmac_ops extends ak_test_jobs;
             1 | CTL_EXT, UNIT_VIT);
   endfunction
 
+  // One DEMAP job of a random modulation, shift, spacing and scale, with
+  // weights from B or the job scale. D holds b LLR bytes a symbol, so the
+  // element count is limited by the span of D.
+  function void add_demap_op();
+    int        bits[5] = '{1, 2, 4, 6, 8};
+    int        modulation = $urandom_range(4);
+    bit        weight     = $urandom_range(1);
+    int        limit      = span * 4 / bits[modulation] < span ? span * 4 / bits[modulation] : span;
+    int        count      = 1 + $urandom_range(limit - 1);
+    int        words      = (count * bits[modulation] + 3) / 4;
+    int        swap       = $urandom_range(1);
+    int        a_base     = $urandom_range(span - count);
+    int        b_base     = $urandom_range(span - count);
+    int        d_base     = $urandom_range(span - words);
+    bit [31:0] b0         = weight ? desc0(b_base, 0, count) : 32'h0;
+    bit [31:0] b1         = weight ? desc1(0, 1023, first_bank + 1 - swap, 0, 0) : 32'h0;
+    ext_params[job_ctx].push_back({16'($urandom), 16'($urandom_range(1, 4096))});
+    ext_params[job_ctx].push_back(32'h0);
+    ext_params[job_ctx].push_back(32'h0);
+    add_job(job_ctx, desc0(a_base, 0, count), desc1(0, 1023, first_bank + swap, 0, 0), b0, b1,
+            desc0(d_base, 0, words), desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1),
+            32'(modulation) | (32'(weight) << 3) | (32'($urandom_range(31)) << 8),
+            (8 + int'(weight)) | CTL_EXT, UNIT_CALU);
+  endfunction
+
+  // One bit accelerator job of ops 1 to 6 (DEINT_RC, DEINT_TAB, DESCRAMBLE,
+  // CRC, PACK, UNPACK) within the span: IN from the first or second bank,
+  // OUT to the third or fourth, the table from the other of the first two
+  function void add_bit_op();
+    int        op      = 1 + $urandom_range(5);
+    int        swap    = $urandom_range(1);
+    int        in_words;
+    int        out_words = 0;
+    int        tab_words = 0;
+    int        n;
+    bit [31:0] param[4] = '{default: 32'h0};
+    bit [31:0] out0    = 32'h0;
+    bit [31:0] out1    = 32'h0;
+    bit [31:0] tab0    = 32'h0;
+    bit [31:0] tab1    = 32'h0;
+    int        in_base;
+    case (op)
+      1: begin
+        int rows, columns, log_e;
+        do begin
+          rows    = 1 + $urandom_range(63);
+          columns = 1 + $urandom_range(63);
+          log_e   = $urandom_range(3);
+          n       = rows * columns << log_e;
+        end while (n > 4 * span || n > 2048 || ((rows << log_e) + 15) / 16 * columns > 128);
+        in_words  = (n + 3) / 4;
+        out_words = in_words;
+        param[0]  = 32'(rows) | (32'(columns) << 11) | (32'(log_e) << 22);
+      end
+      2: begin
+        n         = 1 + $urandom_range(2 * span - 1);
+        in_words  = (n + 3) / 4;
+        out_words = in_words;
+        tab_words = (n + 1) / 2;
+        param[0]  = 32'(n);
+      end
+      3: begin
+        bit recover = $urandom_range(1);
+        n         = (recover ? 32 : 1) + $urandom_range(32 * span - (recover ? 32 : 1));
+        in_words  = (n + 31) / 32;
+        out_words = in_words;
+        param[0]  = 32'(n) | (32'(recover) << 16);
+        param[1]  = $urandom_range(3) == 0 ? 32'h0000_0048 : $urandom | 32'h1;
+        param[2]  = $urandom;
+      end
+      4: begin
+        int width = 1 + $urandom_range(31);
+        bit refin = $urandom_range(1);
+        n         = 1 + $urandom_range(32 * span - 64);
+        if (!refin) n = (n + 7) / 8 * 8;
+        in_words  = (n + width + 31) / 32;
+        param[0]  = 32'(n) | (32'(width) << 16) | (32'(refin) << 22) | (32'($urandom_range(1)) << 23);
+        param[1]  = $urandom;
+        param[2]  = $urandom;
+        param[3]  = $urandom;
+      end
+      5: begin
+        n         = 1 + $urandom_range(4 * span - 1);
+        in_words  = (n + 3) / 4;
+        out_words = (n + 31) / 32;
+        param[0]  = 32'(n) | (32'($urandom_range(7)) << 16);
+      end
+      default: begin
+        n         = 1 + $urandom_range(4 * span - 1);
+        in_words  = (n + 31) / 32;
+        out_words = (n + 3) / 4;
+        param[0]  = 32'(n) | (32'($urandom_range(31)) << 16);
+      end
+    endcase
+    in_base = $urandom_range(span - in_words);
+    if (out_words > 0) begin
+      out0 = desc0($urandom_range(span - out_words), 0, out_words);
+      out1 = desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1);
+    end
+    if (tab_words > 0) begin
+      tab0 = desc0($urandom_range(span - tab_words), 0, tab_words);
+      tab1 = desc1(0, 1023, first_bank + 1 - swap, 0, 0);
+    end
+    for (int word = 1; word < 4; word++) ext_params[job_ctx].push_back(param[word]);
+    add_job(job_ctx, desc0(in_base, 0, in_words), desc1(0, 1023, first_bank + swap, 0, 0), out0, out1,
+            tab0, tab1, param[0], op | CTL_EXT, UNIT_BIT);
+  endfunction
+
   function void add_random_op();
     int sizes = span >= 1024 ? 4 : span >= 256 ? 3 : span >= 64 ? 2 : 1;
     case ($urandom_range(4))
@@ -608,9 +716,14 @@ class ak_test_preempt extends ak_test_cmac_ops;
       for (int n = 0; n < span; n++) inputs[bank].push_back(image[bank][n]);
     end
     // +calu puts ALU cluster kernels under preemption instead of MAC ones,
-    // +vit a shorter table of Viterbi blocks
+    // +vit, +demap and +bit a shorter table of Viterbi blocks, DEMAP jobs or
+    // bit accelerator jobs
     if ($test$plusargs("vit")) begin
       while (jobs_of(0) < EXT_JOBS) add_vit_op();
+    end else if ($test$plusargs("demap")) begin
+      while (jobs_of(0) < EXT_JOBS) add_demap_op();
+    end else if ($test$plusargs("bit")) begin
+      while (jobs_of(0) < EXT_JOBS) add_bit_op();
     end else begin
       while (jobs_of(0) < MAX_JOBS) begin
         if ($test$plusargs("calu")) add_calu_op();
@@ -628,6 +741,14 @@ class ak_test_preempt extends ak_test_cmac_ops;
     read_results(0);
     alone_results = results[0];
     alone_sum     = sums[0];
+    if ($test$plusargs("demap") || $test$plusargs("bit")) begin
+      for (int n = 0; n < jobs_of(0); n++) begin
+        bit [31:0] status = alone_results[3 * n];
+        ak_tb_log::check(status[31] && (status_of(status) == CST_DONE || status_of(status) == CST_SATURATED),
+                         $sformatf("preempt: job %0d (control 0x%02h) completed with status word 0x%08h",
+                                   n, jobs_table[0][8 * n + 7][7:0], status));
+      end
+    end
 
     // Competitors: MAC jobs of group 2, and groups 3 and 4 of a higher
     // rank woken by periodic timers

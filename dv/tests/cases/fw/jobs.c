@@ -45,7 +45,15 @@ static void issue(uint32_t control)
     case 0x25: AK_ISSUE(2, 5, 0, 1); break;
     case 0x26: AK_ISSUE(2, 6, 0, 5); break;
     case 0x27: AK_ISSUE(2, 7, 0, 5); break;
+    case 0x28: AK_ISSUE(2, 8, 0, 5); break;
+    case 0x29: AK_ISSUE(2, 8, 0, 7); break;
     case 0x31: AK_ISSUE(3, 1, 0, 3); break;
+    case 0x81: AK_ISSUE(4, 1, 0, 3); break;
+    case 0x82: AK_ISSUE(4, 2, 0, 7); break;
+    case 0x83: AK_ISSUE(4, 3, 0, 3); break;
+    case 0x84: AK_ISSUE(4, 4, 0, 1); break;
+    case 0x85: AK_ISSUE(4, 5, 0, 3); break;
+    case 0x86: AK_ISSUE(4, 6, 0, 3); break;
     default: break;
   }
 }
@@ -114,7 +122,7 @@ int main(void)
         AK_SETPARAM(3, ext[2]);
       }
       issue(control);
-      ak_vwait(1u << ((control >> 4) & 3u));
+      ak_vwait(1u << (((control >> 4) & 3u) | ((control >> 5) & 4u)));
       result[4 * n + 0] = AK_VRES(0, 0, 0);
       result[4 * n + 1] = AK_VRES(0, 1, 0);
       result[4 * n + 2] = AK_VRES(0, 2, 1);

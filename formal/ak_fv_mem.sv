@@ -33,7 +33,7 @@ module ak_fv_mem
 
     // Kill
     input logic       i_kill_valid,
-    input logic [1:0] i_kill_group,
+    input logic [3:0] i_kill_groups,
 
     // Capture rings and capture writes
     input logic [ NUM_CHAN-1:0]              i_cap_own_valid,
@@ -71,6 +71,16 @@ module ak_fv_mem
       PORT_CMAC0_D,
       PORT_DMA_TO,
       PORT_DMA_FROM
+  };
+  localparam logic [NUM_PORT-1:0] PORTS_IN_USE = NUM_PORT'(1) << PORT_CMAC0_A | NUM_PORT'(1) << PORT_CMAC0_B |
+      NUM_PORT'(1) << PORT_CMAC0_D | NUM_PORT'(1) << PORT_DMA_TO | NUM_PORT'(1) << PORT_DMA_FROM;
+  localparam logic [2:0] PORT_INDEX[NUM_PORT] = '{
+      PORT_CMAC0_A:  3'd0,
+      PORT_CMAC0_B:  3'd1,
+      PORT_CMAC0_D:  3'd2,
+      PORT_DMA_TO:   3'd3,
+      PORT_DMA_FROM: 3'd4,
+      default:       3'd7
   };
   localparam logic [ADDR_W-1:0] BANK_REG_ADDR = REG_BASE + ADDR_W'(REG_BANK_OFF);
 
@@ -130,7 +140,7 @@ module ak_fv_mem
     end
 
     kill.valid = i_kill_valid;
-    kill.groups = NUM_GROUP'(1) << i_kill_group;
+    kill.groups = NUM_GROUP'(i_kill_groups);
 
     for (int c = 0; c < NUM_CHAN; c++) begin
       cap_own[c].valid = i_cap_own_valid[c];
@@ -224,9 +234,9 @@ module ak_fv_mem
   logic    [NP-1:0][            1:0] ctl_bank_r;
   logic                              kill_r;
   logic                              kill_2r;
-  logic    [   1:0]                  kill_group_r;
+  logic    [   3:0]                  kill_set_r;
   logic                              ack_seen_r;
-  logic    [NB-1:0]                  handed_r;
+  logic    [NB-1:0][            3:0] handed_r;
   logic                              after_kill_r;
   logic    [NB-1:0]                  kill_owned_r;
 
@@ -241,8 +251,8 @@ module ak_fv_mem
 
   // ak_mem acts on the kill from the cycle after it rises until the cycle
   // after it falls
-  assign job_take   = i_job_valid && i_job_ready && !(kill_r && kill_group_r == i_job_group);
-  assign op_take    = i_op_valid && !(kill_r && kill_group_r == i_op_group);
+  assign job_take   = i_job_valid && i_job_ready && !(kill_r && kill_set_r[i_job_group]);
+  assign op_take    = i_op_valid && !(kill_r && kill_set_r[i_op_group]);
   assign kill_first = kill_r && !kill_2r;
 
   always_comb begin
@@ -262,6 +272,7 @@ module ak_fv_mem
 
   always_ff @(posedge i_clk) begin
     init_done_r <= 1'b1;
+    ctl_bank_r  <= i_ctl_bank;
     if (!i_rst_n) begin
       slot_r       <= '0;
       next_r       <= '0;
@@ -270,7 +281,7 @@ module ak_fv_mem
       kill_r       <= 1'b0;
       kill_2r      <= 1'b0;
       kill_owned_r <= '0;
-      kill_group_r <= '0;
+      kill_set_r   <= '0;
       ack_seen_r   <= 1'b0;
       handed_r     <= '0;
       after_kill_r <= 1'b0;
@@ -278,24 +289,24 @@ module ak_fv_mem
       // connection control reaches the tickets one cycle late
       load_r     <= i_load;
       drop_r     <= i_drop;
-      ctl_bank_r <= i_ctl_bank;
 
       kill_r     <= i_kill_valid;
       kill_2r    <= kill_r;
-      if (i_kill_valid) kill_group_r <= i_kill_group;
+      if (i_kill_valid) kill_set_r <= i_kill_groups;
       if (i_kill_valid && !kill_r) ack_seen_r <= 1'b0;
       else if (kill_ack) ack_seen_r <= 1'b1;
 
-      // banks handed to the last killed group since its kill began
+      // banks handed to each group since the last kill began
       for (int b = 0; b < NB; b++) begin
-        logic post;
-        post = ev_post[b].valid && ev_post[b].group == GROUP_W'(kill_group_r);
-        if (kill_first) handed_r[b] <= post;
-        else if (post) handed_r[b] <= 1'b1;
+        for (int g = 0; g < 4; g++) begin
+          logic post;
+          post = ev_post[b].valid && ev_post[b].group == GROUP_W'(g);
+          if (kill_first) handed_r[b][g] <= post;
+          else if (post) handed_r[b][g] <= 1'b1;
+        end
       end
       for (int b = 0; b < NB; b++) begin
-        kill_owned_r[b] <= i_kill_valid &&
-            owner_eq(stat[b].owner, group_owner(GROUP_W'(i_kill_group)));
+        kill_owned_r[b] <= i_kill_valid && owned_by(i_kill_groups, stat[b].owner);
       end
       if (i_kill_valid && !kill_r) after_kill_r <= 1'b0;
       else if (kill_r && !i_kill_valid) after_kill_r <= 1'b1;
@@ -313,10 +324,10 @@ module ak_fv_mem
             logic [1:0] s;
             s = 2'(serve[b] + TICKET_W'(t));
             if (TICKET_W'(t) < used[b]) begin
-              if (slot_r[b][s].kind == SK_JOB && slot_r[b][s].group == kill_group_r)
+              if (slot_r[b][s].kind == SK_JOB && kill_set_r[slot_r[b][s].group])
                 slot_r[b][s].void_tk <= 1'b1;
-              if ((slot_r[b][s].kind == SK_CLAIM && slot_r[b][s].group == kill_group_r) ||
-                  (slot_r[b][s].kind == SK_GIVE && slot_r[b][s].target == kill_group_r))
+              if ((slot_r[b][s].kind == SK_CLAIM && kill_set_r[slot_r[b][s].group]) ||
+                  (slot_r[b][s].kind == SK_GIVE && kill_set_r[slot_r[b][s].target]))
                 slot_r[b][s].to_home <= 1'b1;
             end
           end
@@ -344,14 +355,23 @@ module ak_fv_mem
           entry.kind   = shadow_kind_e'(2'(i_op_kind) + 2'd1);
           entry.group  = i_op_group;
           entry.target = i_op_target;
-          // a give toward the group under kill is served as a release
-          entry.to_home = (i_op_kind == 2'(BOP_GIVE)) && kill_r && (i_op_target == kill_group_r);
+          // a give toward a group under kill is served as a release
+          entry.to_home = (i_op_kind == 2'(BOP_GIVE)) && kill_r && kill_set_r[i_op_target];
           slot_r[b][next_r[b][1:0]] <= entry;
           next_r[b] <= next_r[b] + 1'b1;
         end
       end
     end
   end
+
+  // Membership in a kill set of groups 0 to 3
+  function automatic logic in_kill(input logic [3:0] set, input logic [GROUP_W-1:0] g);
+    return (32'(g) < 4) && set[g[1:0]];
+  endfunction
+
+  function automatic logic owned_by(input logic [3:0] set, input owner_t o);
+    return (o.kind == OWN_GROUP) && in_kill(set, o.id);
+  endfunction
 
   // Port of the unit's ticket for a port of the harness
   function automatic logic [PORT_W-1:0] port_number(input logic [2:0] k);
@@ -377,6 +397,8 @@ module ak_fv_mem
   logic   [NB-1:0][TICKET_W-1:0] serve_r;
   logic   [NB-1:0]               skip_ok_r;
   logic   [NB-1:0]               op_served_r;
+  logic   [NB-1:0]               owed_r;
+  logic   [NB-1:0]               take_r;
   owner_t [NB-1:0]               op_owner_r;
   owner_t [NB-1:0]               op_home_r;
   logic                          rst_r;
@@ -390,6 +412,11 @@ module ak_fv_mem
                          (current[b].started && drop_hit[b]) ||
                          (!current[b].started && !load_hit[b] && (current[b].void_tk || !current[b].has_port)));
       op_served_r[b] <= used[b] != '0 && current[b].kind != SK_JOB;
+      // a head ticket that no unit held in the cycle before and is still
+      // outstanding, and a unit taking the head job
+      owed_r[b]      <= i_rst_n && rst_r && skip_ok_r[b] && serve[b] == serve_r[b];
+      take_r[b]      <= used[b] != '0 && current[b].kind == SK_JOB && current[b].has_port && !current[b].started &&
+                        load_hit[b];
       op_owner_r[b] <= op_result(current[b], stat[b].home);
       op_home_r[b]  <= stat[b].home;
     end
@@ -422,6 +449,65 @@ module ak_fv_mem
   end
 
   // ===========================================================================
+  // Replay of the outstanding tickets
+  // ===========================================================================
+
+  for (genvar b = 0; b < NB; b++) begin : g_replay
+    // Replaying the outstanding tickets from the current owner, with the
+    // owed return at its ticket, must meet every job that is not void with
+    // its own group and end at the final owner
+    owner_t                replay;
+    logic                  replay_moved;
+    logic                  replay_jobs;
+    logic   [TICKET_W-1:0] ret_ahead;
+    logic                  slots_ok;
+
+    always_comb begin
+      replay       = stat[b].owner;
+      replay_moved = u_mem.u_own.ret_moved_r[b];
+      replay_jobs  = 1'b1;
+      slots_ok     = 1'b1;
+      ret_ahead    = u_mem.u_own.ret_tk_r[b] - serve[b];
+      for (int t = 0; t < MAX_TICKETS; t++) begin
+        logic    [TICKET_W-1:0] index;
+        ticket_t                entry;
+        shadow_t                mine;
+        owner_t                 result;
+        index = serve[b] + TICKET_W'(t);
+        entry = u_mem.u_own.tk_r[b][index[1:0]];
+        mine  = slot_r[b][index[1:0]];
+        if (TICKET_W'(t) < used[b]) begin
+          if (u_mem.u_own.ret_r[b] && u_mem.u_own.ret_tk_r[b] == index && !replay_moved) replay = stat[b].home;
+          if (entry.kind == TK_JOB) begin
+            if (!entry.void_tk && !owner_eq(replay, group_owner(entry.group))) replay_jobs = 1'b0;
+            if (entry.to_home || (entry.started && (!entry.has_port || t != 0))) slots_ok = 1'b0;
+            if (u_mem.u_own.ret_r[b] && !u_mem.u_own.ret_moved_r[b] && TICKET_W'(t) < ret_ahead &&
+                !entry.void_tk && owner_eq(stat[b].owner, group_owner(entry.group)))
+              slots_ok = 1'b0;
+            if (mine.port > 3'd4 || (mine.has_port && mine.port != 3'(PORT_INDEX[entry.port]))) slots_ok = 1'b0;
+            if (kill_r && kill_2r && in_kill(kill_set_r, entry.group) && !entry.void_tk) slots_ok = 1'b0;
+          end else begin
+            if (entry.void_tk || entry.started || entry.has_port || mine.has_port || mine.started || mine.void_tk)
+              slots_ok = 1'b0;
+            if (kill_r && kill_2r && !entry.to_home &&
+                ((entry.kind == TK_CLAIM && in_kill(kill_set_r, entry.group)) ||
+                 (entry.kind == TK_GIVE && in_kill(kill_set_r, entry.target))))
+              slots_ok = 1'b0;
+            if (entry.to_home || entry.kind == TK_RELEASE) result = stat[b].home;
+            else if (entry.kind == TK_CLAIM) result = group_owner(entry.group);
+            else result = group_owner(entry.target);
+            if (result != replay) replay_moved = 1'b1;
+            replay = result;
+          end
+        end
+      end
+      if (u_mem.u_own.ret_r[b] && u_mem.u_own.ret_tk_r[b] == stat[b].ticket_next && !replay_moved)
+        replay = stat[b].home;
+    end
+
+  end
+
+  // ===========================================================================
   // Environment
   // ===========================================================================
 
@@ -429,7 +515,7 @@ module ak_fv_mem
   always_comb begin
     assume (i_rst_n == init_done_r);
 
-    if (i_job_valid && i_job_ready && !(kill_r && kill_group_r == i_job_group)) begin
+    if (i_job_valid && i_job_ready && !(kill_r && kill_set_r[i_job_group])) begin
       for (int i = 0; i < NUM_DESC; i++) begin
         if (i_job_desc_valid[i]) begin
           assume (owner_eq(stat[i_job_bank[i]].owner_final, group_owner(GROUP_W'(i_job_group))));
@@ -441,7 +527,7 @@ module ak_fv_mem
       end
     end
 
-    if (i_op_valid && !(kill_r && kill_group_r == i_op_group)) begin
+    if (i_op_valid && !(kill_r && kill_set_r[i_op_group])) begin
       assume (i_op_kind != 2'd3);
       assume (!stat[i_op_bank].ticket_full);
       if (i_op_kind == 2'(BOP_CLAIM))
@@ -452,19 +538,15 @@ module ak_fv_mem
 
     for (int k = 0; k < NP; k++) assume (!(i_load[k] && i_drop[k]));
 
-`ifdef FV_RING_APART
-    // ring and BANK_CTRL changes never in an issue cycle
-    if (i_cap_own_valid != '0 || i_reg_valid) assume (!i_op_valid && !(i_job_valid && i_job_ready));
-`endif
-
     // the front end hands a ring over only once the channel has it back
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (i_cap_own_valid[c] && i_cap_own_op[c] == 2'(COP_HAND)) assume (chan_home[c]);
     end
 
-    // kill is a level with a fixed group, held until acknowledged, then low
-    // for two cycles
-    if (i_kill_valid && kill_r) assume (i_kill_group == kill_group_r);
+    // kill is a level with a fixed set of one or more groups, held until
+    // acknowledged, then low for two cycles
+    if (i_kill_valid) assume (i_kill_groups != '0);
+    if (i_kill_valid && kill_r) assume (i_kill_groups == kill_set_r);
     if (kill_r && !i_kill_valid) assume (ack_seen_r);
     if (kill_2r && !kill_r) assume (!i_kill_valid);
   end
@@ -475,6 +557,55 @@ module ak_fv_mem
   // ===========================================================================
 
 `ifdef FORMAL
+  // Links between the harness and the unit's input registers. They hold by
+  // construction and are asserted so that the induction steps may use them.
+  always_comb begin
+    if (i_rst_n) begin
+      p_link_kill :
+      assert (u_mem.kill_q.valid == kill_r && u_mem.u_own.kill_seen_r == kill_2r &&
+              (!kill_r || u_mem.kill_q.groups == NUM_GROUP'(kill_set_r)) &&
+              !(kill_r && !kill_2r && (ack_seen_r || u_mem.u_own.ack_r)));
+    end
+  end
+
+  for (genvar k = 0; k < NP; k++) begin : g_link
+    always_comb begin
+      if (i_rst_n) begin
+        p_link_ctl :
+        assert (u_mem.ctl_load_r[PORT_OF[k]] == load_r[k] && u_mem.ctl_drop_r[PORT_OF[k]] == drop_r[k] &&
+                u_mem.ctl_desc_r[PORT_OF[k]].bank == BANK_W'(ctl_bank_r[k]));
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      // state 0 is ST_IDLE of the scalar path, whose enum the proof tool
+      // cannot name from here
+      p_link_scalar :
+      assert (u_mem.u_scalar.state_r == 3'd0 ||
+              (u_mem.u_scalar.req_r.debug == scl_debug_r &&
+               (scl_debug_r || u_mem.u_scalar.req_r.group == GROUP_W'(scl_group_r))));
+    end
+  end
+
+  for (genvar p = 0; p < NUM_SPORT; p++) begin : g_link_cap
+    always_comb begin
+      if (i_rst_n) begin
+        p_link_capture :
+        assert (u_mem.cap_valid_r[p] == cap_valid_r[p] && u_mem.cap_r[p].bank == BANK_W'(cap_bank_r[p]) &&
+                u_mem.cap_r[p].word == cap_word_r[p] && u_mem.cap_chan_r[p] == CHAN_W'(cap_chan_r[p]));
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      p_link_idle :
+      assert ((u_mem.ctl_load_r | u_mem.ctl_drop_r) == ((u_mem.ctl_load_r | u_mem.ctl_drop_r) & PORTS_IN_USE));
+    end
+  end
+
   for (genvar b = 0; b < NB; b++) begin : g_bank
     logic   [TICKET_W-1:0] next_stat;
     owner_t                owner;
@@ -486,8 +617,10 @@ module ak_fv_mem
     assign conn       = u_mem.bank_conn[b];
     assign conn_group = u_mem.u_own.cgroup_r[b];
 
+    // State properties hold from the first cycle after reset. Step
+    // properties compare with the cycle before and start one cycle later.
     always_comb begin
-      if (i_rst_n && rst_r) begin
+      if (i_rst_n) begin
         // owner tags
         p_owner_kind : assert (owner.kind != 2'd3 && stat[b].owner_final.kind != 2'd3);
         p_home_kind : assert (stat[b].home.kind != OWN_GROUP && stat[b].home.kind != 2'd3);
@@ -495,27 +628,31 @@ module ak_fv_mem
         // tickets
         p_ticket_next : assert (next_stat == next_r[b]);
         p_ticket_bound : assert (used[b] <= TICKET_W'(MAX_TICKETS));
-        p_serve_step : assert (serve[b] == serve_r[b] || serve[b] == serve_r[b] + 1'b1);
-        p_serve_order : assert (serve[b] == serve_r[b] || skip_ok_r[b]);
         p_quiet_final :
         assert (used[b] != '0 || u_mem.u_own.ret_r[b] || owner_eq(owner, stat[b].owner_final));
-        p_op_effect :
-        assert (serve[b] == serve_r[b] || !op_served_r[b] || owner_eq(owner, op_owner_r[b]) ||
-                (owner_eq(op_owner_r[b], op_home_r[b]) && op_home_r[b].kind == OWN_CHAN &&
-                 stat[b].home.kind == OWN_FREE && owner.kind == OWN_FREE));
 
         // stream connection only for the serving job, on a bank its group owns
         p_conn_job :
         assert (!conn || (used[b] != '0 && current[b].kind == SK_JOB && current[b].started &&
                                       !current[b].void_tk && GROUP_W'(current[b].group) == conn_group));
         p_conn_owner : assert (!conn || owner_eq(owner, group_owner(conn_group)));
+      end
+
+      if (i_rst_n && rst_r) begin
+        // serving steps
+        p_serve_step : assert (serve[b] == serve_r[b] || serve[b] == serve_r[b] + 1'b1);
+        p_serve_order : assert (serve[b] == serve_r[b] || skip_ok_r[b]);
+        p_progress : assert (!owed_r[b] || serve[b] != serve_r[b] || take_r[b]);
+        p_op_effect :
+        assert (serve[b] == serve_r[b] || !op_served_r[b] || owner_eq(owner, op_owner_r[b]) ||
+                (owner_eq(op_owner_r[b], op_home_r[b]) && op_home_r[b].kind == OWN_CHAN &&
+                 stat[b].home.kind == OWN_FREE && owner.kind == OWN_FREE));
 
         // after a kill, the group owns no bank unless one was handed back
         p_kill_ack : assert (!(kill_ack && kill_owned_r[b]));
         p_kill_done :
-        assert (!(after_kill_r && owner_eq(
-            owner, group_owner(GROUP_W'(kill_group_r))
-        )) || handed_r[b] || (ev_post[b].valid && ev_post[b].group == GROUP_W'(kill_group_r)));
+        assert (!(after_kill_r && owned_by(kill_set_r, owner)) || handed_r[b][owner.id[1:0]] ||
+                (ev_post[b].valid && ev_post[b].group == owner.id));
       end
     end
 
@@ -530,7 +667,7 @@ module ak_fv_mem
       assign theirs = u_mem.u_own.tk_r[b][slot];
 
       always_comb begin
-        if (i_rst_n && rst_r && TICKET_W'(t) < used[b]) begin
+        if (i_rst_n && TICKET_W'(t) < used[b]) begin
           p_shadow_kind : assert (2'(theirs.kind) == 2'(mine.kind));
           p_shadow_group : assert (theirs.group == GROUP_W'(mine.group));
           p_shadow_target : assert (mine.kind == SK_JOB || theirs.target == GROUP_W'(mine.target));
@@ -542,6 +679,44 @@ module ak_fv_mem
           assert (theirs.void_tk == mine.void_tk && theirs.to_home == mine.to_home &&
                   theirs.started == mine.started);
         end
+      end
+    end
+
+    always_comb begin
+      if (i_rst_n) begin
+        p_inv_free :
+        assert ((owner.kind != OWN_FREE || owner.id == '0) &&
+                (stat[b].owner_final.kind != OWN_FREE || stat[b].owner_final.id == '0) &&
+                (stat[b].home.kind != OWN_FREE || stat[b].home.id == '0));
+        p_inv_chan :
+        assert ((owner.kind != OWN_CHAN || owner == stat[b].home) &&
+                (stat[b].owner_final.kind != OWN_CHAN || stat[b].owner_final == stat[b].home));
+        p_inv_final : assert (g_replay[b].replay == stat[b].owner_final);
+        p_inv_jobs : assert (g_replay[b].replay_jobs);
+        p_inv_slots : assert (g_replay[b].slots_ok);
+        p_inv_ret :
+        assert (!u_mem.u_own.ret_r[b] || (g_replay[b].ret_ahead <= used[b] &&
+                                          (u_mem.u_own.ret_moved_r[b] || owner.kind == OWN_GROUP)));
+        p_inv_ret_kill :
+        assert (!u_mem.u_own.ret_r[b] || u_mem.u_own.ret_moved_r[b] ||
+                (kill_r && owned_by(kill_set_r, owner)));
+        p_inv_kill :
+        assert (!(kill_r && kill_2r) ||
+                ((!owned_by(kill_set_r, stat[b].owner_final) ||
+                  (owner == stat[b].owner_final && used[b] == '0)) &&
+                 !(conn && in_kill(kill_set_r, conn_group))));
+        p_inv_acked :
+        assert (!(kill_r && kill_2r && (ack_seen_r || u_mem.u_own.ack_r)) ||
+                (!(u_mem.u_own.ret_r[b] && !u_mem.u_own.ret_moved_r[b]) &&
+                 (!owned_by(kill_set_r, owner) ||
+                  (owner == stat[b].owner_final && used[b] == '0 &&
+                   (handed_r[b][owner.id[1:0]] || (ev_post[b].valid && ev_post[b].group == owner.id))))));
+        p_inv_ret_head :
+        assert (!u_mem.u_own.ret_r[b] || g_replay[b].ret_ahead != '0 || used[b] == '0 ||
+                !u_mem.u_own.tk_r[b][serve[b][1:0]].started);
+        p_inv_conn :
+        assert (!conn || (u_mem.u_own.cport_r[b] == u_mem.u_own.tk_r[b][serve[b][1:0]].port &&
+                          !(u_mem.u_own.ret_r[b] && g_replay[b].ret_ahead == '0)));
       end
     end
 
@@ -599,7 +774,7 @@ module ak_fv_mem
   m_job_op_apart :
   assume property (!(i_job_valid && i_job_ready && i_op_valid));
   m_kill_group :
-  assume property (i_kill_valid && kill_r |-> i_kill_group == kill_group_r);
+  assume property (i_kill_valid |-> i_kill_groups != '0 && (!kill_r || i_kill_groups == kill_set_r));
   m_kill_held :
   assume property ($fell(i_kill_valid) |-> ack_seen_r);
   m_kill_gap :
@@ -609,12 +784,35 @@ module ak_fv_mem
     assume property (i_cap_own_valid[c] && i_cap_own_op[c] == 2'(COP_HAND) |-> chan_home[c]);
   end
 
+  // links between the harness and the unit
+  s_link_kill :
+  assert property (u_mem.kill_q.valid == kill_r && u_mem.u_own.kill_seen_r == kill_2r &&
+                   (!kill_r || u_mem.kill_q.groups == NUM_GROUP'(kill_set_r)) &&
+                   !(kill_r && !kill_2r && (ack_seen_r || u_mem.u_own.ack_r)));
+  for (genvar k = 0; k < NP; k++) begin : g_link
+    s_link_ctl :
+    assert property (u_mem.ctl_load_r[PORT_OF[k]] == load_r[k] && u_mem.ctl_drop_r[PORT_OF[k]] == drop_r[k] &&
+                     u_mem.ctl_desc_r[PORT_OF[k]].bank == BANK_W'(ctl_bank_r[k]));
+  end
+  s_link_idle :
+  assert property ((u_mem.ctl_load_r | u_mem.ctl_drop_r) == ((u_mem.ctl_load_r | u_mem.ctl_drop_r) & PORTS_IN_USE));
+  s_link_scalar :
+  assert property (u_mem.u_scalar.state_r == 3'd0 ||
+                   (u_mem.u_scalar.req_r.debug == scl_debug_r &&
+                    (scl_debug_r || u_mem.u_scalar.req_r.group == GROUP_W'(scl_group_r))));
+  for (genvar p = 0; p < NUM_SPORT; p++) begin : g_link_cap
+    s_link_capture :
+    assert property (u_mem.cap_valid_r[p] == cap_valid_r[p] && u_mem.cap_r[p].bank == BANK_W'(cap_bank_r[p]) &&
+                     u_mem.cap_r[p].word == cap_word_r[p] && u_mem.cap_chan_r[p] == CHAN_W'(cap_chan_r[p]));
+  end
+
   for (genvar b = 0; b < NB; b++) begin : g_sva
     owner_t               owner;
     logic                 conn;
     logic   [GROUP_W-1:0] conn_group;
     logic                 skip_ok;
     logic                 op_serving;
+    logic                 take;
 
     assign owner = stat[b].owner;
     assign conn = u_mem.bank_conn[b];
@@ -624,6 +822,8 @@ module ak_fv_mem
                          (current[b].started && drop_hit[b]) ||
                          (!current[b].started && !load_hit[b] && (current[b].void_tk || !current[b].has_port)));
     assign op_serving = used[b] != '0 && current[b].kind != SK_JOB;
+    assign take       = used[b] != '0 && current[b].kind == SK_JOB && current[b].has_port && !current[b].started &&
+                        load_hit[b];
 
     s_owner_kind :
     assert property (owner.kind != 2'd3 && stat[b].owner_final.kind != 2'd3 &&
@@ -640,6 +840,8 @@ module ak_fv_mem
     assert property ($changed(serve[b]) |-> serve[b] == $past(serve[b]) + 1'b1);
     s_serve_order :
     assert property (!skip_ok |=> $stable(serve[b]));
+    s_progress :
+    assert property (skip_ok ##1 ($stable(serve[b]) && !take) |=> $changed(serve[b]));
     s_op_effect :
     assert property (op_serving ##1 $changed(
         serve[b]
@@ -671,12 +873,41 @@ module ak_fv_mem
                        theirs.void_tk == mine.void_tk && theirs.to_home == mine.to_home &&
                        theirs.started == mine.started);
     end
+    // strengthening invariants of the proof
+    s_inv_free :
+    assert property ((owner.kind != OWN_FREE || owner.id == '0) &&
+                     (stat[b].owner_final.kind != OWN_FREE || stat[b].owner_final.id == '0) &&
+                     (stat[b].home.kind != OWN_FREE || stat[b].home.id == '0));
+    s_inv_chan :
+    assert property ((owner.kind != OWN_CHAN || owner == stat[b].home) &&
+                     (stat[b].owner_final.kind != OWN_CHAN || stat[b].owner_final == stat[b].home));
+    s_inv_final :
+    assert property (g_replay[b].replay == stat[b].owner_final && g_replay[b].replay_jobs && g_replay[b].slots_ok);
+    s_inv_ret :
+    assert property (u_mem.u_own.ret_r[b] |-> g_replay[b].ret_ahead <= used[b] &&
+                     (u_mem.u_own.ret_moved_r[b] || (owner.kind == OWN_GROUP && kill_r &&
+                                                      owned_by(kill_set_r, owner))) &&
+                     (g_replay[b].ret_ahead != '0 || used[b] == '0 ||
+                      !u_mem.u_own.tk_r[b][serve[b][1:0]].started));
+    s_inv_kill :
+    assert property (kill_r && kill_2r |->
+                     (!owned_by(kill_set_r, stat[b].owner_final) ||
+                      (owner == stat[b].owner_final && used[b] == '0)) &&
+                     !(conn && in_kill(kill_set_r, conn_group)));
+    s_inv_acked :
+    assert property (kill_r && kill_2r && (ack_seen_r || u_mem.u_own.ack_r) |->
+                     !(u_mem.u_own.ret_r[b] && !u_mem.u_own.ret_moved_r[b]) &&
+                     (!owned_by(kill_set_r, owner) ||
+                      (owner == stat[b].owner_final && used[b] == '0 &&
+                       (handed_r[b][owner.id[1:0]] || (ev_post[b].valid && ev_post[b].group == owner.id)))));
+    s_inv_conn :
+    assert property (conn |-> u_mem.u_own.cport_r[b] == u_mem.u_own.tk_r[b][serve[b][1:0]].port &&
+                     !(u_mem.u_own.ret_r[b] && g_replay[b].ret_ahead == '0));
     s_kill_ack :
-    assert property (kill_ack |-> $past(!owner_eq(owner, group_owner(GROUP_W'(i_kill_group)))));
+    assert property (kill_ack |-> $past(!owned_by(i_kill_groups, owner)));
     s_kill_done :
-    assert property (after_kill_r && owner_eq(
-        owner, group_owner(GROUP_W'(kill_group_r))
-    ) |-> handed_r[b] || (ev_post[b].valid && ev_post[b].group == GROUP_W'(kill_group_r)));
+    assert property (after_kill_r && owned_by(kill_set_r, owner) |->
+                     handed_r[b][owner.id[1:0]] || (ev_post[b].valid && ev_post[b].group == owner.id));
     s_scalar_owner :
     assert property (u_mem.scl.valid && u_mem.scl_grant[b] && u_mem.scl_bank == BANK_W'(b) && !scl_debug_r |->
                      owner_eq(

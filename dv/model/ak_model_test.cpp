@@ -730,6 +730,235 @@ void test_dma() {
         "dma: the abort of its group is expected: " + b.model.error());
 }
 
+// =============================================================================
+// Controller cycle estimate
+// =============================================================================
+
+// Steps are built by hand, so the expected cycles follow from the pipeline,
+// divider, scalar and register timing of the documents alone
+ak::Step made_step(uint32_t insn, uint32_t addr = 0, bool load = false, bool store = false, int size = 4) {
+  ak::Step step;
+  step.rec.insn = insn;
+  step.length = (insn & 3) == 3 ? 4 : 2;
+  step.is_load = load;
+  step.rec.mem_we = store;
+  step.mem_addr = addr;
+  step.rec.mem_addr = addr;
+  step.mem_size = size;
+  return step;
+}
+
+void test_timing() {
+  ak::CtlTiming timing;
+  uint32_t now = 0;
+  auto run = [&](int ctx, const ak::Step &step) {
+    const uint32_t cost = timing.charge(ctx, step, now);
+    now += cost;
+    return cost;
+  };
+  const uint32_t add_t1 = r_type(0x33, 0, 0, t1, t0, t0);
+  const uint32_t div_t2 = r_type(0x33, 4, 1, t2, a0, a1);
+  const uint32_t mul_s0 = r_type(0x33, 0, 1, s0, a0, a1);
+
+  // DTCM load, then its use, then an independent instruction
+  check(run(0, made_step(lw(t0, a0, 0), 0x10040, true)) == 1, "timing: DTCM load costs 1");
+  check(run(0, made_step(add_t1)) == 2, "timing: load use stalls 1 cycle");
+  check(run(0, made_step(addi(a2, a3, 1))) == 1, "timing: independent ALU costs 1");
+
+  // multiply result used at once
+  check(run(0, made_step(mul_s0)) == 1, "timing: multiply costs 1");
+  check(run(0, made_step(r_type(0x33, 0, 0, s1, s0, zero))) == 2, "timing: multiply use stalls 1 cycle");
+
+  // scalar bank read and write, register window local and forwarded
+  check(run(0, made_step(lw(t0, a0, 0), 0x83010, true)) == 6, "timing: bank read costs 1 + 5");
+  check(run(0, made_step(sw(a3, a0, 0), 0x83010, false, true)) == 4, "timing: bank write costs 1 + 3");
+  check(run(0, made_step(lw(a2, a0, 0), 0x2000c, true)) == 2, "timing: TIME read costs 1 + 1");
+  check(run(0, made_step(lw(a3, a0, 0), 0x20104, true)) == 4, "timing: CTX_STATUS read costs 1 + 3");
+
+  // divide: the quotient returns 34 cycles after the start, plus one slot
+  const uint32_t start = now;
+  ak::Step divide = made_step(div_t2);
+  divide.is_divide = true;
+  check(run(0, divide) == 2, "timing: divide costs its issue and the return slot");
+  check(run(0, made_step(addi(a2, a3, 1))) == 1, "timing: independent work goes on beside a divide");
+  const uint32_t waited = run(0, made_step(r_type(0x33, 0, 0, s1, t2, zero)));
+  check(now == start + 1 + 34 + 1, "timing: a divide dependent issues after the quotient, took " +
+        std::to_string(waited));
+
+  // redirects: taken branch and jump cost 2, a branch not taken 1, loop 2
+  ak::Step branch = made_step(i_type(0x63, 0, 0, t0, 0));
+  branch.taken = true;
+  check(run(0, branch) == 2, "timing: taken branch costs 2");
+  branch.taken = false;
+  check(run(0, branch) == 1, "timing: branch not taken costs 1");
+  check(run(0, made_step(loop(0, t0, 16))) == 2, "timing: loop costs 2");
+
+  // a sub-word DTCM store holds the next load one cycle
+  check(run(0, made_step(i_type(0x23, 0, 0, a0, 0), 0x10041, false, true, 1)) == 1, "timing: byte store costs 1");
+  check(run(0, made_step(lw(a2, a0, 0), 0x10080, true)) == 2, "timing: load after a byte store costs 2");
+
+  // a yield leaves, and the load before it does not stall the next context
+  check(run(0, made_step(lw(t0, a0, 0), 0x10040, true)) == 1, "timing: load before yield costs 1");
+  ak::Step yield_step = made_step(yield());
+  yield_step.yield = true;
+  check(run(0, yield_step) == 2, "timing: yield costs 1 + switch 1");
+  check(run(1, made_step(add_t1)) == 1, "timing: no load use across a switch");
+
+  // a bank access that must wait for the hand-over retries and leaves
+  ak::Step retry = made_step(lw(t0, a0, 0), 0x85000, true);
+  retry.kind = ak::Step::kRetry;
+  check(run(1, retry) == 5, "timing: bank retry costs 1 + 2 + 1 + switch 1");
+  check(timing.instructions == 20, "timing: retired instructions counted");
+}
+
+// Interface section 8: instructions of the aborted group that were past
+// the squash point retire during the sequence with the group's banks, and a
+// claim by another group in the first cycles sees the group as final owner
+void test_abort_squash() {
+  Bench b;
+  std::vector<uint32_t> g_code;
+  g_code.push_back(addi(a0, zero, 5));
+  g_code.push_back(claim(a0));
+  li(g_code, a1, 0x85000);
+  li(g_code, t0, 0x600d1234);
+  g_code.push_back(sw(t0, a1, 8));
+  g_code.push_back(lw(t1, a1, 8));
+  b.place(0, 1, 0x100, g_code);
+  std::vector<uint32_t> h_code;
+  h_code.push_back(addi(a0, zero, 5));
+  h_code.push_back(addi(a2, zero, 1));
+  h_code.push_back(claim(a0));
+  b.place(1, 2, 0x300, h_code);
+
+  uint32_t now = 100;
+  b.model.set_time(now);
+  for (int i = 0; i < 6; ++i) {
+    check(b.retire_next(0) == 0, "squash: setup of group 1: " + b.model.error());
+    b.model.set_time(++now);
+  }
+  check(b.model.bank_owner(5) == (ak::Owner{ak::kOwnGroup, 1}), "squash: group 1 owns bank 5");
+  check(b.retire_next(1) == 0 && b.retire_next(1) == 0, "squash: group 2 runs: " + b.model.error());
+
+  // the sequence of group 1 starts while its store and load are in MEM and WB
+  b.model.apb_write(0x2043c, 4, 0xf);
+  check(b.model.abort_seen(1, ak::kCauseSw) == 0, "squash: abort of group 1 starts: " + b.model.error());
+  check(b.model.bank_owner(5).kind == ak::kOwnFree, "squash: bank 5 is sent home in the first cycle");
+  b.model.set_time(++now);
+  check(b.retire_next(0) == 0, "squash: store of group 1 retires in the sequence: " + b.model.error());
+  check(b.retire_next(0) == 0, "squash: load of group 1 retires in the sequence: " + b.model.error());
+  check(b.model.bank_word(5, 2) == 0x600d1234, "squash: the store reached bank 5");
+
+  // group 2's claim of bank 5 was checked in EX in the first cycles and
+  // faulted, so group 2 is aborted with cause FAULT
+  b.model.set_time(++now);
+  check(b.model.abort_seen(2, ak::kCauseFault) == 0 && b.model.abort_end(2) == 0,
+        "squash: claim of a killed group's bank faults near the first cycle: " + b.model.error());
+  check(b.model.context(1).fault.cause == ak::kFaultBankOwner, "squash: group 2 fault record is BANK_OWNER");
+  check(b.model.abort_end(1) == 0, "squash: group 1 restarts: " + b.model.error());
+}
+
+// registers.rst section 4: a halt sets the skip flag, START of a HALTED
+// context keeps it, and an abort restart clears it
+void test_breakpoint_skip() {
+  Bench b;
+  std::vector<uint32_t> code = {addi(a0, zero, 1), addi(a1, zero, 2), yield(), addi(a2, zero, 3)};
+  b.place(0, 1, 0x100, code);
+  b.model.apb_write(0x20100, 2, 0xf);
+  check(b.model.context(0).state == ak::kHalted, "breakpoint: HALT of a READY context");
+  b.model.apb_write(0x20300, 0x100, 0xf);
+  b.model.apb_write(0x20304, 1, 0xf);
+  b.model.apb_write(0x20100, 1, 0xf);
+  check(b.retire_next(0) == 0, "breakpoint: first instruction after START of a HALTED context runs: " +
+        b.model.error());
+  check(b.retire_next(0) == 0, "breakpoint: second instruction runs: " + b.model.error());
+  check(b.retire_next(0) == 0, "breakpoint: yield retires: " + b.model.error());
+  b.model.apb_write(0x20424, 7, 0xf);
+  b.place(1, 2, 0x300, {addi(a0, zero, 4), addi(a1, zero, 5)});
+  const int switched = b.retire_next(1);
+  check(switched == 0, "breakpoint: context 1 takes the controller: " + b.model.error());
+
+  // RESUME sets the flag, but the abort restart clears it before the context
+  // reaches the breakpoint again
+  b.model.apb_write(0x20100, 2, 0xf);
+  check(b.model.context(0).state == ak::kHalted, "breakpoint: HALT after the yield");
+  b.model.apb_write(0x20100, 4, 0xf);
+  b.model.apb_write(0x20114, 1u << ak::kEvSw, 0xf);
+  b.model.apb_write(0x2043c, 4, 0xf);
+  check(b.model.abort_seen(1, ak::kCauseSw) == 0 && b.model.abort_end(1) == 0, "breakpoint: abort of group 1: " +
+        b.model.error());
+  b.model.apb_write(0x2001c, 1, 0xf);
+  check(b.retire_next(0) != 0, "breakpoint: after an abort restart the breakpoint at CTX_PC halts again");
+}
+
+// A controller store to CAP_REL takes effect for the samples from four
+// cycles before its retire record (ak_cfg.rst 3.2, ak_dfe.rst 3.6), so the
+// samples the model dropped since then are written after all
+void test_capture_release_late() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x2090c, 4, 0xf);
+  b.model.apb_write(0x20900, 1, 0xf);
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 1000;
+  auto sample = [&](int value) {
+    b.model.set_time(++now);
+    i_value[0] = value;
+    q_value[0] = 0;
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  for (int n = 0; n < 10; ++n) sample(n);
+  std::vector<uint32_t> code;
+  li(code, a0, 0x20900);
+  code.push_back(addi(a1, zero, 6 + 100));
+  code.push_back(sw(a1, a0, 0x18));
+  b.place(0, 3, 0x100, code);
+  b.model.apb_write(0x20914, 1, 0xf);
+  const ak::Channel &ch = b.model.channel(0);
+  for (int n = 0; n < 1020; ++n) sample(100 + n % 1000);
+  check(ch.fill == 1024 && ch.drop == 0, "release late: ring just full");
+  for (int n = 0; n < 8; ++n) sample(1500 + n);
+  check(ch.fill == 1024 && ch.drop == 8 && ch.wr == 1030, "release late: eight samples dropped");
+
+  // the store's record comes now, so the front end took it five cycles ago
+  // and the last four samples find room
+  for (size_t k = 0; k + 1 < code.size(); ++k) b.retire_next(0);
+  b.model.set_time(++now);
+  const int retired = b.retire_next(0);
+  check(retired == 0, "release late: store retires: " + b.model.error());
+  check(ch.base == 106 && ch.drop == 4 && ch.wr == 1034 && ch.fill == 1024 - 100 + 4,
+        "release late: base " + std::to_string(ch.base) + " drop " + std::to_string(ch.drop) + " wr " +
+            std::to_string(ch.wr) + " fill " + std::to_string(ch.fill));
+  bool words = true;
+  for (int k = 0; k < 4; ++k) words = words && b.model.bank_word(9, (1030 + k) % 1024) == (1504u + k) << 4;
+  check(words, "release late: the last four samples are in the ring in order");
+  check((ch.stat_flags >> 8) & 1, "release late: OVF stays set for the earlier drops");
+
+  // an APB release applies at once
+  b.model.apb_write(0x20918, 106 + 8, 0xf);
+  check(ch.base == 114 && ch.fill == 1024 - 100 + 4 - 8, "release late: APB release at once");
+}
+
+// A HALT that finds the context running stays pending; a RESUME long after
+// the context's last record finds it halted, because the halt took it after
+// that instruction at the latest
+void test_halt_settle() {
+  Bench b;
+  b.place(0, 1, 0x100, {addi(a0, zero, 1), addi(a1, zero, 2), addi(a2, zero, 3)});
+  b.model.set_time(500);
+  check(b.retire_next(0) == 0, "halt settle: first record: " + b.model.error());
+  b.model.set_time(502);
+  b.model.apb_write(0x20100, 2, 0xf);
+  check(b.model.context(0).state == ak::kRunning, "halt settle: HALT of a running context is pending");
+  b.model.set_time(550);
+  b.model.apb_write(0x20100, 4, 0xf);
+  check(b.model.context(0).state == ak::kReady, "halt settle: RESUME 50 cycles later finds it halted");
+  b.model.set_time(560);
+  const int resumed = b.retire_next(0);
+  check(resumed == 0, "halt settle: the resumed context retires: " + b.model.error());
+}
+
 int main() {
   test_loops();
   test_ownership();
@@ -745,6 +974,11 @@ int main() {
   test_capture();
   test_held_trigger();
   test_agen();
+  test_timing();
+  test_abort_squash();
+  test_breakpoint_skip();
+  test_capture_release_late();
+  test_halt_settle();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

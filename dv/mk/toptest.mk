@@ -17,6 +17,11 @@ tb-long:
 	    TB_ARGS="+unit=2 +units_built=3"; \
 	  $(MAKE) -s tb-run TB_NAME=long_preempt_$$seed TB_TEST=preempt TB_SEED_NAME=long$$seed TB_SEED=$$seed \
 	    TB_ARGS="+span=512 +max_cycles=2000000"; \
+	  for kind in demap bit vit_chain; do \
+	    $(MAKE) -s tb-run TB_NAME=long_preempt_$${kind}_$$seed TB_TEST=preempt TB_SEED_NAME=long$$seed \
+	      TB_SEED=$$seed TB_ARGS="+$$kind +span=512 +units_built=31 +halt_preempt +max_cycles=2000000 \
+	      $$([[ $$kind == vit_chain ]] && echo +chain_least_steps=80)"; \
+	  done; \
 	  $(MAKE) -s tb-run TB_NAME=long_dfe_$$seed TB_TEST=dfe_detect TB_SEED_NAME=long$$seed TB_SEED=$$seed \
 	    TB_ARGS=+sample_jitter=4; \
 	  for framing in ofdm nb; do \

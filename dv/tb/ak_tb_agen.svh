@@ -132,6 +132,7 @@ class ak_test_jobs extends ak_tb_test;
   localparam int              W_EXT         = 296;
   localparam int              EXT_JOBS      = 8;
   localparam int              CTL_EXT       = 32'h40;
+  localparam int              CTL_CHAIN     = 32'h100;
   localparam int              MAX_JOBS      = 24;
 
   localparam bit [31:0]       FLAG_YIELD    = 32'h1;

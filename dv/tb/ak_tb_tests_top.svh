@@ -405,6 +405,51 @@ class ak_test_cmac_ops extends ak_test_jobs;
             1 | CTL_EXT, UNIT_VIT);
   endfunction
 
+  // One Viterbi block cut into 2 to 4 chained jobs. Each job takes a whole
+  // number of pattern periods that fills whole input words, so the input of
+  // the next job starts at a word. Its output base is moved on by jobs.c
+  // from the A field of the job before, and the state area sits above the
+  // span. +chain_least_steps sets the shortest job, so that every job that
+  // is not last can be made to end at or beyond step 48 and write output.
+  function void add_vit_chain(int jobs);
+    bit [31:0] patterns[4]  = '{32'h0000_0101, 32'h0001_0103, 32'h0002_0503, 32'h0004_150B};
+    int        quantum[4]   = '{2, 8, 3, 10};
+    int        per_quantum[4] = '{1, 3, 1, 3};
+    int        rate         = $urandom_range(3);
+    int        lengths[$];
+    int        in_words     = 0;
+    int        steps        = 0;
+    int        a_base;
+    int        d_base;
+    int        state_base   = 600 + $urandom_range(200);
+    int        bank_in      = first_bank + $urandom_range(1);
+    int        bank_out     = first_bank + 2 + $urandom_range(1);
+    bit [31:0] p0           = 32'h0000_795B | (32'($urandom_range(1)) << 19) | (32'($urandom_range(1)) << 20);
+    int        least        = 1;
+    if ($value$plusargs("chain_least_steps=%d", least)) least = (least + quantum[rate] - 1) / quantum[rate];
+    for (int k = 0; k < jobs; k++) begin
+      int most  = 180 / (per_quantum[rate] * jobs);
+      int units = least + $urandom_range(most > least ? most - least : 0);
+      lengths.push_back(units * quantum[rate]);
+      in_words += units * per_quantum[rate];
+      steps    += units * quantum[rate];
+    end
+    a_base = $urandom_range(span - in_words);
+    d_base = $urandom_range(span - (steps + 31) / 32 - 1);
+    for (int k = 0; k < jobs; k++) begin
+      int        words = lengths[k] / quantum[rate] * per_quantum[rate];
+      bit [31:0] flags_word = k == 0 ? 32'h1 << 16 : 32'h1 << 18;
+      if (k == jobs - 1) flags_word |= 32'h1 << 17;
+      ext_params[job_ctx].push_back(32'(lengths[k]) | (32'(state_base) << 16));
+      ext_params[job_ctx].push_back(patterns[rate]);
+      ext_params[job_ctx].push_back(32'h0);
+      add_job(job_ctx, desc0(a_base, 0, words), desc1(0, 1023, bank_in, 0, 0),
+              desc0(d_base, 0, (steps + 31) / 32 + 1), desc1(0, 1023, bank_out, 0, 1), 32'h0, 32'h0,
+              p0 | flags_word, 1 | CTL_EXT | (k > 0 ? CTL_CHAIN : 0), UNIT_VIT);
+      a_base += words;
+    end
+  endfunction
+
   // One DEMAP job of a random modulation, shift, spacing and scale, with
   // weights from B or the job scale. D holds b LLR bytes a symbol, so the
   // element count is limited by the span of D.
@@ -694,8 +739,10 @@ class ak_test_preempt extends ak_test_cmac_ops;
       env.wait_cycles(20 + $urandom_range(400));
       if (stop) break;
       env.apb.poke(ak_tb_regs::ctx_reg(0, ak_tb_regs::CTX_CTRL), 32'h2);
+      if ($test$plusargs("halt_log")) ak_tb_log::info("preempt: HALT of ctx 0 written");
       env.wait_cycles($urandom_range(60));
       env.apb.poke(ak_tb_regs::ctx_reg(0, ak_tb_regs::CTX_CTRL), 32'h4);
+      if ($test$plusargs("halt_log")) ak_tb_log::info("preempt: RESUME of ctx 0 written");
     end
   endtask
 
@@ -716,10 +763,15 @@ class ak_test_preempt extends ak_test_cmac_ops;
       for (int n = 0; n < span; n++) inputs[bank].push_back(image[bank][n]);
     end
     // +calu puts ALU cluster kernels under preemption instead of MAC ones,
-    // +vit, +demap and +bit a shorter table of Viterbi blocks, DEMAP jobs or
-    // bit accelerator jobs
-    if ($test$plusargs("vit")) begin
+    // +vit, +vit_chain, +demap and +bit a shorter table of whole Viterbi
+    // blocks, chained Viterbi blocks, DEMAP jobs or bit accelerator jobs
+    if ($test$plusargs("vit") && !$test$plusargs("vit_chain")) begin
       while (jobs_of(0) < EXT_JOBS) add_vit_op();
+    end else if ($test$plusargs("vit_chain")) begin
+      while (jobs_of(0) < EXT_JOBS) begin
+        int left = EXT_JOBS - jobs_of(0);
+        add_vit_chain(left < 2 ? 1 : 2 + $urandom_range((left < 4 ? left : 4) - 2));
+      end
     end else if ($test$plusargs("demap")) begin
       while (jobs_of(0) < EXT_JOBS) add_demap_op();
     end else if ($test$plusargs("bit")) begin
@@ -733,6 +785,16 @@ class ak_test_preempt extends ak_test_cmac_ops;
     banks[0] = 16'h000F;
     flags[0] = FLAG_SUM | FLAG_YIELD;
     write_table(0);
+    if ($test$plusargs("jobs_log")) begin
+      for (int n = 0; n < jobs_of(0); n++) begin
+        string line = $sformatf("preempt: job %0d words", n);
+        for (int word = 0; word < 8; word++) line = {line, $sformatf(" %08h", jobs_table[0][8 * n + word])};
+        for (int word = 3 * n; word < 3 * n + 3 && word < ext_params[0].size(); word++) begin
+          line = {line, $sformatf(" %08h", ext_params[0][word])};
+        end
+        ak_tb_log::info(line);
+      end
+    end
 
     // Alone
     run_task(finished);
@@ -741,7 +803,7 @@ class ak_test_preempt extends ak_test_cmac_ops;
     read_results(0);
     alone_results = results[0];
     alone_sum     = sums[0];
-    if ($test$plusargs("demap") || $test$plusargs("bit")) begin
+    if ($test$plusargs("demap") || $test$plusargs("bit") || $test$plusargs("vit_chain")) begin
       for (int n = 0; n < jobs_of(0); n++) begin
         bit [31:0] status = alone_results[3 * n];
         ak_tb_log::check(status[31] && (status_of(status) == CST_DONE || status_of(status) == CST_SATURATED),

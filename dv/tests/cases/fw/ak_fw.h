@@ -95,6 +95,9 @@
  * weights from B. */
 #define AK_JOB_CTL_ISSUE_MASK 0xBFu
 #define AK_JOB_CTL_EXT        0x40u
+/* Bit 8: a Viterbi job that continues a chain. Its descriptor 1 base is that
+ * of the job before it moved on by the A field of that job's result word 1. */
+#define AK_JOB_CTL_CHAIN      0x100u
 
 /* ============================================================================
  * Regions of sched.c, 0x100 bytes per context, and the shared pick log

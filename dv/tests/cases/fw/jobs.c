@@ -107,12 +107,19 @@ int main(void)
 
   /* With REPEAT the table runs again until the testbench clears the flag */
   uint32_t passes = 0u;
+  uint32_t previous_out = 0u;
   do {
     for (uint32_t n = 0u; n < region[AK_JOBS_COUNT]; n++) {
       volatile uint32_t *job = table + AK_JOB_WORDS * n;
       uint32_t control = job[7];
+      uint32_t out_word = job[2];
+      if ((control & AK_JOB_CTL_CHAIN) && n > 0u) {
+        uint32_t moved = (result[4 * (n - 1u) + 1] >> 6) & 0x3FFu;
+        out_word = (job[2] & ~0x3FFu) | ((previous_out + moved) & 0x3FFu);
+      }
+      previous_out = out_word;
       AK_SETDESC(0, job[0], job[1]);
-      AK_SETDESC(1, job[2], job[3]);
+      AK_SETDESC(1, out_word, job[3]);
       AK_SETDESC(2, job[4], job[5]);
       AK_SETPARAM(0, job[6]);
       if ((control & AK_JOB_CTL_EXT) && n < AK_JOBS_EXT_MAX) {

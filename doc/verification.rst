@@ -296,14 +296,24 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
        undefined op codes; on CMAC0, CMAC1 and both
    * - Preemption invariance
      - ``tb_preempt_*``, ``tb_preempt_calu_*`` (ALU cluster kernels),
-       ``tb_preempt_vit_*`` (Viterbi blocks)
+       ``tb_preempt_demap_*`` (DEMAP), ``tb_preempt_bit_*`` (bit
+       accelerator), ``tb_preempt_vit_*`` (whole Viterbi blocks),
+       ``tb_preempt_vit_chain_*`` (chained Viterbi blocks)
      - A table of MAC jobs, of ALU cluster jobs (ADD, SUB, COPY, MAG2,
-       MAX, ROT, CORDIC) with ``+calu``, or of eight whole Viterbi blocks of
-       random soft values at the four puncturing patterns, terminated or
-       truncated, with ``+vit``, with a scalar checksum run alone
+       MAX, ROT, CORDIC) with ``+calu``, or of eight jobs with parameter
+       words 1 to 3: whole Viterbi blocks of random soft values at the four
+       puncturing patterns, terminated or truncated (``+vit``), DEMAP of
+       every modulation with and without weights from B at random spacing,
+       scale and shift (``+demap``), bit accelerator jobs of all six
+       operations at random shapes, polynomials, seeds and widths
+       (``+bit``), or blocks cut into 2 to 4 chained jobs whose output base
+       the program moves on by the A field of the job before
+       (``+vit_chain``); each table is run with a scalar checksum alone
        and then with MAC jobs of another group, timer-woken groups of
        higher rank and, with ``+halt_preempt``, HALT and RESUME at random
-       points; banks, result words and checksum identical
+       points; banks, result words and checksum identical, every job of the
+       DEMAP, bit and chain tables completed DONE or SATURATED, and every
+       bank word against the model
    * - Scheduler counters
      - ``tb_sched_counters_*``
      - The scheduler checks below with ``+exact_counts``: ``GRP_MIN_SLACK``
@@ -509,13 +519,19 @@ partial one.
 * The false detect aborted while the narrowband task holds the Viterbi
   decoder runs at the top level as ``vit_top_false_detect_*`` in
   ``vit.list``, with the Viterbi owner's checker, not in ``tb.list``.
-* Preemption invariance covers the MAC cluster kernels (``tb_preempt_*``),
-  the ALU cluster kernels other than DEMAP (``tb_preempt_calu_*``) and
-  whole Viterbi blocks (``tb_preempt_vit_*``). DEMAP, chained Viterbi
-  blocks and the bit accelerator are not yet run alone and under random
-  preemption at the top level: the job control word of ``jobs.c`` names
-  units 0 to 3 only, and a chain's output bases depend on the chained
-  output rule that is being revised.
+* Preemption invariance of chained Viterbi blocks is run with every job at
+  least 80 steps long (``+chain_least_steps=80``), so that each job that
+  is not last writes output. With shorter jobs
+  (``tb_preempt_vit_chain_short_relay``) a first job that writes no word
+  never completes on the design (known issues).
+* The HALT variants (``tb_preempt_halt``, ``tb_preempt_*_gavel``) stop on
+  the reference model's "retired while HALTED" when a RESUME comes a few
+  cycles after a HALT of the running context. The register document does
+  not say what RESUME does while ``HALT_PENDING`` is set (known issues).
+  Their bank, result and checksum comparisons pass.
+* The longer variants of the preemption tests (span of 512 words, DEMAP,
+  bit and chained Viterbi tables with HALT and RESUME) are part of
+  ``make tb-long``, outside CI, and were not run in this release.
 * The DMA is exercised by the ``top_dma_*`` tests of ``top.list``, not by
   the class-based testbench, whose AXI memory is used by its idle test
   only.

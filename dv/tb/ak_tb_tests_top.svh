@@ -882,6 +882,97 @@ class ak_test_preempt extends ak_test_cmac_ops;
 endclass
 
 // ===========================================================================
+// DMA
+// ===========================================================================
+
+// ctx 0 (group 1, banks 0 and 1) and ctx 1 (group 2, banks 2 and 3) each
+// run a table of DMA moves, system memory to bank and bank to system
+// memory in turn, in system memory windows of their own that hold random
+// words in the AXI memory and the model alike. Every move completes DONE
+// with N in result word 0, and banks and windows match the model at the
+// end. AXI backpressure and latency come from the +axi_* knobs.
+class ak_test_dma extends ak_test_jobs;
+
+  localparam bit [31:0] WINDOW_BASE  = 32'h4000_0000;
+  localparam int        WINDOW_BYTES = 32'h4000;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  static function bit [31:0] window(int ctx);
+    return WINDOW_BASE + 32'(ctx) * 32'h0001_0000;
+  endfunction
+
+  function void fill_window(int ctx);
+    for (int beat = 0; beat < WINDOW_BYTES / 16; beat++) begin
+      bit [31:0]  addr = window(ctx) + 32'(16 * beat);
+      bit [127:0] data = {$urandom, $urandom, $urandom, $urandom};
+      env.axi.mem[addr[31:4]] = data;
+      for (int lane = 0; lane < 4; lane++) ak_model_sysmem_write(addr + 32'(4 * lane), data[32 * lane +: 32]);
+    end
+    ak_model_sysmem_region(window(ctx), WINDOW_BYTES);
+  endfunction
+
+  // A move of 1 to 1,024 words at a random beat of the window, to or from
+  // a random place in one of the context's banks
+  function void add_move(int ctx, int bank, bit to_bank);
+    int count = 1 + $urandom_range($urandom_range(3) == 0 ? 1023 : 255);
+    int base  = $urandom_range(BANK_WORDS - count);
+    int beat  = $urandom_range(WINDOW_BYTES / 16 - (count + 3) / 4);
+    add_job(ctx, desc0(base, 0, count), desc1(0, 1023, bank, 0, to_bank), 32'h0, 32'h0, 32'h0, 32'h0,
+            window(ctx) + 32'(16 * beat), 0, UNIT_DMA);
+  endfunction
+
+  virtual task body();
+    bit        reached;
+    int        moves = 8;
+    void'($value$plusargs("moves=%d", moves));
+    env.sb.set_live(RGN_DTCM, 1);
+    env.sb.set_live(RGN_BANK, 1);
+    env.reset(4);
+    for (int bank = 0; bank < 4; bank++) fill_random(bank);
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      fill_window(ctx);
+      for (int n = 0; n < moves; n++) add_move(ctx, 2 * ctx + $urandom_range(1), n % 2 == 0);
+      banks[ctx] = 16'h3 << (2 * ctx);
+      flags[ctx] = FLAG_YIELD;
+      write_table(ctx);
+    end
+    for (int ctx = 0; ctx < 2; ctx++) start_ctx(ctx, ctx + 1);
+    for (int ctx = 0; ctx < 2; ctx++) go(ctx);
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      wait_ctx(ctx, ST_DONE, 8000, reached);
+      if (!reached) return;
+      read_results(ctx);
+      for (int n = 0; n < moves; n++) begin
+        bit [31:0] status = results[ctx][3 * n];
+        int        count  = int'(jobs_table[ctx][8 * n][31:21]);
+        ak_tb_log::check(status[31] && status[2:0] == 3'(UNIT_DMA) && status_of(status) == CST_DONE,
+                         $sformatf("dma: ctx %0d move %0d status word 0x%08h", ctx, n, status));
+        ak_tb_log::check(results[ctx][3 * n + 1] == 32'(count == 0 ? 1024 : count), $sformatf(
+                         "dma: ctx %0d move %0d result word 0 is %0d, count %0d", ctx, n,
+                         results[ctx][3 * n + 1], count == 0 ? 1024 : count));
+      end
+    end
+
+    // Banks and windows against the model
+    for (int bank = 0; bank < 4; bank++) compare_bank(bank);
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      int differ = 0;
+      for (int word = 0; word < WINDOW_BYTES / 4; word++) begin
+        bit [31:0]  addr = window(ctx) + 32'(4 * word);
+        bit [127:0] beat = env.axi.read_beat(addr);
+        differ += beat[32 * (word % 4) +: 32] != ak_model_sysmem_read(addr);
+      end
+      ak_tb_log::check(differ == 0, $sformatf("dma: %0d words of the window of ctx %0d differ from the model",
+                                              differ, ctx));
+    end
+  endtask
+
+endclass
+
+// ===========================================================================
 // Scheduler
 // ===========================================================================
 
@@ -1953,6 +2044,7 @@ class ak_tb_top_tests;
     ak_test_agen_bounds agen_bounds;
     ak_test_cmac_ops    cmac_ops;
     ak_test_preempt     preempt;
+    ak_test_dma         dma;
     ak_test_sched       sched;
     ak_test_run_control run_control;
     ak_test_dfe_detect  dfe_detect;
@@ -1965,6 +2057,7 @@ class ak_tb_top_tests;
       "agen_bounds": begin agen_bounds = new(env); return agen_bounds; end
       "cmac_ops":    begin cmac_ops = new(env); return cmac_ops; end
       "preempt":     begin preempt = new(env); return preempt; end
+      "dma":         begin dma = new(env); return dma; end
       "sched":       begin sched = new(env); return sched; end
       "run_control": begin run_control = new(env); return run_control; end
       "dfe_detect":  begin dfe_detect = new(env); return dfe_detect; end

@@ -89,7 +89,7 @@
 #define AK_JOBS_FLAG_REPEAT   8u
 
 /* Job word 7: bits 3:0 op, bits 5:4 and 7 unit (bit 7 is unit bit 2, so
- * 0x80 is the bit accelerator), bit 6 parameter words 1 to 3 from
+ * 0x80 is the bit accelerator and 0x90 the DMA), bit 6 parameter words 1 to 3 from
  * AK_JOBS_EXT. On the MAC clusters ops 6 and 7 are undefined. On the ALU
  * cluster op 8 is DEMAP with A and D, and op 9 stands for DEMAP with
  * weights from B. */

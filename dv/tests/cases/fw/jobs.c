@@ -54,6 +54,7 @@ static void issue(uint32_t control)
     case 0x84: AK_ISSUE(4, 4, 0, 1); break;
     case 0x85: AK_ISSUE(4, 5, 0, 3); break;
     case 0x86: AK_ISSUE(4, 6, 0, 3); break;
+    case 0x90: AK_ISSUE(5, 0, 0, 1); break;
     default: break;
   }
 }

@@ -890,7 +890,8 @@ endclass
 // memory in turn, in system memory windows of their own that hold random
 // words in the AXI memory and the model alike. Every move completes DONE
 // with N in result word 0, and banks and windows match the model at the
-// end. AXI backpressure and latency come from the +axi_* knobs.
+// end. AXI backpressure and latency come from the +axi_* knobs. With
+// +dma_error a SLVERR on ctx 1's first move aborts group 2 alone.
 class ak_test_dma extends ak_test_jobs;
 
   localparam bit [31:0] WINDOW_BASE  = 32'h4000_0000;
@@ -927,6 +928,7 @@ class ak_test_dma extends ak_test_jobs;
   virtual task body();
     bit        reached;
     int        moves = 8;
+    bit        error = $test$plusargs("dma_error");
     void'($value$plusargs("moves=%d", moves));
     env.sb.set_live(RGN_DTCM, 1);
     env.sb.set_live(RGN_BANK, 1);
@@ -939,9 +941,37 @@ class ak_test_dma extends ak_test_jobs;
       flags[ctx] = FLAG_YIELD;
       write_table(ctx);
     end
+    // +dma_error: the first beat of ctx 1's first move, a read of system
+    // memory, answers SLVERR. The AXI memory answers a whole burst by its
+    // start address, so the error is placed where a burst is known to start.
+    if (error) begin
+      int        count = int'(jobs_table[1][0][31:21]);
+      bit [31:0] addr  = jobs_table[1][6];
+      env.axi.set_error_window(addr, addr + 32'd15, 2'b10);
+      ak_model_sysmem_error(addr);
+      ak_tb_log::info($sformatf("dma: SLVERR at 0x%08h in ctx 1 move 0 of %0d words", addr, count));
+    end
     for (int ctx = 0; ctx < 2; ctx++) start_ctx(ctx, ctx + 1);
     for (int ctx = 0; ctx < 2; ctx++) go(ctx);
-    for (int ctx = 0; ctx < 2; ctx++) begin
+
+    // The owner alone is aborted, with cause DMA, and its move completes
+    // ABORTED; ctx 0 runs on
+    if (error) begin
+      bit [31:0] data;
+      // Wait on the AXI memory, not on the registers, because the model
+      // counts the abort a few cycles before the register shows it
+      for (int n = 0; n < 2000 && env.axi.error_responses == 0; n++) env.wait_cycles(32);
+      ak_tb_log::check(env.axi.error_responses == 1, $sformatf(
+                       "dma: %0d error responses, expected 1", env.axi.error_responses));
+      env.wait_cycles(200);
+      env.apb.peek(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_ABORTS), data);
+      ak_tb_log::check(data == 1, $sformatf("dma: group 2 aborts %0d, expected 1", data));
+      env.apb.poll(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_STATUS), 32'h2, 32'h0, 50, reached);
+      env.apb.peek(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_STATUS), data);
+      ak_tb_log::check(data[18:16] == 3'(AC_DMA), $sformatf(
+                       "dma: group 2 GRP_STATUS 0x%08h, expected cause DMA", data));
+    end
+    for (int ctx = 0; ctx < (error ? 1 : 2); ctx++) begin
       wait_ctx(ctx, ST_DONE, 8000, reached);
       if (!reached) return;
       read_results(ctx);
@@ -954,6 +984,15 @@ class ak_test_dma extends ak_test_jobs;
                          "dma: ctx %0d move %0d result word 0 is %0d, count %0d", ctx, n,
                          results[ctx][3 * n + 1], count == 0 ? 1024 : count));
       end
+    end
+
+    if (error) begin
+      bit [31:0] data;
+      read_expect(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_ABORTS), 32'h0, "dma: group 1 aborts");
+      env.wait_cycles(200);
+      env.apb.peek(region(1, W_RESULT), data);
+      ak_tb_log::check(data == 32'h0 || (data[31] && status_of(data) == CST_ABORTED), $sformatf(
+                       "dma: ctx 1 move 0 status word 0x%08h, expected ABORTED or none", data));
     end
 
     // Banks and windows against the model

@@ -947,6 +947,7 @@ class ak_test_dma extends ak_test_jobs;
     if (error) begin
       int        count = int'(jobs_table[1][0][31:21]);
       bit [31:0] addr  = jobs_table[1][6];
+      env.apb.poke(region(1, W_RESULT), 32'h0);
       env.axi.set_error_window(addr, addr + 32'd15, 2'b10);
       ak_model_sysmem_error(addr);
       ak_tb_log::info($sformatf("dma: SLVERR at 0x%08h in ctx 1 move 0 of %0d words", addr, count));

@@ -314,6 +314,16 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
        points; banks, result words and checksum identical, every job of the
        DEMAP, bit and chain tables completed DONE or SATURATED, and every
        bank word against the model
+   * - DMA through the testbench
+     - ``tb_dma_moves_*``, ``tb_dma_error_*``
+     - Two contexts in groups of their own each move 1 to 1,024 words
+       between their own banks and their own system memory window of random
+       words, in both directions, under AXI backpressure and latency; every
+       move completes DONE with N in result word 0, and banks and windows
+       match the model. With ``+dma_error`` the first beat of one context's
+       move answers SLVERR: its group alone is aborted with cause DMA, the
+       move completes ABORTED or not at all, the other context completes
+       every move, and banks and windows match the model
    * - Scheduler counters
      - ``tb_sched_counters_*``
      - The scheduler checks below with ``+exact_counts``: ``GRP_MIN_SLACK``
@@ -532,9 +542,15 @@ partial one.
 * The longer variants of the preemption tests (span of 512 words, DEMAP,
   bit and chained Viterbi tables with HALT and RESUME) are part of
   ``make tb-long``, outside CI, and were not run in this release.
-* The DMA is exercised by the ``top_dma_*`` tests of ``top.list``, not by
-  the class-based testbench, whose AXI memory is used by its idle test
-  only.
+* The DMA tests of the class-based testbench (``tb_dma_*``) place the
+  SLVERR on the first beat of a move, because the AXI memory answers a
+  whole burst by its start address. An error in the middle of a move, a
+  DECERR and an error on a write response are not yet run there. The
+  ``top_dma_*`` tests of ``top.list`` cover the burst split and the owed
+  counts.
+* The model counts a DMA abort in ``GRP_ABORTS`` a few cycles before the
+  design's register shows it, so ``tb_dma_error_*`` reads the register
+  only after the error response and a pause of 200 cycles.
 
 4 Cover points
 ==============

@@ -22,6 +22,8 @@ tb-long:
 	      TB_SEED=$$seed TB_ARGS="+$$kind +span=512 +units_built=31 +halt_preempt +max_cycles=2000000 \
 	      $$([[ $$kind == vit_chain ]] && echo +chain_least_steps=80)"; \
 	  done; \
+	  $(MAKE) -s tb-run TB_NAME=long_dma_$$seed TB_TEST=dma TB_SEED_NAME=long$$seed TB_SEED=$$seed \
+	    TB_ARGS="+units_built=63 +moves=24 +axi_ready_pct=10 +axi_latency_max=80 +max_cycles=2000000"; \
 	  $(MAKE) -s tb-run TB_NAME=long_dfe_$$seed TB_TEST=dfe_detect TB_SEED_NAME=long$$seed TB_SEED=$$seed \
 	    TB_ARGS=+sample_jitter=4; \
 	  for framing in ofdm nb; do \

@@ -534,11 +534,6 @@ partial one.
   is not last writes output. With shorter jobs
   (``tb_preempt_vit_chain_short_relay``) a first job that writes no word
   never completes on the design (known issues).
-* The HALT variants (``tb_preempt_halt``, ``tb_preempt_*_gavel``) stop on
-  the reference model's "retired while HALTED" when a RESUME comes a few
-  cycles after a HALT of the running context. The register document does
-  not say what RESUME does while ``HALT_PENDING`` is set (known issues).
-  Their bank, result and checksum comparisons pass.
 * The longer variants of the preemption tests (span of 512 words, DEMAP,
   bit and chained Viterbi tables with HALT and RESUME) are part of
   ``make tb-long``, outside CI, and were not run in this release.

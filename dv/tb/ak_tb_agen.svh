@@ -132,6 +132,7 @@ class ak_test_jobs extends ak_tb_test;
   localparam int              W_EXT         = 296;
   localparam int              EXT_JOBS      = 8;
   localparam int              CTL_EXT       = 32'h40;
+  localparam int              CTL_CHAIN     = 32'h100;
   localparam int              MAX_JOBS      = 24;
 
   localparam bit [31:0]       FLAG_YIELD    = 32'h1;
@@ -185,7 +186,7 @@ class ak_test_jobs extends ak_tb_test;
     jobs_table[ctx].push_back(d0);
     jobs_table[ctx].push_back(d1);
     jobs_table[ctx].push_back(param);
-    jobs_table[ctx].push_back(32'(op) | (32'(unit) << 4));
+    jobs_table[ctx].push_back(32'(op) | (32'(unit % 4) << 4) | (32'(unit / 4) << 7));
   endfunction
 
   function int jobs_of(int ctx);

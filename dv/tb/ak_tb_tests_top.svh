@@ -405,6 +405,159 @@ class ak_test_cmac_ops extends ak_test_jobs;
             1 | CTL_EXT, UNIT_VIT);
   endfunction
 
+  // One Viterbi block cut into 2 to 4 chained jobs. Each job takes a whole
+  // number of pattern periods that fills whole input words, so the input of
+  // the next job starts at a word. Its output base is moved on by jobs.c
+  // from the A field of the job before, and the state area sits above the
+  // span. +chain_least_steps sets the shortest job, so that every job that
+  // is not last can be made to end at or beyond step 48 and write output.
+  function void add_vit_chain(int jobs);
+    bit [31:0] patterns[4]  = '{32'h0000_0101, 32'h0001_0103, 32'h0002_0503, 32'h0004_150B};
+    int        quantum[4]   = '{2, 8, 3, 10};
+    int        per_quantum[4] = '{1, 3, 1, 3};
+    int        rate         = $urandom_range(3);
+    int        lengths[$];
+    int        in_words     = 0;
+    int        steps        = 0;
+    int        a_base;
+    int        d_base;
+    int        state_base   = 600 + $urandom_range(200);
+    int        bank_in      = first_bank + $urandom_range(1);
+    int        bank_out     = first_bank + 2 + $urandom_range(1);
+    bit [31:0] p0           = 32'h0000_795B | (32'($urandom_range(1)) << 19) | (32'($urandom_range(1)) << 20);
+    int        least        = 1;
+    if ($value$plusargs("chain_least_steps=%d", least)) least = (least + quantum[rate] - 1) / quantum[rate];
+    for (int k = 0; k < jobs; k++) begin
+      int most  = 180 / (per_quantum[rate] * jobs);
+      int units = least + $urandom_range(most > least ? most - least : 0);
+      lengths.push_back(units * quantum[rate]);
+      in_words += units * per_quantum[rate];
+      steps    += units * quantum[rate];
+    end
+    a_base = $urandom_range(span - in_words);
+    d_base = $urandom_range(span - (steps + 31) / 32 - 1);
+    for (int k = 0; k < jobs; k++) begin
+      int        words = lengths[k] / quantum[rate] * per_quantum[rate];
+      bit [31:0] flags_word = k == 0 ? 32'h1 << 16 : 32'h1 << 18;
+      if (k == jobs - 1) flags_word |= 32'h1 << 17;
+      ext_params[job_ctx].push_back(32'(lengths[k]) | (32'(state_base) << 16));
+      ext_params[job_ctx].push_back(patterns[rate]);
+      ext_params[job_ctx].push_back(32'h0);
+      add_job(job_ctx, desc0(a_base, 0, words), desc1(0, 1023, bank_in, 0, 0),
+              desc0(d_base, 0, (steps + 31) / 32 + 1), desc1(0, 1023, bank_out, 0, 1), 32'h0, 32'h0,
+              p0 | flags_word, 1 | CTL_EXT | (k > 0 ? CTL_CHAIN : 0), UNIT_VIT);
+      a_base += words;
+    end
+  endfunction
+
+  // One DEMAP job of a random modulation, shift, spacing and scale, with
+  // weights from B or the job scale. D holds b LLR bytes a symbol, so the
+  // element count is limited by the span of D.
+  function void add_demap_op();
+    int        bits[5] = '{1, 2, 4, 6, 8};
+    int        modulation = $urandom_range(4);
+    bit        weight     = $urandom_range(1);
+    int        limit      = span * 4 / bits[modulation] < span ? span * 4 / bits[modulation] : span;
+    int        count      = 1 + $urandom_range(limit - 1);
+    int        words      = (count * bits[modulation] + 3) / 4;
+    int        swap       = $urandom_range(1);
+    int        a_base     = $urandom_range(span - count);
+    int        b_base     = $urandom_range(span - count);
+    int        d_base     = $urandom_range(span - words);
+    bit [31:0] b0         = weight ? desc0(b_base, 0, count) : 32'h0;
+    bit [31:0] b1         = weight ? desc1(0, 1023, first_bank + 1 - swap, 0, 0) : 32'h0;
+    ext_params[job_ctx].push_back({16'($urandom), 16'($urandom_range(1, 4096))});
+    ext_params[job_ctx].push_back(32'h0);
+    ext_params[job_ctx].push_back(32'h0);
+    add_job(job_ctx, desc0(a_base, 0, count), desc1(0, 1023, first_bank + swap, 0, 0), b0, b1,
+            desc0(d_base, 0, words), desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1),
+            32'(modulation) | (32'(weight) << 3) | (32'($urandom_range(31)) << 8),
+            (8 + int'(weight)) | CTL_EXT, UNIT_CALU);
+  endfunction
+
+  // One bit accelerator job of ops 1 to 6 (DEINT_RC, DEINT_TAB, DESCRAMBLE,
+  // CRC, PACK, UNPACK) within the span: IN from the first or second bank,
+  // OUT to the third or fourth, the table from the other of the first two
+  function void add_bit_op();
+    int        op      = 1 + $urandom_range(5);
+    int        swap    = $urandom_range(1);
+    int        in_words;
+    int        out_words = 0;
+    int        tab_words = 0;
+    int        n;
+    bit [31:0] param[4] = '{default: 32'h0};
+    bit [31:0] out0    = 32'h0;
+    bit [31:0] out1    = 32'h0;
+    bit [31:0] tab0    = 32'h0;
+    bit [31:0] tab1    = 32'h0;
+    int        in_base;
+    case (op)
+      1: begin
+        int rows, columns, log_e;
+        do begin
+          rows    = 1 + $urandom_range(63);
+          columns = 1 + $urandom_range(63);
+          log_e   = $urandom_range(3);
+          n       = rows * columns << log_e;
+        end while (n > 4 * span || n > 2048 || ((rows << log_e) + 15) / 16 * columns > 128);
+        in_words  = (n + 3) / 4;
+        out_words = in_words;
+        param[0]  = 32'(rows) | (32'(columns) << 11) | (32'(log_e) << 22);
+      end
+      2: begin
+        n         = 1 + $urandom_range(2 * span - 1);
+        in_words  = (n + 3) / 4;
+        out_words = in_words;
+        tab_words = (n + 1) / 2;
+        param[0]  = 32'(n);
+      end
+      3: begin
+        bit recover = $urandom_range(1);
+        n         = (recover ? 32 : 1) + $urandom_range(32 * span - (recover ? 32 : 1));
+        in_words  = (n + 31) / 32;
+        out_words = in_words;
+        param[0]  = 32'(n) | (32'(recover) << 16);
+        param[1]  = $urandom_range(3) == 0 ? 32'h0000_0048 : $urandom | 32'h1;
+        param[2]  = $urandom;
+      end
+      4: begin
+        int width = 1 + $urandom_range(31);
+        bit refin = $urandom_range(1);
+        n         = 1 + $urandom_range(32 * span - 64);
+        if (!refin) n = (n + 7) / 8 * 8;
+        in_words  = (n + width + 31) / 32;
+        param[0]  = 32'(n) | (32'(width) << 16) | (32'(refin) << 22) | (32'($urandom_range(1)) << 23);
+        param[1]  = $urandom;
+        param[2]  = $urandom;
+        param[3]  = $urandom;
+      end
+      5: begin
+        n         = 1 + $urandom_range(4 * span - 1);
+        in_words  = (n + 3) / 4;
+        out_words = (n + 31) / 32;
+        param[0]  = 32'(n) | (32'($urandom_range(7)) << 16);
+      end
+      default: begin
+        n         = 1 + $urandom_range(4 * span - 1);
+        in_words  = (n + 31) / 32;
+        out_words = (n + 3) / 4;
+        param[0]  = 32'(n) | (32'($urandom_range(31)) << 16);
+      end
+    endcase
+    in_base = $urandom_range(span - in_words);
+    if (out_words > 0) begin
+      out0 = desc0($urandom_range(span - out_words), 0, out_words);
+      out1 = desc1(0, 1023, first_bank + 2 + $urandom_range(1), 0, 1);
+    end
+    if (tab_words > 0) begin
+      tab0 = desc0($urandom_range(span - tab_words), 0, tab_words);
+      tab1 = desc1(0, 1023, first_bank + 1 - swap, 0, 0);
+    end
+    for (int word = 1; word < 4; word++) ext_params[job_ctx].push_back(param[word]);
+    add_job(job_ctx, desc0(in_base, 0, in_words), desc1(0, 1023, first_bank + swap, 0, 0), out0, out1,
+            tab0, tab1, param[0], op | CTL_EXT, UNIT_BIT);
+  endfunction
+
   function void add_random_op();
     int sizes = span >= 1024 ? 4 : span >= 256 ? 3 : span >= 64 ? 2 : 1;
     case ($urandom_range(4))
@@ -586,8 +739,10 @@ class ak_test_preempt extends ak_test_cmac_ops;
       env.wait_cycles(20 + $urandom_range(400));
       if (stop) break;
       env.apb.poke(ak_tb_regs::ctx_reg(0, ak_tb_regs::CTX_CTRL), 32'h2);
+      if ($test$plusargs("halt_log")) ak_tb_log::info("preempt: HALT of ctx 0 written");
       env.wait_cycles($urandom_range(60));
       env.apb.poke(ak_tb_regs::ctx_reg(0, ak_tb_regs::CTX_CTRL), 32'h4);
+      if ($test$plusargs("halt_log")) ak_tb_log::info("preempt: RESUME of ctx 0 written");
     end
   endtask
 
@@ -608,9 +763,19 @@ class ak_test_preempt extends ak_test_cmac_ops;
       for (int n = 0; n < span; n++) inputs[bank].push_back(image[bank][n]);
     end
     // +calu puts ALU cluster kernels under preemption instead of MAC ones,
-    // +vit a shorter table of Viterbi blocks
-    if ($test$plusargs("vit")) begin
+    // +vit, +vit_chain, +demap and +bit a shorter table of whole Viterbi
+    // blocks, chained Viterbi blocks, DEMAP jobs or bit accelerator jobs
+    if ($test$plusargs("vit") && !$test$plusargs("vit_chain")) begin
       while (jobs_of(0) < EXT_JOBS) add_vit_op();
+    end else if ($test$plusargs("vit_chain")) begin
+      while (jobs_of(0) < EXT_JOBS) begin
+        int left = EXT_JOBS - jobs_of(0);
+        add_vit_chain(left < 2 ? 1 : 2 + $urandom_range((left < 4 ? left : 4) - 2));
+      end
+    end else if ($test$plusargs("demap")) begin
+      while (jobs_of(0) < EXT_JOBS) add_demap_op();
+    end else if ($test$plusargs("bit")) begin
+      while (jobs_of(0) < EXT_JOBS) add_bit_op();
     end else begin
       while (jobs_of(0) < MAX_JOBS) begin
         if ($test$plusargs("calu")) add_calu_op();
@@ -620,6 +785,16 @@ class ak_test_preempt extends ak_test_cmac_ops;
     banks[0] = 16'h000F;
     flags[0] = FLAG_SUM | FLAG_YIELD;
     write_table(0);
+    if ($test$plusargs("jobs_log")) begin
+      for (int n = 0; n < jobs_of(0); n++) begin
+        string line = $sformatf("preempt: job %0d words", n);
+        for (int word = 0; word < 8; word++) line = {line, $sformatf(" %08h", jobs_table[0][8 * n + word])};
+        for (int word = 3 * n; word < 3 * n + 3 && word < ext_params[0].size(); word++) begin
+          line = {line, $sformatf(" %08h", ext_params[0][word])};
+        end
+        ak_tb_log::info(line);
+      end
+    end
 
     // Alone
     run_task(finished);
@@ -628,6 +803,14 @@ class ak_test_preempt extends ak_test_cmac_ops;
     read_results(0);
     alone_results = results[0];
     alone_sum     = sums[0];
+    if ($test$plusargs("demap") || $test$plusargs("bit") || $test$plusargs("vit_chain")) begin
+      for (int n = 0; n < jobs_of(0); n++) begin
+        bit [31:0] status = alone_results[3 * n];
+        ak_tb_log::check(status[31] && (status_of(status) == CST_DONE || status_of(status) == CST_SATURATED),
+                         $sformatf("preempt: job %0d (control 0x%02h) completed with status word 0x%08h",
+                                   n, jobs_table[0][8 * n + 7][7:0], status));
+      end
+    end
 
     // Competitors: MAC jobs of group 2, and groups 3 and 4 of a higher
     // rank woken by periodic timers
@@ -694,6 +877,137 @@ class ak_test_preempt extends ak_test_cmac_ops;
     env.apb.peek(region(1, W_PASSES), data);
     ak_tb_log::info($sformatf("preempt: group 2 ran its table %0d times", data));
     for (int bank = 0; bank < 8; bank++) compare_bank(bank, 0, span - 1);
+  endtask
+
+endclass
+
+// ===========================================================================
+// DMA
+// ===========================================================================
+
+// ctx 0 (group 1, banks 0 and 1) and ctx 1 (group 2, banks 2 and 3) each
+// run a table of DMA moves, system memory to bank and bank to system
+// memory in turn, in system memory windows of their own that hold random
+// words in the AXI memory and the model alike. Every move completes DONE
+// with N in result word 0, and banks and windows match the model at the
+// end. AXI backpressure and latency come from the +axi_* knobs. With
+// +dma_error a SLVERR on ctx 1's first move aborts group 2 alone.
+class ak_test_dma extends ak_test_jobs;
+
+  localparam bit [31:0] WINDOW_BASE  = 32'h4000_0000;
+  localparam int        WINDOW_BYTES = 32'h4000;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  static function bit [31:0] window(int ctx);
+    return WINDOW_BASE + 32'(ctx) * 32'h0001_0000;
+  endfunction
+
+  function void fill_window(int ctx);
+    for (int beat = 0; beat < WINDOW_BYTES / 16; beat++) begin
+      bit [31:0]  addr = window(ctx) + 32'(16 * beat);
+      bit [127:0] data = {$urandom, $urandom, $urandom, $urandom};
+      env.axi.mem[addr[31:4]] = data;
+      for (int lane = 0; lane < 4; lane++) ak_model_sysmem_write(addr + 32'(4 * lane), data[32 * lane +: 32]);
+    end
+    ak_model_sysmem_region(window(ctx), WINDOW_BYTES);
+  endfunction
+
+  // A move of 1 to 1,024 words at a random beat of the window, to or from
+  // a random place in one of the context's banks
+  function void add_move(int ctx, int bank, bit to_bank);
+    int count = 1 + $urandom_range($urandom_range(3) == 0 ? 1023 : 255);
+    int base  = $urandom_range(BANK_WORDS - count);
+    int beat  = $urandom_range(WINDOW_BYTES / 16 - (count + 3) / 4);
+    add_job(ctx, desc0(base, 0, count), desc1(0, 1023, bank, 0, to_bank), 32'h0, 32'h0, 32'h0, 32'h0,
+            window(ctx) + 32'(16 * beat), 0, UNIT_DMA);
+  endfunction
+
+  virtual task body();
+    bit        reached;
+    int        moves = 8;
+    bit        error = $test$plusargs("dma_error");
+    void'($value$plusargs("moves=%d", moves));
+    env.sb.set_live(RGN_DTCM, 1);
+    env.sb.set_live(RGN_BANK, 1);
+    env.reset(4);
+    for (int bank = 0; bank < 4; bank++) fill_random(bank);
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      fill_window(ctx);
+      for (int n = 0; n < moves; n++) add_move(ctx, 2 * ctx + $urandom_range(1), n % 2 == 0);
+      banks[ctx] = 16'h3 << (2 * ctx);
+      flags[ctx] = FLAG_YIELD;
+      write_table(ctx);
+    end
+    // +dma_error: the first beat of ctx 1's first move, a read of system
+    // memory, answers SLVERR. The AXI memory answers a whole burst by its
+    // start address, so the error is placed where a burst is known to start.
+    if (error) begin
+      int        count = int'(jobs_table[1][0][31:21]);
+      bit [31:0] addr  = jobs_table[1][6];
+      env.apb.poke(region(1, W_RESULT), 32'h0);
+      env.axi.set_error_window(addr, addr + 32'd15, 2'b10);
+      ak_model_sysmem_error(addr);
+      ak_tb_log::info($sformatf("dma: SLVERR at 0x%08h in ctx 1 move 0 of %0d words", addr, count));
+    end
+    for (int ctx = 0; ctx < 2; ctx++) start_ctx(ctx, ctx + 1);
+    for (int ctx = 0; ctx < 2; ctx++) go(ctx);
+
+    // The owner alone is aborted, with cause DMA, and its move completes
+    // ABORTED; ctx 0 runs on
+    if (error) begin
+      bit [31:0] data;
+      // Wait on the AXI memory, not on the registers, because the model
+      // counts the abort a few cycles before the register shows it
+      for (int n = 0; n < 2000 && env.axi.error_responses == 0; n++) env.wait_cycles(32);
+      ak_tb_log::check(env.axi.error_responses == 1, $sformatf(
+                       "dma: %0d error responses, expected 1", env.axi.error_responses));
+      env.wait_cycles(200);
+      env.apb.peek(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_ABORTS), data);
+      ak_tb_log::check(data == 1, $sformatf("dma: group 2 aborts %0d, expected 1", data));
+      env.apb.poll(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_STATUS), 32'h2, 32'h0, 50, reached);
+      env.apb.peek(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_STATUS), data);
+      ak_tb_log::check(data[18:16] == 3'(AC_DMA), $sformatf(
+                       "dma: group 2 GRP_STATUS 0x%08h, expected cause DMA", data));
+    end
+    for (int ctx = 0; ctx < (error ? 1 : 2); ctx++) begin
+      wait_ctx(ctx, ST_DONE, 8000, reached);
+      if (!reached) return;
+      read_results(ctx);
+      for (int n = 0; n < moves; n++) begin
+        bit [31:0] status = results[ctx][3 * n];
+        int        count  = int'(jobs_table[ctx][8 * n][31:21]);
+        ak_tb_log::check(status[31] && status[2:0] == 3'(UNIT_DMA) && status_of(status) == CST_DONE,
+                         $sformatf("dma: ctx %0d move %0d status word 0x%08h", ctx, n, status));
+        ak_tb_log::check(results[ctx][3 * n + 1] == 32'(count == 0 ? 1024 : count), $sformatf(
+                         "dma: ctx %0d move %0d result word 0 is %0d, count %0d", ctx, n,
+                         results[ctx][3 * n + 1], count == 0 ? 1024 : count));
+      end
+    end
+
+    if (error) begin
+      bit [31:0] data;
+      read_expect(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_ABORTS), 32'h0, "dma: group 1 aborts");
+      env.wait_cycles(200);
+      env.apb.peek(region(1, W_RESULT), data);
+      ak_tb_log::check(data == 32'h0 || (data[31] && status_of(data) == CST_ABORTED), $sformatf(
+                       "dma: ctx 1 move 0 status word 0x%08h, expected ABORTED or none", data));
+    end
+
+    // Banks and windows against the model
+    for (int bank = 0; bank < 4; bank++) compare_bank(bank);
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      int differ = 0;
+      for (int word = 0; word < WINDOW_BYTES / 4; word++) begin
+        bit [31:0]  addr = window(ctx) + 32'(4 * word);
+        bit [127:0] beat = env.axi.read_beat(addr);
+        differ += beat[32 * (word % 4) +: 32] != ak_model_sysmem_read(addr);
+      end
+      ak_tb_log::check(differ == 0, $sformatf("dma: %0d words of the window of ctx %0d differ from the model",
+                                              differ, ctx));
+    end
   endtask
 
 endclass
@@ -1770,6 +2084,7 @@ class ak_tb_top_tests;
     ak_test_agen_bounds agen_bounds;
     ak_test_cmac_ops    cmac_ops;
     ak_test_preempt     preempt;
+    ak_test_dma         dma;
     ak_test_sched       sched;
     ak_test_run_control run_control;
     ak_test_dfe_detect  dfe_detect;
@@ -1782,6 +2097,7 @@ class ak_tb_top_tests;
       "agen_bounds": begin agen_bounds = new(env); return agen_bounds; end
       "cmac_ops":    begin cmac_ops = new(env); return cmac_ops; end
       "preempt":     begin preempt = new(env); return preempt; end
+      "dma":         begin dma = new(env); return dma; end
       "sched":       begin sched = new(env); return sched; end
       "run_control": begin run_control = new(env); return run_control; end
       "dfe_detect":  begin dfe_detect = new(env); return dfe_detect; end

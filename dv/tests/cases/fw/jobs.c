@@ -45,7 +45,16 @@ static void issue(uint32_t control)
     case 0x25: AK_ISSUE(2, 5, 0, 1); break;
     case 0x26: AK_ISSUE(2, 6, 0, 5); break;
     case 0x27: AK_ISSUE(2, 7, 0, 5); break;
+    case 0x28: AK_ISSUE(2, 8, 0, 5); break;
+    case 0x29: AK_ISSUE(2, 8, 0, 7); break;
     case 0x31: AK_ISSUE(3, 1, 0, 3); break;
+    case 0x81: AK_ISSUE(4, 1, 0, 3); break;
+    case 0x82: AK_ISSUE(4, 2, 0, 7); break;
+    case 0x83: AK_ISSUE(4, 3, 0, 3); break;
+    case 0x84: AK_ISSUE(4, 4, 0, 1); break;
+    case 0x85: AK_ISSUE(4, 5, 0, 3); break;
+    case 0x86: AK_ISSUE(4, 6, 0, 3); break;
+    case 0x90: AK_ISSUE(5, 0, 0, 1); break;
     default: break;
   }
 }
@@ -99,12 +108,19 @@ int main(void)
 
   /* With REPEAT the table runs again until the testbench clears the flag */
   uint32_t passes = 0u;
+  uint32_t previous_out = 0u;
   do {
     for (uint32_t n = 0u; n < region[AK_JOBS_COUNT]; n++) {
       volatile uint32_t *job = table + AK_JOB_WORDS * n;
       uint32_t control = job[7];
+      uint32_t out_word = job[2];
+      if ((control & AK_JOB_CTL_CHAIN) && n > 0u) {
+        uint32_t moved = (result[4 * (n - 1u) + 1] >> 6) & 0x3FFu;
+        out_word = (job[2] & ~0x3FFu) | ((previous_out + moved) & 0x3FFu);
+      }
+      previous_out = out_word;
       AK_SETDESC(0, job[0], job[1]);
-      AK_SETDESC(1, job[2], job[3]);
+      AK_SETDESC(1, out_word, job[3]);
       AK_SETDESC(2, job[4], job[5]);
       AK_SETPARAM(0, job[6]);
       if ((control & AK_JOB_CTL_EXT) && n < AK_JOBS_EXT_MAX) {
@@ -114,7 +130,7 @@ int main(void)
         AK_SETPARAM(3, ext[2]);
       }
       issue(control);
-      ak_vwait(1u << ((control >> 4) & 3u));
+      ak_vwait(1u << (((control >> 4) & 3u) | ((control >> 5) & 4u)));
       result[4 * n + 0] = AK_VRES(0, 0, 0);
       result[4 * n + 1] = AK_VRES(0, 1, 0);
       result[4 * n + 2] = AK_VRES(0, 2, 1);

@@ -39,7 +39,7 @@ level, and every one is in `rtl/ak_top.f`.
 | ak_cmac (x2) | Radix-4 FFT, dot product, correlation, complex vector multiply, matrix-vector | yes (CMAC0 and CMAC1) |
 | ak_calu | Complex add, subtract, copy, squared magnitude, max search with index, NCO rotation, CORDIC, soft demapper (BPSK to 256-QAM, 6-bit LLRs) | yes |
 | ak_dfe | Five sample ports, two capture channels with detector, AGC and noise floor | yes |
-| ak_vit | K=7 64-state soft Viterbi decoder, programmable generators and puncturing, modulo metrics, sliding traceback, chained blocks | yes |
+| ak_vit | K=7 64-state soft Viterbi decoder, programmable generators and puncturing, modulo metrics, sliding traceback, chained blocks with contiguous output | yes |
 | ak_bit | Deinterleaver, descrambler with seed recovery, CRC, bit packing | yes |
 | ak_dma | 128-bit AXI4 manager with per-context descriptor queues | yes |
 | ak_cfg | APB4 registers, interrupts, run control, per-task counters | yes |
@@ -62,15 +62,35 @@ and `make elab` has synthesis read the whole design and refuse latches,
 combinational loops and undriven or multiply driven nets. `.ci/run` installs
 what the checks need and runs the three CI targets.
 
+`make test` also runs each formal proof task as a line of its own
+(`dv/tests/lists/formal.list`) and the reset tests of the top level from
+all-ones, all-zeros and random start in Verilator and the simulator
+(`dv/tests/lists/reset.list`).
+
+The class-based top-level testbench (`dv/tb`, `tb.list`) runs each unit's
+features through firmware written for the test, with the reference model
+checking every retired instruction, completion and register read, and with
+monitors for bank ownership and for every capture sample. The detector is
+tested on the team's OFDM and narrowband framings
+(`make test TESTS='tb_dfe_framing_*'`), and a task's output is checked
+identical alone and under random preemption for the MAC and ALU clusters,
+the bit accelerator and whole and chained Viterbi blocks
+(`make test TESTS='tb_preempt_*'`).
+
 Outside CI, `make model` runs the protocol models, `make formal` the proofs,
 `make sqnr` the FFT SQNR sweep, `make mutants` the mutant table, `make synth`
 the synthesis of the whole design and `make timing` its path report.
 `make vit-ber` runs the Viterbi bit-error-rate sweep, `make calu-bounds` the
 ALU cluster's error bounds, and `make vit-synth`, `make calu-synth`,
-`make synth-bit` and `make dma-synth` synthesize one unit alone.
+`make synth-bit` and `make dma-synth` synthesize one unit alone, and
+`make synth-margin-<unit>`, `make cmac-margin` and `make calu-margin` build one
+unit 278 ps below the period for `tools/timing.sh`.
+`make coverage` runs the unit and top-level lists on a Verilator build and
+reports the RTL's line and branch coverage against 90 %.
 `make workload` runs the combined workload's 200 seeds on the reference model,
-and `make workload-design` runs them on the design through the testbench
-(dv/workload/README.rst).
+`make workload-design` runs them on the design through the testbench, and
+`make workload-budget` gives the per-symbol cycle budget from the design's
+traces (dv/workload/README.rst).
 
 The tools, their versions and the tool that runs each step are listed in
 `tools/README.rst`.
@@ -103,24 +123,30 @@ been run.
 | Yield in ID to the next context's first instruction in EX | 4 cycles | 3 cycles, both resume alignments | `make test TESTS=top_yield_latency` |
 | Yield in ID to the live crossbar connection of that context's first job | 4 cycles | 4 cycles | `make test TESTS=top_yield_latency` |
 | Abort request to every bank, unit slot and context released | 64 cycles | 11 cycles at most at the top level with 18 groups failing in one cycle; 48 cycles in the scheduler testbench with 26 groups in one sequence and acknowledges at their bound | `make test TESTS='top_*'`, `make test TESTS='sched_abort*'` |
-| Abort with eight DMA reads in flight | 64 cycles | 11 cycles, the other context issued 10 bursts meanwhile | `make test TESTS=top_dma_dr11_abort_eight_reads` |
+| Abort with eight DMA reads in flight | 64 cycles | 9 cycles, the other context issued 10 bursts meanwhile | `make test TESTS=top_dma_dr11_abort_eight_reads` |
+| DMA kill acknowledge, every context's head holding a port | 8 cycles (interface section 8) | 8 cycles, 7 with a from-bank head | `make test TESTS=dma_kill_eight_heads_seed_amber` |
+| Abort squash point (interface section 8) | exact | bank store and load met in IF, ID, EX, MEM before and after acceptance, and WB over 40 aborts; banks change owner 3 cycles after the first kill cycle | `make test TESTS=top_abort_squash_stages` |
+| Leaving reset from all ones, all zeros and a random state, APB access in the first cycle | access completes | completes, registers at reset values, after a reset from the start state and three during traffic | `make test TESTS='reset_*'` |
 | FFT SQNR, every size, full scale to 48 dB below | 60 dB | 65.0 dB worst case | `make sqnr` |
-| Other stream's job after a refused job on CMAC0 | on time | 39 cycles, the same as on an idle cluster | `make test TESTS='top_bad_job*'` |
-| Viterbi job of 900 bits at rate 3/4, save and restore included | 1,000 cycles | 983 cycles in the unit, 988 to 991 from issue to `vwait` at the top | `make test TESTS='vit_throughput'`, `make test TESTS='vit_top_decode*'` |
+| Other stream's job after a refused job on CMAC0 | on time | 42 cycles, the same as on an idle cluster | `make test TESTS='top_bad_job*'` |
+| Viterbi job of 900 bits at rate 3/4, save and restore included | 1,000 cycles | 997 cycles in the unit, 998 from issue to `vwait` at the top | `make test TESTS='vit_throughput'`, `make test TESTS='vit_top_decode*'` |
 | Viterbi bit-error rate against a floating-point decoder | within 0.5 dB (ak_vit.rst) | within it at all 12 points, rate 5/6 at 4.5 dB by 4 % | `make vit-ber` |
-| Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 282 cycles, first issue to last completion | `make test TESTS=bit_budget` |
+| Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 284 cycles, first issue to last completion | `make test TESTS=bit_budget` |
 | DMA, 1,024 words, subordinate always ready | one 128-bit beat per cycle | 256 beats in 255 cycles each way | `make test TESTS=dma_rate_seed_amber` |
 | NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB | `make calu-bounds` |
-| Combined workload, 200 seeds | 0 deadline misses | not met: on the design 10 seeds were run and all miss OFDM deadlines, every narrowband burst delivered; on the reference model with estimated job timing 154 of 200 seeds pass | `make workload-design WL_DESIGN_SEEDS=0:10`, `make workload` |
-| OFDM cycles per symbol, unit by unit | 2,304 cycles | with the program's deadlines stretched four times: CMAC0 1,212, CMAC1 1,378, CALU 1,394, VIT 392, BIT 171, DMA 13, and 2,584 controller instructions | `make workload-design-relaxed WL_CASE=dv/tests/cases/workload/tb_ofdm_single.json` |
-| Clock, whole design | 360 MHz (2.78 ns) | met by 93 ps, 767,882 cells | `make synth` |
-| Clock, whole design aimed 278 ps (10 %) below the period | 2.78 ns with 278 ps to spare | met by 296 ps by the estimate; the netlist timing still finds endpoints under 278 ps in every unit, two of them negative (ak_cmac -153 ps, ak_dfe -138 ps) | `make synth-margin`, `make timing-margin` |
-| Clock, units alone | 2.78 ns | ak_vit met by 22 ps, ak_calu by 31 ps, ak_bit by 59 ps, ak_dma by 67 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
+| Combined workload, 200 seeds | 0 deadline misses | not met: on the design 13 of the 21 seeds run pass (misses on packets close behind a long packet or a rejected decoy; seeds 3, 16 and 20 stop on model differences with every payload delivered); on the reference model 168 of 200 pass with no miss | `make workload-design-seed WL_CASE=n`, `make workload` |
+| OFDM cycles per symbol, unit by unit | 2,304 cycles | median per data symbol, ticket waits included: CMAC0 1,266, CMAC1 1,300, CALU 1,396, VIT 822, BIT 248, controller 1,137 (936 instructions); symbols processed every 2,283 cycles | `make workload-budget` |
+| Formal proofs at two contexts and four banks | every proof decided | all 11 tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), 82 s on 8 cores at a load of 36 | `make formal`, `make test TESTS='formal_*'` |
+| Protocol models | each under 5 minutes | ownership 249,825 states in 18 to 37 s, issue pipeline 235,838 states in 103 to 177 s, 285 s for the whole target under load | `make model` |
+| Clock, whole design | 360 MHz (2.78 ns) | met by 135 ps by the synthesis estimate, 815,148 cells; the harsher netlist timing of that build finds negative endpoints in ak_mem (-105.8 ps), ak_ctl (-103.8 ps), ak_bit (-45.8 ps) and ak_sched (-0.1 ps) | `make synth`, `make timing` |
+| Clock, whole design aimed 278 ps (10 %) below the period | 2.78 ns with 278 ps to spare | met by 349 ps by the estimate, 822,853 cells; the netlist timing finds no negative endpoint, and endpoints under 278 ps only in ak_mem (264, worst 55.4 ps), ak_ctl (121, worst 169.6 ps) and ak_sched (63, worst 175.8 ps), many of them from the reset port | `make synth-margin`, `make timing-margin` |
+| Clock, units alone | 2.78 ns | ak_vit met by 61 ps, ak_calu by 162 ps, ak_bit by 33 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
+| Units alone aimed 278 ps below the period, netlist timing | no endpoint under 278 ps | none in ak_vit (worst 350 ps), ak_bit (378 ps), ak_dma (344 ps), ak_calu (397.9 ps), ak_cmac (279.1 ps) and ak_dfe (420.5 ps); ak_mem 23.1 ps with 1,227 endpoints, ak_ctl 104.8 ps with 72, ak_sched 147.6 ps with 154 | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
 
-The narrowband receive chain runs end to end on the design, with its
-payload in system memory equal to the reference receiver's
-(`make workload-design-seed WL_CASE=dv/tests/cases/workload/tb_nb_single.json`).
-The OFDM chain decodes a packet bit-exactly on the design only with its
-deadlines stretched four times, because its receive program does too much
-scalar work per symbol. Failing and open items are listed in
+Both receive chains run end to end on the design at their real deadlines:
+the cases tb_ofdm_single, tb_nb_single and combined_short (a back-to-back
+second packet and a narrowband burst) deliver every payload equal to the
+reference receiver's
+(`make workload-design-seed WL_CASE=dv/tests/cases/workload/combined_short.json`).
+Failing and open items are listed in
 `dv/tests/known_issues.txt`, which `doc/verification.rst` includes.

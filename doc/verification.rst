@@ -56,9 +56,14 @@ The following table lists the make targets that run checks.
        variants
      - no
    * - ``make formal``
-     - The proofs of ``doc/formal.rst``. The abort, pick, scheduler and
-       memory-access proofs pass, and the ownership and ticket proofs of
-       ak_mem fail (known issues)
+     - The proofs of ``doc/formal.rst`` at two contexts, four groups and four
+       banks: abort, pick, scheduler, and ownership with ticket order and
+       progress, one task per bank. Every task is also a line of
+       ``formal.list``, so ``make test`` runs them
+     - yes (through ``make test``)
+   * - ``make coverage``
+     - Every unit and top-level list on a Verilator build, with the line and
+       branch coverage of the RTL against 90 % and the missed points listed
      - no
    * - ``make sqnr``
      - FFT SQNR at every size and scaling point
@@ -157,9 +162,22 @@ them. Unit documents describe the individual tests.
      - ``workload.list``
      - Framings and reference receivers, receive programs built and run on
        the reference model for short seeds
-   * - Formal repeats
+   * - Formal proofs and repeats
      - ``formal.list``
-     - The proof properties as concurrent assertions in random simulation
+     - One line per proof task, and the proof properties and the ownership
+       invariants as concurrent assertions in random simulation
+   * - Reset
+     - ``reset.list``
+     - The top level driven only through its ports, leaving reset from all
+       ones, all zeros and a random state in Verilator and the simulator,
+       with an APB access in the first cycle, register reset values, window
+       write and read-back, and three resets during traffic
+   * - Design review cases
+     - ``review.list``
+     - The cases of the review of this landing's changes (doc/design_review.rst
+       DR-25 to DR-31): aborts met by arm stores, a divide in flight, a
+       claim, store and release, two sequences in a row and a switching
+       yield, and Viterbi continue jobs on altered state areas
 
 The reference model runs every unit's jobs bit-exact from the unit
 documents. Each accelerator model is also checked against a separate NumPy
@@ -553,8 +571,8 @@ partial one.
 The following table lists the cover points of the plan and the tests or
 model runs that exercise each. The model runs count their cover points and
 fail on one never hit. The simulation tests check the case but do not count
-it, so counting them is left to the coverage target, which is not written
-yet.
+it, so counting them is left to the coverage target (``make coverage``),
+which counts lines and branches of the RTL but not yet these cover points.
 
 .. list-table:: Cover points
    :header-rows: 1

@@ -910,9 +910,13 @@ class ak_test_dma extends ak_test_jobs;
       bit [31:0]  addr = window(ctx) + 32'(16 * beat);
       bit [127:0] data = {$urandom, $urandom, $urandom, $urandom};
       env.axi.mem[addr[31:4]] = data;
+`ifdef AK_TB_MODEL
       for (int lane = 0; lane < 4; lane++) ak_model_sysmem_write(addr + 32'(4 * lane), data[32 * lane +: 32]);
+`endif
     end
+`ifdef AK_TB_MODEL
     ak_model_sysmem_region(window(ctx), WINDOW_BYTES);
+`endif
   endfunction
 
   // A move of 1 to 1,024 words at a random beat of the window, to or from
@@ -949,7 +953,9 @@ class ak_test_dma extends ak_test_jobs;
       bit [31:0] addr  = jobs_table[1][6];
       env.apb.poke(region(1, W_RESULT), 32'h0);
       env.axi.set_error_window(addr, addr + 32'd15, 2'b10);
+`ifdef AK_TB_MODEL
       ak_model_sysmem_error(addr);
+`endif
       ak_tb_log::info($sformatf("dma: SLVERR at 0x%08h in ctx 1 move 0 of %0d words", addr, count));
     end
     for (int ctx = 0; ctx < 2; ctx++) start_ctx(ctx, ctx + 1);
@@ -1003,7 +1009,11 @@ class ak_test_dma extends ak_test_jobs;
       for (int word = 0; word < WINDOW_BYTES / 4; word++) begin
         bit [31:0]  addr = window(ctx) + 32'(4 * word);
         bit [127:0] beat = env.axi.read_beat(addr);
+`ifdef AK_TB_MODEL
         differ += beat[32 * (word % 4) +: 32] != ak_model_sysmem_read(addr);
+`else
+        differ += 1;
+`endif
       end
       ak_tb_log::check(differ == 0, $sformatf("dma: %0d words of the window of ctx %0d differ from the model",
                                               differ, ctx));

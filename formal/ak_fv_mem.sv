@@ -593,7 +593,7 @@ module ak_fv_mem
     always_comb begin
       if (i_rst_n) begin
         p_link_capture :
-        assert (u_mem.cap_valid_r[p] == cap_valid_r[p] && u_mem.cap_r[p].bank == BANK_W'(cap_bank_r[p]) &&
+        assert (u_mem.cap_hit_r[p] == (cap_valid_r[p] ? NUM_BANK'(1) << cap_bank_r[p] : '0) && u_mem.cap_r[p].bank == BANK_W'(cap_bank_r[p]) &&
                 u_mem.cap_r[p].word == cap_word_r[p] && u_mem.cap_chan_r[p] == CHAN_W'(cap_chan_r[p]));
       end
     end
@@ -802,7 +802,7 @@ module ak_fv_mem
                     (scl_debug_r || u_mem.u_scalar.req_r.group == GROUP_W'(scl_group_r))));
   for (genvar p = 0; p < NUM_SPORT; p++) begin : g_link_cap
     s_link_capture :
-    assert property (u_mem.cap_valid_r[p] == cap_valid_r[p] && u_mem.cap_r[p].bank == BANK_W'(cap_bank_r[p]) &&
+    assert property (u_mem.cap_hit_r[p] == (cap_valid_r[p] ? NUM_BANK'(1) << cap_bank_r[p] : '0) && u_mem.cap_r[p].bank == BANK_W'(cap_bank_r[p]) &&
                      u_mem.cap_r[p].word == cap_word_r[p] && u_mem.cap_chan_r[p] == CHAN_W'(cap_chan_r[p]));
   end
 

@@ -137,7 +137,7 @@ module tb_top_smoke;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NUM_SPORT; p++) begin
-        if (dut.capture_trace.wr[p].valid !== dut.u_mem.cap_valid_r[p]) begin
+        if (dut.capture_trace.wr[p].valid !== (|dut.u_mem.cap_hit_r[p])) begin
           fail($sformatf("capture trace port %0d out of step with the bank write", p));
         end else if (dut.capture_trace.wr[p].valid) begin
           owner_t chan;

@@ -1178,6 +1178,7 @@ module tb_top;
     int unsigned first_seen;
     logic [NUM_GROUP-1:0] first_set;
     logic [NUM_GROUP-1:0] expect_set;
+    logic written;
 
     for (int c = 0; c < NUM_CTX; c++) begin
       grp_setup(c + 1, 32'h0, 1, 0);
@@ -1196,6 +1197,7 @@ module tb_top;
     end
 
     target = dut.u_sched.now_r + 20000;
+    written = 1'b0;
     expect_set = '0;
     for (int g = 1; g <= 6; g++) begin
       arm_at(g, target);
@@ -1206,11 +1208,21 @@ module tb_top;
       expect_set[g] = 1'b1;
     end
 
+    // The register write of group 7's abort takes as long as a whole
+    // sequence, so it starts one cycle after the deadline to land its
+    // request inside the first sequence
+    while (dut.u_sched.now_r != target + 1) @(posedge clk);
+    fork
+      begin
+        abort_group(7);
+        written = 1'b1;
+      end
+    join_none
     while (!dut.kill.valid) @(posedge clk);
     first_set = dut.kill.groups;
     first_seen = cycle;
     if (first_set != expect_set) fail($sformatf("first sequence took groups %08h, expected %08h", first_set, expect_set));
-    abort_group(7);
+    while (!written) @(posedge clk);
     if (!dut.kill.valid) fail("group 7 was not requested during the first sequence");
     abort_group(8);
     wait_cycles(200);

@@ -122,7 +122,7 @@ been run.
 |---|---|---|---|
 | Yield in ID to the next context's first instruction in EX | 4 cycles | 3 cycles, both resume alignments | `make test TESTS=top_yield_latency` |
 | Yield in ID to the live crossbar connection of that context's first job | 4 cycles | 4 cycles | `make test TESTS=top_yield_latency` |
-| Abort request to every bank, unit slot and context released | 64 cycles | 11 cycles at most at the top level with 18 groups failing in one cycle; 48 cycles in the scheduler testbench with 26 groups in one sequence and acknowledges at their bound | `make test TESTS='top_*'`, `make test TESTS='sched_abort*'` |
+| Abort request to every bank, unit slot and context released | 64 cycles | 14 cycles at most at the top level with 18 groups failing in one cycle and two more requests during that sequence; 48 cycles in the scheduler testbench with 26 groups in one sequence and acknowledges at their bound | `make test TESTS='top_*'`, `make test TESTS='sched_abort*'` |
 | Abort with eight DMA reads in flight | 64 cycles | 9 cycles, the other context issued 10 bursts meanwhile | `make test TESTS=top_dma_dr11_abort_eight_reads` |
 | DMA kill acknowledge, every context's head holding a port | 8 cycles (interface section 8) | 8 cycles, 7 with a from-bank head | `make test TESTS=dma_kill_eight_heads_seed_amber` |
 | Abort squash point (interface section 8) | exact | bank store and load met in IF, ID, EX, MEM before and after acceptance, and WB over 40 aborts; banks change owner 3 cycles after the first kill cycle | `make test TESTS=top_abort_squash_stages` |

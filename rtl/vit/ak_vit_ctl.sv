@@ -130,6 +130,7 @@ module ak_vit_ctl
   logic                        out_enable_r;
   logic                        out_landed_r;
   logic                        save_sent_r;
+  logic                        save_armed_r;
   logic        [  COUNT_W-1:0] out_words_r;
   logic        [  UNDEC_W-1:0] undec_r;
   logic        [  PHASE_W-1:0] phase_in_r;
@@ -256,12 +257,12 @@ module ak_vit_ctl
     end
   end
 
-  assign save_valid = (state_r == ST_SAVE) && save_sent_r && !stop
+  assign save_valid = (state_r == ST_SAVE) && save_armed_r && !stop
                    && (hdr_pass_r ? (hdr_sent_r && !hdr_done_r) : (sbeat_r < SBEAT_W'(STATE_BEATS)));
   assign save_take = save_valid && i_strm_rsp[VPORT_OUT].wr_ready;
 
   logic save_seen;
-  assign save_seen = (state_r == ST_SAVE) && save_sent_r && !hdr_pass_r
+  assign save_seen = (state_r == ST_SAVE) && save_armed_r && !hdr_pass_r
                   && (sbeat_r < SBEAT_W'(STATE_BEATS)) && i_strm_rsp[VPORT_OUT].wr_ready;
 
   // ===========================================================================
@@ -461,6 +462,7 @@ module ak_vit_ctl
       out_enable_r   <= 1'b0;
       out_landed_r   <= 1'b0;
       save_sent_r    <= 1'b0;
+      save_armed_r   <= 1'b0;
       out_words_r    <= '0;
       undec_r        <= '0;
       phase_in_r     <= '0;
@@ -485,6 +487,7 @@ module ak_vit_ctl
           out_enable_r   <= 1'b0;
           out_landed_r   <= 1'b0;
           save_sent_r    <= 1'b0;
+          save_armed_r   <= 1'b0;
           undec_r        <= '0;
           phase_in_r     <= '0;
           tau_start_r    <= '0;
@@ -521,8 +524,9 @@ module ak_vit_ctl
           end
         end
         ST_SAVE: begin
-          save_sent_r <= 1'b1;
-          hdr_sent_r  <= hdr_pass_r;
+          save_sent_r  <= 1'b1;
+          save_armed_r <= save_sent_r || out_landed_r;
+          hdr_sent_r   <= hdr_pass_r;
           if (!hdr_pass_r && sbeat_r == SBEAT_W'(STATE_BEATS) && i_strm_rsp[VPORT_OUT].wr_last) begin
             hdr_pass_r <= 1'b1;
           end
@@ -639,7 +643,11 @@ module ak_vit_ctl
   assign o_rs_valid = rd_seen;
   assign o_rs_beat = sbeat_r;
   assign o_rs_data = i_strm_rsp[VPORT_OUT].rd_data;
-  assign o_save_start = (state_r == ST_SAVE) && !save_sent_r;
+  // The bank registers the load, so the wr_ready seen in the cycle after it
+  // still belongs to the old descriptor. A job that wrote no output word can
+  // reach the save with its issued write stream still open, and a beat taken
+  // there would be lost, so its save waits one more cycle.
+  assign o_save_start = (state_r == ST_SAVE) && !save_armed_r && (save_sent_r || out_landed_r);
   assign o_save_beat = sbeat_r;
   assign o_save_take = save_seen;
 

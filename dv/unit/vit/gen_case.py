@@ -153,13 +153,14 @@ class Chain:
         self.pattern, self.gens, self.trunc, self.equal = pattern, gens, trunc, equal
         self.soft, self.steps = soft, steps
         self.pos, self.vpos, self.count = 0, 0, 0
+        self.in_base = 0
 
     def job(self, length, last=False, out_words=200, fast=None, **kw):
         first = self.count == 0
         n = values_for(self.pattern, self.pos % self.pattern[0], length)
         vals = self.soft[self.vpos:self.vpos + n]
         bank = self.in_banks[self.count % len(self.in_banks)]
-        d0 = vm.Desc(bank, 0, max(1, (len(vals) + 3) // 4))
+        d0 = vm.Desc(bank, self.in_base, max(1, (len(vals) + 3) // 4))
         d1 = vm.Desc(self.out_bank, self.out_base, out_words, dir_write=1)
         param = vm.make_param(self.gens[0], self.gens[1], int(first), int(last), int(not first),
                               self.trunc, self.equal, length, self.state_off, self.pattern)
@@ -456,6 +457,31 @@ def case_false_detect(case):
         nb.job(200 if n == 0 else 500, last=n == 1, wait=0, max_cycles=500 + 100)
 
 
+def case_short(case):
+    """Chains whose first and continue jobs write no output word."""
+    pattern = vm.PATTERNS["1/2"]
+    _, soft = block_soft(case, 400, pattern)
+    chain = Chain(case, 3, [0, 1], 2, 0, 880, pattern, soft=soft, trunc=1, equal=1)
+    chain.job(8, out_words=7)
+    chain.job(8, out_words=7)
+    chain.job(42, out_words=7)
+    chain.job(60, last=True, out_words=7)
+    chain = Chain(case, 4, [4, 5], 6, 0, 880, pattern, soft=soft, trunc=1, equal=1)
+    chain.job(58, out_words=7)
+    chain.job(10, out_words=7)
+    chain.job(100, last=True, out_words=7)
+    # The top-level job table's windows, started fast and from the queue
+    for n, fast in enumerate((1, 0)):
+        chain = Chain(case, 6, [12 + n], 3, 15 + 100 * n, 788, pattern, soft=soft, trunc=1, equal=1)
+        chain.in_base = 102
+        chain.job(8, out_words=7, fast=fast)
+        chain.job(50, last=True, out_words=7, fast=fast)
+    chain = Chain(case, 5, [8, 9], 10, 0, 880, vm.PATTERNS["3/4"], soft=soft, trunc=0)
+    chain.job(6)
+    chain.job(30)
+    chain.job(70, last=True)
+
+
 def case_backpressure(case):
     case_chain(case)
     case.backpressure = 45
@@ -464,6 +490,7 @@ def case_backpressure(case):
 CASES = {
     "basic": case_basic,
     "chain": case_chain,
+    "short": case_short,
     "wrap": case_wrap,
     "errors": case_errors,
     "kill": case_kill,

@@ -49,6 +49,7 @@ module tb;
   strm_req_t  [NUM_VPORT-1:0] strm_req;
   strm_rsp_t  [NUM_VPORT-1:0] strm_rsp;
   strm_ctl_t  [NUM_VPORT-1:0] strm_ctl;
+  strm_ctl_t  [NUM_VPORT-1:0] mem_ctl;
   logic                       cpl_valid;
   cpl_t                       cpl;
   logic                       cpl_ready;
@@ -134,6 +135,7 @@ module tb;
         read_queue[p].delete();
       end
       pending.delete();
+      mem_ctl <= '0;
     end else begin
       for (int p = 0; p < NUM_VPORT; p++) begin
         strm_rsp_t next;
@@ -146,8 +148,8 @@ module tb;
           offered[p] = 1'b0;
         end
 
-        // Write beat taken
-        if (strm_req[p].wr_valid && strm_rsp[p].wr_ready) begin
+        // Write beat taken, and dropped in the cycle of a restart
+        if (strm_req[p].wr_valid && strm_rsp[p].wr_ready && !mem_ctl[p].load) begin
           if (!connected[p] || port_desc[p].dir != DIR_WRITE) begin
             $error("port %0d: write beat while not connected for writing", p);
             errors++;
@@ -175,9 +177,9 @@ module tb;
         end
 
         // Load and drop
-        if (strm_ctl[p].load) begin
+        if (mem_ctl[p].load) begin
           connected[p]  = 1'b1;
-          port_desc[p]  = strm_ctl[p].desc;
+          port_desc[p]  = mem_ctl[p].desc;
           fetch_elem[p] = 0;
           write_elem[p] = 0;
           ready_at[p]   = cycle + LOAD_LATENCY;
@@ -185,7 +187,7 @@ module tb;
           offered[p]    = 1'b0;
           read_queue[p].delete();
         end
-        if (strm_ctl[p].drop) begin
+        if (mem_ctl[p].drop) begin
           if (!connected[p]) begin
             $error("port %0d: drop while not connected", p);
             errors++;
@@ -204,7 +206,7 @@ module tb;
             && read_queue[p].size() < 4 && cycle >= ready_at[p]
             && fetch_elem[p] < elements(
                 port_desc[p]
-            ) && !strm_ctl[p].load) begin
+            ) && !mem_ctl[p].load) begin
           read_beat_t beat;
           automatic int unsigned count = elements(port_desc[p]);
           beat.mask = '0;
@@ -239,7 +241,7 @@ module tb;
         next.fault = faulted[p];
         next.wr_ready = connected[p] && !faulted[p] && port_desc[p].dir == DIR_WRITE
                      && write_elem[p] < elements(port_desc[p]) && cycle >= ready_at[p] &&
-            !strm_ctl[p].load && !chance(backpressure);
+            !mem_ctl[p].load && !chance(backpressure);
         strm_rsp[p] <= next;
       end
 
@@ -256,6 +258,9 @@ module tb;
           i--;
         end
       end
+
+      // The memory unit registers load and drop before the banks see them
+      mem_ctl <= strm_ctl;
     end
   end
 

@@ -165,7 +165,11 @@ job skips the save.
 4. Save (not last). When every output word has reached its bank
    (``wr_last``), VIT_OUT is reloaded as a linear write of the state area
    and the 31 beats of section 6 are written, beat 0 with its marker field
-   zero. When they have all reached the bank, VIT_OUT is reloaded once more
+   zero. A job that wrote no output word (``Wout`` = 0) can still hold its
+   issued write stream open at this point. ak_mem registers the load, so
+   the first beat of its save is offered two cycles after the reload rather
+   than one, when the bank no longer answers for the old stream. When they
+   have all reached the bank, VIT_OUT is reloaded once more
    and beat 0 is written again with the marker (section 6).
 5. End. When the last write of VIT_OUT has reached its bank, ``drop`` is
    sent on both ports and the completion record is offered in the same
@@ -705,11 +709,11 @@ The decoder takes one trellis step per cycle while soft inputs are
 available. A beat of VIT_IN holds 16 values, enough for eight steps at rate
 1/2 and more at higher rates, so the input port is never the limit when it
 delivers a beat per cycle. A job of ``L`` steps that restores and saves
-completes about ``L + 97`` cycles after its start. In the unit testbench,
-whose ports answer a load after six cycles and land a write after three, the
-first step comes 25 cycles after the start, the save reload 18 cycles after
-the last step and the completion 55 cycles after that reload, of which 12
-are the second pass of the header (section 6). The target is that a job of 900 steps at rate 3/4 with both
+completes about ``L + 100`` cycles after its start. In the unit testbench,
+whose ports register a load as ak_mem does, answer it six cycles later and
+land a write after three, the first step comes 26 cycles after the start,
+the save reload 18 cycles after the last step and the completion 57 cycles
+after that reload, of which 14 are the second pass of the header (section 6). The target is that a job of 900 steps at rate 3/4 with both
 completes within 1,000 cycles of its start. The measured figure is given in
 section 8.
 
@@ -855,7 +859,7 @@ The following results were measured.
      - Target
      - Measured by
    * - 900-step continue job at rate 3/4, start to completion
-     - 997 cycles
+     - 1,000 cycles
      - 1,000
      - ``vit_throughput``
    * - The same job at the top level, issue to the return of ``vwait``

@@ -168,8 +168,8 @@ job skips the save.
    zero. A job that wrote no output word (``Wout`` = 0) can still hold its
    issued write stream open at this point. ak_mem registers the load, so
    the first beat of its save is offered two cycles after the reload rather
-   than one, when the bank no longer answers for the old stream. When they
-   have all reached the bank, VIT_OUT is reloaded once more
+   than one, when the bank no longer answers for the old stream. When the 31
+   beats have all reached the bank, VIT_OUT is reloaded once more
    and beat 0 is written again with the marker (section 6).
 5. End. When the last write of VIT_OUT has reached its bank, ``drop`` is
    sent on both ports and the completion record is offered in the same

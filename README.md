@@ -129,7 +129,7 @@ been run.
 | Leaving reset from all ones, all zeros and a random state, APB access in the first cycle | access completes | completes, registers at reset values, after a reset from the start state and three during traffic | `make test TESTS='reset_*'` |
 | FFT SQNR, every size, full scale to 48 dB below | 60 dB | 65.0 dB worst case | `make sqnr` |
 | Other stream's job after a refused job on CMAC0 | on time | 42 cycles, the same as on an idle cluster | `make test TESTS='top_bad_job*'` |
-| Viterbi job of 900 bits at rate 3/4, save and restore included | 1,000 cycles | 997 cycles in the unit, 998 from issue to `vwait` at the top | `make test TESTS='vit_throughput'`, `make test TESTS='vit_top_decode*'` |
+| Viterbi job of 900 bits at rate 3/4, save and restore included | 1,000 cycles | 1,000 cycles in the unit testbench, whose stream model now takes a reload one cycle late as ak_mem does, and 998 from issue to `vwait` at the top | `make test TESTS='vit_throughput'`, `make test TESTS='vit_top_decode*'` |
 | Viterbi bit-error rate against a floating-point decoder | within 0.5 dB (ak_vit.rst) | within it at all 12 points, rate 5/6 at 4.5 dB by 4 % | `make vit-ber` |
 | Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 284 cycles, first issue to last completion | `make test TESTS=bit_budget` |
 | DMA, 1,024 words, subordinate always ready | one 128-bit beat per cycle | 256 beats in 255 cycles each way | `make test TESTS=dma_rate_seed_amber` |

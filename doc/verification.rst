@@ -523,24 +523,8 @@ the owners at the first kill cycle.
 The following items of the plan have no top-level test yet, or only a
 partial one.
 
-* The capture monitor runs only once the design carries ``capture_trace``.
-  Ahead of that landing it was run outside CI on that design, and on a
-  merge of it with the other open branches, in ``tb_capture_rings``,
-  ``tb_capture_rings_jitter``, ``tb_reset_mid_traffic_amber``,
-  ``tb_reset_outputs``, ``tb_dfe_detect_lagoon``, ``tb_dfe_detect_swell``,
-  ``tb_dfe_detect_nf_hold``, ``tb_dfe_narrowband_full_brim``,
-  ``tb_dfe_agc_dial``, ``tb_fft_capture_full_scale``,
-  ``tb_fft_reset_in_job``, ``tb_dfe_framing_ofdm_false_cove``,
-  ``tb_dfe_framing_nb_false_inlet``, ``tb_dfe_framing_nb_detect_inlet``,
-  ``tb_dfe_framing_ofdm_narrowband_held_brim`` and
-  ``vit_top_false_detect_model_amber``, and found no sample lost, repeated,
-  misplaced or written to a bank of another home. The other tests have not
-  been run with it.
-* A packet behind an aborted false detect with the ring nearly full
-  (``tb_dfe_framing_ofdm_narrowband_held_brim``) fails, because the
-  reference model takes the program's ``CAP_REL`` store five cycles later
-  than the register unit document has the front end take it, so the model
-  drops one sample more of the full ring than the design (known issues).
+* The capture monitor checks every top-level test of the class-based
+  testbench, since the design carries ``capture_trace``.
 * The gate is checked up to the first packet of a run only, because the
   noise floor depends on when a ring comes back, which is not seen at the
   ports.
@@ -548,10 +532,9 @@ partial one.
   decoder runs at the top level as ``vit_top_false_detect_*`` in
   ``vit.list``, with the Viterbi owner's checker, not in ``tb.list``.
 * Preemption invariance of chained Viterbi blocks is run with every job at
-  least 80 steps long (``+chain_least_steps=80``), so that each job that
-  is not last writes output. With shorter jobs
-  (``tb_preempt_vit_chain_short_relay``) a first job that writes no word
-  never completes on the design (known issues).
+  least 80 steps long (``+chain_least_steps=80``) and, in
+  ``tb_preempt_vit_chain_short_relay``, with first jobs that write no
+  output word.
 * The longer variants of the preemption tests (span of 512 words, DEMAP,
   bit and chained Viterbi tables with HALT and RESUME) are part of
   ``make tb-long``, outside CI, and were not run in this release.

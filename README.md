@@ -138,6 +138,7 @@ been run.
 | OFDM cycles per symbol, unit by unit | 2,304 cycles | median per data symbol, ticket waits included: CMAC0 1,266, CMAC1 1,300, CALU 1,396, VIT 822, BIT 248, controller 1,137 (936 instructions); symbols processed every 2,283 cycles | `make workload-budget` |
 | Formal proofs at two contexts and four banks | every proof decided | all 11 tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), 82 s on 8 cores at a load of 36 | `make formal`, `make test TESTS='formal_*'` |
 | Protocol models | each under 5 minutes | ownership 249,825 states in 18 to 37 s, issue pipeline 235,838 states in 103 to 177 s, 285 s for the whole target under load | `make model` |
+| Line and branch coverage of the RTL, Verilator's points | 90 % | partial run only: 95.1 % of lines and 92.3 % of branches over the unit lists of every unit but ak_vit and about half of tb.list, on the design before this landing's last merges; ak_vit alone 57.5 % and 50.5 % because its own list did not run; some simulator testbenches stop early in Verilator (known issues) | `make coverage` |
 | Clock, whole design | 360 MHz (2.78 ns) | met by 135 ps by the synthesis estimate, 815,148 cells; the harsher netlist timing of that build finds negative endpoints in ak_mem (-105.8 ps), ak_ctl (-103.8 ps), ak_bit (-45.8 ps) and ak_sched (-0.1 ps) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps (10 %) below the period | 2.78 ns with 278 ps to spare | met by 349 ps by the estimate, 822,853 cells; the netlist timing finds no negative endpoint, and endpoints under 278 ps only in ak_mem (264, worst 55.4 ps), ak_ctl (121, worst 169.6 ps) and ak_sched (63, worst 175.8 ps), many of them from the reset port | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 61 ps, ak_calu by 162 ps, ak_bit by 33 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |

@@ -159,7 +159,7 @@ module ak_bit_deint_wr
     for (int m = 0; m < BEAT_LLRS; m++) begin
       o_lane_ram[m]  <= wr_ram[m];
       o_lane_addr[m] <= wr_addr[m];
-      o_lane_data[m] <= llr_of(ib_r, 32'(in_lane_r + LANE_W'(m)));
+      o_lane_data[m] <= llr_of(ib_r, in_lane_r + LANE_W'(m));
     end
   end
 

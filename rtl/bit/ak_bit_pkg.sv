@@ -72,7 +72,8 @@ package ak_bit_pkg;
     logic [WCNT_W-1:0] tab_words;
   } counts_t;
 
-  function automatic logic [LLR_W-1:0] llr_of(input wbeat_t beat, input int unsigned lane);
+  function automatic logic [LLR_W-1:0] llr_of(input wbeat_t beat,
+                                              input logic [$clog2(4*NUM_LANE)-1:0] lane);
     return beat[lane/4][8*(lane%4)+:LLR_W];
   endfunction
 

@@ -287,6 +287,7 @@ struct Channel {
   uint32_t held_pre = 0;
   bool     abort_wait = false;
   bool     wmark_flag = false;
+  std::deque<std::pair<uint32_t, bool>> wmark_log;  // (time, flag before the change)
   uint32_t stat_flags = 0;
   uint32_t cfg_raw    = 0;
   uint32_t banks_raw  = 0;
@@ -474,6 +475,8 @@ class Model {
   uint32_t reg_read(uint32_t addr, bool &is_volatile);
   bool reg_write(uint32_t addr, uint32_t value);
   void capture_release_late(int c, uint32_t value);
+  void capture_wmark_late(int c, uint32_t value);
+  void set_wmark_flag(int c, bool flag);
   int  reg_access(uint32_t addr, bool write) const;
   Owner op_result(int bank, const Ticket &t) const;
   JobResult run_cmac(const Job &job);

@@ -55,13 +55,54 @@ void Model::capture_update(int c) {
     }
   }
 
-  // watermark
-  if (ch.wmark == 0 || ch.wmark > 1024) return;
-  if (ch.fill < ch.wmark) ch.wmark_flag = true;
-  if (ch.state == kChanTriggered && !ch.abort_wait && ch.wmark_flag && ch.fill >= ch.wmark) {
+  // watermark; a level above 1,024 still sets the flag, it only posts nothing
+  if (ch.wmark == 0) return;
+  if (ch.fill < ch.wmark) set_wmark_flag(c, true);
+  if (ch.wmark <= 1024 && ch.state == kChanTriggered && !ch.abort_wait && ch.wmark_flag && ch.fill >= ch.wmark) {
     post_group(ch.group, c == 0 ? kEvWmark0 : kEvWmark1);
-    ch.wmark_flag = false;
+    set_wmark_flag(c, false);
   }
+}
+
+void Model::set_wmark_flag(int c, bool flag) {
+  Channel &ch = chan_[c];
+  if (ch.wmark_flag == flag) return;
+  while (!ch.wmark_log.empty() && now_ - ch.wmark_log.front().first > 2 * kFlowKept) ch.wmark_log.pop_front();
+  ch.wmark_log.emplace_back(now_, ch.wmark_flag);
+  ch.wmark_flag = flag;
+}
+
+// A controller store to CAP_WMARK reaches the model with its retire record,
+// but the level is held from four cycles before it (ak_cfg.rst 3.2). The
+// flag and the compare of those edges are replayed with the new level. FILL
+// at edge t counts the samples presented up to edge t - 2, because a sample
+// is registered at its edge and leaves for the bank at the next one.
+void Model::capture_wmark_late(int c, uint32_t value) {
+  Channel &ch = chan_[c];
+  const uint32_t level = value & 0x7ff;
+  const uint32_t taken = now_ - kWindowTaken;
+  bool flag = ch.wmark_flag;
+  for (auto it = ch.wmark_log.rbegin(); it != ch.wmark_log.rend(); ++it) {
+    if (static_cast<int32_t>(it->first - taken) > 0) flag = it->second;
+  }
+  ch.wmark = level;
+  if (level != 0) {
+    for (uint32_t t = taken + 1; static_cast<int32_t>(t - now_) <= 0; ++t) {
+      uint32_t later = 0;
+      for (const FlowRecord &r : ch.flow) {
+        if (static_cast<int32_t>(r.time - (t - 2)) > 0 && !r.dropped) later++;
+      }
+      const uint32_t fill = ch.fill - std::min(later, ch.fill);
+      if (fill < level) {
+        flag = true;
+      } else if (level <= 1024 && flag && ch.state == kChanTriggered && !ch.abort_wait) {
+        post_group(ch.group, c == 0 ? kEvWmark0 : kEvWmark1);
+        flag = false;
+      }
+    }
+  }
+  set_wmark_flag(c, flag);
+  capture_update(c);
 }
 
 void Model::capture_trigger(int c, bool held) {

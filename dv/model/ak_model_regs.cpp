@@ -206,6 +206,7 @@ bool Model::reg_write(uint32_t addr, uint32_t value) {
           ch.abort_wait = false;
           ch.stat_flags = 0;
           ch.wmark_flag = false;
+          ch.wmark_log.clear();
           const uint32_t mask = ring_mask(c);
           for (int bank = 0; bank < kBanks; ++bank) {
             Bank &bk = banks_[bank];
@@ -236,6 +237,10 @@ bool Model::reg_write(uint32_t addr, uint32_t value) {
         return true;
       case kCapPre: ch.pre = value & 0x3ff; return true;
       case kCapWmark:
+        if (ctl_store_) {
+          capture_wmark_late(c, value);
+          return true;
+        }
         ch.wmark = value & 0x7ff;
         capture_update(c);
         return true;

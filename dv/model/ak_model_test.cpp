@@ -940,6 +940,68 @@ void test_capture_release_late() {
   check(ch.base == 114 && ch.fill == 1024 - 100 + 4 - 8, "release late: APB release at once");
 }
 
+// A controller store to CAP_WMARK holds the new level from four cycles
+// before its record, so a sample that lands in between can post WMARK for a
+// wait right behind the store
+void test_wmark_late() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x20910, 50, 0xf);
+  b.model.apb_write(0x20900, 1, 0xf);
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 1000;
+  auto sample_at = [&](uint32_t time) {
+    b.model.set_time(now = time);
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  std::vector<uint32_t> code;
+  li(code, a0, 0x20900);
+  code.push_back(addi(a1, zero, 1 << ak::kEvWmark0));
+  code.push_back(wait(a2, a1));
+  code.push_back(addi(a3, zero, 62));
+  code.push_back(sw(a3, a0, 0x10));
+  code.push_back(wait(a2, a1));
+  b.place(0, 3, 0x100, code);
+  b.model.set_time(now);
+  b.model.apb_write(0x20914, 1, 0xf);
+  const ak::Channel &ch = b.model.channel(0);
+  for (int n = 0; n < 61; ++n) sample_at(now + 1);
+  check(ch.state == ak::kChanTriggered && ch.fill == 61, "wmark late: 61 samples held");
+  for (int k = 0; k < 4; ++k) check(b.retire_next(0) == 0, "wmark late: first wait takes WMARK0: " + b.model.error());
+  check(!(b.model.context(0).pending >> ak::kEvWmark0 & 1), "wmark late: WMARK0 taken");
+  check(b.retire_next(0) == 0, "wmark late: level set up");
+
+  // sample 62 presented five cycles before the store's record
+  const uint32_t record = now + 20;
+  sample_at(record - 5);
+  b.model.set_time(record);
+  check(b.retire_next(0) == 0, "wmark late: store retires: " + b.model.error());
+  check(b.model.context(0).pending >> ak::kEvWmark0 & 1, "wmark late: WMARK0 posted under the new level");
+  b.model.set_time(record + 1);
+  check(b.retire_next(0) == 0, "wmark late: wait right behind the store retires: " + b.model.error());
+
+  // with no sample in between, the flag was clear under the old level and
+  // FILL already above the new one, so nothing is posted
+  Bench quiet;
+  quiet.model.apb_write(0x20904, 0x0301, 0xf);
+  quiet.model.apb_write(0x20908, 0x9, 0xf);
+  quiet.model.apb_write(0x20910, 50, 0xf);
+  quiet.model.apb_write(0x20900, 1, 0xf);
+  quiet.place(0, 3, 0x100, code);
+  quiet.model.set_time(now = 1000);
+  quiet.model.apb_write(0x20914, 1, 0xf);
+  for (int n = 0; n < 62; ++n) {
+    quiet.model.set_time(++now);
+    quiet.model.sample_cycle(1, i_value, q_value);
+  }
+  for (int k = 0; k < 5; ++k) quiet.retire_next(0);
+  quiet.model.set_time(now + 20);
+  check(quiet.retire_next(0) == 0, "wmark late: quiet store retires: " + quiet.model.error());
+  check(!(quiet.model.context(0).pending >> ak::kEvWmark0 & 1), "wmark late: no WMARK0 without a rise to the level");
+}
+
 // A HALT that finds the context running stays pending; a RESUME long after
 // the context's last record finds it halted, because the halt took it after
 // that instruction at the latest
@@ -1005,6 +1067,7 @@ int main() {
   test_breakpoint_skip();
   test_capture_release_late();
   test_halt_settle();
+  test_wmark_late();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

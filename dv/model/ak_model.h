@@ -397,6 +397,7 @@ class Model {
   uint32_t read_word(uint32_t addr) const;
   uint16_t fetch_half(uint32_t addr) const;
   uint32_t bank_word(int bank, int word) const { return banks_[bank].word[word & (kBankWords - 1)]; }
+  bool     word_known(uint32_t addr) const;
 
   // registers and APB
   int apb_write(uint32_t addr, uint32_t data, uint32_t strobe);
@@ -455,6 +456,9 @@ class Model {
  private:
   bool mismatch(const std::string &text);
   bool ranks_before(int a, int b) const;
+  void note_killed_jobs(uint32_t groups);
+  void settle_killed_save(const Job &job, int status, uint32_t r0, uint32_t r1);
+  bool bank_load_volatile(uint32_t addr) const;
   void make_ready(int ctx);
   void rank_changed(int group) { grp_[group].changed_at = now_; }
   bool bank_access_ok(int ctx, uint32_t addr, bool &pending) const;
@@ -551,6 +555,18 @@ class Model {
   uint32_t                        resource_wait_ = 0;
   std::array<int, kGroups>        abort_cause_{};
   int                             next_job_id_ = 0;
+
+  // Bank words that a killed job may have written, and the state areas of
+  // killed Viterbi saves with the area that the whole job would have left
+  // (ak_vit.rst section 6)
+  struct KilledSave {
+    int                   bank = 0;
+    int                   offset = 0;
+    std::vector<uint32_t> complete;
+  };
+  std::vector<uint8_t>            unknown_ = std::vector<uint8_t>(kBanks * kBankWords, 0);
+  int                             unknown_count_ = 0;
+  std::vector<KilledSave>         killed_saves_;
 
   uint32_t now_         = 0;
   int      running_     = -1;

@@ -172,6 +172,7 @@ Step Model::execute(int ctx, bool commit, const Retire *seen) {
         }
       } else {
         word = read_word(addr & ~3u);
+        if (addr >= kBankBase && bank_load_volatile(addr & ~3u)) s.volatile_rd = true;
       }
       uint32_t value = word >> (8 * (addr & 3));
       switch (funct3) {

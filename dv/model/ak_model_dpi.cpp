@@ -49,6 +49,8 @@ void ak_model_load_word(uint32_t addr, uint32_t data) { model().write_word(addr,
 
 uint32_t ak_model_read_word(uint32_t addr) { return model().read_word(addr); }
 
+int ak_model_word_known(uint32_t addr) { return model().word_known(addr) ? 1 : 0; }
+
 int ak_model_apb_write(uint32_t addr, uint32_t data, uint32_t strobe) {
   return model().apb_write(addr, data, strobe);
 }

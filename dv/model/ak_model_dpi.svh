@@ -43,6 +43,9 @@ import "DPI-C" function void ak_model_load_word(
 // Backdoor word read in the 20-bit map
 import "DPI-C" function int unsigned ak_model_read_word(input int unsigned addr);
 
+// Zero for a bank word that a killed job may have written
+import "DPI-C" function int ak_model_word_known(input int unsigned addr);
+
 // APB write as the DUT took it; returns the expected PSLVERR
 import "DPI-C" function int ak_model_apb_write(
   input int unsigned addr,

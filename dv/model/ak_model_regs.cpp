@@ -323,7 +323,7 @@ int Model::apb_read(uint32_t addr, uint32_t &data) {
                       (addr >= kBankBase && addr < kBankBase + kBanks * kBankBytes);
   if (memory) {
     data = read_word(addr);
-    return 0;
+    return word_known(addr) ? 0 : 2;
   }
   if (addr >= kRegBase && addr < kRegBase + kRegBytes) {
     if (reg_access(addr, false)) return 1;

@@ -78,7 +78,30 @@ void Model::write_byte(uint32_t addr, uint8_t value) {
     uint32_t &word = banks_[offset / kBankBytes].word[(offset % kBankBytes) / 4];
     const int shift = 8 * (addr & 3);
     word = (word & ~(0xffu << shift)) | static_cast<uint32_t>(value) << shift;
+    uint8_t &mark = unknown_[offset / 4];
+    if (mark) unknown_count_--;
+    mark = 0;
   }
+}
+
+bool Model::word_known(uint32_t addr) const {
+  if (addr < kBankBase || addr >= kBankBase + kBanks * kBankBytes) return true;
+  return !unknown_[(addr - kBankBase) / 4];
+}
+
+// A bank that an outstanding job names may be read before or after the job
+// writes it (interface section 9), so such a load takes the seen value
+bool Model::bank_load_volatile(uint32_t addr) const {
+  if (!word_known(addr)) return true;
+  const int bank = static_cast<int>((addr - kBankBase) / kBankBytes);
+  for (const Job &job : jobs_) {
+    for (int d = 0; d < kDescs; ++d) {
+      if ((job.desc_mask >> d & 1) && slot_has_port(job.unit, d) && static_cast<int>(job.desc[d][1] >> 20 & 0xf) == bank) {
+        return true;
+      }
+    }
+  }
+  return false;
 }
 
 void Model::write_word(uint32_t addr, uint32_t value) {

@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 
 #include "ak_model.h"
@@ -372,7 +373,18 @@ int Model::complete(int unit, int ctx, int slot, int status, uint32_t r0, uint32
   }
 
   // arithmetic
+  if (job.unit == 3) settle_killed_save(job, status, r0, r1);
+  std::vector<std::pair<int, uint32_t>> unknown_before;
+  for (int w = 0; unknown_count_ > 0 && w < kBanks * kBankWords; ++w) {
+    if (unknown_[w]) unknown_before.emplace_back(w, banks_[w / kBankWords].word[w % kBankWords]);
+  }
   JobResult result = run_job(job);
+  for (const auto &[w, value] : unknown_before) {
+    if (banks_[w / kBankWords].word[w % kBankWords] != value) {
+      unknown_[w] = 0;
+      unknown_count_--;
+    }
+  }
   if (!result.modelled) {
     result.status = status;
     result.result[0] = r0;
@@ -529,6 +541,7 @@ void Model::abort_start(uint32_t groups, const int *causes) {
   }
 
   // jobs
+  note_killed_jobs(groups);
   for (const Job &job : jobs_) {
     if (!in_set(job.group)) continue;
     for (Bank &bk : banks_) {
@@ -546,6 +559,91 @@ void Model::abort_start(uint32_t groups, const int *causes) {
   for (Bank &bk : banks_) {
     if (bk.owner.kind == kOwnGroup && in_set(bk.owner.id)) bk.owner = bk.home;
   }
+}
+
+// A killed job writes nothing in the model, but the design may have written
+// any part of it. Every word that the whole job would have changed is
+// therefore unknown until it is written again. A Viterbi save stopped by the
+// kill leaves its state area as it was, without a marker, or complete, which
+// the next job that restores it tells apart.
+void Model::note_killed_jobs(uint32_t groups) {
+  bool any = false;
+  for (const Job &job : jobs_) any |= (groups >> job.group & 1) != 0;
+  if (!any) return;
+
+  Model whole = *this;
+  for (const Job &job : jobs_) {
+    if (!(groups >> job.group & 1) || job.unit == 5) continue;
+    const JobResult result = whole.run_job(job);
+    const bool saves = job.unit == 3 && job.desc_mask == 0x3 && !(job.param[0] >> 17 & 1);
+    if (!saves || result.status != kCplDone) continue;
+    KilledSave save;
+    save.bank = field(job.desc[1][1], 23, 20);
+    save.offset = static_cast<int>((job.param[1] >> 16) & 0x3ff);
+    const Bank &after = whole.banks_[save.bank];
+    save.complete.assign(after.word + save.offset, after.word + save.offset + 124);
+    killed_saves_.erase(std::remove_if(killed_saves_.begin(), killed_saves_.end(),
+                                       [&](const KilledSave &k) {
+                                         return k.bank == save.bank && k.offset == save.offset;
+                                       }),
+                        killed_saves_.end());
+    killed_saves_.push_back(save);
+    for (int w = 0; w < 124; ++w) {
+      const int index = save.bank * kBankWords + save.offset + w;
+      if (!unknown_[index]) unknown_count_++;
+      unknown_[index] = 1;
+    }
+  }
+  for (int b = 0; b < kBanks; ++b) {
+    for (int w = 0; w < kBankWords; ++w) {
+      if (whole.banks_[b].word[w] == banks_[b].word[w] || unknown_[b * kBankWords + w]) continue;
+      unknown_[b * kBankWords + w] = 1;
+      unknown_count_++;
+    }
+  }
+}
+
+// A job that restores a state area left by a killed save is run on each of
+// the three areas, and the one that gives the seen completion is taken. Only
+// a complete or untouched area makes its words known again.
+void Model::settle_killed_save(const Job &job, int status, uint32_t r0, uint32_t r1) {
+  if (job.param[0] >> 16 & 1) return;
+  const int bank = field(job.desc[1][1], 23, 20);
+  const int offset = static_cast<int>((job.param[1] >> 16) & 0x3ff);
+  auto it = std::find_if(killed_saves_.begin(), killed_saves_.end(),
+                         [&](const KilledSave &k) { return k.bank == bank && k.offset == offset; });
+  if (it == killed_saves_.end()) return;
+
+  enum { kAsBefore, kNoMarker, kComplete };
+  std::array<uint32_t, 124> area_before;
+  std::copy(banks_[bank].word + offset, banks_[bank].word + offset + 124, area_before.begin());
+  auto area_of = [&](int kind) {
+    std::array<uint32_t, 124> area = area_before;
+    if (kind == kNoMarker) area[0] &= 0xffffu;
+    if (kind == kComplete) std::copy(it->complete.begin(), it->complete.end(), area.begin());
+    return area;
+  };
+  int chosen = kNoMarker;
+  for (int kind : {kAsBefore, kNoMarker, kComplete}) {
+    Model trial = *this;
+    const auto area = area_of(kind);
+    std::copy(area.begin(), area.end(), trial.banks_[bank].word + offset);
+    const JobResult result = trial.run_job(job);
+    if (result.status == status && result.result[0] == r0 && result.result[1] == r1) {
+      chosen = kind;
+      break;
+    }
+  }
+  const auto area = area_of(chosen);
+  std::copy(area.begin(), area.end(), banks_[bank].word + offset);
+  if (chosen != kNoMarker) {
+    for (int w = 0; w < 124; ++w) {
+      uint8_t &mark = unknown_[bank * kBankWords + offset + w];
+      if (mark) unknown_count_--;
+      mark = 0;
+    }
+  }
+  killed_saves_.erase(it);
 }
 
 void Model::abort_restart(int group) {

@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <functional>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "ak_model.h"
@@ -1002,6 +1003,114 @@ void test_wmark_late() {
   check(!(quiet.model.context(0).pending >> ak::kEvWmark0 & 1), "wmark late: no WMARK0 without a rise to the level");
 }
 
+// A Viterbi save stopped by a kill leaves its state area as it was, without
+// its marker, or complete (ak_vit.rst section 6). The next job that restores
+// the area is accepted with the completion of any of the three.
+void test_vit_killed_save() {
+  constexpr int kIn = 1, kOut = 2, kState = 800;
+  constexpr uint32_t kRate = 0x5b | 0x79 << 8;
+  auto vit_job = [](bool first, int in_base, int steps, int out_base) {
+    ak::Job job;
+    job.unit = 3;
+    job.op = 1;
+    job.desc_mask = 3;
+    job.desc[0][0] = desc0(in_base, 0, steps / 2);
+    job.desc[0][1] = desc1(0, 1023, kIn, 0, 0);
+    job.desc[1][0] = desc0(out_base, 0, 40);
+    job.desc[1][1] = desc1(0, 1023, kOut, 0, 1);
+    job.param[0] = kRate | (first ? 1u << 16 : 1u << 18);
+    job.param[1] = static_cast<uint32_t>(steps) | kState << 16;
+    job.param[2] = 0x1 | 0x1 << 8;
+    return job;
+  };
+  auto issue_code = [](const ak::Job &job, std::vector<uint32_t> &code) {
+    for (int d = 0; d < 2; ++d) {
+      li(code, a0, job.desc[d][0]);
+      li(code, a1, job.desc[d][1]);
+      code.push_back(setdesc(d, a0, a1));
+    }
+    for (int n = 0; n < 3; ++n) {
+      li(code, a0, job.param[n]);
+      code.push_back(setparam(n, a0));
+    }
+    code.push_back(issue(3, 1, 0, 3));
+  };
+  auto claims = [](std::vector<uint32_t> &code) {
+    for (int bank : {kIn, kOut}) {
+      code.push_back(addi(a0, zero, bank));
+      code.push_back(claim(a0));
+    }
+  };
+
+  // soft inputs of alternating sign, so the decoder has work to do
+  Bench b;
+  for (int w = 0; w < 200; ++w) b.model.write_word(0x81000 + 4 * w, w % 3 ? 0x0b0bf5f5u : 0xf50b0bf5u);
+  const ak::Job first = vit_job(true, 0, 100, 0);
+  const ak::Job second = vit_job(false, 50, 200, 1);
+
+  // context 0 (group 1): first job, then the continue job, killed by its own abort
+  std::vector<uint32_t> code;
+  claims(code);
+  issue_code(first, code);
+  code.push_back(addi(a3, zero, 1 << 3));
+  code.push_back(vwait(a3));
+  issue_code(second, code);
+  code.push_back(addi(s1, zero, 1));
+  code.push_back(abort_insn(s1));
+  b.place(0, 1, 0x100, code);
+  check(b.run(0).kind == ak::Step::kRetry, "killed save: first job waited for");
+  ak::Model spare = b.model;
+  const ak::JobResult first_result = spare.run_job(first);
+  check(first_result.status == ak::kCplDone, "killed save: first job decodes");
+  check(b.model.complete(3, 0, 0, first_result.status, first_result.result[0], first_result.result[1]) == 0,
+        "killed save: first job completes: " + b.model.error());
+  b.run(0);
+
+  // completions of the three areas, from the model before the kill
+  ak::Model untouched = b.model;
+  const ak::JobResult as_before = untouched.run_job(second);
+  const ak::JobResult complete = untouched.run_job(second);
+  check(as_before.status == ak::kCplDone && complete.status == ak::kCplDone &&
+            as_before.result[1] != complete.result[1],
+        "killed save: the untouched and the complete area give different results");
+
+  check(b.model.abort_seen(1, ak::kCauseSw) == 0 && b.model.abort_end(1) == 0,
+        "killed save: abort of group 1: " + b.model.error());
+  check(!b.model.word_known(0x82000 + 4 * kState) && !b.model.word_known(0x82000 + 4 * (kState + 123)),
+        "killed save: the state area is unknown after the kill");
+  check(b.model.word_known(0x82000 + 4 * (kState - 1)), "killed save: a word outside the job stays known");
+
+  // context 1 (group 2) takes the banks and issues the continue job again
+  std::vector<uint32_t> again;
+  claims(again);
+  issue_code(second, again);
+  again.push_back(addi(a3, zero, 1 << 3));
+  again.push_back(vwait(a3));
+  auto restored = [&](int status, uint32_t r0, uint32_t r1) {
+    Bench trial;
+    trial.model = b.model;
+    trial.place(1, 2, 0x400, again);
+    trial.run(1);
+    const int verdict = trial.model.complete(3, 1, 0, status, r0, r1);
+    return std::make_pair(verdict, trial.model);
+  };
+
+  auto refused = restored(ak::kCplRefused, 0, 0);
+  check(refused.first == 0, "killed save: a refusal (no marker) is accepted: " + refused.second.error());
+  check(refused.second.bank_word(kOut, kState) >> 16 == 0, "killed save: the model's area has no marker after it");
+  check(!refused.second.word_known(0x82000 + 4 * (kState + 30)), "killed save: an area without marker stays unknown");
+
+  auto before = restored(as_before.status, as_before.result[0], as_before.result[1]);
+  check(before.first == 0, "killed save: the untouched area is accepted: " + before.second.error());
+  check(before.second.word_known(0x82000 + 4 * (kState + 30)), "killed save: the untouched area is known again");
+
+  auto whole = restored(complete.status, complete.result[0], complete.result[1]);
+  check(whole.first == 0, "killed save: the complete area is accepted: " + whole.second.error());
+
+  auto wrong = restored(ak::kCplDone, as_before.result[0] ^ 1, as_before.result[1]);
+  check(wrong.first == 1, "killed save: a completion of none of the three areas is reported");
+}
+
 // A HALT that finds the context running stays pending; a RESUME long after
 // the context's last record finds it halted, because the halt took it after
 // that instruction at the latest
@@ -1068,6 +1177,7 @@ int main() {
   test_capture_release_late();
   test_halt_settle();
   test_wmark_late();
+  test_vit_killed_save();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

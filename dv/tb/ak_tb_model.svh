@@ -80,6 +80,13 @@ class ak_tb_model;
     return '0;
   endfunction
 
+  function bit word_known(bit [ADDR_W-1:0] addr);
+`ifdef AK_TB_MODEL
+    if (active) return ak_model_word_known(32'(addr)) != 0;
+`endif
+    return 1'b1;
+  endfunction
+
   // Expected PSLVERR, or -1 without a model
   function int apb_write(bit [ADDR_W-1:0] addr, bit [31:0] data, bit [3:0] strobe);
 `ifdef AK_TB_MODEL

@@ -137,9 +137,12 @@ bool cmac_config_ok(const Job &job, const Descriptor &a, const Descriptor &b, co
     case 0x03:
       return job.desc_mask == 0x7 && a.dir == 0 && a.mode == kModeLinear && b.dir == 0 && d.dir == 1 &&
              a.count == b.count;
-    case 0x04:
-      return job.desc_mask == 0x7 && a.dir == 0 && b.dir == 0 && d.dir == 1 && b.count >= a.count &&
-             d.count == a.count;
+    case 0x04: {
+      const int sum = (param >> 6) & 3;
+      const int group = sum == 0 ? 1 : 2 * sum;
+      return job.desc_mask == 0x7 && a.dir == 0 && b.dir == 0 && d.dir == 1 && b.count >= a.count && sum != 3 &&
+             a.count % group == 0 && d.count == a.count / group;
+    }
     case 0x05:
       return job.desc_mask == 0x7 && a.dir == 0 && b.dir == 0 && d.dir == 1 && b.count == 16 && d.count == a.count;
     default:
@@ -355,9 +358,32 @@ JobResult Model::run_cmac(const Job &job) {
       std::vector<uint32_t> a;
       std::vector<uint32_t> b;
       if (!read(issued_a, a) || !read(issued_b, b)) return bounds();
-      std::vector<uint32_t> out(a.size(), 0);
-      for (size_t e = 0; e < a.size(); ++e) {
-        out[e] = sat.output(multiply(unpack(a[e]), e < b.size() ? unpack(b[e]) : Complex(), conj), shift);
+      const int sum = (param >> 6) & 3;
+      std::vector<uint32_t> out;
+      if (sum == 0) {
+        out.assign(a.size(), 0);
+        for (size_t e = 0; e < a.size(); ++e) {
+          out[e] = sat.output(multiply(unpack(a[e]), e < b.size() ? unpack(b[e]) : Complex(), conj), shift);
+        }
+      } else {
+        // lane sums: element e travels in lane e mod 4 and its A operand is
+        // shifted right by that lane's align field first
+        const size_t group = 2 * static_cast<size_t>(sum);
+        out.assign(a.size() / group, 0);
+        for (size_t k = 0; k < out.size(); ++k) {
+          Complex total;
+          for (size_t i = 0; i < group; ++i) {
+            const size_t e = group * k + i;
+            const int align = (job.param[1] >> (4 * (e % 4))) & 15;
+            Complex x = unpack(a[e]);
+            x.re >>= align;
+            x.im >>= align;
+            const Complex p = multiply(x, e < b.size() ? unpack(b[e]) : Complex(), conj);
+            total.re += p.re;
+            total.im += p.im;
+          }
+          out[k] = sat.output(total, shift);
+        }
       }
       if (!write(issued_d, out, std::vector<bool>(out.size(), true))) return bounds();
       result.result[1] = sat.count();

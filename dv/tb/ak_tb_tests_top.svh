@@ -558,6 +558,54 @@ class ak_test_cmac_ops extends ak_test_jobs;
             tab0, tab1, param[0], op | CTL_EXT, UNIT_BIT);
   endfunction
 
+  // One VMUL with lane sums (ak_cmac.rst 5.8): pairs or all four lanes,
+  // random shift, conjugation and per-lane alignment of A. Half of the jobs
+  // read linear streams of a random length, the others the antenna layouts
+  // of the cluster document at the largest size the span holds, A and B
+  // reversed over n bits or digits and D reversed over one less, so that
+  // each group is one bin of every antenna and D comes out in bin order.
+  // A job past the first EXT_JOBS keeps the alignment of the job before.
+  function void add_lane_sum_op();
+    int        group  = $urandom_range(1) ? 4 : 2;
+    int        swap   = $urandom_range(1);
+    bit [31:0] align  = {16'h0, 4'($urandom_range(15)), 4'($urandom_range(15)), 4'($urandom_range(3)),
+                         4'($urandom_range(3))};
+    bit [31:0] param0 = 32'($urandom_range(12, 20)) | (32'($urandom_range(1)) << 5) | (32'(group / 2) << 6);
+    int        ctl    = OP_VMUL;
+    int        a_bank = first_bank + swap;
+    int        b_bank = first_bank + 1 - swap;
+    int        d_bank = first_bank + 2 + $urandom_range(1);
+    if (jobs_of(job_ctx) < EXT_JOBS) begin
+      ext_params[job_ctx].push_back(align);
+      ext_params[job_ctx].push_back(32'h0);
+      ext_params[job_ctx].push_back(32'h0);
+      ctl |= CTL_EXT;
+    end
+    if ($urandom_range(1)) begin
+      int count  = group * (1 + $urandom_range(span / group - 1));
+      int a_base = $urandom_range(span - count);
+      int b_base = $urandom_range(span - count);
+      int d_base = $urandom_range(span - count / group);
+      add_job(job_ctx, desc0(a_base, 0, count), desc1(0, 1023, a_bank, 0, 0), desc0(b_base, 0, count),
+              desc1(0, 1023, b_bank, 0, 0), desc0(d_base, 0, count / group), desc1(0, 1023, d_bank, 0, 1),
+              param0, ctl, cluster());
+    end else if (group == 2) begin
+      int width  = $clog2(span);
+      int count  = 1 << width;
+      int d_base = (count / 2) * $urandom_range(span / (count / 2) - 1);
+      add_job(job_ctx, desc0(0, width, count), desc1(0, 1023, a_bank, 4, 0), desc0(0, width, count),
+              desc1(0, 1023, b_bank, 4, 0), desc0(d_base, width - 1, count / 2), desc1(0, 1023, d_bank, 4, 1),
+              param0, ctl, cluster());
+    end else begin
+      int digits = $clog2(span) / 2;
+      int count  = 1 << (2 * digits);
+      int d_base = (count / 4) * $urandom_range(span / (count / 4) - 1);
+      add_job(job_ctx, desc0(0, digits, count), desc1(0, 1023, a_bank, 5, 0), desc0(0, digits, count),
+              desc1(0, 1023, b_bank, 5, 0), desc0(d_base, digits - 1, count / 4), desc1(0, 1023, d_bank, 5, 1),
+              param0, ctl, cluster());
+    end
+  endfunction
+
   function void add_random_op();
     int sizes = span >= 1024 ? 4 : span >= 256 ? 3 : span >= 64 ? 2 : 1;
     case ($urandom_range(4))
@@ -640,7 +688,14 @@ class ak_test_cmac_ops extends ak_test_jobs;
     env.reset(4);
     fill_operands();
     audit = $test$plusargs("audit");
-    if (audit) begin
+    if ($test$plusargs("lane_sums")) begin
+      // lane sums, then plain jobs that find parameter word 1 still set
+      while (jobs_of(0) < 2 * EXT_JOBS) add_lane_sum_op();
+      add_vmul(1 + $urandom_range(span - 1));
+      add_dot(1 + $urandom_range(span - 1));
+      add_corr(1 + $urandom_range(24), 1 + $urandom_range(40));
+      add_matvec(1 + $urandom_range(3), 1 + $urandom_range(3), 1 + $urandom_range(8));
+    end else if (audit) begin
       bit [31:0] copy[$];
       for (int n = 0; n < span; n++) copy.push_back(image[first_bank][n]);
       fill_bank(first_bank + 3, 0, span - 1, copy);
@@ -776,6 +831,8 @@ class ak_test_preempt extends ak_test_cmac_ops;
       while (jobs_of(0) < EXT_JOBS) add_demap_op();
     end else if ($test$plusargs("bit")) begin
       while (jobs_of(0) < EXT_JOBS) add_bit_op();
+    end else if ($test$plusargs("lane_sums")) begin
+      while (jobs_of(0) < 2 * EXT_JOBS) add_lane_sum_op();
     end else begin
       while (jobs_of(0) < MAX_JOBS) begin
         if ($test$plusargs("calu")) add_calu_op();
@@ -803,7 +860,8 @@ class ak_test_preempt extends ak_test_cmac_ops;
     read_results(0);
     alone_results = results[0];
     alone_sum     = sums[0];
-    if ($test$plusargs("demap") || $test$plusargs("bit") || $test$plusargs("vit_chain")) begin
+    if ($test$plusargs("demap") || $test$plusargs("bit") || $test$plusargs("vit_chain") ||
+        $test$plusargs("lane_sums")) begin
       for (int n = 0; n < jobs_of(0); n++) begin
         bit [31:0] status = alone_results[3 * n];
         ak_tb_log::check(status[31] && (status_of(status) == CST_DONE || status_of(status) == CST_SATURATED),

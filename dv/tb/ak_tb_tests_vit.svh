@@ -220,3 +220,85 @@ class ak_test_vit_allmax extends ak_tb_test;
   endtask
 
 endclass
+
+// Runs dv/tests/cases/fw/vit_killed_save: context 0 (group 1) completes the
+// first job of a chained block, issues the continue job and aborts its own
+// group as soon as the state area's header has lost its marker, which kills
+// the save between its first beat and its second pass. The restarted
+// program issues the continue job again on that area and then the whole
+// chain from its first job. The reference model checks every completion
+// against the three areas that ak_vit.rst section 6 allows for a killed
+// save, and the test requires the refusal that the stopped save leaves.
+class ak_test_vit_killed_save extends ak_tb_test;
+
+  localparam int              OUT_BANK  = 6;
+  localparam int              STATE_OFF = 900;
+  localparam int              BITS      = 460;
+  localparam bit [ADDR_W-1:0] MBOX      = 20'h1_1F40;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    bit        reached;
+    bit [31:0] mbox[13];
+    bit [31:0] data;
+    int        compared = 0;
+    int        differ   = 0;
+
+    env.reset(4);
+    env.sb.set_live(RGN_DTCM, 1);
+    env.sb.set_live(RGN_BANK, 1);
+    for (int n = 0; n < 13; n++) env.apb.poke(MBOX + ADDR_W'(4 * n), 32'h0);
+    env.apb.poke(ak_tb_regs::ctx_reg(0, ak_tb_regs::CTX_WAKE), 32'h80);
+    boot_program("vit_killed_save");
+
+    // The abort instruction, then the restart woken by SW
+    env.apb.poll(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_ABORTS), 32'hFFFF, 32'h1, 20000, reached);
+    ak_tb_log::check(reached, "vit killed save: group 1 was not aborted by its program");
+    if (!reached) return;
+    env.apb.poll(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_STATUS), 32'h2, 32'h0, 50, reached);
+    env.apb.poke(ak_tb_regs::POST, 32'h1);
+    wait_state(ST_DONE, 20000, reached);
+    if (!reached) return;
+
+    for (int n = 0; n < 13; n++) env.apb.peek(MBOX + ADDR_W'(4 * n), mbox[n]);
+    ak_tb_log::info($sformatf("vit killed save: abort after %0d polls, header 0x%08h", mbox[10], mbox[9]));
+    ak_tb_log::check(mbox[8][31] && mbox[8][6:4] == 3'(CST_DONE), $sformatf(
+                     "vit killed save: first job status word 0x%08h, expected done", mbox[8]));
+    ak_tb_log::check(mbox[9][31:16] == 16'h0, $sformatf(
+                     "vit killed save: the save had not begun when the program aborted (header 0x%08h)",
+                     mbox[9]));
+    ak_tb_log::check(mbox[0][31] && mbox[0][2:0] == 3'(UNIT_VIT) && mbox[0][6:4] == 3'(CST_ERROR), $sformatf(
+                     "vit killed save: continue job on the killed save's area has status word 0x%08h, %s",
+                     mbox[0], "expected refused because the save was stopped"));
+    for (int j = 0; j < 3; j++) begin
+      ak_tb_log::check(mbox[3 + j][31] && mbox[3 + j][6:4] == 3'(CST_DONE), $sformatf(
+                       "vit killed save: job %0d of the restarted chain has status word 0x%08h", j,
+                       mbox[3 + j]));
+    end
+    ak_tb_log::check(mbox[6] == 0 && mbox[7] == BITS, $sformatf(
+                     "vit killed save: restarted chain decoded %0d bits with %0d errors, expected %0d and none",
+                     mbox[7], mbox[6], BITS));
+
+    // Output and state area against the model where it knows them
+    for (int w = 0; w < STATE_OFF + 124; w++) begin
+      bit [ADDR_W-1:0] addr = ak_tb_regs::bank_word(OUT_BANK, w);
+      if (!env.model.word_known(addr)) continue;
+      env.apb.peek(addr, data);
+      compared++;
+      if (data != env.model.read_word(addr)) begin
+        if (differ < 4) ak_tb_log::info($sformatf("vit killed save: bank %0d word %0d is 0x%08h, model 0x%08h",
+                                                  OUT_BANK, w, data, env.model.read_word(addr)));
+        differ++;
+      end
+    end
+    if (env.sb.need_model("bank comparison")) begin
+      ak_tb_log::check(differ == 0 && compared >= (BITS + 31) / 32 + 124, $sformatf(
+                       "vit killed save: %0d of %0d known words of the output bank differ from the model",
+                       differ, compared));
+    end
+  endtask
+
+endclass

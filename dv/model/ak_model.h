@@ -266,6 +266,12 @@ struct FlowRecord {
   uint32_t word[5] = {};
   bool     ovf_before = false;
   bool     irq_before = false;
+
+  // channel before the sample, and the ring words it overwrote
+  uint32_t wr_before = 0, fill_before = 0, intact_before = 0, age_before = 0, drop_before = 0;
+  uint32_t flags_before = 0;
+  int      old_bank[5] = {-1, -1, -1, -1, -1};
+  uint32_t old_word[5] = {};
 };
 
 struct Channel {
@@ -480,6 +486,8 @@ class Model {
   bool reg_write(uint32_t addr, uint32_t value);
   void capture_release_late(int c, uint32_t value);
   void capture_wmark_late(int c, uint32_t value);
+  void capture_flow(int c, FlowRecord record, int *written);
+  void capture_ring_back_late(int c);
   void set_wmark_flag(int c, bool flag);
   int  reg_access(uint32_t addr, bool write) const;
   Owner op_result(int bank, const Ticket &t) const;
@@ -544,6 +552,7 @@ class Model {
   uint32_t                        parked_       = 0;
   uint32_t                        aborting_     = 0;
   bool                            ctl_store_    = false;
+  bool                            ctl_release_  = false;
 
   // Banks each group owned when its last abort sequence started, and that
   // cycle. Older instructions of the group that retire during the sequence

@@ -46,6 +46,10 @@ void Model::capture_update(int c) {
     post_group(ch.group, c == 0 ? kEvDetect0 : kEvDetect1);
   }
 
+  if (ch.state == kChanTriggered && !ch.abort_wait && ring_owned_by(c, mine) && ctl_release_) {
+    capture_ring_back_late(c);
+    return;
+  }
   if (ch.state == kChanTriggered && !ch.abort_wait && ring_owned_by(c, mine)) {
     if (ch.held) {
       capture_trigger(c, true);
@@ -344,6 +348,92 @@ void Model::capture_release_late(int c, uint32_t value) {
   capture_update(c);
 }
 
+// A controller release that returns the ring reaches the model with its
+// retire record, while ak_mem shows the new owner from two edges before it
+// and the channel takes the return with the sample presented one edge before
+// it (ak_dfe.rst 3.2, ak_mem.rst 6.2). The samples from that edge on are taken
+// back, the return is applied, and they are handled again.
+void Model::capture_ring_back_late(int c) {
+  Channel &ch = chan_[c];
+  ctl_release_ = false;
+  const uint32_t edge = now_ - 1;
+  std::vector<FlowRecord> redo;
+  while (!ch.flow.empty() && static_cast<int32_t>(ch.flow.back().time - edge) >= 0) {
+    redo.insert(redo.begin(), ch.flow.back());
+    ch.flow.pop_back();
+  }
+  for (auto it = redo.rbegin(); it != redo.rend(); ++it) {
+    for (int p = 0; p < 5; ++p) {
+      if (it->old_bank[p] >= 0) banks_[it->old_bank[p]].word[it->wr_before % 1024] = it->old_word[p];
+    }
+  }
+  if (!redo.empty()) {
+    const FlowRecord &first = redo.front();
+    ch.wr = first.wr_before;
+    ch.fill = first.fill_before;
+    ch.intact = first.intact_before;
+    ch.age = first.age_before;
+    ch.drop = first.drop_before;
+    ch.stat_flags = first.flags_before;
+    if (!first.irq_before) irq_status_ &= ~kIrqOverflow;
+  }
+
+  // the return
+  if (ch.held) {
+    capture_trigger(c, true);
+  } else {
+    ch.state = kChanArmed;
+    ch.fill = ch.intact;
+  }
+
+  for (FlowRecord &r : redo) {
+    int written[5] = {-1, -1, -1, -1, -1};
+    r.dropped = false;
+    for (int p = 0; p < 5; ++p) r.old_bank[p] = -1;
+    capture_flow(c, r, written);
+  }
+}
+
+// Flow rules of one lead-port sample of a channel (ak_dfe.rst 3.4)
+void Model::capture_flow(int c, FlowRecord record, int *written) {
+  Channel &ch = chan_[c];
+  record.wr_before = ch.wr;
+  record.fill_before = ch.fill;
+  record.intact_before = ch.intact;
+  record.age_before = ch.age;
+  record.drop_before = ch.drop;
+  record.flags_before = ch.stat_flags;
+  record.ovf_before = (ch.stat_flags >> 8) & 1;
+  record.irq_before = (irq_status_ & kIrqOverflow) != 0;
+  if (ch.state != kChanArmed) {
+    while (!ch.flow.empty() && now_ - ch.flow.front().time > kFlowKept) ch.flow.pop_front();
+  }
+  if (ch.state != kChanArmed && ch.fill >= 1024) {
+    record.dropped = true;
+    ch.flow.push_back(record);
+    if (ch.drop != 0xffffffffu) ch.drop++;
+    ch.stat_flags |= 1u << 8;
+    irq_status_ |= kIrqOverflow;
+    return;
+  }
+  for (int p = 0; p < 5; ++p) {
+    if (!(ch.ports >> p & 1) || written[p] >= 0) continue;
+    written[p] = c;
+    Bank &bk = banks_[ch.bank[p]];
+    if (bk.home == Owner{kOwnChan, c}) {
+      record.old_bank[p] = ch.bank[p];
+      record.old_word[p] = bk.word[ch.wr % 1024];
+      bk.word[ch.wr % 1024] = record.word[p];
+    }
+  }
+  if (ch.state != kChanArmed) ch.flow.push_back(record);
+  ch.wr = (ch.wr + 1) & 0xffff;
+  if (ch.fill < 1024) ch.fill++;
+  if (ch.intact < 1024) ch.intact++;
+  if (ch.held && ch.age < 1024) ch.age++;
+  capture_update(c);
+}
+
 void Model::sample_cycle(uint32_t valid, const int *i_value, const int *q_value) {
   int written[5] = {-1, -1, -1, -1, -1};
   capture_due(now_);
@@ -375,31 +465,7 @@ void Model::sample_cycle(uint32_t valid, const int *i_value, const int *q_value)
       record.word[p] = (static_cast<uint32_t>(i_value[p] & 0xfff) << 4) |
                        (static_cast<uint32_t>(q_value[p] & 0xfff) << 20);
     }
-    if (ch.state != kChanArmed) {
-      while (!ch.flow.empty() && now_ - ch.flow.front().time > kFlowKept) ch.flow.pop_front();
-    }
-    if (ch.state != kChanArmed && ch.fill >= 1024) {
-      record.dropped = true;
-      record.ovf_before = (ch.stat_flags >> 8) & 1;
-      record.irq_before = (irq_status_ & kIrqOverflow) != 0;
-      ch.flow.push_back(record);
-      if (ch.drop != 0xffffffffu) ch.drop++;
-      ch.stat_flags |= 1u << 8;
-      irq_status_ |= kIrqOverflow;
-      continue;
-    }
-    if (ch.state != kChanArmed) ch.flow.push_back(record);
-    for (int p = 0; p < 5; ++p) {
-      if (!(ch.ports >> p & 1) || written[p] >= 0) continue;
-      written[p] = c;
-      Bank &bk = banks_[ch.bank[p]];
-      if (bk.home == Owner{kOwnChan, c}) bk.word[ch.wr % 1024] = record.word[p];
-    }
-    ch.wr = (ch.wr + 1) & 0xffff;
-    if (ch.fill < 1024) ch.fill++;
-    if (ch.intact < 1024) ch.intact++;
-    if (ch.held && ch.age < 1024) ch.age++;
-    capture_update(c);
+    capture_flow(c, record, written);
   }
 }
 

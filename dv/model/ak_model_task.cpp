@@ -143,7 +143,9 @@ bool Model::custom_task(int ctx, uint32_t insn, Step &s, bool &write_rd, uint32_
     ticket.target_epoch = grp_[ticket.target].epoch;
     effects.push_back([this, bank, ticket] {
       push_ticket(bank, ticket);
+      ctl_release_ = ticket.op == kOpRelease && banks_[bank].queue.size() == 1;
       serve_bank(bank);
+      ctl_release_ = false;
     });
     return true;
   }

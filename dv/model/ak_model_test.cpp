@@ -1111,6 +1111,53 @@ void test_vit_killed_save() {
   check(wrong.first == 1, "killed save: a completion of none of the three areas is reported");
 }
 
+// A controller release that returns the ring is taken by the channel with
+// the sample presented one edge before its retire record, so a sample at
+// the record's own edge is handled under the held trigger it applies
+void test_ring_back_late() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x2090c, 4, 0xf);
+  b.model.apb_write(0x20900, 1, 0xf);
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 1000;
+  auto sample = [&](int value) {
+    b.model.set_time(now += 9);
+    i_value[0] = value;
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  for (int n = 0; n < 10; ++n) sample(n);
+  b.model.apb_write(0x20914, 1, 0xf);
+  const ak::Channel &ch = b.model.channel(0);
+  check(ch.state == ak::kChanTriggered, "ring back late: triggered");
+  for (int n = 0; n < 3; ++n) sample(20 + n);
+  b.model.apb_write(0x20914, 1, 0xf);
+  check(ch.held, "ring back late: second trigger held");
+  for (int n = 0; n < 600; ++n) sample(100 + n);
+  b.model.apb_write(0x20918, (ch.base + 600) & 0xffff, 0xf);
+  for (int n = 0; n < 700; ++n) sample(800 + n % 100);
+  check(ch.age == 1024 && ch.fill < 1024, "ring back late: AGE held at 1,024 with room left");
+
+  std::vector<uint32_t> code;
+  code.push_back(addi(a0, zero, 9));
+  code.push_back(release(a0));
+  b.place(0, 3, 0x100, code);
+  b.retire_next(0);
+  const uint32_t wr_before = ch.wr;
+  const uint32_t drop_before = ch.drop;
+  sample(7777);
+  const int retired = b.retire_next(0);
+  check(retired == 0, "ring back late: release retires: " + b.model.error());
+  check(ch.trig == ((wr_before - 1024) & 0xffff),
+        "ring back late: TRIG " + std::to_string(ch.trig) + ", expected " + std::to_string((wr_before - 1024) & 0xffff));
+  check(ch.wr == wr_before && ch.drop == drop_before + 1 && ch.fill == 1024,
+        "ring back late: the sample of the record's edge is dropped under K = 1,024");
+  check(ch.state == ak::kChanTriggered && (b.model.context(0).pending >> ak::kEvDetect0 & 1),
+        "ring back late: held trigger applied and DETECT posted");
+}
+
 // A HALT that finds the context running stays pending; a RESUME long after
 // the context's last record finds it halted, because the halt took it after
 // that instruction at the latest
@@ -1178,6 +1225,7 @@ int main() {
   test_halt_settle();
   test_wmark_late();
   test_vit_killed_save();
+  test_ring_back_late();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

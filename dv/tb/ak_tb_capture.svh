@@ -162,8 +162,14 @@ class ak_capture_monitor;
       for (int p = 0; p < NUM_SPORT; p++) begin
         bit wr_here;
         if (!ports[c][p]) continue;
-        // A port named by both channels is written by channel 0 alone
-        if (c == 1 && rec.live[0] && ports[0][p]) continue;
+        // A port named by both channels is written by channel 0 alone while
+        // channel 0 is live, and channel 1 shows only its drop bit there
+        if (c == 1 && rec.live[0] && ports[0][p]) begin
+          ak_tb_log::check(rec.drop[c][p] == dropping, $sformatf(
+                           "capture: channel %0d drop bits 0x%02h not all or none of its ports", c, rec.drop[c]));
+          seen_drop[c][p] = rec.drop[c][p];
+          continue;
+        end
         wr_here = rec.wr[p].valid && rec.wr[p].chan == c;
         ak_tb_log::check(wr_here != rec.drop[c][p], $sformatf(
                          "capture: channel %0d port %0d strobe with %s", c, p,
@@ -187,12 +193,14 @@ class ak_capture_monitor;
                          rec.wr[p].bank, model.bank_owner(int'(rec.wr[p].bank)) >> 5,
                          model.bank_owner(int'(rec.wr[p].bank)) & 31));
       end
+      // A lead strobe that is not dropped is a written sample, and the index
+      // steps on a write lost to the other channel too
       if (dropping) begin
         dropped[c]++;
         total_dropped++;
-      end else if (writing) begin
+      end else begin
         written[c]++;
-        total_written++;
+        if (writing) total_written++;
       end
     end
 

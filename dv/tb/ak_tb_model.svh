@@ -167,7 +167,13 @@ class ak_tb_model;
     return -1;
   endfunction
 
-  // One call per cycle with any strobe high, every port as presented
+  function int abort_set(bit [NUM_GROUP-1:0] groups, int causes[NUM_GROUP]);
+`ifdef AK_TB_MODEL
+    if (active) return ak_model_abort_set(32'(groups), causes);
+`endif
+    return -1;
+  endfunction
+
   function int abort_end(int group);
 `ifdef AK_TB_MODEL
     if (active) return ak_model_abort_end(group);
@@ -175,6 +181,7 @@ class ak_tb_model;
     return -1;
   endfunction
 
+  // One call per cycle with any strobe high, every port as presented
   function void sample_cycle(bit [NUM_SPORT-1:0] valid, int i_value[NUM_SPORT],
                              int q_value[NUM_SPORT]);
 `ifdef AK_TB_MODEL

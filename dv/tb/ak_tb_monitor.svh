@@ -56,13 +56,15 @@ class ak_retire_monitor;
       ak_tb_log::error("abort: abort trace valid bits are unknown");
     end
     if (abt.first_valid === 1'b1) begin
+      int causes[NUM_GROUP];
       for (int g = 0; g < NUM_GROUP; g++) begin
+        causes[g] = int'(abt.cause[g]);
         if (abt.first_groups[g] !== 1'b1) continue;
         if (log_fd != 0) begin
           $fdisplay(log_fd, "%0d abort group=%0d cause=%0d", since_reset, g, abt.cause[g]);
         end
-        sb.abort_first(g, int'(abt.cause[g]));
       end
+      sb.abort_first_set(abt.first_groups, causes);
     end
   endfunction
 

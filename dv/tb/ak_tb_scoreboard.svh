@@ -259,14 +259,19 @@ class ak_tb_scoreboard;
   int unsigned       aborts_started;
   int unsigned       aborts_restarted;
 
-  function void abort_first(int group, int cause);
+  // Every group of one sequence goes to the model in one call, so that the
+  // epochs of the whole set advance before any bank is served
+  function void abort_first_set(bit [NUM_GROUP-1:0] groups, int causes[NUM_GROUP]);
     int verdict;
-    aborts_started++;
-    inv.abort_first(group);
-    verdict = model.abort(group, cause);
+    for (int g = 0; g < NUM_GROUP; g++) begin
+      if (!groups[g]) continue;
+      aborts_started++;
+      inv.abort_first(g);
+    end
+    verdict = model.abort_set(groups, causes);
     if (verdict < 0) return;
-    ak_tb_log::check(verdict == 0, $sformatf("abort: group %0d cause %0d not due in the model: %s",
-                                             group, cause, model.error_text()));
+    ak_tb_log::check(verdict == 0, $sformatf("abort: groups 0x%08h not due in the model: %s",
+                                             groups, model.error_text()));
   endfunction
 
   function void abort_restart(int group);

@@ -57,6 +57,12 @@ constexpr uint32_t kCtrlLag = 6;
 // pending
 constexpr uint32_t kHaltPicked = 12;
 
+// RESUME withdraws a pending halt, and a halt leave in the cycle in which the
+// scheduler takes it counts as a yield. The model sees RESUME at the end of
+// its transfer, so a leave that it finds this many cycles after RESUME is
+// still taken as that yield, and a later one needs a reason of its own.
+constexpr uint32_t kResumeLeave = 8;
+
 // A context that faults at an ownership check within this many cycles of its
 // last retire around the first cycle of another group's abort may have seen
 // that group as the final owner (interface section 8)
@@ -549,6 +555,7 @@ class Model {
   uint32_t                        step_pending_ = 0;
   uint32_t                        resumed_      = 0;
   uint32_t                        halt_resumed_ = 0;
+  std::array<uint32_t, kContexts> halt_resumed_at_{};
   uint32_t                        parked_       = 0;
   uint32_t                        aborting_     = 0;
   bool                            ctl_store_    = false;

@@ -285,10 +285,11 @@ void Model::cfg_write(uint32_t offset, uint32_t value) {
           make_ready(n);
           resumed_ |= 1u << n;
         } else if ((value & 4) && c.state == kRunning && (halt_pending_ >> n & 1)) {
-          // The register map gives no RESUME for a pending halt, and the
-          // design may have taken the halt already. Either way the context
-          // runs on: it is READY when it has retired nothing for a while,
-          // and otherwise its next leave is taken as that halt.
+          // RESUME withdraws the pending halt and the context runs on
+          // (register map section 3). A context that has retired nothing for
+          // a while may have left for the halt before RESUME was taken, and
+          // is READY either way. A leave found within kResumeLeave cycles is
+          // the halt leave of the cycle of RESUME, taken as a yield.
           halt_pending_ &= ~(1u << n);
           resumed_ |= 1u << n;
           if (now_ - c.retired_at >= kFaultSettle) {
@@ -296,6 +297,7 @@ void Model::cfg_write(uint32_t offset, uint32_t value) {
             if (running_ == n) running_ = -1;
           } else {
             halt_resumed_ |= 1u << n;
+            halt_resumed_at_[n] = now_;
           }
         }
         if ((value & 8) && c.state == kHalted) {

@@ -176,7 +176,7 @@ bool Model::leave_is_legal(int ctx, std::string &why) {
   if (parked_ >> ctx & 1) return true;
   if (halt_resumed_ >> ctx & 1) {
     halt_resumed_ &= ~(1u << ctx);
-    return true;
+    if (now_ - halt_resumed_at_[ctx] <= kResumeLeave) return true;
   }
   if (halt_pending_ >> ctx & 1) {
     halt_pending_ &= ~(1u << ctx);

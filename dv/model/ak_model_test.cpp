@@ -1201,6 +1201,26 @@ void test_halt_settle() {
   b.model.set_time(690);
   const int again = b.retire_next(1);
   check(back == 0 && again == 0, "halt settle: context 1 runs again after the RESUME: " + b.model.error());
+
+  // RESUME withdrew the halt, so a leave long after it needs a reason
+  Bench w;
+  w.place(0, 1, 0x100, {addi(a0, zero, 1), addi(a1, zero, 2), addi(a2, zero, 3)});
+  w.place(1, 2, 0x300, {addi(a0, zero, 4), addi(a1, zero, 5), addi(a2, zero, 6)});
+  w.model.set_time(700);
+  check(w.retire_next(0) == 0, "resume: first record");
+  w.model.set_time(702);
+  w.model.apb_write(0x20100, 2, 0xf);
+  w.model.set_time(706);
+  w.model.apb_write(0x20100, 4, 0xf);
+  uint32_t irq = 0;
+  w.model.apb_read(0x20010, irq);
+  check(w.model.context(0).state == ak::kRunning && !(irq & ak::kIrqDebug),
+        "resume: RESUME withdraws the pending halt, no DEBUG");
+  w.model.set_time(740);
+  w.retire_next(1);
+  w.model.set_time(760);
+  const int late = w.retire_next(1);
+  check(late != 0, "resume: a leave 30 cycles after RESUME without a reason is reported");
 }
 
 int main() {

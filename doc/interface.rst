@@ -950,15 +950,22 @@ write record per port and one drop bit per channel and port. A monitor can
 account for every strobe with it. For each lead-port strobe of a live
 channel, every port of the channel's ``CAP_CFG.PORTS`` has either a write of
 that channel or a drop bit, never both, and neither appears without such a
-strobe. The drop bits of a channel's lead port since the channel was enabled
-add up to ``CAP_DROP``, and ak_dfe's ``o_overflow`` is high in the cycle
-before each cycle that has a drop bit. While a channel stays enabled, the
-word of each of its ports steps by one modulo 1,024 from one write to the
-next and a drop leaves it unchanged, so a lost or repeated sample shows as a
-gap or a repeat. The bank of each write has the writing channel as its home
-in ``bank_stat`` in that cycle, which is what ak_mem checks before it writes.
-When both enabled channels name a port, channel 0 drives its write and
-channel 1's write for that port is lost without a drop bit.
+strobe. A port that both channels name is the one exception. In a record
+with ``live[0]`` set, channel 0 writes it and channel 1's write of it is
+lost, so for channel 1 the port shows the drop bit when channel 1 drops the
+sample and nothing otherwise (ak_dfe.rst section 3.1). The drop bits of a
+channel's lead port since the channel was enabled add up to ``CAP_DROP``,
+and ak_dfe's ``o_overflow`` is high in the cycle before each cycle that has a
+drop bit.
+
+A channel's write index counts every lead-port strobe of the live channel
+that is not dropped, a lost write of a shared port included, and the word of
+each write is that index modulo 1,024. While a channel stays enabled the
+word of each of its ports therefore steps by one from one write to the next,
+except across writes that channel 1 lost, and a drop leaves it unchanged, so
+a lost or repeated sample shows as a gap or a repeat. The bank of each write
+has the writing channel as its home in ``bank_stat`` in that cycle, which is
+what ak_mem checks before it writes.
 
 11 Rules of the Viterbi and DMA units
 =====================================

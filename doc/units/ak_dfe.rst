@@ -122,9 +122,13 @@ A port of the set whose strobe differs from the lead's in any cycle sets
 ``CAP_STAT.SKEW``.
 
 Port ``p`` of a channel writes to bank ``CAP_BANKS.BANKp`` of that channel. A
-port must belong to one enabled channel at most. If both enabled channels
-name a port, channel 0 drives that port's capture write and channel 1's write
-for the port is lost.
+port must belong to one enabled channel at most. If both channels name a
+port, channel 0 writes it for every sample that channel 0 handles in ARMED,
+HANDING or TRIGGERED, and channel 1's write of the port is lost for that
+sample. Nothing else of channel 1 changes. Its lead port still decides when
+it takes a sample, its other ports are written, and WR, FILL and DROP count
+the sample as section 3.4 gives, so a lost write still steps WR. While
+channel 0 is disabled or ARMING, channel 1 writes the port.
 
 A captured sample is one 32-bit word with I in bits 15:0 and Q in bits 31:16,
 each the 12-bit input shifted left by four. Sample index ``n`` is written to
@@ -145,6 +149,34 @@ gives every bank owned by the channel to the group. The channel keeps writing
 to its banks while the group owns them. The ring has come back when every
 ring bank again shows the channel as owner, which happens after the group
 releases each bank with ``release`` or after an abort of the group.
+
+The channel registers the owners of its ring banks, so it acts on an owner
+change a cycle late. Let X be the edge from which ``i_bank_stat`` shows the
+new owner on every ring bank. The channel then reacts as listed below, for
+every sample rate.
+
+.. list-table:: Reaction to an owner change
+   :header-rows: 1
+
+   * - Change
+     - Reaction
+   * - Bind done (ARMING, every ring bank owned by the channel)
+     - ARMED from edge X+2. The first sample written is the lead-port
+       sample presented at edge X+2.
+   * - Hand-over done (HANDING, every ring bank owned by the packet group)
+     - TRIGGERED from edge X+2. DETECT is on ``o_ev_post`` in the cycle
+       after edge X+2.
+   * - Ring back (TRIGGERED, every ring bank owned by the channel)
+     - ARMED, or HANDING for a held trigger, from edge X+2. The lead-port
+       sample presented at edge X+1 is the first handled after the return,
+       so it is overwritten in ARMED or taken under the held trigger, whose
+       TRIG and K use WR and AGE from before that sample.
+
+The ring back also needs ``i_chan_home`` high in the cycle after edge X+1.
+If it rises later, at edge Y, the return is taken at edge Y+1 with the
+sample presented at edge Y. ak_mem registers ``o_chan_home`` from the owners,
+so for a ring with no ticket outstanding and no return owed it is high from
+edge X+1 and the table holds.
 
 3.3 Channel states
 ------------------
@@ -313,9 +345,11 @@ held trigger is applied as in section 3.5 with these values:
 
 While a trigger is held the channel keeps writing under the flow rules, so
 the samples from TRIG on stay in the ring unless firmware released them. If
-more than 1,024 samples have been written since the trigger was held, TRIG is
-the oldest sample in the ring. When K is 1,024, the sample of the applying
-cycle is dropped by rule 3.
+more than 1,024 samples have been written since the trigger was held, AGE
+stays at 1,024 and TRIG is the oldest sample in the ring at the cycle that
+applies it, which for a ring back is set by the edge of the return
+(section 3.2). When K is 1,024, the sample of the applying cycle is dropped
+by rule 3.
 
 When the ring comes back with no trigger held, the channel goes to ARMED
 with ``FILL = INTACT`` and overwrites again.
@@ -676,13 +710,12 @@ capture write is compared in order with the model's next write for that port
 Register read-backs (indexes, fill, drops, state, NF, detector state and
 fires) and the gain words are compared with the model after the traffic has
 been stopped for fourteen cycles. Detector fires reach the channel model ten
-edges after their sample, as section 8.4 gives. Most ring returns and aborts are applied with the
-sample traffic stopped, because the delay from a bank owner change to the
-channel is not specified. The held_apply test returns the ring under
-traffic instead, at an edge the testbench chooses. It takes the channel's
-registered view of the bank owners into account (the return acts two edges
-after the owners change), so the model applies the return at that edge. Each test ends by checking that no expected write is
-left and that the ``o_overflow`` pulses equal the model's drops. Every cycle,
+edges after their sample, as section 8.4 gives. Most ring returns and
+aborts are applied with the sample traffic stopped. The held_apply, overlap
+and owner_delay tests bind and return rings under traffic, and the model
+takes each change at the edge that section 3.2 gives. Each test ends by
+checking that no expected write is left and that the ``o_overflow`` pulses
+equal the model's drops. Every cycle,
 the capture trace is compared with the capture writes of the cycle before,
 its drop bits with the ``o_overflow`` pulse and the channel's ports, and each
 write and drop with the channel's live bit. A watchdog
@@ -741,4 +774,12 @@ ends a run after 400,000 cycles. The tests, listed in
    * - init
      - The reset, random and detrandom tests from a random start state of
        every register of the unit
+   * - overlap
+     - A port named by both channels, written by channel 1 while channel 0
+       is disabled or ARMING and by channel 0 while it is live, channel 1's
+       index stepping on its lost writes and its drops covering the port
+   * - owner_delay
+     - The reactions of section 3.2 measured at the outputs over twelve
+       binds, hand-overs and returns with an ownership latency of one to
+       three cycles, exact at a sample every cycle
 

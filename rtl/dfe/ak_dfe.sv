@@ -412,7 +412,7 @@ module ak_dfe
   // Capture writes, one per port
   // ===========================================================================
 
-  // Channel 0 keeps a port that both channels name
+  // Channel 0 keeps a port that both channels name while it is live
   cap_wr_t [NUM_SPORT-1:0]             cap_wr_r;
   logic    [NUM_SPORT-1:0][CHAN_W-1:0] cap_chan_r;
 
@@ -423,7 +423,7 @@ module ak_dfe
     end else begin
       for (int p = 0; p < NUM_SPORT; p++) begin
         cap_wr_r[p].data <= {s0_q_r[p], 4'b0000, s0_i_r[p], 4'b0000};
-        if (cfg_r[0].ports[p] && cfg_r[0].enable) begin
+        if (cfg_r[0].ports[p] && cfg_r[0].enable && chan_live(stat[0].state)) begin
           cap_wr_r[p].valid <= accept[0];
           cap_wr_r[p].bank  <= cfg_r[0].banks[p];
           cap_wr_r[p].word  <= word[0];
@@ -464,7 +464,7 @@ module ak_dfe
     end else begin
       for (int c = 0; c < NUM_CHAN; c++) begin
         trace_drop_r[c] <= drop[c] ? cfg_r[c].ports : '0;
-        trace_live_r[c] <= cfg_r[c].enable && (stat[c].state inside {CH_ARMED, CH_HANDING, CH_TRIGGERED});
+        trace_live_r[c] <= cfg_r[c].enable && chan_live(stat[c].state);
       end
       for (int p = 0; p < NUM_SPORT; p++) begin
         trace_r.wr[p] <= '{

@@ -36,6 +36,11 @@ package ak_dfe_pkg;
     logic [FILL_W-1:0]                wmark;
   } chan_cfg_t;
 
+  // A channel takes samples in these states, and only then holds its ports
+  function automatic logic chan_live(chan_state_e state);
+    return (state == CH_ARMED) || (state == CH_HANDING) || (state == CH_TRIGGERED);
+  endfunction
+
   // Channel status toward the registers
   typedef struct packed {
     chan_state_e       state;

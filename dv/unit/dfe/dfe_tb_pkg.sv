@@ -49,6 +49,7 @@ package dfe_tb_pkg;
     bit                 abort_wait;
     bit                 relerr;
     int                 triggers;
+    bit          [ 4:0] lost_ports;
 
     // Expected ring contents, by port and word
     logic        [31:0] ring       [5] [RING];
@@ -84,6 +85,7 @@ package dfe_tb_pkg;
       abort_wait = 0;
       relerr     = 0;
       triggers   = 0;
+      lost_ports = '0;
       foreach (ring_valid[p, w]) ring_valid[p][w] = 0;
     endfunction
 
@@ -177,8 +179,10 @@ package dfe_tb_pkg;
       end
     endfunction
 
-    // Lead-port sample; returns 1 if it was dropped
-    function bit sample (logic [4:0] valid, logic [31:0] data[5], ref exp_wr_t q[5][$]);
+    // Lead-port sample; returns 1 if it was dropped. The write of a port in
+    // taken is lost to the other channel, and the index steps all the same.
+    function bit sample (logic [4:0] valid, logic [31:0] data[5], logic [4:0] taken,
+                         ref exp_wr_t q[5][$]);
       int l;
       bit write;
       l = lead();
@@ -197,7 +201,9 @@ package dfe_tb_pkg;
         return 1;
       end
       for (int p = 0; p < 5; p++) begin
-        if (ports[p]) begin
+        if (ports[p] && taken[p]) begin
+          lost_ports[p] = 1'b1;
+        end else if (ports[p]) begin
           exp_wr_t e;
           e.bank = banks[p];
           e.word = wr % RING;

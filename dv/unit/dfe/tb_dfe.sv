@@ -462,12 +462,78 @@ module tb;
     end
   endfunction
 
+  // Owner change to channel reaction, seen after each edge. The edge at
+  // which bank_stat first shows the new owner of every ring bank is X.
+  bit ring_chan_seen  [2];
+  bit ring_group_seen [2];
+  int owner_edge      [2] = '{-1, -1};
+  int hand_edge       [2] = '{-1, -1};
+  int return_edge     [2] = '{-1, -1};
+  int bind_due        [2] = '{-1, -1};
+  bit exact_bind      [2];
+  int react_bind      [$];
+  int react_detect    [$];
+  int react_return    [$];
+
+  function automatic void watch_owners();
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      bit all_chan;
+      bit all_group;
+      int lead;
+      all_chan  = (model[c].ports != 0);
+      all_group = (model[c].ports != 0);
+      for (int p = 0; p < NUM_SPORT; p++) begin
+        if (!model[c].ports[p]) continue;
+        all_chan &= (bank_stat[model[c].banks[p]].owner == mk_owner(OWN_CHAN, c));
+        all_group &= (bank_stat[model[c].banks[p]].owner == mk_owner(OWN_GROUP, model[c].group));
+      end
+      lead = model[c].lead();
+
+      // First capture write after a bind or a return, by its sample's edge
+      if (lead >= 0 && cap_wr[lead].valid && cap_chan[lead] == CHAN_W'(c)) begin
+        if (owner_edge[c] >= 0) begin
+          react_bind.push_back(int'(edge_count) - 1 - owner_edge[c]);
+          owner_edge[c] = -1;
+        end
+        if (return_edge[c] >= 0) begin
+          react_return.push_back(int'(edge_count) - 1 - return_edge[c]);
+          return_edge[c] = -1;
+        end
+      end
+      if (ev_post[c].valid && hand_edge[c] >= 0) begin
+        react_detect.push_back(int'(edge_count) - hand_edge[c]);
+        hand_edge[c] = -1;
+      end
+
+      if (all_chan && !ring_chan_seen[c]) begin
+        if (model[c].mode == dfe_chan_model::M_ARMING) begin
+          owner_edge[c] = int'(edge_count);
+          if (exact_bind[c]) bind_due[c] = int'(edge_count) + 1;
+        end else if (model[c].mode == dfe_chan_model::M_FLOW) begin
+          return_edge[c] = int'(edge_count);
+        end
+      end
+      if (all_group && !ring_group_seen[c]) hand_edge[c] = int'(edge_count);
+      ring_chan_seen[c]  = all_chan;
+      ring_group_seen[c] = all_group;
+
+      // The channel writes from the sample presented at X + 2 after a bind
+      if (bind_due[c] == int'(edge_count)) begin
+        model[c].bound();
+        bind_due[c] = -1;
+      end
+    end
+  endfunction
+
   task automatic drive_cycle();
     logic [ 4:0] valid;
     logic [31:0] data     [5];
     bit          strobe   [2];
     bit          dropped;
     bit          capturing[2];
+    logic [ 4:0] taken;
+
+    watch_owners();
 
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (rel_pending[c]) begin
@@ -530,10 +596,12 @@ module tb;
       capture_late[c] = (model[c].mode == dfe_chan_model::M_FLOW);
     end
 
+    // A port that both channels name is written by channel 0 while it is live
+    taken = '0;
+    if (model[0].mode inside {dfe_chan_model::M_ARMED, dfe_chan_model::M_FLOW}) taken = model[0].ports;
     dropped = 0;
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      if (model[c].sample(valid, data, expq)) dropped = 1;
-    end
+    if (model[0].sample(valid, data, '0, expq)) dropped = 1;
+    if (model[1].sample(valid, data, taken, expq)) dropped = 1;
     if (dropped) exp_overflow++;
 
     // Detector samples; a fire acts ten edges later
@@ -785,7 +853,7 @@ module tb;
     n = model[c].fill;
     first = (model[c].wr - n) & 16'hFFFF;
     for (int p = 0; p < 5; p++) begin
-      if (!model[c].ports[p]) continue;
+      if (!model[c].ports[p] || model[c].lost_ports[p]) continue;
       for (int k = 0; k < n; k++) begin
         int w;
         w = (first + k) % RING;
@@ -1416,6 +1484,111 @@ module tb;
     if (gain_strobes == 0) fail("no gain strobe seen");
   endtask
 
+  // Channel enabled with traffic running, its bind taken by the model at the
+  // edge at which the channel starts writing
+  task automatic enable_exact(int c);
+    exact_bind[c] = 1'b1;
+    wr(CH_BASE[c] + 20'h00, 1);
+    while (model[c].mode == dfe_chan_model::M_ARMING) tick();
+    exact_bind[c] = 1'b0;
+  endtask
+
+  // A port named by both channels (port 2) is written by channel 0 while it
+  // is live; channel 1 loses those writes, and its index steps all the same
+  task automatic t_overlap();
+    int banks_c[5] = '{2, 4, 6, 8, 10};
+    setup_chan(0, 5'b00110, 4, banks_a, 30, 0);
+    setup_chan(1, 5'b00101, 7, banks_c, 30, 0);
+    density = '{0, 100};
+    enable_chan(1);
+    ticks(300);
+    check_regs(1, "overlap, channel 1 alone");
+    if (model[1].lost_ports != '0) fail("channel 1 lost a write with channel 0 disabled");
+
+    // Channel 0 takes the port once it is ARMED, not while it is ARMING
+    own_latency = 3;
+    enable_exact(0);
+    own_latency = 1;
+    density = '{70, 60};
+    ticks(1500);
+    if (model[1].lost_ports != 5'b00100) fail("channel 1 lost no write of the shared port");
+    trigger(0);
+    trigger(1);
+    ticks(600);
+    release_to(0, (model[0].base + 300) & 16'hFFFF);
+    release_to(1, (model[1].base + 200) & 16'hFFFF);
+    ticks(300);
+    check_regs(0, "overlap, both triggered");
+    check_regs(1, "overlap, both triggered");
+
+    // Channel 1 full: its drop bits cover the shared port
+    density = '{40, 100};
+    ticks(2000);
+    if (model[1].drop == 0) fail("channel 1 did not fill up");
+    check_regs(1, "overlap, channel 1 dropping");
+
+    // Disabled under traffic, channel 0 hands the port back at once
+    give_back(0);
+    ticks(100);
+    wr(CH_BASE[0] + 20'h00, 0);
+    give_back(1);
+    ticks(800);
+    check_regs(1, "overlap, channel 0 disabled");
+    enable_exact(0);
+    ticks(800);
+    check_regs(0, "overlap, channel 0 again");
+    check_regs(1, "overlap, channel 0 again");
+  endtask
+
+  // Delay from a bank owner change to the channel, with a sample every cycle.
+  // X is the edge from which bank_stat shows the new owner of every ring bank.
+  localparam int OWNER_TO_WRITE = 2;  // after a bind, first sample written
+  localparam int OWNER_TO_DETECT = 2;  // hand-over, DETECT posted
+  localparam int OWNER_TO_RETURN = 1;  // return, first sample overwritten
+
+  task automatic t_owner_delay();
+    int    counts[3];
+    string where;
+    setup_chan(0, 5'b00011, 5, banks_a, 40, 0);
+    for (int round = 0; round < 12; round++) begin
+      int unsigned full_rate;
+      full_rate = (round < 8);
+      density[0] = full_rate ? 100 : $urandom_range(30, 90);
+      own_latency = 1 + round % 3;
+      where = $sformatf("owner delay round %0d", round);
+      react_bind.delete();
+      react_detect.delete();
+      react_return.delete();
+
+      enable_exact(0);
+      ticks($urandom_range(50, 400));
+      trigger(0);
+      ticks(110000 / density[0] + 400);
+      if (model[0].drop == 0) fail({where, ": ring never full"});
+      give_back_now(0);
+      ticks($urandom_range(20, 200));
+      check_regs(0, where);
+
+      if (react_bind.size() != 1 || react_detect.size() != 1 || react_return.size() != 1) begin
+        fail($sformatf("%s: %0d binds, %0d detects, %0d returns measured", where, react_bind.size(),
+                       react_detect.size(), react_return.size()));
+      end else begin
+        $display("%s: bind %0d, detect %0d, return %0d edges", where, react_bind[0],
+                 react_detect[0], react_return[0]);
+        if (react_detect[0] != OWNER_TO_DETECT) fail({where, ": DETECT delay differs"});
+        if (full_rate && react_bind[0] != OWNER_TO_WRITE) fail({where, ": bind delay differs"});
+        if (full_rate && react_return[0] != OWNER_TO_RETURN) fail({where, ": return delay differs"});
+        if (react_bind[0] < OWNER_TO_WRITE || react_return[0] < OWNER_TO_RETURN)
+          fail({where, ": channel reacted early"});
+        counts[0] += full_rate;
+      end
+
+      wr(CH_BASE[0] + 20'h00, 0);
+      quiet(10);
+    end
+    if (counts[0] != 8) fail("too few full-rate rounds measured");
+  endtask
+
   // Random mix of triggers, releases, returns and densities
   task automatic t_random();
     setup_chan(0, 5'b00111, 3, banks_a, $urandom_range(1023), $urandom_range(1100));
@@ -1489,6 +1662,8 @@ module tb;
       "nf_packet":  t_nf_packet();
       "detrandom":  t_det_random();
       "agc":        t_agc();
+      "overlap":    t_overlap();
+      "owner_delay": t_owner_delay();
       default:      fail({"unknown test ", name});
     endcase
     final_checks();

@@ -334,6 +334,8 @@ in DISABLED or ARMING has no effect. ``CAP_STAT.HELD`` shows a held trigger.
 The channel counts the samples written since the trigger was held as AGE
 (held at 1,024), and notes ``PRE`` at that time.
 
+A search point can discard a held trigger (section 3.10).
+
 A held trigger is applied as soon as the ring is available: in ARMED once the
 group's abort has ended, and in TRIGGERED when the ring has come back. The
 ring then goes straight back to HANDING without passing through ARMED. The
@@ -366,6 +368,39 @@ channel then acts on the ring as in section 3.8, so a trigger held during a
 false detect is posted after the abort has ended and the group's deadline has
 been disarmed. A re-arm for any other group, or with ABORT_WAIT clear, has no
 effect.
+
+3.10 Search point
+-----------------
+
+Firmware sets a search point to name the sample from which it wants the next
+detection, for example the end of the packet it is receiving or the end of a
+short training that may have a packet right behind it. It is written to
+``CAP_TRIG`` with FROM set and the index in INDEX, alone or with a software
+trigger. For a write taken at edge ``e``, the following happens in the
+cycle after edge ``e``:
+
+* a held trigger whose trigger sample (WR when it was held) is before the
+  index is discarded, unless the held trigger is applied in that cycle,
+* detector fires are muted from the fire that acts as a trigger taken at
+  edge ``e`` (section 8.4) up to the decision of the restart sample, so they
+  are counted in ``DET_STAT`` but do not act on the channel,
+* ``CAP_STAT.FROM`` is set.
+
+The restart sample is the first lead-port sample presented at edge ``e+1`` or
+later that the channel takes in ARMED, HANDING or TRIGGERED with WR at or past
+the index. The detector sample presented with it, or the next detector sample
+if the detector port has no strobe then, is decided from SEARCH with count
+zero (section 8.4). Its fire and every later one act on the channel again.
+``CAP_STAT.FROM`` clears when the restart sample is taken.
+
+Indexes compare modulo 2^16, so an index is before another when their
+difference modulo 2^16 is 32,768 or more. An index that WR has already passed
+makes the next sample taken the restart sample. WR does not move while the
+ring is full, so an index ahead of WR is reached only after releases make
+room. A software trigger in the same write is handled as in section 3.5 and
+is never discarded. A new search point written before the restart sample of
+the previous one is decided cancels that restart. Disabling the channel
+clears the search point.
 
 4 Gain words
 ============
@@ -426,8 +461,9 @@ section 8.6.
    * - 0x14
      - CAP_TRIG
      - W
-     - 0 TRIG
-     - Software trigger when written with 1. Reads zero.
+     - 0 TRIG, 1 FROM, 31:16 INDEX
+     - Software trigger when written with TRIG set, search point at INDEX
+       when written with FROM set (section 3.10). Reads zero.
    * - 0x18
      - CAP_REL
      - RW
@@ -456,7 +492,7 @@ section 8.6.
    * - 0x2C
      - CAP_STAT
      - R, W1C
-     - 2:0 STATE, 4 HELD, 5 ABORT_WAIT, 8 OVF, 9 RELERR, 10 SKEW
+     - 2:0 STATE, 4 HELD, 5 ABORT_WAIT, 6 FROM, 8 OVF, 9 RELERR, 10 SKEW
      - State and flags. OVF, RELERR and SKEW are sticky and cleared by
        writing 1. A write only affects those three bits.
 
@@ -601,7 +637,8 @@ packet is, and the power gate of the next detection is not raised by it.
 
 The detector has the states SEARCH, DWELL and LATCH and a count. Let
 ``DWELL`` be ``DET_THR.DWELL``, where 0 counts as 1. Each sample is handled in
-order:
+order, and the restart sample of a search point (section 3.10) enters with
+state SEARCH and count zero:
 
 1. If the settle count (section 8.5) is above zero, it is decremented, the
    state becomes SEARCH, the count becomes zero, and nothing else happens for
@@ -617,8 +654,9 @@ order:
 
 A fire sets the state to LATCH and the count to zero. It acts on the channel
 exactly as a software trigger taken at edge ``k+10``, where ``k`` is the edge
-at which the fired sample was presented. A software trigger and a fire at the
-same edge are one trigger. ``DET_STAT`` counts the fires.
+at which the fired sample was presented, unless a search point mutes it. A
+software trigger and a fire at the same edge are one trigger. ``DET_STAT``
+counts the fires.
 
 8.5 AGC
 -------
@@ -674,7 +712,8 @@ of the detector registers given within the channel block.
      - DET_STAT
      - R
      - 1:0 STATE (0 SEARCH, 1 DWELL, 2 LATCH), 15:8 COUNT, 31:16 FIRES
-     - Decision state, count, and fires since enable held at 0xFFFF
+     - Decision state, count, and fires since enable, muted ones included,
+       held at 0xFFFF
    * - 0x9A0 + 0x10 c
      - AGC_CFG
      - RW
@@ -772,8 +811,8 @@ ends a run after 400,000 cycles. The tests, listed in
        a GAIN write while the AGC runs, and both channels stepping their own
        words
    * - init
-     - The reset, random and detrandom tests from a random start state of
-       every register of the unit
+     - The reset, random, detrandom and detsearch tests from a random start
+       state of every register of the unit
    * - overlap
      - A port named by both channels, written by channel 1 while channel 0
        is disabled or ARMING and by channel 0 while it is live, channel 1's
@@ -782,4 +821,12 @@ ends a run after 400,000 cycles. The tests, listed in
      - The reactions of section 3.2 measured at the outputs over twelve
        binds, hand-overs and returns with an ownership latency of one to
        three cycles, exact at a sample every cycle
+   * - search
+     - A held fire inside a packet discarded by a search point so that the
+       packet behind is posted with its own trigger, a restart out of LATCH
+       on a preamble that runs on, a point already passed, and fires muted
+       up to a far point
+   * - detsearch
+     - The detrandom test with search points written at random indexes
+       around WR, alone or with a software trigger
 

@@ -77,9 +77,10 @@ module ak_dfe
   logic       [NUM_CHAN-1:0]                           agc_set;
   logic       [NUM_CHAN-1:0][NUM_GAIN-1:0][GAIN_W-1:0] agc_gain;
 
-  logic       [NUM_CHAN-1:0]                           trig_r;
+  // Software trigger and search point pulses, then a release
+  logic       [NUM_CHAN-1:0][         1:0]             trig_r;
   logic       [NUM_CHAN-1:0]                           rel_r;
-  logic       [   IDX_W-1:0]                           rel_index_r;
+  logic       [   IDX_W-1:0]                           index_r;
   logic       [NUM_CHAN-1:0][         2:0]             stat_clear_r;
 
   logic                                                rsp_valid_r;
@@ -146,9 +147,7 @@ module ak_dfe
       end
     end else begin
       case (offset)
-        R_CAP_CTRL: begin
-          rd_data[0] = cfg_sel.enable;
-        end
+        R_CAP_CTRL:  rd_data[0] = cfg_sel.enable;
         R_CAP_CFG: begin
           rd_data[NUM_SPORT-1:0]          = cfg_sel.ports;
           rd_data[CFG_GROUP_LSB+:GROUP_W] = cfg_sel.group;
@@ -158,18 +157,10 @@ module ak_dfe
           rd_data[NUM_SPORT*BANK_W-1:0] = cfg_sel.banks;
           wr_err                        = cfg_sel.enable;
         end
-        R_CAP_PRE: begin
-          rd_data[PRE_W-1:0] = cfg_sel.pre;
-        end
-        R_CAP_WMARK: begin
-          rd_data[FILL_W-1:0] = cfg_sel.wmark;
-        end
-        R_CAP_TRIG: begin
-          rd_data = '0;
-        end
-        R_CAP_REL: begin
-          rd_data[IDX_W-1:0] = stat_sel.base;
-        end
+        R_CAP_PRE:   rd_data[PRE_W-1:0] = cfg_sel.pre;
+        R_CAP_WMARK: rd_data[FILL_W-1:0] = cfg_sel.wmark;
+        R_CAP_TRIG:  rd_data = '0;
+        R_CAP_REL:   rd_data[IDX_W-1:0] = stat_sel.base;
         R_CAP_WRIDX: begin
           rd_data[IDX_W-1:0] = stat_sel.wr;
           wr_err             = 1'b1;
@@ -216,6 +207,7 @@ module ak_dfe
           rd_data[2:0]         = stat_sel.state;
           rd_data[STAT_HELD]   = stat_sel.held;
           rd_data[STAT_ABORT]  = stat_sel.abort_wait;
+          rd_data[STAT_FROM]   = stat_sel.from_wait;
           rd_data[STAT_OVF]    = stat_sel.ovf;
           rd_data[STAT_RELERR] = stat_sel.relerr;
           rd_data[STAT_SKEW]   = stat_sel.skew;
@@ -241,7 +233,7 @@ module ak_dfe
       agc_cfg_r    <= '0;
       trig_r       <= '0;
       rel_r        <= '0;
-      rel_index_r  <= '0;
+      index_r      <= '0;
       stat_clear_r <= '0;
       rsp_valid_r  <= 1'b0;
       rsp_data_r   <= '0;
@@ -281,10 +273,13 @@ module ak_dfe
           R_CAP_BANKS: cfg_r[chan_sel].banks <= i_reg_req.wdata[NUM_SPORT*BANK_W-1:0];
           R_CAP_PRE:   cfg_r[chan_sel].pre <= i_reg_req.wdata[PRE_W-1:0];
           R_CAP_WMARK: cfg_r[chan_sel].wmark <= i_reg_req.wdata[FILL_W-1:0];
-          R_CAP_TRIG:  trig_r[chan_sel] <= i_reg_req.wdata[0];
+          R_CAP_TRIG: begin
+            trig_r[chan_sel] <= i_reg_req.wdata[TRIG_FROM:TRIG_SW];
+            index_r          <= i_reg_req.wdata[TRIG_INDEX_LSB+:IDX_W];
+          end
           R_CAP_REL: begin
             rel_r[chan_sel] <= 1'b1;
-            rel_index_r     <= i_reg_req.wdata[IDX_W-1:0];
+            index_r         <= i_reg_req.wdata[IDX_W-1:0];
           end
           R_DET_CFG: begin
             det_cfg_r[chan_sel].port     <= i_reg_req.wdata[2:0];
@@ -356,6 +351,7 @@ module ak_dfe
   logic     [NUM_CHAN-1:0]              detect;
   logic     [NUM_CHAN-1:0]              wmark;
   logic     [NUM_CHAN-1:0]              drop;
+  logic     [NUM_CHAN-1:0]              restart;
   cap_own_t [NUM_CHAN-1:0]              own;
 
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chan
@@ -365,9 +361,10 @@ module ak_dfe
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_cfg         (cfg_r[c]),
-        .i_trig        (trig_r[c] || det_fire[c]),
+        .i_trig        (trig_r[c][TRIG_SW] || det_fire[c]),
+        .i_from_valid  (trig_r[c][TRIG_FROM]),
         .i_rel_valid   (rel_r[c]),
-        .i_rel_index   (rel_index_r),
+        .i_index       (index_r),
         .i_stat_clear  (stat_clear_r[c]),
         .i_port_valid  (s0_valid_r),
         .i_bank_stat   (i_bank_stat),
@@ -381,6 +378,7 @@ module ak_dfe
         .o_detect      (detect[c]),
         .o_wmark       (wmark[c]),
         .o_drop        (drop[c]),
+        .o_restart     (restart[c]),
         .o_stat        (stat[c])
     );
   end
@@ -398,6 +396,8 @@ module ak_dfe
         .i_port_valid(s0_valid_r),
         .i_sample_i  (s0_i_r),
         .i_sample_q  (s0_q_r),
+        .i_mute      (trig_r[c][TRIG_FROM]),
+        .i_restart   (restart[c]),
         .o_fire      (det_fire[c]),
         .o_agc_set   (agc_set[c]),
         .o_agc_gain  (agc_gain[c]),

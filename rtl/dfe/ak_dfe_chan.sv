@@ -14,8 +14,9 @@ module ak_dfe_chan
     // Settings and register actions
     input chan_cfg_t             i_cfg,
     input logic                  i_trig,
+    input logic                  i_from_valid,
     input logic                  i_rel_valid,
-    input logic      [IDX_W-1:0] i_rel_index,
+    input logic      [IDX_W-1:0] i_index,
     input logic      [      2:0] i_stat_clear,
 
     // Registered port strobes
@@ -37,6 +38,7 @@ module ak_dfe_chan
     output logic     o_detect,
     output logic     o_wmark,
     output logic     o_drop,
+    output logic     o_restart,
 
     output chan_stat_t o_stat
 );
@@ -63,6 +65,9 @@ module ak_dfe_chan
   logic ovf_r, ovf_nxt;
   logic relerr_r, relerr_nxt;
   logic skew_r, skew_nxt;
+  logic [   IDX_W-1:0] held_index_r;
+  logic                from_wait_r;
+  logic [   IDX_W-1:0] from_index_r;
 
   logic                rel_s2_r;
   logic [   IDX_W-1:0] rel_amount_r;
@@ -162,11 +167,25 @@ module ak_dfe_chan
     end else begin
       rel_s2_r <= i_rel_valid && !base_moved;
       if (i_rel_valid) begin
-        rel_amount_r <= i_rel_index - base_r;
-        rel_base_r   <= i_rel_index;
+        rel_amount_r <= i_index - base_r;
+        rel_base_r   <= i_index;
       end
     end
   end
+
+  // ===========================================================================
+  // Search point
+  // ===========================================================================
+
+  // Indexes compare modulo 2^16, so an index up to half the range behind
+  // another counts as before it
+  logic [IDX_W-1:0] held_to_from;
+  logic [IDX_W-1:0] wr_to_from;
+  logic             held_drop;
+  logic             restart;
+
+  assign held_to_from = held_index_r - i_index;
+  assign wr_to_from   = wr_r - from_index_r;
 
   // ===========================================================================
   // Channel update
@@ -216,9 +235,17 @@ module ak_dfe_chan
     held_apply = held_r && (((state_r == CH_ARMED) && !kill_group) || ring_ready);
     direct_apply = i_trig && !held_r && (state_r == CH_ARMED) && !kill_group;
     to_armed = i_cfg.enable && ring_ready && !held_r;
-    // A trigger in the cycle that applies the held one is held in its place
-    hold_set     = i_cfg.enable && i_trig && (!held_r || held_apply) && !direct_apply &&
-                   (flow_state || (state_r == CH_ARMED));
+
+    // A search point drops a held trigger from before it, unless it is applied
+    // now. The detector restarts at the first sample taken at or past it.
+    held_drop = i_from_valid && held_r && !held_apply && held_to_from[IDX_W-1];
+    restart = i_cfg.enable && from_wait_r && !i_from_valid && writing && lead_valid &&
+              !wr_to_from[IDX_W-1];
+
+    // A trigger in the cycle that applies or drops the held one is held in
+    // its place
+    hold_set     = i_cfg.enable && i_trig && (!held_r || held_apply || held_drop) &&
+                   !direct_apply && (flow_state || (state_r == CH_ARMED));
     base_moved = apply || to_armed || !i_cfg.enable;
 
     // History kept by a trigger, a held one whenever one is held
@@ -285,6 +312,9 @@ module ak_dfe_chan
       held_nxt  = 1'b0;
       state_nxt = CH_HANDING;
       own_nxt   = '{valid: 1'b1, op: COP_HAND, banks: ring_mask_r, group: i_cfg.group};
+    end
+    if (held_drop) begin
+      held_nxt = 1'b0;
     end
     if (hold_set) begin
       held_nxt    = 1'b1;
@@ -400,12 +430,34 @@ module ak_dfe_chan
     end
   end
 
+  // Search point and the index of a held trigger
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_index_r <= '0;
+      from_wait_r  <= 1'b0;
+      from_index_r <= '0;
+    end else begin
+      if (hold_set) begin
+        held_index_r <= wr_r;
+      end
+      if (!i_cfg.enable || (state_r == CH_DISABLED)) begin
+        from_wait_r <= 1'b0;
+      end else if (i_from_valid) begin
+        from_wait_r  <= 1'b1;
+        from_index_r <= i_index;
+      end else if (restart) begin
+        from_wait_r <= 1'b0;
+      end
+    end
+  end
+
   // ===========================================================================
   // Outputs
   // ===========================================================================
 
   assign o_own    = own_r;
   assign o_detect = detect_r;
+  assign o_restart = restart;
   assign o_wmark  = wmark_r;
 
   always_comb begin
@@ -421,6 +473,7 @@ module ak_dfe_chan
     o_stat.trig       = trig_r;
     o_stat.fill       = fill_r;
     o_stat.drop       = drop_r;
+    o_stat.from_wait  = from_wait_r;
   end
 
   // ===========================================================================
@@ -473,6 +526,13 @@ module ak_dfe_chan
     (o_accept && !(((state_r == CH_ARMED) && !apply_armed) || to_armed)) |-> !full_pre);
   a_age_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> (age_r <= intact_r));
+
+  // A restart ends the wait for its search point, and a held trigger is
+  // dropped only when it is not applied
+  a_restart_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |=> !from_wait_r);
+  a_drop_not_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_drop |-> !apply);
 `endif
 
 endmodule

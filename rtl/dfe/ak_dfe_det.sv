@@ -22,6 +22,10 @@ module ak_dfe_det
     input logic [NUM_SPORT-1:0][ADC_W-1:0] i_sample_i,
     input logic [NUM_SPORT-1:0][ADC_W-1:0] i_sample_q,
 
+    // Search point taken, and the channel's sample at or past it
+    input logic i_mute,
+    input logic i_restart,
+
     // Trigger and gain step
     output logic                            o_fire,
     output logic                            o_agc_set,
@@ -84,6 +88,27 @@ module ak_dfe_det
       a_valid_r <= 1'b0;
     end else begin
       a_valid_r <= in_valid;
+    end
+  end
+
+  // Restart flag, carried with the first detector sample taken with or after
+  // the channel's sample at the search point. A new search point cancels
+  // the flags in flight.
+  localparam int unsigned FLAG_DEPTH = 8;
+
+  logic                  restart_wait_r;
+  logic                  a_restart_r;
+  logic [FLAG_DEPTH-1:0] restart_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run || i_mute) begin
+      restart_wait_r <= 1'b0;
+      a_restart_r    <= 1'b0;
+      restart_r      <= '0;
+    end else begin
+      restart_wait_r <= (restart_wait_r || i_restart) && !in_valid;
+      a_restart_r    <= in_valid && (restart_wait_r || i_restart);
+      restart_r      <= {restart_r[FLAG_DEPTH-2:0], a_restart_r};
     end
   end
 
@@ -523,13 +548,24 @@ module ak_dfe_det
   det_state_e state_r, state_nxt;
   logic [DWELL_W-1:0] count_r, count_nxt;
   logic [SETTLE_W-1:0] settle_r, settle_nxt;
-  logic [FIRES_W-1:0] fires_r;
-  logic               fire_r;
-  logic               fire;
-  logic [DWELL_W-1:0] dwell;
-  logic               agc_decide;
+  logic       [FIRES_W-1:0] fires_r;
+  logic                     fire_r;
+  logic                     fire;
+  logic       [DWELL_W-1:0] dwell;
+  logic                     agc_decide;
+  logic                     i_restart_r;
+  logic                     mute_r;
+  logic                     mute;
+  det_state_e               state_from;
+  logic       [DWELL_W-1:0] count_from;
 
-  assign dwell = (i_cfg.dwell == '0) ? DWELL_W'(1) : i_cfg.dwell;
+  // Fires are muted from a search point until its restart sample is decided
+  assign i_restart_r = restart_r[FLAG_DEPTH-1];
+  assign mute        = i_mute || (mute_r && !(i_valid_r && i_restart_r));
+  assign state_from  = i_restart_r ? DET_SEARCH : state_r;
+  assign count_from  = i_restart_r ? '0 : count_r;
+
+  assign dwell       = (i_cfg.dwell == '0) ? DWELL_W'(1) : i_cfg.dwell;
 
   // Gain step on the mapped words, saturating at both ends
   localparam logic [GAIN_W:0] GAIN_UP_MAX = (GAIN_W + 1)'(GAIN_MAX);
@@ -555,8 +591,8 @@ module ak_dfe_det
   end
 
   always_comb begin
-    state_nxt  = state_r;
-    count_nxt  = count_r;
+    state_nxt  = state_from;
+    count_nxt  = count_from;
     settle_nxt = settle_r;
     fire       = 1'b0;
     agc_decide = 1'b0;
@@ -569,7 +605,7 @@ module ak_dfe_det
       end else begin
         agc_decide = i_agc.enable && i_armed;
         if (i_cfg.enable) begin
-          case (state_r)
+          case (state_from)
             DET_SEARCH: begin
               if (i_hi_r && i_gate_r) begin
                 count_nxt = DWELL_W'(1);
@@ -578,7 +614,7 @@ module ak_dfe_det
             end
             DET_DWELL: begin
               if (i_lo_r && i_gate_r) begin
-                count_nxt = count_r + DWELL_W'(1);
+                count_nxt = count_from + DWELL_W'(1);
               end else begin
                 count_nxt = '0;
                 state_nxt = DET_SEARCH;
@@ -612,18 +648,21 @@ module ak_dfe_det
       settle_r <= '0;
       fires_r  <= '0;
       fire_r   <= 1'b0;
+      mute_r   <= 1'b0;
     end else begin
       state_r  <= state_nxt;
       count_r  <= count_nxt;
       settle_r <= settle_nxt;
-      fire_r   <= fire;
+      fire_r   <= fire && !mute;
+      mute_r   <= mute;
       if (fire && fires_r != '1) begin
         fires_r <= fires_r + FIRES_W'(1);
       end
     end
   end
 
-  assign o_fire  = fire_r;
+  // A fire already on its way to the channel is dropped by the search point
+  assign o_fire  = fire_r && !i_mute;
   assign o_nf    = nf_r;
   assign o_state = state_r;
   assign o_count = count_r;

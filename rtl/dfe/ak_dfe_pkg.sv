@@ -54,6 +54,7 @@ package ak_dfe_pkg;
     logic [IDX_W-1:0]  trig;
     logic [FILL_W-1:0] fill;
     logic [DROP_W-1:0] drop;
+    logic              from_wait;
   } chan_stat_t;
 
   // ===========================================================================
@@ -130,9 +131,15 @@ package ak_dfe_pkg;
   // CAP_CFG fields
   localparam int unsigned CFG_GROUP_LSB = 8;
 
+  // CAP_TRIG fields
+  localparam int unsigned TRIG_SW = 0;
+  localparam int unsigned TRIG_FROM = 1;
+  localparam int unsigned TRIG_INDEX_LSB = 16;
+
   // CAP_STAT fields
   localparam int unsigned STAT_HELD = 4;
   localparam int unsigned STAT_ABORT = 5;
+  localparam int unsigned STAT_FROM = 6;
   localparam int unsigned STAT_OVF = 8;
   localparam int unsigned STAT_RELERR = 9;
   localparam int unsigned STAT_SKEW = 10;

@@ -50,6 +50,10 @@ package dfe_tb_pkg;
     bit                 relerr;
     int                 triggers;
     bit          [ 4:0] lost_ports;
+    int unsigned        held_index;
+    bit                 from_wait;
+    bit                 from_fresh;
+    int unsigned        from_index;
 
     // Expected ring contents, by port and word
     logic        [31:0] ring       [5] [RING];
@@ -86,6 +90,10 @@ package dfe_tb_pkg;
       relerr     = 0;
       triggers   = 0;
       lost_ports = '0;
+      held_index = 0;
+      from_wait  = 0;
+      from_fresh = 0;
+      from_index = 0;
       foreach (ring_valid[p, w]) ring_valid[p][w] = 0;
     endfunction
 
@@ -102,7 +110,8 @@ package dfe_tb_pkg;
         clear_counts();
         mode = M_ARMING;
       end else if (!on) begin
-        mode = M_OFF;
+        mode      = M_OFF;
+        from_wait = 0;
       end
     endfunction
 
@@ -128,10 +137,37 @@ package dfe_tb_pkg;
       if (mode == M_ARMED && !kill && !held) begin
         apply(0, pre);
       end else if ((mode == M_FLOW || mode == M_ARMED) && !held) begin
-        held     = 1;
-        age      = 0;
-        pre_held = pre;
+        held       = 1;
+        age        = 0;
+        pre_held   = pre;
+        held_index = wr;
       end
+    endfunction
+
+    // Index a is before index b, modulo 2^16
+    static function bit index_before(int unsigned a, int unsigned b);
+      return ((a - b) & 16'hFFFF) >= 16'h8000;
+    endfunction
+
+    // Search point taken on the bus, before this edge's trigger and sample
+    function void search_from(int unsigned index);
+      if (mode == M_OFF) return;
+      if (held && index_before(held_index, index)) held = 0;
+      from_wait  = 1;
+      from_fresh = 1;
+      from_index = index & 16'hFFFF;
+    endfunction
+
+    // The lead-port sample of this edge is the restart sample
+    function bit restart_due(logic [4:0] valid);
+      int l;
+      bit due;
+      l = lead();
+      due = from_wait && !from_fresh && (mode == M_ARMED || mode == M_FLOW) && l >= 0 && valid[l] &&
+            !index_before(wr, from_index);
+      if (due) from_wait = 0;
+      from_fresh = 0;
+      return due;
     endfunction
 
     // Release that takes effect before the next sample
@@ -253,6 +289,8 @@ package dfe_tb_pkg;
     int           settle;
     int           fires;
     int           samples;
+    bit           mute;
+    bit           restart_wait;
 
     function new();
       enable     = 0;
@@ -285,6 +323,8 @@ package dfe_tb_pkg;
       settle  = 0;
       fires   = 0;
       samples = 0;
+      mute    = 0;
+      restart_wait = 0;
     endfunction
 
     static function longint labs(longint v);
@@ -354,6 +394,15 @@ package dfe_tb_pkg;
       gt = (16 * sum_p > gate * nf);
       if (!capture) nf = nf - (nf >> nf_shift) + (sum_p >> nf_shift);
 
+      // The restart sample of a search point starts the decision afresh and
+      // ends the mute
+      if (restart_wait) begin
+        restart_wait = 0;
+        mute         = 0;
+        state        = 0;
+        count        = 0;
+      end
+
       fire = 0;
       if (settle > 0) begin
         settle--;
@@ -403,7 +452,7 @@ package dfe_tb_pkg;
           settle = agc_settle;
         end
       end
-      return fire;
+      return fire && !mute;
     endfunction
 
   endclass

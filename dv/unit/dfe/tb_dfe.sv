@@ -318,6 +318,9 @@ module tb;
     int          id;
   } bus_op_t;
 
+  int                 search_writes = 0;
+  int                 restarts = 0;
+  int unsigned        last_restart        [2];
   bus_op_t            bus_q               [$];
   bus_op_t            inflight            [$];
   logic        [31:0] rd_result           [int];
@@ -384,7 +387,17 @@ module tb;
       end
       6'h0C:   model[c].pre = op.data[9:0];
       6'h10:   model[c].wmark = op.data[10:0];
-      6'h14:   if (op.data[0]) bus_trig[c] = 1;
+      6'h14: begin
+        if (op.data[0]) bus_trig[c] = 1;
+        // Fires on their way to the channel are dropped, later ones muted
+        if (op.data[1] && model[c].mode != dfe_chan_model::M_OFF) begin
+          model[c].search_from(op.data[31:16]);
+          det[c].mute         = 1;
+          det[c].restart_wait = 0;
+          fire_due[c].delete();
+          search_writes++;
+        end
+      end
       6'h18: begin
         rel_pending[c] = 1;
         rel_value[c]   = op.data[15:0];
@@ -594,6 +607,14 @@ module tb;
     for (int c = 0; c < NUM_CHAN; c++) begin
       capturing[c]    = capture_late[c];
       capture_late[c] = (model[c].mode == dfe_chan_model::M_FLOW);
+    end
+
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (model[c].restart_due(valid)) begin
+        det[c].restart_wait = 1;
+        restarts++;
+        last_restart[c] = edge_count;
+      end
     end
 
     // A port that both channels name is written by channel 0 while it is live
@@ -830,6 +851,8 @@ module tb;
       fail($sformatf("%s ch%0d STATE %0d, expected %0d", where, c, v[2:0], state_code(c)));
     if (v[4] != model[c].held)
       fail($sformatf("%s ch%0d HELD %0d, expected %0d", where, c, v[4], model[c].held));
+    if (v[6] != model[c].from_wait)
+      fail($sformatf("%s ch%0d FROM %0d, expected %0d", where, c, v[6], model[c].from_wait));
     if (v[9] != model[c].relerr)
       fail($sformatf("%s ch%0d RELERR %0d, expected %0d", where, c, v[9], model[c].relerr));
     if (v[8] != (model[c].drop != 0)) fail($sformatf("%s ch%0d OVF %0d", where, c, v[8]));
@@ -1397,6 +1420,18 @@ module tb;
     check_regs(0, "second packet");
   endtask
 
+  // Search point at an index, written when no restart is in flight, so
+  // that the model can take the restart when the sample is presented
+  // A full ring holds WR, so a point ahead can stay unreached for a while.
+  task automatic search_point(int c, int unsigned index, bit software = 0);
+    for (int k = 0; k < 2000 && (model[c].from_wait || edge_count <= last_restart[c] + 12); k++) begin
+      tick();
+    end
+    if (!model[c].from_wait) wr(CH_BASE[c] + 20'h14, {16'(index), 14'd0, 1'b1, software});
+  endtask
+
+  bit search_on = 0;
+
   task automatic t_det_random();
     int hi[2];
     for (int c = 0; c < 2; c++) hi[c] = $urandom_range(40, 230);
@@ -1416,6 +1451,11 @@ module tb;
       int p;
       c = $urandom_range(1);
       p = (c == 0) ? 2 : 4;
+      if (search_on) begin
+        if ($urandom_range(3) == 0) begin
+          search_point(c, (model[c].wr + $urandom_range(400) - 100) & 16'hFFFF, $urandom_range(1));
+        end
+      end
       case ($urandom_range(
           7
       ))
@@ -1589,6 +1629,113 @@ module tb;
     if (counts[0] != 8) fail("too few full-rate rounds measured");
   endtask
 
+  // Search points: a stale held trigger dropped so that the packet behind is
+  // posted, a restart out of LATCH on a preamble that runs on, a point
+  // already passed, and fires muted until a far point
+  task automatic t_search();
+    logic [31:0] v;
+    int unsigned point;
+    int          fires_before;
+    setup_chan(0, 5'b00011, 8, banks_a, 100, 0);
+    setup_det(0, 0, 16, 32, 6, 160, 110, 48, 12);
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    wave[1]     = W_NOISE;
+    wave_amp[1] = 40;
+    density     = '{100, 0};
+    enable_chan(0);
+    ticks(1500);
+
+    // Packet, then a burst inside it that fires and is held
+    wave[0]     = W_PREAMBLE;
+    wave_amp[0] = 900;
+    ticks(200);
+    wave[0]     = W_DATA;
+    wave_amp[0] = 700;
+    ticks(300);
+    if (detects[0] != 1) fail($sformatf("%0d DETECT posts for the first packet", detects[0]));
+    release_to(0, model[0].wr);
+    wave[0] = W_PREAMBLE;
+    ticks(120);
+    wave[0] = W_DATA;
+    ticks(100);
+    if (!model[0].held) fail("burst inside the packet not held");
+    point = (model[0].wr + 60) & 16'hFFFF;
+    search_point(0, point);
+    if (model[0].held) fail("held trigger before the search point not dropped");
+    ticks(100);
+    release_to(0, model[0].wr);
+    wave[0] = W_PREAMBLE;
+    ticks(200);
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    ticks(100);
+    if (!model[0].held) fail("packet behind the search point not held");
+    check_regs(0, "search, packet behind held");
+    give_back(0);
+    ticks(30);
+    if (detects[0] != 2) fail($sformatf("%0d DETECT posts, expected 2", detects[0]));
+    if (model[0].index_before(model[0].trig, point)) fail("posted trigger is before the search point");
+    check_regs(0, "search, packet behind posted");
+    release_to(0, model[0].wr);
+    give_back(0);
+    ticks(300);
+
+    // A preamble that runs on: the detector stays in LATCH, and a search
+    // point inside it fires again
+    wave[0]     = W_PREAMBLE;
+    wave_amp[0] = 900;
+    ticks(150);
+    if (detects[0] != 3) fail("long preamble not detected");
+    fires_before = det[0].fires;
+    search_point(0, (model[0].wr + 40) & 16'hFFFF);
+    ticks(150);
+    if (det[0].fires != fires_before + 1) fail("no fire after the restart in LATCH");
+    if (!model[0].held) fail("fire after the restart not held");
+    check_regs(0, "search, restart in LATCH");
+
+    // A point already passed restarts at the next sample
+    fires_before = det[0].fires;
+    search_point(0, (model[0].wr - 200) & 16'hFFFF);
+    ticks(150);
+    if (det[0].fires != fires_before + 1) fail("no fire after a passed search point");
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    ticks(100);
+    release_to(0, model[0].wr);
+    give_back(0);
+    ticks(100);
+    release_to(0, model[0].wr);
+    give_back(0);
+    ticks(300);
+    check_regs(0, "search, back to armed");
+
+    // A far point mutes the fires of a preamble until it is reached
+    fires_before = detects[0];
+    search_point(0, (model[0].wr + 900) & 16'hFFFF);
+    ticks(20);
+    rd(CH_BASE[0] + 20'h2C, v);
+    if (!v[6]) fail("CAP_STAT.FROM not set while the point is ahead");
+    wave[0]     = W_PREAMBLE;
+    wave_amp[0] = 900;
+    ticks(200);
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    ticks(200);
+    if (detects[0] != fires_before) fail("a muted fire triggered the channel");
+    check_regs(0, "search, muted");
+    ticks(700);
+    wave[0]     = W_PREAMBLE;
+    wave_amp[0] = 900;
+    ticks(200);
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    ticks(100);
+    if (detects[0] != fires_before + 1) fail("no detect after the far point was reached");
+    check_regs(0, "search, far point reached");
+    if (restarts < 4) fail($sformatf("%0d restarts, expected 4", restarts));
+  endtask
+
   // Random mix of triggers, releases, returns and densities
   task automatic t_random();
     setup_chan(0, 5'b00111, 3, banks_a, $urandom_range(1023), $urandom_range(1100));
@@ -1664,6 +1811,13 @@ module tb;
       "agc":        t_agc();
       "overlap":    t_overlap();
       "owner_delay": t_owner_delay();
+      "search":     t_search();
+      "detsearch": begin
+        search_on = 1;
+        t_det_random();
+        if (search_writes < 10) fail($sformatf("only %0d search points written", search_writes));
+        $display("detsearch: %0d search points, %0d restarts", search_writes, restarts);
+      end
       default:      fail({"unknown test ", name});
     endcase
     final_checks();

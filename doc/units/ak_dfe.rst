@@ -574,12 +574,13 @@ built as a carry-save step and a carry-select add. ``DET_NF`` shows a
 sample's update from edge ``k+7``.
 
 Built alone for the period less 278 ps (``make synth-margin-dfe``), the unit
-has a worst slack of 420.5 ps at the 2.78 ns clock by the netlist timing of
-``tools/timing.sh ak_dfe 278`` on that netlist, so no endpoint is under the
-278 ps margin. Its ports are timed there with 30 % of the period outside the
-unit on each side. In the whole design built the same way (``make
-synth-margin``, then ``make timing-margin``), no ak_dfe endpoint is under
-278 ps either.
+has a worst slack of 404.1 ps at the 2.78 ns clock by the netlist timing of
+``tools/timing.sh ak_dfe 278`` on that netlist, with the search point
+included, so no endpoint is under the 278 ps margin. Its ports are timed
+there with 30 % of the period outside the unit on each side. In the whole
+design built the same way (``make synth-margin``, then ``make
+timing-margin``), no ak_dfe endpoint was under 278 ps before the search point
+was added. That build has not been run since.
 
 8 Detector, noise floor and AGC
 ===============================

@@ -399,8 +399,9 @@ makes the next sample taken the restart sample. WR does not move while the
 ring is full, so an index ahead of WR is reached only after releases make
 room. A software trigger in the same write is handled as in section 3.5 and
 is never discarded. A new search point written before the restart sample of
-the previous one is decided cancels that restart. Disabling the channel
-clears the search point.
+the previous one is decided cancels that restart. A search point written
+while the channel is disabled has no effect, and disabling the channel
+clears it.
 
 4 Gain words
 ============

@@ -373,8 +373,11 @@ effect.
 -----------------
 
 Firmware sets a search point to name the sample from which it wants the next
-detection, for example the end of the packet it is receiving or the end of a
-short training that may have a packet right behind it. It is written to
+detection. Set at the end of the packet it is receiving, it drops a fire held
+from inside that packet, so that the one held trigger is left for the first
+fire of the packet behind. The restart also lets the detector fire again on a
+preamble, or any periodic signal, that is still on air at the point. It is
+written to
 ``CAP_TRIG`` with FROM set and the index in INDEX, alone or with a software
 trigger. For a write taken at edge ``e``, the following happens in the
 cycle after edge ``e``:

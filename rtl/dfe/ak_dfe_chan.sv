@@ -455,10 +455,10 @@ module ak_dfe_chan
   // Outputs
   // ===========================================================================
 
-  assign o_own    = own_r;
-  assign o_detect = detect_r;
+  assign o_own     = own_r;
+  assign o_detect  = detect_r;
   assign o_restart = restart;
-  assign o_wmark  = wmark_r;
+  assign o_wmark   = wmark_r;
 
   always_comb begin
     o_stat            = '0;

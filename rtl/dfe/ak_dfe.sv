@@ -539,6 +539,13 @@ module ak_dfe
   for (genvar p = 0; p < NUM_SPORT; p++) begin : g_port_chk
     a_wr_has_sample :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap_wr[p].valid |-> $past(|accept));
+
+    // A port that both channels name goes to channel 0 while it is live
+    a_shared_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cfg_r[0].ports[p] && cfg_r[0].enable && chan_live(
+        stat[0].state
+    )) |=> (o_cap_chan[p] == CHAN_W'(0)));
   end
 
   // Gain strobe only on a change

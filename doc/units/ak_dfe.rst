@@ -123,9 +123,10 @@ A port of the set whose strobe differs from the lead's in any cycle sets
 
 Port ``p`` of a channel writes to bank ``CAP_BANKS.BANKp`` of that channel. A
 port must belong to one enabled channel at most. If both channels name a
-port, channel 0 writes it for every sample that channel 0 handles in ARMED,
-HANDING or TRIGGERED, and channel 1's write of the port is lost for that
-sample. Nothing else of channel 1 changes. Its lead port still decides when
+port, the port belongs to channel 0 in every cycle in which channel 0 is
+ARMED, HANDING or TRIGGERED, and channel 1's write of the port is lost for a
+sample that channel 1 takes in such a cycle. Nothing else of channel 1
+changes. Its lead port still decides when
 it takes a sample, its other ports are written, and WR, FILL and DROP count
 the sample as section 3.4 gives, so a lost write still steps WR. While
 channel 0 is disabled or ARMING, channel 1 writes the port.
@@ -377,9 +378,8 @@ detection. Set at the end of the packet it is receiving, it drops a fire held
 from inside that packet, so that the one held trigger is left for the first
 fire of the packet behind. The restart also lets the detector fire again on a
 preamble, or any periodic signal, that is still on air at the point. It is
-written to
-``CAP_TRIG`` with FROM set and the index in INDEX, alone or with a software
-trigger. For a write taken at edge ``e``, the following happens in the
+written to ``CAP_TRIG`` with FROM set and the index in INDEX, alone or with a
+software trigger. For a write taken at edge ``e``, the following happens in the
 cycle after edge ``e``:
 
 * a held trigger whose trigger sample (WR when it was held) is before the
@@ -400,8 +400,8 @@ Indexes compare modulo 2^16, so an index is before another when their
 difference modulo 2^16 is 32,768 or more. An index that WR has already passed
 makes the next sample taken the restart sample. WR does not move while the
 ring is full, so an index ahead of WR is reached only after releases make
-room. A software trigger in the same write is handled as in section 3.5 and
-is never discarded. A new search point written before the restart sample of
+room. A software trigger in the same write is handled as in sections 3.5
+and 3.8 and is never discarded. A new search point written before the restart sample of
 the previous one is decided cancels that restart. A search point written
 while the channel is disabled has no effect, and disabling the channel
 clears it.

@@ -383,18 +383,30 @@ Viterbi output and the capture trace by a member who had no part in them.
      - Interface section 10 says every port of a live channel shows a
        write or a drop bit, against its own rule that channel 1 loses its
        write for a port that channel 0 also names, and neither document says
-       whether channel 1's word index steps on that lost write.
+       whether channel 1's word index steps on that lost write. The RTL also
+       gave the port to channel 0 from its ENABLE, so during channel 0's
+       ARMING channel 1's writes of the port were lost with nothing written.
      - low
-     - Open. The section is not yet changed; the proposed fix limits
-       the rule to ports that no lower-numbered enabled channel names and
-       states how the index steps.
-     - Found by reading; no test
+     - The port belongs to channel 0 only while channel 0 is ARMED, HANDING
+       or TRIGGERED (ak_dfe.rst 3.1). Channel 1's write of it is lost, its
+       drop bit still marks a drop, and its index steps on the lost write.
+       Interface section 10 states the exception and the index rule.
+     - ``dfe_overlap_calm``, ``dfe_overlap_gusty`` (both fail on the earlier
+       RTL)
    * - DR-30
      - The delay from a bank owner change to the capture channel's reaction
-       is not given, as ak_dfe.rst section 9 states.
+       is not given. With a held trigger older than the ring, CAP_TRIGIDX
+       depends on it, and the design and the reference model read it one
+       sample apart.
      - low
-     - Open. The proposed fix states the delay in ak_dfe.rst 3.2.
-     - Found by reading; no test
+     - ak_dfe.rst 3.2 gives the reactions from the edge X at which
+       ``bank_stat`` shows the new owner on every ring bank: ARMED and the
+       first write from the sample presented at X+2, DETECT in the cycle
+       after X+2, the ring's return with the sample presented at X+1, later
+       if ``i_chan_home`` rises later. Section 3.8 ties a saturated held
+       trigger's index to that sample.
+     - ``dfe_owner_delay_calm``, ``dfe_owner_delay_gusty`` (2, 2 and 1
+       edges measured in every full-rate round)
    * - DR-31
      - Review of the abort squash point, the DMA kill acknowledge within 8
        cycles, the contiguous chained Viterbi output and the capture trace,

@@ -260,6 +260,84 @@
 #define AK_DMA_REG_BASE         (AK_REG_BASE + 0xB00u)
 
 /* ----------------------------------------------------------------------------
+ * Capture channels, channel c = 0..1 (doc/units/ak_dfe.rst)
+ * ------------------------------------------------------------------------- */
+
+#define AK_CAP_BASE(c)          (AK_CAP_REG_BASE + 0x40u * (c))
+#define AK_CAP_CTRL(c)          (AK_CAP_BASE(c) + 0x00u)
+#define AK_CAP_CFG(c)           (AK_CAP_BASE(c) + 0x04u)
+#define AK_CAP_BANKS(c)         (AK_CAP_BASE(c) + 0x08u)
+#define AK_CAP_PRE(c)           (AK_CAP_BASE(c) + 0x0Cu)
+#define AK_CAP_WMARK(c)         (AK_CAP_BASE(c) + 0x10u)
+#define AK_CAP_TRIG(c)          (AK_CAP_BASE(c) + 0x14u)
+#define AK_CAP_REL(c)           (AK_CAP_BASE(c) + 0x18u)
+#define AK_CAP_WRIDX(c)         (AK_CAP_BASE(c) + 0x1Cu)
+#define AK_CAP_TRIGIDX(c)       (AK_CAP_BASE(c) + 0x20u)
+#define AK_CAP_FILL(c)          (AK_CAP_BASE(c) + 0x24u)
+#define AK_CAP_DROP(c)          (AK_CAP_BASE(c) + 0x28u)
+#define AK_CAP_STAT(c)          (AK_CAP_BASE(c) + 0x2Cu)
+#define AK_DET_CFG(c)           (AK_CAP_BASE(c) + 0x30u)
+#define AK_DET_THR(c)           (AK_CAP_BASE(c) + 0x34u)
+#define AK_DET_NF(c)            (AK_CAP_BASE(c) + 0x38u)
+#define AK_DET_STAT(c)          (AK_CAP_BASE(c) + 0x3Cu)
+#define AK_GAIN                 (AK_CAP_REG_BASE + 0x80u)
+#define AK_AGC_CFG(c)           (AK_CAP_REG_BASE + 0xA0u + 0x10u * (c))
+#define AK_AGC_HI(c)            (AK_CAP_REG_BASE + 0xA4u + 0x10u * (c))
+#define AK_AGC_LO(c)            (AK_CAP_REG_BASE + 0xA8u + 0x10u * (c))
+
+#define AK_CAP_CTRL_ENABLE      (1u << 0)
+#define AK_CAP_CFG_PORTS(m)     ((m) & 0x1Fu)
+#define AK_CAP_CFG_GROUP(g)     (((g) & 0x1Fu) << 8)
+#define AK_CAP_BANK(p, b)       (((b) & 0xFu) << (4u * (p)))
+#define AK_CAP_TRIG_SOFT        (1u << 0)
+#define AK_CAP_TRIG_FROM(i)     ((1u << 1) | (((i) & 0xFFFFu) << 16))
+
+#define AK_CAP_STAT_STATE(v)    ((v) & 0x7u)
+#define AK_CAP_STAT_HELD        (1u << 4)
+#define AK_CAP_STAT_ABORT_WAIT  (1u << 5)
+#define AK_CAP_STAT_FROM        (1u << 6)
+#define AK_CAP_STAT_OVF         (1u << 8)
+#define AK_CAP_STAT_RELERR      (1u << 9)
+#define AK_CAP_STAT_SKEW        (1u << 10)
+
+#define AK_DET_CFG_PORT(p)      ((p) & 0x7u)
+#define AK_DET_CFG_EN           (1u << 4)
+#define AK_DET_CFG_DELAY(d)     (((d) & 0x1Fu) << 8)
+#define AK_DET_CFG_WINDOW(w)    (((w) & 0x1Fu) << 16)
+#define AK_DET_CFG_NF_SHIFT(s)  (((s) & 0xFu) << 24)
+#define AK_DET_THR_VALUE(hi, lo, gate, dwell) \
+  (((hi) & 0xFFu) | (((lo) & 0xFFu) << 8) | (((gate) & 0xFFu) << 16) | (((dwell) & 0xFFu) << 24))
+#define AK_DET_STAT_STATE(v)    ((v) & 0x3u)
+#define AK_DET_STAT_COUNT(v)    (((v) >> 8) & 0xFFu)
+#define AK_DET_STAT_FIRES(v)    (((v) >> 16) & 0xFFFFu)
+
+#define AK_AGC_CFG_VALUE(en, map, step, settle) \
+  (((en) & 0x1u) | (((map) & 0xFu) << 4) | (((step) & 0x3Fu) << 8) | (((settle) & 0xFFFFu) << 16))
+
+/* ----------------------------------------------------------------------------
+ * Bank registers, bank b = 0..15 (doc/units/ak_mem.rst)
+ * ------------------------------------------------------------------------- */
+
+#define AK_BANK_STAT(b)         (AK_BANK_REG_BASE + 0x8u * (b))
+#define AK_BANK_CTRL(b)         (AK_BANK_REG_BASE + 0x4u + 0x8u * (b))
+#define AK_CHAN_HOME            (AK_BANK_REG_BASE + 0x80u)
+
+#define AK_BANK_KIND_FREE       0u
+#define AK_BANK_KIND_GROUP      1u
+#define AK_BANK_KIND_CHAN       2u
+
+#define AK_BANK_OWNER_ID(v)     ((v) & 0x1Fu)
+#define AK_BANK_OWNER_KIND(v)   (((v) >> 5) & 0x3u)
+#define AK_BANK_FINAL_ID(v)     (((v) >> 8) & 0x1Fu)
+#define AK_BANK_FINAL_KIND(v)   (((v) >> 13) & 0x3u)
+#define AK_BANK_HOME_ID(v)      (((v) >> 16) & 0x1Fu)
+#define AK_BANK_HOME_KIND(v)    (((v) >> 21) & 0x3u)
+#define AK_BANK_TICKET_NEXT(v)  (((v) >> 24) & 0x7u)
+#define AK_BANK_TICKET_SERVE(v) (((v) >> 28) & 0x7u)
+#define AK_BANK_CTRL_BIND(c)    ((1u << 8) | ((c) & 0x1u))
+#define AK_BANK_CTRL_UNBIND     0u
+
+/* ----------------------------------------------------------------------------
  * Bit accelerator jobs (doc/units/ak_bit.rst)
  * ------------------------------------------------------------------------- */
 

@@ -49,6 +49,11 @@ package dfe_tb_pkg;
     bit                 abort_wait;
     bit                 relerr;
     int                 triggers;
+    bit          [ 4:0] lost_ports;
+    int unsigned        held_index;
+    bit                 from_wait;
+    bit                 from_fresh;
+    int unsigned        from_index;
 
     // Expected ring contents, by port and word
     logic        [31:0] ring       [5] [RING];
@@ -84,6 +89,11 @@ package dfe_tb_pkg;
       abort_wait = 0;
       relerr     = 0;
       triggers   = 0;
+      lost_ports = '0;
+      held_index = 0;
+      from_wait  = 0;
+      from_fresh = 0;
+      from_index = 0;
       foreach (ring_valid[p, w]) ring_valid[p][w] = 0;
     endfunction
 
@@ -100,7 +110,8 @@ package dfe_tb_pkg;
         clear_counts();
         mode = M_ARMING;
       end else if (!on) begin
-        mode = M_OFF;
+        mode      = M_OFF;
+        from_wait = 0;
       end
     endfunction
 
@@ -126,10 +137,37 @@ package dfe_tb_pkg;
       if (mode == M_ARMED && !kill && !held) begin
         apply(0, pre);
       end else if ((mode == M_FLOW || mode == M_ARMED) && !held) begin
-        held     = 1;
-        age      = 0;
-        pre_held = pre;
+        held       = 1;
+        age        = 0;
+        pre_held   = pre;
+        held_index = wr;
       end
+    endfunction
+
+    // Index a is before index b, modulo 2^16
+    static function bit index_before(int unsigned a, int unsigned b);
+      return ((a - b) & 16'hFFFF) >= 16'h8000;
+    endfunction
+
+    // Search point taken on the bus, before this edge's trigger and sample
+    function void search_from(int unsigned index);
+      if (mode == M_OFF) return;
+      if (held && index_before(held_index, index)) held = 0;
+      from_wait  = 1;
+      from_fresh = 1;
+      from_index = index & 16'hFFFF;
+    endfunction
+
+    // The lead-port sample of this edge is the restart sample
+    function bit restart_due(logic [4:0] valid);
+      int l;
+      bit due;
+      l = lead();
+      due = from_wait && !from_fresh && (mode == M_ARMED || mode == M_FLOW) && l >= 0 && valid[l] &&
+            !index_before(wr, from_index);
+      if (due) from_wait = 0;
+      from_fresh = 0;
+      return due;
     endfunction
 
     // Release that takes effect before the next sample
@@ -177,8 +215,10 @@ package dfe_tb_pkg;
       end
     endfunction
 
-    // Lead-port sample; returns 1 if it was dropped
-    function bit sample (logic [4:0] valid, logic [31:0] data[5], ref exp_wr_t q[5][$]);
+    // Lead-port sample; returns 1 if it was dropped. The write of a port in
+    // taken is lost to the other channel, and the index steps all the same.
+    function bit sample (logic [4:0] valid, logic [31:0] data[5], logic [4:0] taken,
+                         ref exp_wr_t q[5][$]);
       int l;
       bit write;
       l = lead();
@@ -197,7 +237,9 @@ package dfe_tb_pkg;
         return 1;
       end
       for (int p = 0; p < 5; p++) begin
-        if (ports[p]) begin
+        if (ports[p] && taken[p]) begin
+          lost_ports[p] = 1'b1;
+        end else if (ports[p]) begin
           exp_wr_t e;
           e.bank = banks[p];
           e.word = wr % RING;
@@ -247,6 +289,8 @@ package dfe_tb_pkg;
     int           settle;
     int           fires;
     int           samples;
+    bit           mute;
+    bit           restart_wait;
 
     function new();
       enable     = 0;
@@ -279,6 +323,8 @@ package dfe_tb_pkg;
       settle  = 0;
       fires   = 0;
       samples = 0;
+      mute    = 0;
+      restart_wait = 0;
     endfunction
 
     static function longint labs(longint v);
@@ -348,6 +394,15 @@ package dfe_tb_pkg;
       gt = (16 * sum_p > gate * nf);
       if (!capture) nf = nf - (nf >> nf_shift) + (sum_p >> nf_shift);
 
+      // The restart sample of a search point starts the decision afresh and
+      // ends the mute
+      if (restart_wait) begin
+        restart_wait = 0;
+        mute         = 0;
+        state        = 0;
+        count        = 0;
+      end
+
       fire = 0;
       if (settle > 0) begin
         settle--;
@@ -397,7 +452,7 @@ package dfe_tb_pkg;
           settle = agc_settle;
         end
       end
-      return fire;
+      return fire && !mute;
     endfunction
 
   endclass

@@ -297,6 +297,16 @@ struct Channel {
   bool     held    = false;
   uint32_t age     = 0;
   uint32_t held_pre = 0;
+  uint32_t held_wr  = 0;
+
+  // search point (ak_dfe.rst 3.10): FROM until the restart sample is taken,
+  // then the next detector sample is decided from SEARCH; fires are muted
+  // until that decision
+  bool     search_from  = false;
+  uint32_t search_index = 0;
+  uint32_t search_edge  = 0;
+  bool     search_decide = false;
+  bool     search_mute  = false;
   bool     abort_wait = false;
   bool     wmark_flag = false;
   std::deque<std::pair<uint32_t, bool>> wmark_log;  // (time, flag before the change)
@@ -494,6 +504,7 @@ class Model {
   void capture_wmark_late(int c, uint32_t value);
   void capture_flow(int c, FlowRecord record, int *written);
   void capture_ring_back_late(int c);
+  void capture_search_point(int c, uint32_t index);
   void set_wmark_flag(int c, bool flag);
   int  reg_access(uint32_t addr, bool write) const;
   Owner op_result(int bank, const Ticket &t) const;

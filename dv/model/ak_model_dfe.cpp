@@ -145,7 +145,23 @@ void Model::capture_trigger_request(int c) {
     ch.held = true;
     ch.age = 0;
     ch.held_pre = ch.pre;
+    ch.held_wr = ch.wr;
   }
+}
+
+// A search point drops a held trigger from before the index and mutes the
+// fires that act from the edge of the write on, until the detector sample of
+// the restart sample is decided. A controller write acts at its record.
+void Model::capture_search_point(int c, uint32_t index) {
+  Channel &ch = chan_[c];
+  auto before = [](uint32_t a, uint32_t b) { return ((a - b) & 0xffff) >= 32768; };
+  ch.search_index = index & 0xffff;
+  ch.search_edge = now_;
+  ch.search_from = true;
+  ch.search_decide = false;
+  ch.search_mute = true;
+  if (ch.held && before(ch.held_wr, ch.search_index)) ch.held = false;
+  if (ch.trigger_due && static_cast<int32_t>(ch.trigger_time - now_) >= 0) ch.trigger_due = false;
 }
 
 // A fire acts as a software trigger ten edges after its sample
@@ -216,7 +232,13 @@ void Model::detector_sample(int c, int i_raw, int q_raw) {
   const bool held = (ch.state == kChanHanding || ch.state == kChanTriggered) && now_ != ch.hold_since;
   if (!held) ch.nf = ch.nf - (ch.nf >> shift) + (power >> shift);
 
-  // decision
+  // decision; the restart sample of a search point starts from SEARCH
+  if (ch.search_decide) {
+    ch.search_decide = false;
+    ch.search_mute = false;
+    ch.det_state = 0;
+    ch.det_count = 0;
+  }
   if (ch.settle > 0) {
     ch.settle--;
     ch.det_state = 0;
@@ -274,8 +296,10 @@ void Model::detector_sample(int c, int i_raw, int q_raw) {
     ch.det_state = 2;
     ch.det_count = 0;
     if (ch.fires < 0xffff) ch.fires++;
-    ch.trigger_due = true;
-    ch.trigger_time = now_ + 10;
+    if (!ch.search_mute) {
+      ch.trigger_due = true;
+      ch.trigger_time = now_ + 10;
+    }
   }
 }
 
@@ -437,6 +461,21 @@ void Model::capture_flow(int c, FlowRecord record, int *written) {
 void Model::sample_cycle(uint32_t valid, const int *i_value, const int *q_value) {
   int written[5] = {-1, -1, -1, -1, -1};
   capture_due(now_);
+
+  // restart sample of a search point: the first lead sample taken from the
+  // edge after the write on with WR at or past the index
+  for (int c = 0; c < kChannels; ++c) {
+    Channel &ch = chan_[c];
+    if (!ch.search_from || !ch.enable || ch.ports == 0 || now_ == ch.search_edge) continue;
+    int lead = 0;
+    while (!(ch.ports >> lead & 1)) lead++;
+    const bool taken = (valid >> lead & 1) &&
+                       (ch.state == kChanArmed || ch.state == kChanHanding || ch.state == kChanTriggered);
+    if (taken && ((ch.wr - ch.search_index) & 0xffff) < 32768) {
+      ch.search_from = false;
+      ch.search_decide = true;
+    }
+  }
 
   // detectors see strobes from the edge after the enable
   for (int c = 0; c < kChannels; ++c) {

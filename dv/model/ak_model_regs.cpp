@@ -125,7 +125,7 @@ uint32_t Model::reg_read(uint32_t addr, bool &is_volatile) {
       case kCapStat:
         is_volatile = true;
         return static_cast<uint32_t>(ch.state) | (ch.held ? 1u << 4 : 0) | (ch.abort_wait ? 1u << 5 : 0) |
-               ch.stat_flags;
+               (ch.search_from ? 1u << 6 : 0) | ch.stat_flags;
       case kDetCfg: return ch.det_cfg;
       case kDetThr: return ch.det_thr;
       case kDetNf: is_volatile = true; return static_cast<uint32_t>(ch.nf) & 0x1fffffff;
@@ -198,6 +198,7 @@ bool Model::reg_write(uint32_t addr, uint32_t value) {
           ch.sum_cr = ch.sum_ci = ch.sum_p = ch.nf = 0;
           ch.det_state = 0;
           ch.det_count = 0;
+          ch.search_from = ch.search_decide = ch.search_mute = false;
           ch.fires = 0;
           ch.settle = 0;
           ch.wr = ch.base = ch.fill = ch.intact = ch.trig = ch.drop = 0;
@@ -218,6 +219,7 @@ bool Model::reg_write(uint32_t addr, uint32_t value) {
         } else if (!(value & 1) && ch.enable) {
           ch.enable = false;
           ch.state = kChanDisabled;
+          ch.search_from = ch.search_decide = ch.search_mute = false;
           for (Bank &bk : banks_) {
             if (bk.home == Owner{kOwnChan, c}) {
               if (bk.owner == Owner{kOwnChan, c}) bk.owner = Owner();
@@ -245,6 +247,7 @@ bool Model::reg_write(uint32_t addr, uint32_t value) {
         capture_update(c);
         return true;
       case kCapTrig:
+        if ((value & 2) && ch.enable) capture_search_point(c, value >> 16);
         if (value & 1) capture_trigger_request(c);
         return true;
       case kDetCfg: ch.det_cfg = value & 0x0f1f1f17; return true;

@@ -1158,6 +1158,52 @@ void test_ring_back_late() {
         "ring back late: held trigger applied and DETECT posted");
 }
 
+// A search point drops a held trigger from before its index, keeps one from
+// after it, and shows FROM until the restart sample is taken
+void test_search_point() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x2090c, 4, 0xf);
+  b.model.apb_write(0x20900, 1, 0xf);
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 1000;
+  auto sample = [&]() {
+    b.model.set_time(now += 9);
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  auto stat = [&]() {
+    uint32_t value = 0;
+    b.model.apb_read(0x2092c, value);
+    return value;
+  };
+  for (int n = 0; n < 10; ++n) sample();
+  b.model.apb_write(0x20914, 1, 0xf);
+  const ak::Channel &ch = b.model.channel(0);
+  for (int n = 0; n < 5; ++n) sample();
+  b.model.apb_write(0x20914, 1, 0xf);
+  check(ch.held, "search point: trigger held at WR 15");
+  for (int n = 0; n < 5; ++n) sample();
+
+  // index 30 is after the held trigger sample (15): dropped, FROM set
+  b.model.apb_write(0x20914, 2u | 30u << 16, 0xf);
+  check(!ch.held && (stat() >> 6 & 1), "search point: held trigger before the index dropped, FROM set");
+  for (int n = 0; n < 9; ++n) sample();
+  sample();
+  check(ch.wr == 30 && (stat() >> 6 & 1), "search point: FROM until the sample at the index");
+  sample();
+  check(ch.wr == 31 && !(stat() >> 6 & 1), "search point: FROM clears with the restart sample");
+
+  // a held trigger from after the index stays
+  b.model.apb_write(0x20914, 1, 0xf);
+  check(ch.held, "search point: trigger held at WR 31");
+  b.model.apb_write(0x20914, 3u | 20u << 16, 0xf);
+  check(ch.held && (stat() >> 6 & 1), "search point: a held trigger after the index is kept with the write's own trigger");
+  b.model.apb_write(0x20900, 0, 0xf);
+  check(!(stat() >> 6 & 1), "search point: disable clears it");
+}
+
 // A HALT that finds the context running stays pending; a RESUME long after
 // the context's last record finds it halted, because the halt took it after
 // that instruction at the latest
@@ -1246,6 +1292,7 @@ int main() {
   test_wmark_late();
   test_vit_killed_save();
   test_ring_back_late();
+  test_search_point();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

@@ -397,7 +397,11 @@ zero (section 8.4). Its fire and every later one act on the channel again.
 ``CAP_STAT.FROM`` clears when the restart sample is taken.
 
 Indexes compare modulo 2^16, so an index is before another when their
-difference modulo 2^16 is 32,768 or more. An index that WR has already passed
+difference modulo 2^16 is 32,768 or more. A search point must therefore lie
+less than 32,768 samples ahead of WR when it is written, and a held trigger
+more than 32,767 samples older than the point is kept rather than dropped,
+because the compare sees it as after the point. Firmware sets the point within
+one packet's length of WR, far inside that range. An index that WR has already passed
 makes the next sample taken the restart sample. WR does not move while the
 ring is full, so an index ahead of WR is reached only after releases make
 room. A software trigger in the same write is handled as in sections 3.5

@@ -7,7 +7,7 @@ module ak_cmac_check
   import ak_cmac_pkg::*;
 (
     input  logic   [    OP_W-1:0] i_op,
-    input  logic   [         3:0] i_param,
+    input  logic   [         7:0] i_param,
     input  logic   [NUM_DESC-1:0] i_desc_valid,
     input  sdesc_t [NUM_DESC-1:0] i_desc,
     output logic                  o_ok
@@ -62,8 +62,13 @@ module ak_cmac_check
       end
       CMAC_OP_VMUL: begin
         o_ok = (i_desc_valid == 4'b0111) && (cfg_a.dir == DIR_READ)
-          && (cfg_b.dir == DIR_READ) && (cfg_d.dir == DIR_WRITE) && (count_b >= count_a)
-          && (count_d == count_a);
+          && (cfg_b.dir == DIR_READ) && (cfg_d.dir == DIR_WRITE) && (count_b >= count_a);
+        case (i_param[7:6])
+          CMAC_SUM_NONE: o_ok = o_ok && (count_d == count_a);
+          CMAC_SUM_PAIR: o_ok = o_ok && !count_a[0] && (count_d == (count_a >> 1));
+          CMAC_SUM_QUAD: o_ok = o_ok && (count_a[1:0] == 2'd0) && (count_d == (count_a >> 2));
+          default: o_ok = 1'b0;
+        endcase
       end
       CMAC_OP_MATVEC: begin
         o_ok = (i_desc_valid == 4'b0111) && (cfg_a.dir == DIR_READ)
@@ -77,6 +82,6 @@ module ak_cmac_check
   // Bank and window fields belong to ak_mem
   logic unused_cfg;
   assign unused_cfg = ^{cfg_a.bank, cfg_a.hi, cfg_a.lo, cfg_b.bank, cfg_b.hi, cfg_b.lo, cfg_d,
-                        i_desc[NUM_DESC-1], i_param[2]};
+                        i_desc[NUM_DESC-1], i_param[5:4], i_param[2]};
 
 endmodule

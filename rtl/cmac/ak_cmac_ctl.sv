@@ -204,6 +204,16 @@ module ak_cmac_ctl
         o_take_beat.emit = 1'b1;
         o_take_beat.push = 1'b1;
       end
+      PK_VSUM: begin
+        o_take_beat.emit = 1'b1;
+        if (cfg_r.quad) begin
+          o_take_beat.lane = beat_r[1:0];
+          o_take_beat.push = last_beat || (beat_r[1:0] == 2'd3);
+        end else begin
+          o_take_beat.lane = {beat_r[0], 1'b0};
+          o_take_beat.push = last_beat || beat_r[0];
+        end
+      end
       PK_DOT: begin
         o_take_beat.emit   = last_beat;
         o_take_beat.result = last_beat;
@@ -276,7 +286,7 @@ module ak_cmac_ctl
 
   ak_cmac_check u_check_fast (
       .i_op        (i_job.op),
-      .i_param     (i_job.param[0][3:0]),
+      .i_param     (i_job.param[0][7:0]),
       .i_desc_valid(i_job.desc_valid),
       .i_desc      (i_job.desc),
       .o_ok        (fast_ok)
@@ -284,7 +294,7 @@ module ak_cmac_ctl
 
   ak_cmac_check u_check_pick (
       .i_op        (i_pick_job.op),
-      .i_param     (i_pick_job.param[0][3:0]),
+      .i_param     (i_pick_job.param[0][7:0]),
       .i_desc_valid(i_pick_job.desc_valid),
       .i_desc      (i_pick_job.desc),
       .o_ok        (pick_ok)
@@ -338,7 +348,7 @@ module ak_cmac_ctl
       PK_DOT: begin
         pass.rd_ports = 3'b011;
       end
-      PK_VMUL, PK_CORR: begin
+      PK_VMUL, PK_VSUM, PK_CORR: begin
         pass.rd_ports = 3'b011;
         pass.wr_port  = 2'(CPORT_D);
       end
@@ -356,10 +366,22 @@ module ak_cmac_ctl
 
   pass_t pass_nxt;
 
+  // A lane-sum field other than zero makes a VMUL a lane-sum pass
+  function automatic pass_e vmul_kind(input logic [1:0] lane_sum);
+    return (lane_sum != CMAC_SUM_NONE) ? PK_VSUM : PK_VMUL;
+  endfunction
+
+  logic [NUM_LANE*ALIGN_W-1:0] fast_align;
+  logic [NUM_LANE*ALIGN_W-1:0] pick_align;
+
+  assign fast_align = i_job.param[1][NUM_LANE*ALIGN_W-1:0];
+  assign pick_align = i_pick_job.param[1][NUM_LANE*ALIGN_W-1:0];
+
   // Datapath configuration taken in the idle state, with the first pass of a
   // job that starts. It is formed for the issued and the picked job apart, so
   // that the choice between them comes last.
   function automatic pass_cfg_t idle_cfg(input logic [OP_W-1:0] op, input logic [11:0] param,
+                                         input logic [NUM_LANE*ALIGN_W-1:0] align,
                                          input logic starting);
     pass_cfg_t cfg;
     logic      known;
@@ -378,7 +400,13 @@ module ak_cmac_ctl
       CMAC_OP_FFT: pass = pass_setup(param[3] ? PK_SCAN : PK_FFT, 3'd0, param[7:4], param[4:0]);
       CMAC_OP_DOT: pass = pass_setup(PK_DOT, 3'd0, '0, param[4:0]);
       CMAC_OP_CORR: pass = pass_setup(PK_CORR, 3'd0, '0, param[4:0]);
-      CMAC_OP_VMUL: pass = pass_setup(PK_VMUL, 3'd0, '0, param[4:0]);
+      CMAC_OP_VMUL: begin
+        pass = pass_setup(vmul_kind(param[7:6]), 3'd0, '0, param[4:0]);
+        if (param[7:6] != CMAC_SUM_NONE) begin
+          cfg.quad  = param[7];
+          cfg.align = align;
+        end
+      end
       CMAC_OP_MATVEC: pass = pass_setup(PK_MLOAD, 3'd0, '0, param[4:0]);
       default: known = 1'b0;
     endcase
@@ -396,8 +424,8 @@ module ak_cmac_ctl
     wr_port_nxt   = wr_port_r;
     last_port_nxt = last_port_r;
     if (state_r == ST_IDLE) begin
-      cfg_nxt = fast_pick ? idle_cfg(i_job.op, i_job.param[0][11:0], start_fast) :
-          idle_cfg(i_pick_job.op, i_pick_job.param[0][11:0], start_queued);
+      cfg_nxt = fast_pick ? idle_cfg(i_job.op, i_job.param[0][11:0], fast_align, start_fast) :
+          idle_cfg(i_pick_job.op, i_pick_job.param[0][11:0], pick_align, start_queued);
     end
     if (new_pass) begin
       if (state_r != ST_IDLE) begin
@@ -454,7 +482,8 @@ module ak_cmac_ctl
             end
             CMAC_OP_VMUL: begin
               new_pass = 1'b1;
-              pass_nxt = pass_setup(PK_VMUL, 3'd0, '0, start_job.param[0][4:0]);
+              pass_nxt =
+                  pass_setup(vmul_kind(start_job.param[0][7:6]), 3'd0, '0, start_job.param[0][4:0]);
             end
             CMAC_OP_MATVEC: begin
               new_pass = 1'b1;
@@ -469,6 +498,29 @@ module ak_cmac_ctl
       end
 
       ST_PASS, ST_DRAIN: begin
+        // Descriptors of the next pass are formed whatever the stop and drain
+        // terms, which only gate the loads, so that the kill stays off the
+        // wide descriptor selects
+        case (cfg_r.kind)
+          PK_CORR: begin
+            ctl_nxt[CPORT_A].desc.base  = job_r.desc[CPORT_A].base + WORD_AW'(lag_r + 1'b1);
+            ctl_nxt[CPORT_A].desc.count = job_r.desc[CPORT_B].count;
+            ctl_nxt[CPORT_A].desc.mode  = AM_LINEAR;
+            ctl_nxt[CPORT_A].desc.dir   = DIR_READ;
+            ctl_nxt[CPORT_A].desc.step  = '0;
+          end
+          PK_SCAN: begin
+            ctl_nxt[CPORT_A].desc = fft_desc(job_r.desc[CPORT_A], DIR_READ, fft_size, 3'd0, 1'b1);
+          end
+          PK_FFT: begin
+            ctl_nxt[CPORT_A].desc =
+                fft_desc(job_r.desc[CPORT_A], !cfg_r.stage[0], fft_size, cfg_r.stage + 3'd1, 1'b0);
+            ctl_nxt[CPORT_B].desc =
+                fft_desc(job_r.desc[CPORT_B], cfg_r.stage[0], fft_size, cfg_r.stage + 3'd1, 1'b0);
+          end
+          default: ;
+        endcase
+
         if (stop) begin
           state_nxt  = ST_END;
           status_nxt = cfg_err_r ? CST_ERROR : (fault ? CST_BOUNDS : CST_ABORTED);
@@ -476,16 +528,11 @@ module ak_cmac_ctl
           // Lags of a correlation follow each other without a drain,
           // because no lag reads what another one writes.
           if (take && last_beat && cfg_r.kind == PK_CORR && lag_r != corr_lags - 1'b1) begin
-            lag_nxt                     = lag_r + 1'b1;
-            new_pass                    = 1'b1;
-            pass_nxt                    = pass_setup(PK_CORR, 3'd0, '0, job_r.param[0][4:0]);
-            ctl_nxt[CPORT_A].load       = 1'b1;
-            ctl_nxt[CPORT_A].desc.base  = job_r.desc[CPORT_A].base + WORD_AW'(lag_nxt);
-            ctl_nxt[CPORT_A].desc.count = job_r.desc[CPORT_B].count;
-            ctl_nxt[CPORT_A].desc.mode  = AM_LINEAR;
-            ctl_nxt[CPORT_A].desc.dir   = DIR_READ;
-            ctl_nxt[CPORT_A].desc.step  = '0;
-            ctl_nxt[CPORT_B].load       = 1'b1;
+            lag_nxt               = lag_r + 1'b1;
+            new_pass              = 1'b1;
+            pass_nxt              = pass_setup(PK_CORR, 3'd0, '0, job_r.param[0][4:0]);
+            ctl_nxt[CPORT_A].load = 1'b1;
+            ctl_nxt[CPORT_B].load = 1'b1;
           end else if (take && last_beat) begin
             state_nxt = ST_DRAIN;
           end
@@ -497,7 +544,6 @@ module ak_cmac_ctl
               pass_nxt = pass_setup(PK_FFT, 3'd0, head_nxt, job_r.param[0][4:0]);
               state_nxt = ST_PASS;
               ctl_nxt[CPORT_A].load = 1'b1;
-              ctl_nxt[CPORT_A].desc = fft_desc(job_r.desc[CPORT_A], DIR_READ, fft_size, 3'd0, 1'b1);
             end
             PK_FFT: begin
               exp_nxt  = exp_r + 8'(GUARD_BITS) - 8'(head_r);
@@ -508,10 +554,6 @@ module ak_cmac_ctl
                 state_nxt = ST_PASS;
                 ctl_nxt[CPORT_A].load = 1'b1;
                 ctl_nxt[CPORT_B].load = 1'b1;
-                ctl_nxt[CPORT_A].desc = fft_desc(job_r.desc[CPORT_A], !cfg_r.stage[0], fft_size,
-                                                 cfg_r.stage + 3'd1, 1'b0);
-                ctl_nxt[CPORT_B].desc = fft_desc(job_r.desc[CPORT_B], cfg_r.stage[0], fft_size,
-                                                 cfg_r.stage + 3'd1, 1'b0);
               end else begin
                 state_nxt = ST_END;
               end

@@ -92,12 +92,20 @@ module ak_cmac_dp
   logic kind_fft;
   logic kind_sum;
   logic kind_mat;
+  logic kind_vsum;
   logic kind_pair;
+  logic level_one;
+  logic level_two;
 
   assign kind_fft  = i_cfg.kind == PK_FFT;
   assign kind_sum  = (i_cfg.kind == PK_DOT) || (i_cfg.kind == PK_CORR);
   assign kind_mat  = i_cfg.kind == PK_MAT;
-  assign kind_pair = kind_sum || (i_cfg.kind == PK_VMUL);
+  assign kind_vsum = i_cfg.kind == PK_VSUM;
+  assign kind_pair = kind_sum || (i_cfg.kind == PK_VMUL) || kind_vsum;
+
+  // Butterfly levels in use: a pair sum stops after the first
+  assign level_one = kind_fft || kind_sum || kind_vsum;
+  assign level_two = kind_fft || kind_sum || (kind_vsum && i_cfg.quad);
 
   // ===========================================================================
   // Side captures: headroom scan and matrix rows
@@ -212,12 +220,25 @@ module ak_cmac_dp
     );
   end
 
-  beat_t  p2_r;
-  cbeat_t p2_a_r;
-  cbeat_t p2_b_r;
+  beat_t                      p2_r;
+  cbeat_t                     p2_a_r;
+  cbeat_t                     p2_b_r;
 
-  cbeat_t op_a;
-  cbeat_t op_b;
+  cbeat_t                     op_a;
+  cbeat_t                     op_b;
+
+  // Lane sums take lanes 1 and 2 exchanged, so that the first butterfly
+  // level adds lanes 0 and 1 in lane 0 and lanes 2 and 3 in lane 2
+  cbeat_t                     aligned;
+  logic   [NUM_LANE-1:0][1:0] sum_lane;
+
+  always_comb begin
+    for (int m = 0; m < NUM_LANE; m++) begin
+      aligned[m].re = p1_a_r[m].re >>> i_cfg.align[m];
+      aligned[m].im = p1_a_r[m].im >>> i_cfg.align[m];
+      sum_lane[m]   = (m == 1 || m == 2) ? 2'(3 - m) : 2'(m);
+    end
+  end
 
   always_comb begin
     for (int m = 0; m < NUM_LANE; m++) begin
@@ -240,6 +261,13 @@ module ak_cmac_dp
       end else if (kind_mat) begin
         op_a[m] = matrix_r[m][p1_col_r];
         op_b[m] = p1_a_r[p1_col_r];
+      end else if (kind_vsum) begin
+        op_a[m] = aligned[sum_lane[m]];
+        op_b[m] = p1_b_r[sum_lane[m]];
+        if (!p1_r.mask[sum_lane[m]]) begin
+          op_a[m] = '0;
+          op_b[m] = '0;
+        end
       end else if (!p1_r.mask[m]) begin
         // The memory unit leaves masked lanes undefined
         op_a[m] = '0;
@@ -365,6 +393,7 @@ module ak_cmac_dp
   // same input as bfly_r would be merged with it by synthesis.
   logic                     bfly_beat_r;
   logic                     bfly_second_beat_r;
+  logic                     join_beat_r;
 
   // Lane 0 of each butterfly level always adds, with the other operand forced
   // to zero outside the butterfly kinds, so that no select can be moved in
@@ -406,9 +435,10 @@ module ak_cmac_dp
         z_re_r[m] <= conj_r ? conj_re[m] : plain_re[m];
         z_im_r[m] <= conj_r ? conj_im[m] : plain_im[m];
       end
-      z_re_gated_r <= (kind_fft || kind_sum) ? (conj_r ? conj_re[2] : plain_re[2]) : '0;
-      z_im_gated_r <= (kind_fft || kind_sum) ? (conj_r ? conj_im[2] : plain_im[2]) : '0;
-      bfly_beat_r  <= kind_fft || kind_sum;
+      z_re_gated_r <= level_one ? (conj_r ? conj_re[2] : plain_re[2]) : '0;
+      z_im_gated_r <= level_one ? (conj_r ? conj_im[2] : plain_im[2]) : '0;
+      bfly_beat_r  <= level_one;
+      join_beat_r  <= level_two;
     end
   end
 
@@ -421,12 +451,14 @@ module ak_cmac_dp
   // The configuration is constant while a pass runs and changes several
   // cycles before its first beat reaches these stages.
   logic bfly_r;
+  logic join_r;
   logic bfly_second_r;
   logic inverse_r;
 
   always_ff @(posedge i_clk) begin
-    bfly_r        <= kind_fft || kind_sum;
-    bfly_second_r <= bfly_r;
+    bfly_r        <= level_one;
+    join_r        <= level_two;
+    bfly_second_r <= join_r;
     inverse_r     <= i_cfg.inverse;
   end
 
@@ -448,8 +480,8 @@ module ak_cmac_dp
     if (p4_r.valid) begin
       u_re_r[0]    <= (BFLY_W - 1)'(z_re_r[0]) + (BFLY_W - 1)'(z_re_gated_r);
       u_im_r[0]    <= (BFLY_W - 1)'(z_im_r[0]) + (BFLY_W - 1)'(z_im_gated_r);
-      u_re_gated_r <= bfly_r ? (BFLY_W - 1)'(z_re_r[1]) + (BFLY_W - 1)'(z_re_r[3]) : '0;
-      u_im_gated_r <= bfly_beat_r ? (BFLY_W - 1)'(z_im_r[1]) + (BFLY_W - 1)'(z_im_r[3]) : '0;
+      u_re_gated_r <= join_r ? (BFLY_W - 1)'(z_re_r[1]) + (BFLY_W - 1)'(z_re_r[3]) : '0;
+      u_im_gated_r <= join_beat_r ? (BFLY_W - 1)'(z_im_r[1]) + (BFLY_W - 1)'(z_im_r[3]) : '0;
       if (bfly_r) begin
         u_re_r[1] <= (BFLY_W - 1)'(z_re_r[0]) - (BFLY_W - 1)'(z_re_r[2]);
         u_re_r[2] <= (BFLY_W - 1)'(z_re_r[1]) + (BFLY_W - 1)'(z_re_r[3]);
@@ -468,7 +500,7 @@ module ak_cmac_dp
           u_im_r[m] <= (BFLY_W - 1)'(z_im_r[m]);
         end
       end
-      bfly_second_beat_r <= bfly_beat_r;
+      bfly_second_beat_r <= join_beat_r;
     end
   end
 
@@ -583,6 +615,7 @@ module ak_cmac_dp
       PK_FFT:  lane_en = 4'b1111;
       PK_VMUL: lane_en = p7_r.mask;
       PK_MAT:  lane_en = row_en;
+      PK_VSUM: lane_en = i_cfg.quad ? 4'b0001 : {1'b0, p7_r.mask[2], 1'b0, p7_r.mask[0]};
       default: lane_en = 4'b0001;
     endcase
   end
@@ -702,9 +735,17 @@ module ak_cmac_dp
   // Output packing and job results
   // ===========================================================================
 
-  cbeat_t    pack_r;
-  logic      oq_push;
-  oq_entry_t oq_in;
+  cbeat_t          pack_r;
+  logic            oq_push;
+  oq_entry_t       oq_in;
+  logic      [1:0] pair_lane;
+  logic      [2:0] sum_words;
+
+  // A pair sum gives one or two words a beat, in lanes 0 and 2
+  always_comb begin
+    pair_lane = {p9_r.lane[1], 1'b1};
+    sum_words = 3'(p9_r.lane) + 3'd1 + 3'(!i_cfg.quad && p9_r.mask[2]);
+  end
 
   always_comb begin
     oq_push    = p9_r.valid && p9_r.push;
@@ -716,14 +757,24 @@ module ak_cmac_dp
       oq_in.data = pack_r;
       oq_in.data[p9_r.lane] = out_r[0];
       oq_in.mask = 4'((5'd2 << p9_r.lane) - 5'd1);
+    end else if (i_cfg.kind == PK_VSUM) begin
+      oq_in.data = pack_r;
+      oq_in.data[p9_r.lane] = out_r[0];
+      if (!i_cfg.quad) begin
+        oq_in.data[pair_lane] = out_r[2];
+      end
+      oq_in.mask = 4'((5'd1 << sum_words) - 5'd1);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_job_start) begin
       pack_r <= '0;
-    end else if (p9_r.valid && i_cfg.kind == PK_CORR) begin
+    end else if (p9_r.valid && (i_cfg.kind == PK_CORR || i_cfg.kind == PK_VSUM)) begin
       pack_r[p9_r.lane] <= out_r[0];
+      if (i_cfg.kind == PK_VSUM && !i_cfg.quad) begin
+        pack_r[pair_lane] <= out_r[2];
+      end
     end
   end
 
@@ -799,8 +850,9 @@ module ak_cmac_dp
 
   a_pass_flags_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p4_r.valid || p5_r.valid |-> bfly_r == (kind_fft || kind_sum)
-    && bfly_second_r == bfly_r && bfly_beat_r == bfly_r && inverse_r == i_cfg.inverse && conj_r == (kind_pair && i_cfg.conj));
+    p4_r.valid || p5_r.valid |-> bfly_r == level_one && join_r == level_two
+    && bfly_second_r == join_r && bfly_beat_r == bfly_r && join_beat_r == join_r
+    && inverse_r == i_cfg.inverse && conj_r == (kind_pair && i_cfg.conj));
 
   a_take_not_expanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

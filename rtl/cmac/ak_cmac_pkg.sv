@@ -31,8 +31,14 @@ package ak_cmac_pkg;
   localparam int unsigned SHIFT_W = 5;
   localparam int unsigned HEAD_W = 4;
   localparam int unsigned TWI_W = 10;
+  localparam int unsigned ALIGN_W = 4;
   localparam int unsigned OQ_DEPTH = 16;
   localparam int unsigned SATCNT_W = 16;
+
+  // VMUL lane-sum field, parameter word 0 bits 7:6
+  localparam logic [1:0] CMAC_SUM_NONE = 2'd0;
+  localparam logic [1:0] CMAC_SUM_PAIR = 2'd1;
+  localparam logic [1:0] CMAC_SUM_QUAD = 2'd2;
 
   // FFT guard bits and twiddle scale
   localparam int unsigned GUARD_BITS = 3;
@@ -58,18 +64,21 @@ package ak_cmac_pkg;
     PK_VMUL  = 3'd3,
     PK_CORR  = 3'd4,
     PK_MLOAD = 3'd5,
-    PK_MAT   = 3'd6
+    PK_MAT   = 3'd6,
+    PK_VSUM  = 3'd7
   } pass_e;
 
   // Per-pass datapath configuration, constant while a pass runs
   typedef struct packed {
-    pass_e              kind;
-    logic               inverse;
-    logic               conj;
-    logic [SHIFT_W-1:0] shift;
-    logic [2:0]         stage;
-    logic [1:0]         rows;
-    logic [1:0]         cols;
+    pass_e                            kind;
+    logic                             inverse;
+    logic                             conj;
+    logic [SHIFT_W-1:0]               shift;
+    logic [2:0]                       stage;
+    logic [1:0]                       rows;
+    logic [1:0]                       cols;
+    logic                             quad;
+    logic [NUM_LANE-1:0][ALIGN_W-1:0] align;
   } pass_cfg_t;
 
   // Control of one beat down the pipeline

@@ -19,6 +19,15 @@ OP_CORR = 0x03
 OP_VMUL = 0x04
 OP_MATVEC = 0x05
 
+SUM_NONE = 0
+SUM_PAIR = 1
+SUM_QUAD = 2
+ALIGN_BITS = 4
+
+AM_LINEAR = 0
+AM_BITREV = 4
+AM_DIGITREV = 5
+
 CST_DONE = 0
 CST_ABORTED = 1
 CST_BOUNDS = 2
@@ -207,6 +216,64 @@ def linear(bank, base, count):
     return bank[base:base + count]
 
 
+def bit_reverse(value, width):
+    out = 0
+    for b in range(width):
+        out |= ((value >> b) & 1) << (width - 1 - b)
+    return out
+
+
+def element_address(desc, e):
+    """Bank address of element e in linear, bit-reversed and digit-reversed modes."""
+    mode = desc.get("mode", AM_LINEAR)
+    base = desc["base"]
+    if mode == AM_BITREV:
+        width = desc["step"] & 0xF
+        low = e & ((1 << width) - 1)
+        return base + (e - low) + bit_reverse(low, width)
+    if mode == AM_DIGITREV:
+        digits = desc["step"] & 0x7
+        low = e & ((1 << (2 * digits)) - 1)
+        return base + (e - low) + int(digit_reverse(np.int64(low), digits))
+    if mode == AM_LINEAR:
+        return base + e
+    raise ValueError("address mode %d not modelled" % mode)
+
+
+def gather(banks, desc, count):
+    addr = [element_address(desc, e) for e in range(count)]
+    return banks[desc["bank"], addr], addr
+
+
+def vmul_sum(banks, desc, param0, param1, counter):
+    """VMUL with products summed over groups of G lanes (unit document 5.6).
+    Returns False for a refused configuration, leaving the banks alone."""
+    field = (param0 >> 6) & 3
+    if field not in (SUM_PAIR, SUM_QUAD):
+        return False
+    group = 2 if field == SUM_PAIR else 4
+    a, b, d = desc[0], desc[1], desc[2]
+    n = full_count(a["count"])
+    if full_count(b["count"]) < n or n % group or full_count(d["count"]) != n // group:
+        return False
+    shift = param0 & 0x1F
+    conj = bool(param0 & 0x20)
+    va, _ = gather(banks, a, n)
+    vb, _ = gather(banks, b, n)
+    align = np.array([(param1 >> (ALIGN_BITS * (e % 4))) & 0xF for e in range(n)])
+    va = np.stack([va[:, 0] >> align, va[:, 1] >> align], axis=1)
+    zr, zi = cmul(va, vb, conj)
+    sr = zr.reshape(-1, group).sum(axis=1)
+    si = zi.reshape(-1, group).sum(axis=1)
+    out_r = counter.sat16(sr, shift)
+    out_i = counter.sat16(si, shift)
+    for k in range(n // group):
+        addr = element_address(d, k)
+        banks[d["bank"], addr, 0] = out_r[k]
+        banks[d["bank"], addr, 1] = out_i[k]
+    return True
+
+
 def beat_sums(z_re, z_im):
     n = len(z_re)
     beats = (n + 3) // 4
@@ -229,12 +296,18 @@ def full_count(count):
     return 1024 if count == 0 else count
 
 
-def run_job(banks, op, desc, param0):
+def run_job(banks, op, desc, param0, param1=0):
     """Run one job on banks (16, 1024, 2). desc: dict slot -> descriptor dict.
     Returns (status, result0, result1)."""
     counter = Counter()
     shift = param0 & 0x1F
     conj = bool(param0 & 0x20)
+
+    if op == OP_VMUL and (param0 >> 6) & 3:
+        if not vmul_sum(banks, desc, param0, param1, counter):
+            return CST_ERROR, 0, 0
+        events = min(counter.events, 0xFFFF)
+        return (CST_SATURATED if counter.events else CST_DONE), 0, events
 
     if op == OP_FFT:
         n = 16 << (2 * (param0 & 3))

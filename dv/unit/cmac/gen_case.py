@@ -18,6 +18,7 @@ OPS = {
     "dot": model.OP_DOT,
     "corr": model.OP_CORR,
     "vmul": model.OP_VMUL,
+    "vsum": model.OP_VMUL,
     "matvec": model.OP_MATVEC,
     "bad": 0x7F,
 }
@@ -27,7 +28,10 @@ JOB_WORDS = 32
 NO_CPL = 0xFF
 
 AM_LINEAR = 0
+AM_BITREV = 4
+AM_DIGITREV = 5
 AM_FFT = 6
+MODES = {"linear": AM_LINEAR, "bitrev": AM_BITREV, "digitrev": AM_DIGITREV}
 DIR_READ = 0
 DIR_WRITE = 1
 
@@ -95,8 +99,9 @@ def random_jobs(spec, rng):
     """Expand a random mix description into a job list, from the case seed."""
     jobs = []
     sizes = spec.get("fft_sizes", [16, 64, 256])
+    ops = spec.get("ops", ["fft", "fft", "dot", "vmul", "corr", "matvec"])
     for _ in range(spec["jobs"]):
-        op = str(rng.choice(["fft", "fft", "dot", "vmul", "corr", "matvec"]))
+        op = str(rng.choice(ops))
         banks = [int(b) for b in rng.permutation(16)[:3]]
         job = dict(op=op, group=int(rng.integers(1, 4)), gap=int(rng.integers(0, 30)),
                    level_db=int(rng.integers(0, 49)), deadline=int(rng.integers(0, 5000)),
@@ -117,6 +122,16 @@ def random_jobs(spec, rng):
                            a=[banks[0], int(rng.integers(0, 1024 - taps - lags))],
                            b=[banks[1], int(rng.integers(0, 1024 - taps))],
                            d=[banks[2], int(rng.integers(0, 1024 - lags))])
+            elif op == "vsum":
+                lane_sum = int(rng.integers(1, 3))
+                group = 2 if lane_sum == 1 else 4
+                count = group * int(rng.integers(1, 1024 // group + 1))
+                job.update(count=count, sum=lane_sum,
+                           align=[int(v) for v in rng.integers(0, 16, size=4)]
+                           if rng.random() < 0.5 else [0, 0, 0, 0],
+                           a=[banks[0], int(rng.integers(0, 1024 - count + 1))],
+                           b=[banks[1], int(rng.integers(0, 1024 - count + 1))],
+                           d=[banks[2], int(rng.integers(0, 1024 - count // group + 1))])
             elif op == "matvec":
                 count = 4 * int(rng.integers(1, 40))
                 job.update(count=count, count_b=16, rows=int(rng.integers(1, 5)),
@@ -176,6 +191,14 @@ def build(case, seed):
             va, vb = rounding_edges(rng, count, job["shift"])
             banks[a_bank, a_base:a_base + count] = va
             banks[b_bank, b_base:b_base + count] = vb
+        elif op == "vsum":
+            count = job["count"]
+            for slot in ("a", "b"):
+                bank, base = job[slot]
+                info = dict(base=base, mode=MODES[job.get(slot + "_mode", "linear")],
+                            step=job.get(slot + "_step", 0))
+                addr = [model.element_address(info, e) for e in range(count)]
+                banks[bank, addr] = signal(rng, count, level, kind)
         elif op in ("dot", "vmul", "corr", "matvec"):
             for slot in ("a", "b"):
                 bank, base = job[slot]
@@ -186,6 +209,7 @@ def build(case, seed):
     for index, job in enumerate(jobs):
         op = OPS[job["op"]]
         param0 = 0
+        param1 = 0
         descs = []
         model_desc = {}
         if job["op"] == "fft":
@@ -210,7 +234,17 @@ def build(case, seed):
             count = job.get("count", 64)
             a_bank, a_base = job["a"]
             b_bank, b_base = job["b"]
-            if job["op"] == "corr":
+            if job["op"] == "vsum":
+                group = 2 if job["sum"] == 1 else 4
+                param0 |= (job["sum"] & 3) << 6
+                for lane, value in enumerate(job.get("align", [0, 0, 0, 0])):
+                    param1 |= (value & 0xF) << (4 * lane)
+                for slot, direction in (("a", DIR_READ), ("b", DIR_READ), ("d", DIR_WRITE)):
+                    bank, base = job[slot]
+                    n = job.get("count_" + slot, count if slot != "d" else count // group)
+                    descs.append(desc_words(bank, base, n, MODES[job.get(slot + "_mode", "linear")],
+                                            job.get(slot + "_step", 0), direction))
+            elif job["op"] == "corr":
                 taps = job["count_b"]
                 descs.append(desc_words(a_bank, a_base, taps))
                 descs.append(desc_words(b_bank, b_base, taps))
@@ -264,7 +298,7 @@ def build(case, seed):
             for d in descs:
                 compare &= ~(1 << d[2]["bank"])
         else:
-            status, r0, r1 = model.run_job(banks, op, model_desc, param0)
+            status, r0, r1 = model.run_job(banks, op, model_desc, param0, param1)
 
         w = [0] * JOB_WORDS
         w[0] = op
@@ -294,6 +328,7 @@ def build(case, seed):
             w[28] = fault[1]
         w[29] = job.get("after_reset", 0)
         w[30] = job.get("max_cycles", 0)
+        w[31] = param1
         words += w
 
     header = [0] * HEADER_WORDS

@@ -145,13 +145,31 @@ module tb;
     return result;
   endfunction
 
-  // Address of element e of a descriptor, linear and FFT stage modes
+  function automatic int unsigned bit_reverse(int unsigned value, int unsigned width);
+    int unsigned result = 0;
+    for (int b = 0; b < width; b++) begin
+      result = (result << 1) | ((value >> b) & 1);
+    end
+    return result;
+  endfunction
+
+  // Address of element e of a descriptor: linear, bit-reversed, digit-reversed
+  // and FFT stage modes
   function automatic int unsigned element_address(sdesc_t desc, int unsigned e);
     int unsigned digits;
     int unsigned position;
     int unsigned beat;
     int unsigned lane;
     int unsigned offset;
+    int unsigned low;
+    if (desc.mode == AM_BITREV) begin
+      low = e & ((1 << desc.step[3:0]) - 1);
+      return desc.base + (e - low) + bit_reverse(low, desc.step[3:0]);
+    end
+    if (desc.mode == AM_DIGITREV) begin
+      low = e & ((1 << (2 * desc.step[2:0])) - 1);
+      return desc.base + (e - low) + digit_reverse(low, desc.step[2:0]);
+    end
     if (desc.mode == AM_FFT) begin
       digits = desc.step[2:0];
       position = desc.step[5:3];
@@ -194,6 +212,10 @@ module tb;
             automatic int unsigned count = elements(port_desc[p]);
             for (int m = 0; m < NUM_LANE; m++) begin
               automatic int unsigned e = write_beat[p] * 4 + m;
+              if (e >= count && strm_req[p].wr_mask[m]) begin
+                $error("port %0d: write lane %0d set past the count of %0d", p, m, count);
+                errors++;
+              end
               if (e < count && strm_req[p].wr_mask[m]) begin
                 write_t w;
                 w.address = port_desc[p].bank * BANK_WORDS + element_address(port_desc[p], e);
@@ -322,6 +344,7 @@ module tb;
     j.unit       = UNIT_CMAC0;
     j.op         = job_word(index, 0) [OP_W-1:0];
     j.param[0]   = job_word(index, 1);
+    j.param[1]   = job_word(index, 31);
     j.desc_valid = job_word(index, 2) [NUM_DESC-1:0];
     for (int d = 0; d < 3; d++) begin
       j.desc[d] = {job_word(index, 4 + 2 * d) [27:0], job_word(index, 3 + 2 * d)};

@@ -211,6 +211,7 @@ module tb_cmac_mem;
       j.unit       = UNIT_CMAC0;
       j.op         = job_word(i, 0) [OP_W-1:0];
       j.param[0]   = job_word(i, 1);
+      j.param[1]   = job_word(i, 31);
       j.desc_valid = job_word(i, 2) [NUM_DESC-1:0];
       j.group      = GROUP_W'(1);
       j.ctx        = job_word(i, 10) [CTX_W-1:0];
@@ -235,6 +236,10 @@ module tb_cmac_mem;
       end
       $display("[%0d] job %0d complete: status %0d result %08x %08x, %0d cycles", cycle, i,
                last_cpl.status, last_cpl.result[0], last_cpl.result[1], cycle - start);
+      if (job_word(i, 30) != 0 && cycle - start > job_word(i, 30)) begin
+        $error("job %0d: %0d cycles, more than %0d", i, cycle - start, job_word(i, 30));
+        errors++;
+      end
       if (last_cpl.status !== cpl_status_e'(job_word(
               i, 15
           ) [2:0]) || last_cpl.result[0] !== job_word(

@@ -27,7 +27,9 @@ two cross products are summed in the second, and the third adds that sum,
 shifted by eight bits, to the high and low byte products.
 The accumulator keeps its sum and a clamp flag, and the clamp to 40 bits is
 applied in the stage after it, so the accumulate loop holds one add and its
-mux. A beat issues every
+mux. The two butterfly stages also form the lane sums of a VMUL (section
+5.8), which adds the products of several lanes of one beat before rounding,
+so that a receiver combines its antennas inside the cluster. A beat issues every
 cycle while the streams flow. Output beats go through a sixteen-entry output
 queue, and a read beat is taken only while the queue has room for every beat
 in flight, so the pipeline never stalls on the write port.
@@ -244,7 +246,9 @@ job starts in the cycle after the record is taken.
      - A linear read, B read, D write, ``|A| = |B|``
    * - VMUL
      - A, B, D
-     - A and B read, D write, ``|B| >= |A|``, ``|D| = |A|``
+     - A and B read, D write, ``|B| >= |A|``. With ``sum`` = 0,
+       ``|D| = |A|``. With ``sum`` = 1 (G = 2) or 2 (G = 4), ``|A|`` a
+       multiple of G and ``|D| = |A| / G``. ``sum`` = 3 is refused.
    * - MATVEC
      - A, B, D
      - A and B read, D write, ``|B| = 16``, ``|D| = |A|``
@@ -359,13 +363,14 @@ table lists the operations.
    * - 0x04
      - VMUL
      - A, B, D
-     - Complex vector multiply
+     - Complex vector multiply, optionally summed over lanes
    * - 0x05
      - MATVEC
      - A, B, D
      - Matrix-vector product, matrix up to 4 x 4
 
-Parameter word 0 configures every job. Parameter words 1 to 3 are unused.
+Parameter word 0 configures every job. Parameter word 1 is read only by a
+VMUL with lane sums (section 5.8), and parameter words 2 and 3 are unused.
 Descriptor slot 3 must not be named by a job, because the cluster has no
 port for it and would never drop its bank.
 
@@ -404,8 +409,9 @@ port for it and would never drop its bank.
      - conj
      - 1 to conjugate the B operand (DOT, CORR, VMUL)
    * - 7:6
-     - 
-     - Reserved, write zero
+     - sum
+     - VMUL lane sums (section 5.8): 0 none, 1 pairs (G = 2), 2 all four
+       lanes (G = 4), 3 refused. Reserved for the other jobs, which ignore it.
    * - 9:8
      - rows
      - Matrix rows R less one (MATVEC)
@@ -584,7 +590,8 @@ A and B are read together for the length of A, and D is written with one
 beat per read beat. ``B.count`` must be at least ``A.count`` and ``D.count``
 must equal it. Lane ``m`` of the written beat is
 ``sat16(rnd(A_m * B_m, shift))``, with B conjugated when ``conj`` is set, and
-its mask is the mask of the read beat of A.
+its mask is the mask of the read beat of A. This holds for ``sum`` = 0, and
+a VMUL with lane sums follows section 5.8.
 
 5.7 MATVEC
 ----------
@@ -602,6 +609,85 @@ in lane ``r`` for ``r < R``, accumulated in the order of ``c``, and zero in
 lanes ``r >= R``. Every lane of the written beat has its mask bit set.
 Conjugation does not apply. Both passes use the descriptors as issued.
 
+5.8 Lane sums
+-------------
+
+A VMUL whose ``sum`` field is 1 or 2 adds the products of G = 2 or G = 4
+consecutive elements before rounding and writes one word per group, so D
+receives ``|A| / G`` words. It reads A and B and writes D as a plain VMUL
+does, one read beat per cycle. With ``p_e`` the exact product (section 4.1)
+of element ``e`` of the aligned A operand defined below and element ``e`` of
+B, B conjugated when ``conj`` is set, output word ``k`` (0 to
+``|A| / G - 1``) is
+
+``D[k] = sat16(rnd(sum over i = 0 .. G - 1 of p_(G k + i), shift))``
+
+for each component. The sum is exact (35 bits), and it is neither
+accumulated nor clamped to 40 bits, so saturation events come only from
+``sat16``, two per output word at most. Because ``|A|`` is a multiple of G,
+a group never spans two beats. With G = 2 a beat gives the sums of lanes 0
+and 1 and of lanes 2 and 3, or only the first when the last beat holds two
+elements. With G = 4 a beat gives one sum. Output word k goes to element k
+of D, so a write beat is filled by two read beats (G = 2) or four (G = 4),
+and the last write beat has the mask of the words that remain.
+
+The A operand of each lane can be shifted right before the multiply, to
+bring operands with different block exponents to one scale. Parameter word 1
+holds a shift ``r_m`` (0 to 15) for each lane ``m`` of the read beat, and lane
+``m`` multiplies ``floor(A / 2^r_m)``, taken for each component, in place of
+``A``. Element ``e`` travels in lane ``e mod 4``.
+
+.. list-table:: Parameter word 1, VMUL with lane sums
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 3:0
+     - align0
+     - Right shift ``r_0`` of the A operand in lane 0
+   * - 7:4
+     - align1
+     - Right shift ``r_1`` of the A operand in lane 1
+   * - 11:8
+     - align2
+     - Right shift ``r_2`` of the A operand in lane 2
+   * - 15:12
+     - align3
+     - Right shift ``r_3`` of the A operand in lane 3
+   * - 31:16
+     -
+     - Reserved, write zero
+
+To combine antennas, each group of G elements must hold one bin of G
+antennas. The memory unit's reversed address modes deliver that from
+antennas stored one after another, 256 words apart, with one beat per cycle
+(ak_mem sections 3.3 and 3.5). The following table gives the descriptors
+for 256-bin spectra. Bins come out in reversed order, and the D descriptor
+puts them back in natural order.
+
+.. list-table:: Descriptors for antenna combining of 256 bins
+   :header-rows: 1
+
+   * - G
+     - Antennas in A and B
+     - A and B
+     - D
+   * - 2
+     - antenna ``a`` at ``base + 256 a``, a = 0, 1, base a multiple of 512
+     - bit-reversed, w = 9, count 512. Element ``2 j + a`` is bin
+       ``rev_8(j)`` of antenna ``a``.
+     - bit-reversed, w = 8, count 256, base a multiple of 256
+   * - 4
+     - antenna ``a`` at ``256 a``, a = 0 to 3
+     - digit-reversed, d = 5, count 1,024. Element ``4 j + a`` is bin
+       ``drev_4(j)`` of antenna ``a``.
+     - digit-reversed, d = 4, count 256, base a multiple of 256
+
+A circular window over both antennas with a step of 256 gives the same
+order, but ak_mem refuses it as a bounds fault because four steps exceed the
+window (ak_mem section 3.4).
+
 6 Performance
 =============
 
@@ -610,7 +696,12 @@ cycles in the pipeline before it enters the output queue. Between two FFT
 passes the pipeline drains and the written bank must show ``idle``, so each
 pass adds its drain and the bank's read latency to the N/4 beats. CORR runs
 one pass per lag, each adding the read latency of its reload, and MATVEC
-takes one cycle per matrix column of each vector.
+takes one cycle per matrix column of each vector. A VMUL with lane sums takes
+one cycle per read beat, the same as without them. Through the memory
+unit's RTL, a pair sum of 512 elements in bit-reversed order takes 157
+cycles from issue to completion and an all-lane sum of 1,024 elements in
+digit- or bit-reversed order 285 cycles, against 93 for a plain VMUL of 256
+elements (``make test TESTS=cmac_lane_sum_with_mem_seed_amber``).
 
 The following table gives the FFT job time from issue to completion with the
 headroom pass. The first column is measured by ``make test
@@ -672,6 +763,22 @@ leaves the data of masked read lanes unknown, as the memory unit does. A
 further test (``cmac_with_mem_seed_amber``) runs FFTs of every size and each
 other job through the memory unit's RTL, loading and checking the banks
 through its debug port.
+
+The lane sums of section 5.8 are tested by ``cmac_lane_sum_*``. Their
+expected values come from the same NumPy model, which forms each group sum
+from the element products as section 5.8 states. The cases cover both group
+sizes at lengths of one partial beat, several whole and partial beats and the
+full bank, operand alignment including the largest shift, saturation at
+shifts 0, 30 and 31, the bit- and digit-reversed layouts of the table above,
+a fast start, and plain jobs of every kind after a lane sum.
+``cmac_lane_sum_refused_seed_amber`` issues each refused setting of section
+3.4, each followed at once by a VMUL of another group held to 44 cycles, and
+``cmac_lane_sum_random_*`` mixes lane sums of random length, alignment and
+backpressure with the other jobs. ``cmac_lane_sum_with_mem_seed_amber`` runs
+the layouts of the table above through the memory unit's RTL and fails if a
+job of N elements takes more than N / 4 + 32 cycles. The bank model of the
+unit testbench also fails a write beat that sets a mask bit past the count of
+its port.
 
 8 Second instance
 =================

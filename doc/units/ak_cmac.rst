@@ -771,6 +771,9 @@ sizes at lengths of one partial beat, several whole and partial beats and the
 full bank, operand alignment including the largest shift, saturation at
 shifts 0, 30 and 31, the bit- and digit-reversed layouts of the table above,
 a fast start, and plain jobs of every kind after a lane sum.
+``cmac_lane_sum_kill_seed_amber`` kills a running and a queued lane sum,
+lets another group's lane sum finish meanwhile, and injects a bounds fault on
+the written port of a fourth.
 ``cmac_lane_sum_refused_seed_amber`` issues each refused setting of section
 3.4, each followed at once by a VMUL of another group held to 44 cycles, and
 ``cmac_lane_sum_random_*`` mixes lane sums of random length, alignment and

@@ -699,9 +699,9 @@ one pass per lag, each adding the read latency of its reload, and MATVEC
 takes one cycle per matrix column of each vector. A VMUL with lane sums takes
 one cycle per read beat, the same as without them. Through the memory
 unit's RTL, a pair sum of 512 elements in bit-reversed order takes 157
-cycles from issue to completion and an all-lane sum of 1,024 elements in
-digit- or bit-reversed order 285 cycles, against 93 for a plain VMUL of 256
-elements (``make test TESTS=cmac_lane_sum_with_mem_seed_amber``).
+cycles from the cycle after the job is taken to its completion, and an
+all-lane sum of 1,024 elements in digit- or bit-reversed order 285 cycles,
+against 93 for a plain VMUL of 256 elements (``make test TESTS=cmac_lane_sum_with_mem_seed_amber``).
 
 The following table gives the FFT job time from issue to completion with the
 headroom pass. The first column is measured by ``make test

@@ -318,6 +318,9 @@ module tb;
     int          id;
   } bus_op_t;
 
+  int                 search_writes = 0;
+  int                 restarts = 0;
+  int unsigned        last_restart        [2];
   bus_op_t            bus_q               [$];
   bus_op_t            inflight            [$];
   logic        [31:0] rd_result           [int];
@@ -384,7 +387,17 @@ module tb;
       end
       6'h0C:   model[c].pre = op.data[9:0];
       6'h10:   model[c].wmark = op.data[10:0];
-      6'h14:   if (op.data[0]) bus_trig[c] = 1;
+      6'h14: begin
+        if (op.data[0]) bus_trig[c] = 1;
+        // Fires on their way to the channel are dropped, later ones muted
+        if (op.data[1] && model[c].mode != dfe_chan_model::M_OFF) begin
+          model[c].search_from(op.data[31:16]);
+          det[c].mute         = 1;
+          det[c].restart_wait = 0;
+          fire_due[c].delete();
+          search_writes++;
+        end
+      end
       6'h18: begin
         rel_pending[c] = 1;
         rel_value[c]   = op.data[15:0];
@@ -462,12 +475,78 @@ module tb;
     end
   endfunction
 
+  // Owner change to channel reaction, seen after each edge. The edge at
+  // which bank_stat first shows the new owner of every ring bank is X.
+  bit ring_chan_seen  [2];
+  bit ring_group_seen [2];
+  int owner_edge      [2] = '{-1, -1};
+  int hand_edge       [2] = '{-1, -1};
+  int return_edge     [2] = '{-1, -1};
+  int bind_due        [2] = '{-1, -1};
+  bit exact_bind      [2];
+  int react_bind      [$];
+  int react_detect    [$];
+  int react_return    [$];
+
+  function automatic void watch_owners();
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      bit all_chan;
+      bit all_group;
+      int lead;
+      all_chan  = (model[c].ports != 0);
+      all_group = (model[c].ports != 0);
+      for (int p = 0; p < NUM_SPORT; p++) begin
+        if (!model[c].ports[p]) continue;
+        all_chan &= (bank_stat[model[c].banks[p]].owner == mk_owner(OWN_CHAN, c));
+        all_group &= (bank_stat[model[c].banks[p]].owner == mk_owner(OWN_GROUP, model[c].group));
+      end
+      lead = model[c].lead();
+
+      // First capture write after a bind or a return, by its sample's edge
+      if (lead >= 0 && cap_wr[lead].valid && cap_chan[lead] == CHAN_W'(c)) begin
+        if (owner_edge[c] >= 0) begin
+          react_bind.push_back(int'(edge_count) - 1 - owner_edge[c]);
+          owner_edge[c] = -1;
+        end
+        if (return_edge[c] >= 0) begin
+          react_return.push_back(int'(edge_count) - 1 - return_edge[c]);
+          return_edge[c] = -1;
+        end
+      end
+      if (ev_post[c].valid && hand_edge[c] >= 0) begin
+        react_detect.push_back(int'(edge_count) - hand_edge[c]);
+        hand_edge[c] = -1;
+      end
+
+      if (all_chan && !ring_chan_seen[c]) begin
+        if (model[c].mode == dfe_chan_model::M_ARMING) begin
+          owner_edge[c] = int'(edge_count);
+          if (exact_bind[c]) bind_due[c] = int'(edge_count) + 1;
+        end else if (model[c].mode == dfe_chan_model::M_FLOW) begin
+          return_edge[c] = int'(edge_count);
+        end
+      end
+      if (all_group && !ring_group_seen[c]) hand_edge[c] = int'(edge_count);
+      ring_chan_seen[c]  = all_chan;
+      ring_group_seen[c] = all_group;
+
+      // The channel writes from the sample presented at X + 2 after a bind
+      if (bind_due[c] == int'(edge_count)) begin
+        model[c].bound();
+        bind_due[c] = -1;
+      end
+    end
+  endfunction
+
   task automatic drive_cycle();
     logic [ 4:0] valid;
     logic [31:0] data     [5];
     bit          strobe   [2];
     bit          dropped;
     bit          capturing[2];
+    logic [ 4:0] taken;
+
+    watch_owners();
 
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (rel_pending[c]) begin
@@ -530,10 +609,20 @@ module tb;
       capture_late[c] = (model[c].mode == dfe_chan_model::M_FLOW);
     end
 
-    dropped = 0;
     for (int c = 0; c < NUM_CHAN; c++) begin
-      if (model[c].sample(valid, data, expq)) dropped = 1;
+      if (model[c].restart_due(valid)) begin
+        det[c].restart_wait = 1;
+        restarts++;
+        last_restart[c] = edge_count;
+      end
     end
+
+    // A port that both channels name is written by channel 0 while it is live
+    taken = '0;
+    if (model[0].mode inside {dfe_chan_model::M_ARMED, dfe_chan_model::M_FLOW}) taken = model[0].ports;
+    dropped = 0;
+    if (model[0].sample(valid, data, '0, expq)) dropped = 1;
+    if (model[1].sample(valid, data, taken, expq)) dropped = 1;
     if (dropped) exp_overflow++;
 
     // Detector samples; a fire acts ten edges later
@@ -762,6 +851,8 @@ module tb;
       fail($sformatf("%s ch%0d STATE %0d, expected %0d", where, c, v[2:0], state_code(c)));
     if (v[4] != model[c].held)
       fail($sformatf("%s ch%0d HELD %0d, expected %0d", where, c, v[4], model[c].held));
+    if (v[6] != model[c].from_wait)
+      fail($sformatf("%s ch%0d FROM %0d, expected %0d", where, c, v[6], model[c].from_wait));
     if (v[9] != model[c].relerr)
       fail($sformatf("%s ch%0d RELERR %0d, expected %0d", where, c, v[9], model[c].relerr));
     if (v[8] != (model[c].drop != 0)) fail($sformatf("%s ch%0d OVF %0d", where, c, v[8]));
@@ -785,7 +876,7 @@ module tb;
     n = model[c].fill;
     first = (model[c].wr - n) & 16'hFFFF;
     for (int p = 0; p < 5; p++) begin
-      if (!model[c].ports[p]) continue;
+      if (!model[c].ports[p] || model[c].lost_ports[p]) continue;
       for (int k = 0; k < n; k++) begin
         int w;
         w = (first + k) % RING;
@@ -1329,6 +1420,18 @@ module tb;
     check_regs(0, "second packet");
   endtask
 
+  // Search point at an index, written when no restart is in flight, so
+  // that the model can take the restart when the sample is presented
+  // A full ring holds WR, so a point ahead can stay unreached for a while.
+  task automatic search_point(int c, int unsigned index, bit software = 0);
+    for (int k = 0; k < 2000 && (model[c].from_wait || edge_count <= last_restart[c] + 12); k++) begin
+      tick();
+    end
+    if (!model[c].from_wait) wr(CH_BASE[c] + 20'h14, {16'(index), 14'd0, 1'b1, software});
+  endtask
+
+  bit search_on = 0;
+
   task automatic t_det_random();
     int hi[2];
     for (int c = 0; c < 2; c++) hi[c] = $urandom_range(40, 230);
@@ -1348,6 +1451,11 @@ module tb;
       int p;
       c = $urandom_range(1);
       p = (c == 0) ? 2 : 4;
+      if (search_on) begin
+        if ($urandom_range(3) == 0) begin
+          search_point(c, (model[c].wr + $urandom_range(400) - 100) & 16'hFFFF, $urandom_range(1));
+        end
+      end
       case ($urandom_range(
           7
       ))
@@ -1414,6 +1522,218 @@ module tb;
     check_regs(1, "agc two channels");
     check_regs(0, "agc two channels");
     if (gain_strobes == 0) fail("no gain strobe seen");
+  endtask
+
+  // Channel enabled with traffic running, its bind taken by the model at the
+  // edge at which the channel starts writing
+  task automatic enable_exact(int c);
+    exact_bind[c] = 1'b1;
+    wr(CH_BASE[c] + 20'h00, 1);
+    while (model[c].mode == dfe_chan_model::M_ARMING) tick();
+    exact_bind[c] = 1'b0;
+  endtask
+
+  // A port named by both channels (port 2) is written by channel 0 while it
+  // is live; channel 1 loses those writes, and its index steps all the same
+  task automatic t_overlap();
+    int banks_c[5] = '{2, 4, 6, 8, 10};
+    setup_chan(0, 5'b00110, 4, banks_a, 30, 0);
+    setup_chan(1, 5'b00101, 7, banks_c, 30, 0);
+    density = '{0, 100};
+    enable_chan(1);
+    ticks(300);
+    check_regs(1, "overlap, channel 1 alone");
+    if (model[1].lost_ports != '0) fail("channel 1 lost a write with channel 0 disabled");
+
+    // Channel 0 takes the port once it is ARMED, not while it is ARMING
+    own_latency = 3;
+    enable_exact(0);
+    own_latency = 1;
+    density = '{70, 60};
+    ticks(1500);
+    if (model[1].lost_ports != 5'b00100) fail("channel 1 lost no write of the shared port");
+    trigger(0);
+    trigger(1);
+    ticks(600);
+    release_to(0, (model[0].base + 300) & 16'hFFFF);
+    release_to(1, (model[1].base + 200) & 16'hFFFF);
+    ticks(300);
+    check_regs(0, "overlap, both triggered");
+    check_regs(1, "overlap, both triggered");
+
+    // Channel 1 full: its drop bits cover the shared port
+    density = '{40, 100};
+    ticks(2000);
+    if (model[1].drop == 0) fail("channel 1 did not fill up");
+    check_regs(1, "overlap, channel 1 dropping");
+
+    // Disabled under traffic, channel 0 hands the port back at once
+    give_back(0);
+    ticks(100);
+    wr(CH_BASE[0] + 20'h00, 0);
+    give_back(1);
+    ticks(800);
+    check_regs(1, "overlap, channel 0 disabled");
+    enable_exact(0);
+    ticks(800);
+    check_regs(0, "overlap, channel 0 again");
+    check_regs(1, "overlap, channel 0 again");
+  endtask
+
+  // Delay from a bank owner change to the channel, with a sample every cycle.
+  // X is the edge from which bank_stat shows the new owner of every ring bank.
+  localparam int OWNER_TO_WRITE = 2;  // after a bind, first sample written
+  localparam int OWNER_TO_DETECT = 2;  // hand-over, DETECT posted
+  localparam int OWNER_TO_RETURN = 1;  // return, first sample overwritten
+
+  task automatic t_owner_delay();
+    int    counts[3];
+    string where;
+    setup_chan(0, 5'b00011, 5, banks_a, 40, 0);
+    for (int round = 0; round < 12; round++) begin
+      int unsigned full_rate;
+      full_rate = (round < 8);
+      density[0] = full_rate ? 100 : $urandom_range(30, 90);
+      own_latency = 1 + round % 3;
+      where = $sformatf("owner delay round %0d", round);
+      react_bind.delete();
+      react_detect.delete();
+      react_return.delete();
+
+      enable_exact(0);
+      ticks($urandom_range(50, 400));
+      trigger(0);
+      ticks(110000 / density[0] + 400);
+      if (model[0].drop == 0) fail({where, ": ring never full"});
+      give_back_now(0);
+      ticks($urandom_range(20, 200));
+      check_regs(0, where);
+
+      if (react_bind.size() != 1 || react_detect.size() != 1 || react_return.size() != 1) begin
+        fail($sformatf("%s: %0d binds, %0d detects, %0d returns measured", where, react_bind.size(),
+                       react_detect.size(), react_return.size()));
+      end else begin
+        $display("%s: bind %0d, detect %0d, return %0d edges", where, react_bind[0],
+                 react_detect[0], react_return[0]);
+        if (react_detect[0] != OWNER_TO_DETECT) fail({where, ": DETECT delay differs"});
+        if (full_rate && react_bind[0] != OWNER_TO_WRITE) fail({where, ": bind delay differs"});
+        if (full_rate && react_return[0] != OWNER_TO_RETURN) fail({where, ": return delay differs"});
+        if (react_bind[0] < OWNER_TO_WRITE || react_return[0] < OWNER_TO_RETURN)
+          fail({where, ": channel reacted early"});
+        counts[0] += full_rate;
+      end
+
+      wr(CH_BASE[0] + 20'h00, 0);
+      quiet(10);
+    end
+    if (counts[0] != 8) fail("too few full-rate rounds measured");
+  endtask
+
+  // Search points: a stale held trigger dropped so that the packet behind is
+  // posted, a restart out of LATCH on a preamble that runs on, a point
+  // already passed, and fires muted until a far point
+  task automatic t_search();
+    logic [31:0] v;
+    int unsigned point;
+    int          fires_before;
+    setup_chan(0, 5'b00011, 8, banks_a, 100, 0);
+    setup_det(0, 0, 16, 32, 6, 160, 110, 48, 12);
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    wave[1]     = W_NOISE;
+    wave_amp[1] = 40;
+    density     = '{100, 0};
+    enable_chan(0);
+    ticks(1500);
+
+    // Packet, then a burst inside it that fires and is held
+    wave[0]     = W_PREAMBLE;
+    wave_amp[0] = 900;
+    ticks(200);
+    wave[0]     = W_DATA;
+    wave_amp[0] = 700;
+    ticks(300);
+    if (detects[0] != 1) fail($sformatf("%0d DETECT posts for the first packet", detects[0]));
+    release_to(0, model[0].wr);
+    wave[0] = W_PREAMBLE;
+    ticks(120);
+    wave[0] = W_DATA;
+    ticks(100);
+    if (!model[0].held) fail("burst inside the packet not held");
+    point = (model[0].wr + 60) & 16'hFFFF;
+    search_point(0, point);
+    if (model[0].held) fail("held trigger before the search point not dropped");
+    ticks(100);
+    release_to(0, model[0].wr);
+    wave[0] = W_PREAMBLE;
+    ticks(200);
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    ticks(100);
+    if (!model[0].held) fail("packet behind the search point not held");
+    check_regs(0, "search, packet behind held");
+    give_back(0);
+    ticks(30);
+    if (detects[0] != 2) fail($sformatf("%0d DETECT posts, expected 2", detects[0]));
+    if (model[0].index_before(model[0].trig, point)) fail("posted trigger is before the search point");
+    check_regs(0, "search, packet behind posted");
+    release_to(0, model[0].wr);
+    give_back(0);
+    ticks(300);
+
+    // A preamble that runs on: the detector stays in LATCH, and a search
+    // point inside it fires again
+    wave[0]     = W_PREAMBLE;
+    wave_amp[0] = 900;
+    ticks(150);
+    if (detects[0] != 3) fail("long preamble not detected");
+    fires_before = det[0].fires;
+    search_point(0, (model[0].wr + 40) & 16'hFFFF);
+    ticks(150);
+    if (det[0].fires != fires_before + 1) fail("no fire after the restart in LATCH");
+    if (!model[0].held) fail("fire after the restart not held");
+    check_regs(0, "search, restart in LATCH");
+
+    // A point already passed restarts at the next sample
+    fires_before = det[0].fires;
+    search_point(0, (model[0].wr - 200) & 16'hFFFF);
+    ticks(150);
+    if (det[0].fires != fires_before + 1) fail("no fire after a passed search point");
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    ticks(100);
+    release_to(0, model[0].wr);
+    give_back(0);
+    ticks(100);
+    release_to(0, model[0].wr);
+    give_back(0);
+    ticks(300);
+    check_regs(0, "search, back to armed");
+
+    // A far point mutes the fires of a preamble until it is reached
+    fires_before = detects[0];
+    search_point(0, (model[0].wr + 900) & 16'hFFFF);
+    ticks(20);
+    rd(CH_BASE[0] + 20'h2C, v);
+    if (!v[6]) fail("CAP_STAT.FROM not set while the point is ahead");
+    wave[0]     = W_PREAMBLE;
+    wave_amp[0] = 900;
+    ticks(200);
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    ticks(200);
+    if (detects[0] != fires_before) fail("a muted fire triggered the channel");
+    check_regs(0, "search, muted");
+    ticks(700);
+    wave[0]     = W_PREAMBLE;
+    wave_amp[0] = 900;
+    ticks(200);
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    ticks(100);
+    if (detects[0] != fires_before + 1) fail("no detect after the far point was reached");
+    check_regs(0, "search, far point reached");
+    if (restarts < 4) fail($sformatf("%0d restarts, expected 4", restarts));
   endtask
 
   // Random mix of triggers, releases, returns and densities
@@ -1489,6 +1809,15 @@ module tb;
       "nf_packet":  t_nf_packet();
       "detrandom":  t_det_random();
       "agc":        t_agc();
+      "overlap":    t_overlap();
+      "owner_delay": t_owner_delay();
+      "search":     t_search();
+      "detsearch": begin
+        search_on = 1;
+        t_det_random();
+        if (search_writes < 10) fail($sformatf("only %0d search points written", search_writes));
+        $display("detsearch: %0d search points, %0d restarts", search_writes, restarts);
+      end
       default:      fail({"unknown test ", name});
     endcase
     final_checks();

@@ -684,9 +684,10 @@ puts them back in natural order.
        ``drev_4(j)`` of antenna ``a``.
      - digit-reversed, d = 4, count 256, base a multiple of 256
 
-A circular window over both antennas with a step of 256 gives the same
-order, but ak_mem refuses it as a bounds fault because four steps exceed the
-window (ak_mem section 3.4).
+No circular window serves instead. Over a window of 512 words a step of 256
+returns to the same bin every two elements, and a window of 511 words, whose
+offsets do interleave the two antennas, is refused as a bounds fault because
+four steps exceed its length (ak_mem sections 3.3 and 3.4).
 
 6 Performance
 =============

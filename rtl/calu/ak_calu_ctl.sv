@@ -382,6 +382,20 @@ module ak_calu_ctl
                     || (state_nxt == ST_DRAIN) || (state_nxt == ST_END);
   assign job_start = (state_r == ST_IDLE) && (start_fast || start_queued);
 
+  // Job of the killed groups running in the next cycle. In the start cycle
+  // job_r still holds the previous job, so the picked job's group is taken
+  // there. A fast start never counts, because it is refused for a killed
+  // group.
+  logic ack_hit;
+
+  always_comb begin
+    if (state_r == ST_IDLE) begin
+      ack_hit = i_pick_valid && i_kill.groups[i_pick_job.group];
+    end else begin
+      ack_hit = running_nxt && i_kill.groups[job_r.group];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= ST_IDLE;
@@ -438,8 +452,7 @@ module ak_calu_ctl
       end
 
       idle_r <= (state_nxt == ST_IDLE) && i_queue_empty_nxt && !start_fast;
-      kill_ack_r <= i_kill.valid && !i_queue_has_group
-                 && !(running_nxt && i_kill.groups[job_r.group]);
+      kill_ack_r <= i_kill.valid && !i_queue_has_group && !ack_hit;
     end
   end
 

@@ -46,9 +46,11 @@ module tb_bit;
   // Clock, reset and units
   // ===========================================================================
 
+  // Delays are whole time units, because a fractional one rounds to the
+  // clock edge at a precision of one unit and races it
   logic clk = 1'b0;
   logic rst_n;
-  always #1 clk = ~clk;
+  always #5 clk = ~clk;
 
   strm_req_t   [NUM_PORT-1:0]  mem_req;
   strm_rsp_t   [NUM_PORT-1:0]  mem_rsp;
@@ -335,7 +337,7 @@ module tb_bit;
         if (offered.desc_valid[d]) offered.ticket[d] = bank_stat[offered.desc[d].bank].ticket_next;
       end
       job = offered;
-      #0.5;
+      #1;
       if (job_ready && rst_n) break;
       @(negedge clk);
     end
@@ -513,7 +515,7 @@ module tb_bit;
 
     // Bank contents
     ->read_banks;
-    #0.1;
+    #1;
     for (int a = 0; a < NUM_BANK * BANK_WORDS; a++) begin
       if (bank_care[a][0] && bank_seen[a] !== bank_expect[a]) begin
         if (errors < 20) begin

@@ -692,7 +692,7 @@ module tb_dma;
 
   // Bursts of one ID are the bursts of its descriptors in order, each cut
   // short where the descriptor stopped early
-  task automatic check_bursts(ref axi_burst_t log[$], input bit reads);
+  task automatic check_bursts(input axi_burst_t log[$], input bit reads);
     axi_burst_t per_id[NUM_CTX][$];
     foreach (log[n]) per_id[log[n].id].push_back(log[n]);
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -856,18 +856,30 @@ module tb_dma;
     rst_n     = 1'b1;
   endtask
 
+  // Context threads are ended by handle, because disabling the block that
+  // called traffic does not end them in every simulator
+  process traffic_threads[$];
+
   task automatic traffic(int per_ctx, int contexts);
     fork
       begin : g_threads
         for (int c = 0; c < contexts; c++) begin
           automatic int cc = c;
           fork
-            ctx_run(cc, per_ctx);
+            begin
+              traffic_threads.push_back(process::self());
+              ctx_run(cc, per_ctx);
+            end
           join_none
         end
         wait fork;
       end
     join
+  endtask
+
+  task automatic end_traffic();
+    foreach (traffic_threads[t]) traffic_threads[t].kill();
+    traffic_threads.delete();
   endtask
 
   task automatic test_random();
@@ -1053,6 +1065,7 @@ module tb_dma;
         while (sub.reads_open() + sub.writes_open() < 3) @(negedge clk);
       end
     join_any
+    end_traffic();
     disable g_traffic;
     check(sub.reads_open() + sub.writes_open() > 0, "no burst in flight at the reset");
     if (sub.aw_queue.size() != 0)
@@ -1091,6 +1104,7 @@ module tb_dma;
           sub.reads_open(),
           sub.writes_open()
           ));
+    end_traffic();
     disable g_traffic;
     reset_all(3);
     first_cycle_job();

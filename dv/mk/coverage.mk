@@ -2,18 +2,38 @@
 # coverage.mk : line and branch coverage of the RTL
 # =============================================================================
 
-COVERAGE_DIR   := $(BUILD)/coverage
-COVERAGE_LISTS ?= bit,calu,cfg,cmac,ctl,dfe,dma,mem,sched,top,top_smoke,tb,vit
-COVERAGE_GOAL  ?= 90
+COVERAGE_DIR      := $(BUILD)/coverage
+COVERAGE_LISTS    ?= bit,calu,cfg,cmac,ctl,dfe,dma,mem,sched,top,top_smoke,tb,vit
+COVERAGE_CI_LISTS ?= bit,calu,cfg,cmac,ctl,dfe,dma,mem,sched,vit
+COVERAGE_GOAL     ?= 90
+COVERAGE_POINTS   := dv/tests/cover_points.txt
 
-.PHONY: coverage
+.PHONY: coverage coverage-ci
 
-# Every unit and top-level test of the lists, each simulation on a shared
-# coverage build; runs that fail there are listed and still counted
-coverage:
-	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs && mkdir -p $(COVERAGE_DIR)
-	@AK_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) python3 dv/run_tests.py --jobs $(JOBS) \
-	  --lists '$(COVERAGE_LISTS)' --logs $(COVERAGE_DIR)/logs --timeout 1200 \
-	  | tee $(COVERAGE_DIR)/runs.txt || true
+# Runs that fail on the coverage build are listed in runs.txt and their
+# counts are still taken. The report fails on a missed goal or cover point,
+# and on missing or unparsed counts.
+define coverage_report
 	@python3 dv/scripts/coverage_report.py $(COVERAGE_DIR)/data --goal $(COVERAGE_GOAL) \
+	  --runs $(COVERAGE_DIR)/runs.txt --cover-points $(COVERAGE_POINTS) \
 	  --missed $(COVERAGE_DIR)/missed.txt | tee $(COVERAGE_DIR)/report.txt
+endef
+
+# Every unit and top-level list
+coverage:
+	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs $(COVERAGE_DIR)/runs.txt
+	@mkdir -p $(COVERAGE_DIR)
+	@AK_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) python3 dv/scripts/coverage_runs.py \
+	  --jobs $(JOBS) --lists '$(COVERAGE_LISTS)' --cover-points $(COVERAGE_POINTS) \
+	  --logs $(COVERAGE_DIR)/logs | tee $(COVERAGE_DIR)/runs.txt || true
+	$(coverage_report)
+
+# CI subset: the unit lists whole, and of each cover point pattern of the
+# plan the first test, unless a unit list holds one already
+coverage-ci:
+	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs $(COVERAGE_DIR)/runs.txt
+	@mkdir -p $(COVERAGE_DIR)
+	@AK_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) python3 dv/scripts/coverage_runs.py \
+	  --jobs $(JOBS) --lists '$(COVERAGE_CI_LISTS)' --cover-points $(COVERAGE_POINTS) --first \
+	  --logs $(COVERAGE_DIR)/logs | tee $(COVERAGE_DIR)/runs.txt || true
+	$(coverage_report)

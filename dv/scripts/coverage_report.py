@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import fnmatch
 import re
 import sys
 from collections import defaultdict
@@ -17,6 +18,7 @@ def read_points(folder):
     """Counts summed over runs and instances, keyed by source point."""
     points = defaultdict(int)
     spans = {}
+    users = {}
     files = sorted(Path(folder).glob("*.dat"))
     if not files:
         sys.exit(f"coverage_report: no count files in {folder}")
@@ -30,18 +32,22 @@ def read_points(folder):
                 count = int(count)
             except ValueError:
                 sys.exit(f"coverage_report: {path}:{number}: line does not parse")
+            kind = fields.get("t", "")
+            if kind == "user":
+                label = fields.get("o", "")
+                users[label] = users.get(label, 0) + count
+                continue
             source = fields.get("f", "")
             if "/rtl/" in "/" + source:
                 source = source[source.index("rtl/"):]
             else:
                 continue
-            kind = fields.get("t", "")
             if kind not in ("line", "branch"):
                 continue
             point = (source, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
             points[point] += count
             spans[point] = fields.get("S", fields["l"])
-    return points, spans
+    return points, spans, users
 
 
 def read_exclusions(path):
@@ -55,8 +61,38 @@ def read_exclusions(path):
         match = EXCLUDE_RE.match(line)
         if not match:
             sys.exit(f"coverage_report: {path}:{number}: line does not parse")
-        exclusions[match.group(1)].append((int(match.group(2)), int(match.group(3))))
+        exclusions[match.group(1)].append((int(match.group(2)), int(match.group(3)), number))
     return exclusions
+
+
+def read_passed(path):
+    """Names of the tests that passed in the coverage run."""
+    if not path.exists():
+        sys.exit(f"coverage_report: run summary {path} not found")
+    passed = set()
+    for raw in path.read_text().splitlines():
+        words = raw.split()
+        if len(words) >= 2 and words[0] == "PASS":
+            passed.add(words[1])
+    return passed
+
+
+def read_cover_points(path):
+    """(name, [(kind, argument)]) for every cover point of the plan."""
+    if not path.exists():
+        sys.exit(f"coverage_report: cover point table {path} not found")
+    table = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, rest = line.partition(":")
+        items = [item.partition(":") for item in rest.split()]
+        if not name or not items or any(kind not in ("pass", "cover") or not arg
+                                        for kind, _, arg in items):
+            sys.exit(f"coverage_report: {path}:{number}: line does not parse")
+        table.append((name.strip(), [(kind, arg) for kind, _, arg in items]))
+    return table
 
 
 def span_lines(text):
@@ -76,13 +112,21 @@ def main():
     parser.add_argument("--exclude", default=str(ROOT / "dv/tests/coverage_exclude.txt"))
     parser.add_argument("--goal", type=float, default=90.0)
     parser.add_argument("--missed", help="write the missed lines and branches here")
+    parser.add_argument("--runs", required=True, help="summary of the coverage run")
+    parser.add_argument("--cover-points", default=str(ROOT / "dv/tests/cover_points.txt"))
     args = parser.parse_args()
 
-    points, spans = read_points(args.data)
+    points, spans, users = read_points(args.data)
     exclusions = read_exclusions(Path(args.exclude))
 
+    used = set()
+
     def excluded(source, line):
-        return any(low <= line <= high for low, high in exclusions.get(source, []))
+        for low, high, number in exclusions.get(source, []):
+            if low <= line <= high:
+                used.add(number)
+                return True
+        return False
 
     line_hit = defaultdict(dict)
     branch = defaultdict(lambda: [0, 0])
@@ -128,7 +172,29 @@ def main():
 
     met = line_pct >= args.goal and branch_pct >= args.goal
     print(f"coverage: {'met' if met else 'NOT MET'}, goal {args.goal:.0f}% of lines and branches")
-    return 0 if met else 1
+
+    # Exclusions that match no point are stale
+    stale = [number for ranges in exclusions.values() for _, _, number in ranges
+             if number not in used]
+    for number in sorted(stale):
+        print(f"exclusion at line {number} of {args.exclude} matches no point")
+
+    # Cover points of the test plan
+    passed = read_passed(Path(args.runs))
+    missed_points = 0
+    print("cover points:")
+    for name, items in read_cover_points(Path(args.cover_points)):
+        lacking = []
+        for kind, arg in items:
+            if kind == "pass" and not any(fnmatch.fnmatch(test, arg) for test in passed):
+                lacking.append(f"no test {arg} passed")
+            if kind == "cover" and users.get(arg, 0) == 0:
+                lacking.append(f"{arg} not counted")
+        missed_points += bool(lacking)
+        state = "hit" if not lacking else "MISSED (" + ", ".join(lacking) + ")"
+        print(f"  {name:40s} {state}")
+    print(f"cover points: {missed_points} missed")
+    return 0 if met and not stale and not missed_points else 1
 
 
 if __name__ == "__main__":

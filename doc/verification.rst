@@ -61,9 +61,13 @@ The following table lists the make targets that run checks.
        progress, one task per bank. Every task is also a line of
        ``formal.list``, so ``make test`` runs them
      - yes (through ``make test``)
+   * - ``make coverage-ci``
+     - The unit lists and the tests that the cover points of section 4 name
+       on a Verilator build, with the line and branch coverage of the RTL
+       against 90 % and every cover point, as described in section 4.1
+     - yes
    * - ``make coverage``
-     - Every unit and top-level list on a Verilator build, with the line and
-       branch coverage of the RTL against 90 % and the missed points listed
+     - The same over every unit and top-level list
      - no
    * - ``make sqnr``
      - FFT SQNR at every size and scaling point
@@ -552,10 +556,15 @@ partial one.
 ==============
 
 The following table lists the cover points of the plan and the tests or
-model runs that exercise each. The model runs count their cover points and
-fail on one never hit. The simulation tests check the case but do not count
-it, so counting them is left to the coverage target (``make coverage``),
-which counts lines and branches of the RTL but not yet these cover points.
+model runs that exercise each. The protocol model runs count their cover
+points and fail on one never hit. ``dv/tests/cover_points.txt`` gives each
+point's evidence in the coverage runs, and ``make coverage`` and
+``make coverage-ci`` report every point as hit or missed and fail on a
+missed one. A point is hit when each named test passed on the coverage
+build, since the test fails unless its case occurs, and, where the table
+names one, when a cover property of the top-level testbench was counted.
+The stale abort request is counted by ``sched_abort_seed_*``, which checks
+that a request of an old epoch and a duplicate start no sequence.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -637,6 +646,29 @@ which counts lines and branches of the RTL but not yet these cover points.
    * - All-maximum soft inputs across path-metric renormalization
      - ``vit_wrap_seed_amber`` (metrics wrap several times and are never
        renormalized), ``tb_vit_allmax_*`` at the top level
+
+4.1 Coverage runs
+-----------------
+
+The coverage build is Verilator with line, branch and user coverage
+(``tools/sim_coverage``, called by ``tools/sim`` when ``AK_COVERAGE_DIR`` is
+set). Each testbench is built once per set of sources and their contents and
+shared by its runs. Every run's counts are kept, including those of a run
+that fails on the coverage build, whose failure ``runs.txt`` lists. The
+report sums the counts over runs and instances per source line of ``rtl/``,
+leaves out the lines of ``dv/tests/coverage_exclude.txt``, each entered with
+the designer's reason, and fails on a goal or cover point missed, on an
+exclusion that matches no point, and on a missing or unparsed count file.
+
+CI runs ``make coverage-ci`` rather than every list a second time, because
+the whole set on the coverage build takes far longer than the half hour of
+CI. It runs the unit lists whole (``bit``, ``calu``, ``cfg``, ``cmac``,
+``ctl``, ``dfe``, ``dma``, ``mem``, ``sched``, ``vit``), which reach most
+of every unit's lines on small builds, and of each test pattern that the
+cover point table names the first test, which adds the top-level tests of
+``top.list`` and ``tb.list`` that the cover points need. The selection is
+printed by ``python3 dv/scripts/coverage_runs.py --lists LISTS --cover-points
+dv/tests/cover_points.txt --first --logs build/coverage/logs --dry-run``.
 
 5 Mutants
 =========

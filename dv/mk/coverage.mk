@@ -29,11 +29,23 @@ coverage:
 	$(coverage_report)
 
 # CI subset: the unit lists whole, and of each cover point pattern of the
-# plan the first test, unless a unit list holds one already
+# plan the first test, unless a unit list holds one already. A missed goal or
+# cover point is reported as known, and passes, while known_issues.txt lists
+# coverage_ci, as for a listed test in make test. Missing or unparsed counts
+# always fail.
 coverage-ci:
 	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs $(COVERAGE_DIR)/runs.txt
 	@mkdir -p $(COVERAGE_DIR)
 	@AK_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) python3 dv/scripts/coverage_runs.py \
 	  --jobs $(JOBS) --lists '$(COVERAGE_CI_LISTS)' --cover-points $(COVERAGE_POINTS) --first \
 	  --logs $(COVERAGE_DIR)/logs | tee $(COVERAGE_DIR)/runs.txt || true
-	$(coverage_report)
+	@status=0; \
+	python3 dv/scripts/coverage_report.py $(COVERAGE_DIR)/data --goal $(COVERAGE_GOAL) \
+	  --runs $(COVERAGE_DIR)/runs.txt --cover-points $(COVERAGE_POINTS) \
+	  --missed $(COVERAGE_DIR)/missed.txt > $(COVERAGE_DIR)/report.txt 2>&1 || status=$$?; \
+	cat $(COVERAGE_DIR)/report.txt; \
+	if [[ $$status -eq 1 ]] && grep -q '^coverage_ci:' dv/tests/known_issues.txt; then \
+	  echo "KNOWN coverage_ci: $$(grep '^coverage_ci:' dv/tests/known_issues.txt | cut -d: -f2-)"; \
+	  status=0; \
+	fi; \
+	exit $$status

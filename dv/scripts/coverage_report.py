@@ -14,6 +14,12 @@ ROOT = Path(__file__).resolve().parents[2]
 EXCLUDE_RE = re.compile(r"^(rtl/\S+):(\d+)-(\d+)\s*:\s*(\S.*)$")
 
 
+def fail(message):
+    """Missing or unparsed input: exit 2, apart from a missed goal (exit 1)."""
+    print(message, file=sys.stderr)
+    sys.exit(2)
+
+
 def read_points(folder):
     """Counts summed over runs and instances, keyed by source point."""
     points = defaultdict(int)
@@ -21,7 +27,7 @@ def read_points(folder):
     users = {}
     files = sorted(Path(folder).glob("*.dat"))
     if not files:
-        sys.exit(f"coverage_report: no count files in {folder}")
+        fail(f"coverage_report: no count files in {folder}")
     for path in files:
         for number, raw in enumerate(path.read_text(errors="replace").splitlines(), 1):
             if not raw.startswith("C '"):
@@ -31,7 +37,7 @@ def read_points(folder):
                 fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
                 count = int(count)
             except ValueError:
-                sys.exit(f"coverage_report: {path}:{number}: line does not parse")
+                fail(f"coverage_report: {path}:{number}: line does not parse")
             kind = fields.get("t", "")
             if kind == "user":
                 label = fields.get("o", "")
@@ -60,7 +66,7 @@ def read_exclusions(path):
             continue
         match = EXCLUDE_RE.match(line)
         if not match:
-            sys.exit(f"coverage_report: {path}:{number}: line does not parse")
+            fail(f"coverage_report: {path}:{number}: line does not parse")
         exclusions[match.group(1)].append((int(match.group(2)), int(match.group(3)), number))
     return exclusions
 
@@ -68,7 +74,7 @@ def read_exclusions(path):
 def read_passed(path):
     """Names of the tests that passed in the coverage run."""
     if not path.exists():
-        sys.exit(f"coverage_report: run summary {path} not found")
+        fail(f"coverage_report: run summary {path} not found")
     passed = set()
     for raw in path.read_text().splitlines():
         words = raw.split()
@@ -80,7 +86,7 @@ def read_passed(path):
 def read_cover_points(path):
     """(name, [(kind, argument)]) for every cover point of the plan."""
     if not path.exists():
-        sys.exit(f"coverage_report: cover point table {path} not found")
+        fail(f"coverage_report: cover point table {path} not found")
     table = []
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = raw.strip()
@@ -90,7 +96,7 @@ def read_cover_points(path):
         items = [item.partition(":") for item in rest.split()]
         if not name or not items or any(kind not in ("pass", "cover") or not arg
                                         for kind, _, arg in items):
-            sys.exit(f"coverage_report: {path}:{number}: line does not parse")
+            fail(f"coverage_report: {path}:{number}: line does not parse")
         table.append((name.strip(), [(kind, arg) for kind, _, arg in items]))
     return table
 

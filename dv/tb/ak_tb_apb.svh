@@ -54,14 +54,24 @@ class ak_apb_driver;
     this.gap_max = gap_max;
   endfunction
 
+  // Every driver call falls in the timestep of a rising edge, so the lines
+  // change 100 ps after it, as the clocking block's output skew would. They
+  // are not driven through the clocking block, because in Verilator a
+  // clocking drive made after the scoreboard wait below is lost, which left
+  // the next transfer without its setup phase.
+  task drive(bit sel, bit enable, bit write, bit [ADDR_W-1:0] addr, bit [31:0] wdata,
+             bit [3:0] strobe, bit [2:0] prot);
+    vif.psel    <= #100ps sel;
+    vif.penable <= #100ps enable;
+    vif.pwrite  <= #100ps write;
+    vif.paddr   <= #100ps addr;
+    vif.pwdata  <= #100ps wdata;
+    vif.pstrb   <= #100ps strobe;
+    vif.pprot   <= #100ps prot;
+  endtask
+
   task idle();
-    vif.cb.psel    <= 1'b0;
-    vif.cb.penable <= 1'b0;
-    vif.cb.pwrite  <= 1'b0;
-    vif.cb.paddr   <= '0;
-    vif.cb.pwdata  <= '0;
-    vif.cb.pstrb   <= '0;
-    vif.cb.pprot   <= '0;
+    drive(1'b0, 1'b0, 1'b0, '0, '0, '0, '0);
   endtask
 
   // Bus lines settle to idle before the first edge
@@ -86,13 +96,8 @@ class ak_apb_driver;
 
     bus.get(1);
     repeat (txn.gap) @(vif.cb);
-    vif.cb.psel    <= 1'b1;
-    vif.cb.penable <= 1'b0;
-    vif.cb.pwrite  <= txn.write;
-    vif.cb.paddr   <= txn.addr;
-    vif.cb.pwdata  <= txn.write ? txn.wdata : 32'($urandom);
-    vif.cb.pstrb   <= txn.strobe;
-    vif.cb.pprot   <= txn.prot;
+    drive(1'b1, 1'b0, txn.write, txn.addr, txn.write ? txn.wdata : 32'($urandom), txn.strobe,
+          txn.prot);
     @(vif.cb);
     txn.start_time = $realtime;
     if (!vif.cb.rst_n) begin
@@ -101,7 +106,7 @@ class ak_apb_driver;
       bus.put(1);
       return;
     end
-    vif.cb.penable <= 1'b1;
+    vif.penable <= #100ps 1'b1;
 
     waited = 0;
     forever begin

@@ -57,6 +57,12 @@ constexpr uint32_t kCtrlLag = 6;
 // pending
 constexpr uint32_t kHaltPicked = 12;
 
+// RESUME withdraws a pending halt, and a halt leave in the cycle in which the
+// scheduler takes it counts as a yield. The model sees RESUME at the end of
+// its transfer, so a leave that it finds this many cycles after RESUME is
+// still taken as that yield, and a later one needs a reason of its own.
+constexpr uint32_t kResumeLeave = 8;
+
 // A context that faults at an ownership check within this many cycles of its
 // last retire around the first cycle of another group's abort may have seen
 // that group as the final owner (interface section 8)
@@ -266,6 +272,12 @@ struct FlowRecord {
   uint32_t word[5] = {};
   bool     ovf_before = false;
   bool     irq_before = false;
+
+  // channel before the sample, and the ring words it overwrote
+  uint32_t wr_before = 0, fill_before = 0, intact_before = 0, age_before = 0, drop_before = 0;
+  uint32_t flags_before = 0;
+  int      old_bank[5] = {-1, -1, -1, -1, -1};
+  uint32_t old_word[5] = {};
 };
 
 struct Channel {
@@ -285,8 +297,19 @@ struct Channel {
   bool     held    = false;
   uint32_t age     = 0;
   uint32_t held_pre = 0;
+  uint32_t held_wr  = 0;
+
+  // search point (ak_dfe.rst 3.10): FROM until the restart sample is taken,
+  // then the next detector sample is decided from SEARCH; fires are muted
+  // until that decision
+  bool     search_from  = false;
+  uint32_t search_index = 0;
+  uint32_t search_edge  = 0;
+  bool     search_decide = false;
+  bool     search_mute  = false;
   bool     abort_wait = false;
   bool     wmark_flag = false;
+  std::deque<std::pair<uint32_t, bool>> wmark_log;  // (time, flag before the change)
   uint32_t stat_flags = 0;
   uint32_t cfg_raw    = 0;
   uint32_t banks_raw  = 0;
@@ -396,6 +419,7 @@ class Model {
   uint32_t read_word(uint32_t addr) const;
   uint16_t fetch_half(uint32_t addr) const;
   uint32_t bank_word(int bank, int word) const { return banks_[bank].word[word & (kBankWords - 1)]; }
+  bool     word_known(uint32_t addr) const;
 
   // registers and APB
   int apb_write(uint32_t addr, uint32_t data, uint32_t strobe);
@@ -454,6 +478,9 @@ class Model {
  private:
   bool mismatch(const std::string &text);
   bool ranks_before(int a, int b) const;
+  void note_killed_jobs(uint32_t groups);
+  void settle_killed_save(const Job &job, int status, uint32_t r0, uint32_t r1);
+  bool bank_load_volatile(uint32_t addr) const;
   void make_ready(int ctx);
   void rank_changed(int group) { grp_[group].changed_at = now_; }
   bool bank_access_ok(int ctx, uint32_t addr, bool &pending) const;
@@ -474,6 +501,11 @@ class Model {
   uint32_t reg_read(uint32_t addr, bool &is_volatile);
   bool reg_write(uint32_t addr, uint32_t value);
   void capture_release_late(int c, uint32_t value);
+  void capture_wmark_late(int c, uint32_t value);
+  void capture_flow(int c, FlowRecord record, int *written);
+  void capture_ring_back_late(int c);
+  void capture_search_point(int c, uint32_t index);
+  void set_wmark_flag(int c, bool flag);
   int  reg_access(uint32_t addr, bool write) const;
   Owner op_result(int bank, const Ticket &t) const;
   JobResult run_cmac(const Job &job);
@@ -534,9 +566,11 @@ class Model {
   uint32_t                        step_pending_ = 0;
   uint32_t                        resumed_      = 0;
   uint32_t                        halt_resumed_ = 0;
+  std::array<uint32_t, kContexts> halt_resumed_at_{};
   uint32_t                        parked_       = 0;
   uint32_t                        aborting_     = 0;
   bool                            ctl_store_    = false;
+  bool                            ctl_release_  = false;
 
   // Banks each group owned when its last abort sequence started, and that
   // cycle. Older instructions of the group that retire during the sequence
@@ -548,6 +582,18 @@ class Model {
   uint32_t                        resource_wait_ = 0;
   std::array<int, kGroups>        abort_cause_{};
   int                             next_job_id_ = 0;
+
+  // Bank words that a killed job may have written, and the state areas of
+  // killed Viterbi saves with the area that the whole job would have left
+  // (ak_vit.rst section 6)
+  struct KilledSave {
+    int                   bank = 0;
+    int                   offset = 0;
+    std::vector<uint32_t> complete;
+  };
+  std::vector<uint8_t>            unknown_ = std::vector<uint8_t>(kBanks * kBankWords, 0);
+  int                             unknown_count_ = 0;
+  std::vector<KilledSave>         killed_saves_;
 
   uint32_t now_         = 0;
   int      running_     = -1;

@@ -46,6 +46,10 @@ void Model::capture_update(int c) {
     post_group(ch.group, c == 0 ? kEvDetect0 : kEvDetect1);
   }
 
+  if (ch.state == kChanTriggered && !ch.abort_wait && ring_owned_by(c, mine) && ctl_release_) {
+    capture_ring_back_late(c);
+    return;
+  }
   if (ch.state == kChanTriggered && !ch.abort_wait && ring_owned_by(c, mine)) {
     if (ch.held) {
       capture_trigger(c, true);
@@ -55,13 +59,54 @@ void Model::capture_update(int c) {
     }
   }
 
-  // watermark
-  if (ch.wmark == 0 || ch.wmark > 1024) return;
-  if (ch.fill < ch.wmark) ch.wmark_flag = true;
-  if (ch.state == kChanTriggered && !ch.abort_wait && ch.wmark_flag && ch.fill >= ch.wmark) {
+  // watermark; a level above 1,024 still sets the flag, it only posts nothing
+  if (ch.wmark == 0) return;
+  if (ch.fill < ch.wmark) set_wmark_flag(c, true);
+  if (ch.wmark <= 1024 && ch.state == kChanTriggered && !ch.abort_wait && ch.wmark_flag && ch.fill >= ch.wmark) {
     post_group(ch.group, c == 0 ? kEvWmark0 : kEvWmark1);
-    ch.wmark_flag = false;
+    set_wmark_flag(c, false);
   }
+}
+
+void Model::set_wmark_flag(int c, bool flag) {
+  Channel &ch = chan_[c];
+  if (ch.wmark_flag == flag) return;
+  while (!ch.wmark_log.empty() && now_ - ch.wmark_log.front().first > 2 * kFlowKept) ch.wmark_log.pop_front();
+  ch.wmark_log.emplace_back(now_, ch.wmark_flag);
+  ch.wmark_flag = flag;
+}
+
+// A controller store to CAP_WMARK reaches the model with its retire record,
+// but the level is held from four cycles before it (ak_cfg.rst 3.2). The
+// flag and the compare of those edges are replayed with the new level. FILL
+// at edge t counts the samples presented up to edge t - 2, because a sample
+// is registered at its edge and leaves for the bank at the next one.
+void Model::capture_wmark_late(int c, uint32_t value) {
+  Channel &ch = chan_[c];
+  const uint32_t level = value & 0x7ff;
+  const uint32_t taken = now_ - kWindowTaken;
+  bool flag = ch.wmark_flag;
+  for (auto it = ch.wmark_log.rbegin(); it != ch.wmark_log.rend(); ++it) {
+    if (static_cast<int32_t>(it->first - taken) > 0) flag = it->second;
+  }
+  ch.wmark = level;
+  if (level != 0) {
+    for (uint32_t t = taken + 1; static_cast<int32_t>(t - now_) <= 0; ++t) {
+      uint32_t later = 0;
+      for (const FlowRecord &r : ch.flow) {
+        if (static_cast<int32_t>(r.time - (t - 2)) > 0 && !r.dropped) later++;
+      }
+      const uint32_t fill = ch.fill - std::min(later, ch.fill);
+      if (fill < level) {
+        flag = true;
+      } else if (level <= 1024 && flag && ch.state == kChanTriggered && !ch.abort_wait) {
+        post_group(ch.group, c == 0 ? kEvWmark0 : kEvWmark1);
+        flag = false;
+      }
+    }
+  }
+  set_wmark_flag(c, flag);
+  capture_update(c);
 }
 
 void Model::capture_trigger(int c, bool held) {
@@ -100,7 +145,23 @@ void Model::capture_trigger_request(int c) {
     ch.held = true;
     ch.age = 0;
     ch.held_pre = ch.pre;
+    ch.held_wr = ch.wr;
   }
+}
+
+// A search point drops a held trigger from before the index and mutes the
+// fires that act from the edge of the write on, until the detector sample of
+// the restart sample is decided. A controller write acts at its record.
+void Model::capture_search_point(int c, uint32_t index) {
+  Channel &ch = chan_[c];
+  auto before = [](uint32_t a, uint32_t b) { return ((a - b) & 0xffff) >= 32768; };
+  ch.search_index = index & 0xffff;
+  ch.search_edge = now_;
+  ch.search_from = true;
+  ch.search_decide = false;
+  ch.search_mute = true;
+  if (ch.held && before(ch.held_wr, ch.search_index)) ch.held = false;
+  if (ch.trigger_due && static_cast<int32_t>(ch.trigger_time - now_) >= 0) ch.trigger_due = false;
 }
 
 // A fire acts as a software trigger ten edges after its sample
@@ -171,7 +232,13 @@ void Model::detector_sample(int c, int i_raw, int q_raw) {
   const bool held = (ch.state == kChanHanding || ch.state == kChanTriggered) && now_ != ch.hold_since;
   if (!held) ch.nf = ch.nf - (ch.nf >> shift) + (power >> shift);
 
-  // decision
+  // decision; the restart sample of a search point starts from SEARCH
+  if (ch.search_decide) {
+    ch.search_decide = false;
+    ch.search_mute = false;
+    ch.det_state = 0;
+    ch.det_count = 0;
+  }
   if (ch.settle > 0) {
     ch.settle--;
     ch.det_state = 0;
@@ -229,8 +296,10 @@ void Model::detector_sample(int c, int i_raw, int q_raw) {
     ch.det_state = 2;
     ch.det_count = 0;
     if (ch.fires < 0xffff) ch.fires++;
-    ch.trigger_due = true;
-    ch.trigger_time = now_ + 10;
+    if (!ch.search_mute) {
+      ch.trigger_due = true;
+      ch.trigger_time = now_ + 10;
+    }
   }
 }
 
@@ -303,9 +372,110 @@ void Model::capture_release_late(int c, uint32_t value) {
   capture_update(c);
 }
 
+// A controller release that returns the ring reaches the model with its
+// retire record, while ak_mem shows the new owner from two edges before it
+// and the channel takes the return with the sample presented one edge before
+// it (ak_dfe.rst 3.2, ak_mem.rst 6.2). The samples from that edge on are taken
+// back, the return is applied, and they are handled again.
+void Model::capture_ring_back_late(int c) {
+  Channel &ch = chan_[c];
+  ctl_release_ = false;
+  const uint32_t edge = now_ - 1;
+  std::vector<FlowRecord> redo;
+  while (!ch.flow.empty() && static_cast<int32_t>(ch.flow.back().time - edge) >= 0) {
+    redo.insert(redo.begin(), ch.flow.back());
+    ch.flow.pop_back();
+  }
+  for (auto it = redo.rbegin(); it != redo.rend(); ++it) {
+    for (int p = 0; p < 5; ++p) {
+      if (it->old_bank[p] >= 0) banks_[it->old_bank[p]].word[it->wr_before % 1024] = it->old_word[p];
+    }
+  }
+  if (!redo.empty()) {
+    const FlowRecord &first = redo.front();
+    ch.wr = first.wr_before;
+    ch.fill = first.fill_before;
+    ch.intact = first.intact_before;
+    ch.age = first.age_before;
+    ch.drop = first.drop_before;
+    ch.stat_flags = first.flags_before;
+    if (!first.irq_before) irq_status_ &= ~kIrqOverflow;
+  }
+
+  // the return
+  if (ch.held) {
+    capture_trigger(c, true);
+  } else {
+    ch.state = kChanArmed;
+    ch.fill = ch.intact;
+  }
+
+  for (FlowRecord &r : redo) {
+    int written[5] = {-1, -1, -1, -1, -1};
+    r.dropped = false;
+    for (int p = 0; p < 5; ++p) r.old_bank[p] = -1;
+    capture_flow(c, r, written);
+  }
+}
+
+// Flow rules of one lead-port sample of a channel (ak_dfe.rst 3.4)
+void Model::capture_flow(int c, FlowRecord record, int *written) {
+  Channel &ch = chan_[c];
+  record.wr_before = ch.wr;
+  record.fill_before = ch.fill;
+  record.intact_before = ch.intact;
+  record.age_before = ch.age;
+  record.drop_before = ch.drop;
+  record.flags_before = ch.stat_flags;
+  record.ovf_before = (ch.stat_flags >> 8) & 1;
+  record.irq_before = (irq_status_ & kIrqOverflow) != 0;
+  if (ch.state != kChanArmed) {
+    while (!ch.flow.empty() && now_ - ch.flow.front().time > kFlowKept) ch.flow.pop_front();
+  }
+  if (ch.state != kChanArmed && ch.fill >= 1024) {
+    record.dropped = true;
+    ch.flow.push_back(record);
+    if (ch.drop != 0xffffffffu) ch.drop++;
+    ch.stat_flags |= 1u << 8;
+    irq_status_ |= kIrqOverflow;
+    return;
+  }
+  for (int p = 0; p < 5; ++p) {
+    if (!(ch.ports >> p & 1) || written[p] >= 0) continue;
+    written[p] = c;
+    Bank &bk = banks_[ch.bank[p]];
+    if (bk.home == Owner{kOwnChan, c}) {
+      record.old_bank[p] = ch.bank[p];
+      record.old_word[p] = bk.word[ch.wr % 1024];
+      bk.word[ch.wr % 1024] = record.word[p];
+    }
+  }
+  if (ch.state != kChanArmed) ch.flow.push_back(record);
+  ch.wr = (ch.wr + 1) & 0xffff;
+  if (ch.fill < 1024) ch.fill++;
+  if (ch.intact < 1024) ch.intact++;
+  if (ch.held && ch.age < 1024) ch.age++;
+  capture_update(c);
+}
+
 void Model::sample_cycle(uint32_t valid, const int *i_value, const int *q_value) {
   int written[5] = {-1, -1, -1, -1, -1};
   capture_due(now_);
+
+  // restart sample of a search point: the first lead sample taken from the
+  // edge after the write on with WR at or past the index
+  for (int c = 0; c < kChannels; ++c) {
+    Channel &ch = chan_[c];
+    if (!ch.search_from || !ch.enable || ch.ports == 0 || now_ == ch.search_edge) continue;
+    int lead = 0;
+    while (!(ch.ports >> lead & 1)) lead++;
+    const bool taken = (valid >> lead & 1) &&
+                       (ch.state == kChanArmed || ch.state == kChanHanding || ch.state == kChanTriggered);
+    if (taken && ((ch.wr - ch.search_index) & 0xffff) < 32768) {
+      ch.search_from = false;
+      ch.search_decide = true;
+    }
+  }
 
   // detectors see strobes from the edge after the enable
   for (int c = 0; c < kChannels; ++c) {
@@ -334,31 +504,7 @@ void Model::sample_cycle(uint32_t valid, const int *i_value, const int *q_value)
       record.word[p] = (static_cast<uint32_t>(i_value[p] & 0xfff) << 4) |
                        (static_cast<uint32_t>(q_value[p] & 0xfff) << 20);
     }
-    if (ch.state != kChanArmed) {
-      while (!ch.flow.empty() && now_ - ch.flow.front().time > kFlowKept) ch.flow.pop_front();
-    }
-    if (ch.state != kChanArmed && ch.fill >= 1024) {
-      record.dropped = true;
-      record.ovf_before = (ch.stat_flags >> 8) & 1;
-      record.irq_before = (irq_status_ & kIrqOverflow) != 0;
-      ch.flow.push_back(record);
-      if (ch.drop != 0xffffffffu) ch.drop++;
-      ch.stat_flags |= 1u << 8;
-      irq_status_ |= kIrqOverflow;
-      continue;
-    }
-    if (ch.state != kChanArmed) ch.flow.push_back(record);
-    for (int p = 0; p < 5; ++p) {
-      if (!(ch.ports >> p & 1) || written[p] >= 0) continue;
-      written[p] = c;
-      Bank &bk = banks_[ch.bank[p]];
-      if (bk.home == Owner{kOwnChan, c}) bk.word[ch.wr % 1024] = record.word[p];
-    }
-    ch.wr = (ch.wr + 1) & 0xffff;
-    if (ch.fill < 1024) ch.fill++;
-    if (ch.intact < 1024) ch.intact++;
-    if (ch.held && ch.age < 1024) ch.age++;
-    capture_update(c);
+    capture_flow(c, record, written);
   }
 }
 

@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <functional>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "ak_model.h"
@@ -940,6 +941,269 @@ void test_capture_release_late() {
   check(ch.base == 114 && ch.fill == 1024 - 100 + 4 - 8, "release late: APB release at once");
 }
 
+// A controller store to CAP_WMARK holds the new level from four cycles
+// before its record, so a sample that lands in between can post WMARK for a
+// wait right behind the store
+void test_wmark_late() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x20910, 50, 0xf);
+  b.model.apb_write(0x20900, 1, 0xf);
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 1000;
+  auto sample_at = [&](uint32_t time) {
+    b.model.set_time(now = time);
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  std::vector<uint32_t> code;
+  li(code, a0, 0x20900);
+  code.push_back(addi(a1, zero, 1 << ak::kEvWmark0));
+  code.push_back(wait(a2, a1));
+  code.push_back(addi(a3, zero, 62));
+  code.push_back(sw(a3, a0, 0x10));
+  code.push_back(wait(a2, a1));
+  b.place(0, 3, 0x100, code);
+  b.model.set_time(now);
+  b.model.apb_write(0x20914, 1, 0xf);
+  const ak::Channel &ch = b.model.channel(0);
+  for (int n = 0; n < 61; ++n) sample_at(now + 1);
+  check(ch.state == ak::kChanTriggered && ch.fill == 61, "wmark late: 61 samples held");
+  for (int k = 0; k < 4; ++k) check(b.retire_next(0) == 0, "wmark late: first wait takes WMARK0: " + b.model.error());
+  check(!(b.model.context(0).pending >> ak::kEvWmark0 & 1), "wmark late: WMARK0 taken");
+  check(b.retire_next(0) == 0, "wmark late: level set up");
+
+  // sample 62 presented five cycles before the store's record
+  const uint32_t record = now + 20;
+  sample_at(record - 5);
+  b.model.set_time(record);
+  check(b.retire_next(0) == 0, "wmark late: store retires: " + b.model.error());
+  check(b.model.context(0).pending >> ak::kEvWmark0 & 1, "wmark late: WMARK0 posted under the new level");
+  b.model.set_time(record + 1);
+  check(b.retire_next(0) == 0, "wmark late: wait right behind the store retires: " + b.model.error());
+
+  // with no sample in between, the flag was clear under the old level and
+  // FILL already above the new one, so nothing is posted
+  Bench quiet;
+  quiet.model.apb_write(0x20904, 0x0301, 0xf);
+  quiet.model.apb_write(0x20908, 0x9, 0xf);
+  quiet.model.apb_write(0x20910, 50, 0xf);
+  quiet.model.apb_write(0x20900, 1, 0xf);
+  quiet.place(0, 3, 0x100, code);
+  quiet.model.set_time(now = 1000);
+  quiet.model.apb_write(0x20914, 1, 0xf);
+  for (int n = 0; n < 62; ++n) {
+    quiet.model.set_time(++now);
+    quiet.model.sample_cycle(1, i_value, q_value);
+  }
+  for (int k = 0; k < 5; ++k) quiet.retire_next(0);
+  quiet.model.set_time(now + 20);
+  check(quiet.retire_next(0) == 0, "wmark late: quiet store retires: " + quiet.model.error());
+  check(!(quiet.model.context(0).pending >> ak::kEvWmark0 & 1), "wmark late: no WMARK0 without a rise to the level");
+}
+
+// A Viterbi save stopped by a kill leaves its state area as it was, without
+// its marker, or complete (ak_vit.rst section 6). The next job that restores
+// the area is accepted with the completion of any of the three.
+void test_vit_killed_save() {
+  constexpr int kIn = 1, kOut = 2, kState = 800;
+  constexpr uint32_t kRate = 0x5b | 0x79 << 8;
+  auto vit_job = [](bool first, int in_base, int steps, int out_base) {
+    ak::Job job;
+    job.unit = 3;
+    job.op = 1;
+    job.desc_mask = 3;
+    job.desc[0][0] = desc0(in_base, 0, steps / 2);
+    job.desc[0][1] = desc1(0, 1023, kIn, 0, 0);
+    job.desc[1][0] = desc0(out_base, 0, 40);
+    job.desc[1][1] = desc1(0, 1023, kOut, 0, 1);
+    job.param[0] = kRate | (first ? 1u << 16 : 1u << 18);
+    job.param[1] = static_cast<uint32_t>(steps) | kState << 16;
+    job.param[2] = 0x1 | 0x1 << 8;
+    return job;
+  };
+  auto issue_code = [](const ak::Job &job, std::vector<uint32_t> &code) {
+    for (int d = 0; d < 2; ++d) {
+      li(code, a0, job.desc[d][0]);
+      li(code, a1, job.desc[d][1]);
+      code.push_back(setdesc(d, a0, a1));
+    }
+    for (int n = 0; n < 3; ++n) {
+      li(code, a0, job.param[n]);
+      code.push_back(setparam(n, a0));
+    }
+    code.push_back(issue(3, 1, 0, 3));
+  };
+  auto claims = [](std::vector<uint32_t> &code) {
+    for (int bank : {kIn, kOut}) {
+      code.push_back(addi(a0, zero, bank));
+      code.push_back(claim(a0));
+    }
+  };
+
+  // soft inputs of alternating sign, so the decoder has work to do
+  Bench b;
+  for (int w = 0; w < 200; ++w) b.model.write_word(0x81000 + 4 * w, w % 3 ? 0x0b0bf5f5u : 0xf50b0bf5u);
+  const ak::Job first = vit_job(true, 0, 100, 0);
+  const ak::Job second = vit_job(false, 50, 200, 1);
+
+  // context 0 (group 1): first job, then the continue job, killed by its own abort
+  std::vector<uint32_t> code;
+  claims(code);
+  issue_code(first, code);
+  code.push_back(addi(a3, zero, 1 << 3));
+  code.push_back(vwait(a3));
+  issue_code(second, code);
+  code.push_back(addi(s1, zero, 1));
+  code.push_back(abort_insn(s1));
+  b.place(0, 1, 0x100, code);
+  check(b.run(0).kind == ak::Step::kRetry, "killed save: first job waited for");
+  ak::Model spare = b.model;
+  const ak::JobResult first_result = spare.run_job(first);
+  check(first_result.status == ak::kCplDone, "killed save: first job decodes");
+  check(b.model.complete(3, 0, 0, first_result.status, first_result.result[0], first_result.result[1]) == 0,
+        "killed save: first job completes: " + b.model.error());
+  b.run(0);
+
+  // completions of the three areas, from the model before the kill
+  ak::Model untouched = b.model;
+  const ak::JobResult as_before = untouched.run_job(second);
+  const ak::JobResult complete = untouched.run_job(second);
+  check(as_before.status == ak::kCplDone && complete.status == ak::kCplDone &&
+            as_before.result[1] != complete.result[1],
+        "killed save: the untouched and the complete area give different results");
+
+  check(b.model.abort_seen(1, ak::kCauseSw) == 0 && b.model.abort_end(1) == 0,
+        "killed save: abort of group 1: " + b.model.error());
+  check(!b.model.word_known(0x82000 + 4 * kState) && !b.model.word_known(0x82000 + 4 * (kState + 123)),
+        "killed save: the state area is unknown after the kill");
+  check(b.model.word_known(0x82000 + 4 * (kState - 1)), "killed save: a word outside the job stays known");
+
+  // context 1 (group 2) takes the banks and issues the continue job again
+  std::vector<uint32_t> again;
+  claims(again);
+  issue_code(second, again);
+  again.push_back(addi(a3, zero, 1 << 3));
+  again.push_back(vwait(a3));
+  auto restored = [&](int status, uint32_t r0, uint32_t r1) {
+    Bench trial;
+    trial.model = b.model;
+    trial.place(1, 2, 0x400, again);
+    trial.run(1);
+    const int verdict = trial.model.complete(3, 1, 0, status, r0, r1);
+    return std::make_pair(verdict, trial.model);
+  };
+
+  auto refused = restored(ak::kCplRefused, 0, 0);
+  check(refused.first == 0, "killed save: a refusal (no marker) is accepted: " + refused.second.error());
+  check(refused.second.bank_word(kOut, kState) >> 16 == 0, "killed save: the model's area has no marker after it");
+  check(!refused.second.word_known(0x82000 + 4 * (kState + 30)), "killed save: an area without marker stays unknown");
+
+  auto before = restored(as_before.status, as_before.result[0], as_before.result[1]);
+  check(before.first == 0, "killed save: the untouched area is accepted: " + before.second.error());
+  check(before.second.word_known(0x82000 + 4 * (kState + 30)), "killed save: the untouched area is known again");
+
+  auto whole = restored(complete.status, complete.result[0], complete.result[1]);
+  check(whole.first == 0, "killed save: the complete area is accepted: " + whole.second.error());
+
+  auto wrong = restored(ak::kCplDone, as_before.result[0] ^ 1, as_before.result[1]);
+  check(wrong.first == 1, "killed save: a completion of none of the three areas is reported");
+}
+
+// A controller release that returns the ring is taken by the channel with
+// the sample presented one edge before its retire record, so a sample at
+// the record's own edge is handled under the held trigger it applies
+void test_ring_back_late() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x2090c, 4, 0xf);
+  b.model.apb_write(0x20900, 1, 0xf);
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 1000;
+  auto sample = [&](int value) {
+    b.model.set_time(now += 9);
+    i_value[0] = value;
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  for (int n = 0; n < 10; ++n) sample(n);
+  b.model.apb_write(0x20914, 1, 0xf);
+  const ak::Channel &ch = b.model.channel(0);
+  check(ch.state == ak::kChanTriggered, "ring back late: triggered");
+  for (int n = 0; n < 3; ++n) sample(20 + n);
+  b.model.apb_write(0x20914, 1, 0xf);
+  check(ch.held, "ring back late: second trigger held");
+  for (int n = 0; n < 600; ++n) sample(100 + n);
+  b.model.apb_write(0x20918, (ch.base + 600) & 0xffff, 0xf);
+  for (int n = 0; n < 700; ++n) sample(800 + n % 100);
+  check(ch.age == 1024 && ch.fill < 1024, "ring back late: AGE held at 1,024 with room left");
+
+  std::vector<uint32_t> code;
+  code.push_back(addi(a0, zero, 9));
+  code.push_back(release(a0));
+  b.place(0, 3, 0x100, code);
+  b.retire_next(0);
+  const uint32_t wr_before = ch.wr;
+  const uint32_t drop_before = ch.drop;
+  sample(7777);
+  const int retired = b.retire_next(0);
+  check(retired == 0, "ring back late: release retires: " + b.model.error());
+  check(ch.trig == ((wr_before - 1024) & 0xffff),
+        "ring back late: TRIG " + std::to_string(ch.trig) + ", expected " + std::to_string((wr_before - 1024) & 0xffff));
+  check(ch.wr == wr_before && ch.drop == drop_before + 1 && ch.fill == 1024,
+        "ring back late: the sample of the record's edge is dropped under K = 1,024");
+  check(ch.state == ak::kChanTriggered && (b.model.context(0).pending >> ak::kEvDetect0 & 1),
+        "ring back late: held trigger applied and DETECT posted");
+}
+
+// A search point drops a held trigger from before its index, keeps one from
+// after it, and shows FROM until the restart sample is taken
+void test_search_point() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x2090c, 4, 0xf);
+  b.model.apb_write(0x20900, 1, 0xf);
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 1000;
+  auto sample = [&]() {
+    b.model.set_time(now += 9);
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  auto stat = [&]() {
+    uint32_t value = 0;
+    b.model.apb_read(0x2092c, value);
+    return value;
+  };
+  for (int n = 0; n < 10; ++n) sample();
+  b.model.apb_write(0x20914, 1, 0xf);
+  const ak::Channel &ch = b.model.channel(0);
+  for (int n = 0; n < 5; ++n) sample();
+  b.model.apb_write(0x20914, 1, 0xf);
+  check(ch.held, "search point: trigger held at WR 15");
+  for (int n = 0; n < 5; ++n) sample();
+
+  // index 30 is after the held trigger sample (15): dropped, FROM set
+  b.model.apb_write(0x20914, 2u | 30u << 16, 0xf);
+  check(!ch.held && (stat() >> 6 & 1), "search point: held trigger before the index dropped, FROM set");
+  for (int n = 0; n < 9; ++n) sample();
+  sample();
+  check(ch.wr == 30 && (stat() >> 6 & 1), "search point: FROM until the sample at the index");
+  sample();
+  check(ch.wr == 31 && !(stat() >> 6 & 1), "search point: FROM clears with the restart sample");
+
+  // a held trigger from after the index stays
+  b.model.apb_write(0x20914, 1, 0xf);
+  check(ch.held, "search point: trigger held at WR 31");
+  b.model.apb_write(0x20914, 3u | 20u << 16, 0xf);
+  check(ch.held && (stat() >> 6 & 1), "search point: a held trigger after the index is kept with the write's own trigger");
+  b.model.apb_write(0x20900, 0, 0xf);
+  check(!(stat() >> 6 & 1), "search point: disable clears it");
+}
+
 // A HALT that finds the context running stays pending; a RESUME long after
 // the context's last record finds it halted, because the halt took it after
 // that instruction at the latest
@@ -983,6 +1247,26 @@ void test_halt_settle() {
   b.model.set_time(690);
   const int again = b.retire_next(1);
   check(back == 0 && again == 0, "halt settle: context 1 runs again after the RESUME: " + b.model.error());
+
+  // RESUME withdrew the halt, so a leave long after it needs a reason
+  Bench w;
+  w.place(0, 1, 0x100, {addi(a0, zero, 1), addi(a1, zero, 2), addi(a2, zero, 3)});
+  w.place(1, 2, 0x300, {addi(a0, zero, 4), addi(a1, zero, 5), addi(a2, zero, 6)});
+  w.model.set_time(700);
+  check(w.retire_next(0) == 0, "resume: first record");
+  w.model.set_time(702);
+  w.model.apb_write(0x20100, 2, 0xf);
+  w.model.set_time(706);
+  w.model.apb_write(0x20100, 4, 0xf);
+  uint32_t irq = 0;
+  w.model.apb_read(0x20010, irq);
+  check(w.model.context(0).state == ak::kRunning && !(irq & ak::kIrqDebug),
+        "resume: RESUME withdraws the pending halt, no DEBUG");
+  w.model.set_time(740);
+  w.retire_next(1);
+  w.model.set_time(760);
+  const int late = w.retire_next(1);
+  check(late != 0, "resume: a leave 30 cycles after RESUME without a reason is reported");
 }
 
 int main() {
@@ -1005,6 +1289,10 @@ int main() {
   test_breakpoint_skip();
   test_capture_release_late();
   test_halt_settle();
+  test_wmark_late();
+  test_vit_killed_save();
+  test_ring_back_late();
+  test_search_point();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

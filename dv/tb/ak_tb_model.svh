@@ -80,6 +80,13 @@ class ak_tb_model;
     return '0;
   endfunction
 
+  function bit word_known(bit [ADDR_W-1:0] addr);
+`ifdef AK_TB_MODEL
+    if (active) return ak_model_word_known(32'(addr)) != 0;
+`endif
+    return 1'b1;
+  endfunction
+
   // Expected PSLVERR, or -1 without a model
   function int apb_write(bit [ADDR_W-1:0] addr, bit [31:0] data, bit [3:0] strobe);
 `ifdef AK_TB_MODEL
@@ -160,7 +167,13 @@ class ak_tb_model;
     return -1;
   endfunction
 
-  // One call per cycle with any strobe high, every port as presented
+  function int abort_set(bit [NUM_GROUP-1:0] groups, int causes[NUM_GROUP]);
+`ifdef AK_TB_MODEL
+    if (active) return ak_model_abort_set(32'(groups), causes);
+`endif
+    return -1;
+  endfunction
+
   function int abort_end(int group);
 `ifdef AK_TB_MODEL
     if (active) return ak_model_abort_end(group);
@@ -168,6 +181,7 @@ class ak_tb_model;
     return -1;
   endfunction
 
+  // One call per cycle with any strobe high, every port as presented
   function void sample_cycle(bit [NUM_SPORT-1:0] valid, int i_value[NUM_SPORT],
                              int q_value[NUM_SPORT]);
 `ifdef AK_TB_MODEL

@@ -36,9 +36,9 @@ level, and every one is in `rtl/ak_top.f`.
 | ak_ctl | RV32IMC five-stage controller, eight contexts, two-level zero-overhead loops, 16 KB ITCM, 8 KB DTCM, vector issue | yes |
 | ak_sched | Eight contexts, 32 task groups, EDF pick, events, timers, abort of a set of groups in one sequence, deadline watchdog | yes |
 | ak_mem | 16 banks with sub-bank skew, address generators, ownership and tickets, crossbar | yes |
-| ak_cmac (x2) | Radix-4 FFT, dot product, correlation, complex vector multiply, matrix-vector | yes (CMAC0 and CMAC1) |
+| ak_cmac (x2) | Radix-4 FFT, dot product, correlation, complex vector multiply with optional sums over lane pairs or all four lanes, matrix-vector | yes (CMAC0 and CMAC1) |
 | ak_calu | Complex add, subtract, copy, squared magnitude, max search with index, NCO rotation, CORDIC, soft demapper (BPSK to 256-QAM, 6-bit LLRs) | yes |
-| ak_dfe | Five sample ports, two capture channels with detector, AGC and noise floor | yes |
+| ak_dfe | Five sample ports, two capture channels with detector, AGC and noise floor, search point for the next detection | yes |
 | ak_vit | K=7 64-state soft Viterbi decoder, programmable generators and puncturing, modulo metrics, sliding traceback, chained blocks with contiguous output | yes |
 | ak_bit | Deinterleaver, descrambler with seed recovery, CRC, bit packing | yes |
 | ak_dma | 128-bit AXI4 manager with per-context descriptor queues | yes |
@@ -123,6 +123,7 @@ been run.
 | Yield in ID to the next context's first instruction in EX | 4 cycles | 3 cycles, both resume alignments | `make test TESTS=top_yield_latency` |
 | Yield in ID to the live crossbar connection of that context's first job | 4 cycles | 4 cycles | `make test TESTS=top_yield_latency` |
 | Abort request to every bank, unit slot and context released | 64 cycles | 14 cycles at most at the top level with 18 groups failing in one cycle and two more requests during that sequence; 48 cycles in the scheduler testbench with 26 groups in one sequence and acknowledges at their bound | `make test TESTS='top_*'`, `make test TESTS='sched_abort*'` |
+| Bank owner change to the capture channel's reaction (ak_dfe.rst 3.2) | bind 2, hand-over 2, ring back 1 edge | 2, 2 and 1 edges in every full-rate round | `make test TESTS='dfe_owner_delay*'` |
 | Abort with eight DMA reads in flight | 64 cycles | 9 cycles, the other context issued 10 bursts meanwhile | `make test TESTS=top_dma_dr11_abort_eight_reads` |
 | DMA kill acknowledge, every context's head holding a port | 8 cycles (interface section 8) | 8 cycles, 7 with a from-bank head | `make test TESTS=dma_kill_eight_heads_seed_amber` |
 | Abort squash point (interface section 8) | exact | bank store and load met in IF, ID, EX, MEM before and after acceptance, and WB over 40 aborts; banks change owner 3 cycles after the first kill cycle | `make test TESTS=top_abort_squash_stages` |
@@ -142,7 +143,7 @@ been run.
 | Clock, whole design | 360 MHz (2.78 ns) | met by 135 ps by the synthesis estimate, 815,148 cells; the harsher netlist timing of that build finds negative endpoints in ak_mem (-105.8 ps), ak_ctl (-103.8 ps), ak_bit (-45.8 ps) and ak_sched (-0.1 ps) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps (10 %) below the period | 2.78 ns with 278 ps to spare | met by 349 ps by the estimate, 822,853 cells; the netlist timing finds no negative endpoint, and endpoints under 278 ps only in ak_mem (264, worst 55.4 ps), ak_ctl (121, worst 169.6 ps) and ak_sched (63, worst 175.8 ps), many of them from the reset port | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 61 ps, ak_calu by 162 ps, ak_bit by 33 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
-| Units alone aimed 278 ps below the period, netlist timing | no endpoint under 278 ps | none in ak_vit (worst 350 ps), ak_bit (378 ps), ak_dma (344 ps), ak_calu (397.9 ps), ak_cmac (279.1 ps) and ak_dfe (420.5 ps); ak_mem 23.1 ps with 1,227 endpoints, ak_ctl 104.8 ps with 72, ak_sched 147.6 ps with 154 | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
+| Units alone aimed 278 ps below the period, netlist timing | no endpoint under 278 ps | none in ak_vit (worst 350 ps), ak_bit (378 ps), ak_dma (344 ps), ak_calu (397.9 ps), ak_cmac (279.1 ps) and ak_dfe (404.1 ps, with the search point); ak_mem 23.1 ps with 1,227 endpoints, ak_ctl 104.8 ps with 72, ak_sched 147.6 ps with 154 | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
 
 Both receive chains run end to end on the design at their real deadlines:
 the cases tb_ofdm_single, tb_nb_single and combined_short (a back-to-back

@@ -7,43 +7,56 @@
 #include "wl_fw.h"
 
 /* ============================================================================
- * Angle of a complex value by CORDIC, 2^32 a turn
+ * Angle of a complex value, 2^32 a turn
  * ============================================================================ */
 
-static const int32_t cordic_angle[16] = {
-  536870912, 316933406, 167458907, 85004756, 42667331, 21354465, 10679838, 5340245,
-  2670163,   1335087,   667544,    333772,   166886,   83443,    41722,    20861,
-};
+/* atan(r) for r = 0 to 1 in Q15, as r (c1 + c3 r^2 + ... + c9 r^8) in units
+ * of 2^-18 turn, within 2.5 units (6e-5 rad) */
+static const int32_t atan_coeff[5] = {870, -3553, 7517, -13781, 41716};
 
 int32_t wl_atan2(int32_t y, int32_t x)
 {
-  int32_t angle = 0;
-  int32_t step;
+  uint32_t ax = x < 0 ? 0u - (uint32_t)x : (uint32_t)x;
+  uint32_t ay = y < 0 ? 0u - (uint32_t)y : (uint32_t)y;
+  uint32_t large = ax > ay ? ax : ay;
+  uint32_t small = ax > ay ? ay : ax;
+  int32_t ratio;
+  int32_t square;
+  int32_t sum;
+  int32_t angle;
   int k;
 
-  /* Fold into the right half plane, then scale down to keep the
-   * CORDIC gain of about 1.65 inside 32 bits */
+  if (large == 0u) {
+    return 0;
+  }
+
+  /* ratio of the smaller to the larger part in Q15, one divide */
+  if (large >= 1u << 24) {
+    large >>= 8;
+    small >>= 8;
+  }
+  while (large >= 1u << 16) {
+    large >>= 1;
+    small >>= 1;
+  }
+  ratio = (int32_t)((small << 15) / large);
+
+  /* polynomial in r^2 */
+  square = (ratio * ratio + (1 << 14)) >> 15;
+  sum = atan_coeff[0];
+  for (k = 1; k < 5; k++) {
+    sum = atan_coeff[k] + ((sum * square + (1 << 14)) >> 15);
+  }
+  angle = ((sum * ratio + (1 << 14)) >> 15) << 14;
+
+  /* octant and quadrant */
+  if (ay > ax) {
+    angle = (1 << 30) - angle;
+  }
   if (x < 0) {
-    angle = (int32_t)0x80000000u;
-    x = -x;
-    y = -y;
+    angle = (int32_t)(0x80000000u - (uint32_t)angle);
   }
-  x >>= 2;
-  y >>= 2;
-  for (k = 0; k < 16; k++) {
-    if (y > 0) {
-      step = x + (y >> k);
-      y -= x >> k;
-      x = step;
-      angle += cordic_angle[k];
-    } else {
-      step = x - (y >> k);
-      y += x >> k;
-      x = step;
-      angle -= cordic_angle[k];
-    }
-  }
-  return angle;
+  return y < 0 ? -angle : angle;
 }
 
 /* ============================================================================

@@ -23,9 +23,21 @@
  * where the training repeats, and the timing error is measured from the
  * phase slope of the estimate. */
 #define LONG_GUESS   270u
-#define COHERENT_MIN 4096u
+#define COHERENT_MIN 2048u
 #define COARSE_FROM  64u     /* before the trigger index, inside the history */
 #define COARSE_COUNT 160u
+/* A short training turns by at most 0.032 turn a period at the largest
+ * carrier offset; a periodic signal that turns by more is no short training */
+#define SHORT_TURN   (1 << 28)
+#define PROBE_COUNT  64u
+#define PROBE_STEP   64u
+/* A window found by the search lies in the first 64 samples of the short
+ * training, so a trigger index this far on puts the coarse window inside it
+ * and the long training's guess within its tolerance */
+#define SEARCH_TRIG  64u
+#define SEARCH_SPAN  640u
+#define CAP_HELD     (1u << 4)
+#define NOT_FOUND    0xFFFFFFFFu
 #define PRE          96u
 #define CYCLES_PER_SAMPLE 9u
 /* Each symbol must be demapped two symbol times after its last sample
@@ -41,12 +53,15 @@
 /* Bank layout */
 #define T_SIGN       0u      /* TABLE: long training value per bin, Q14 */
 #define T_PILOT_IDX  256u    /* TABLE: pilot bins, offsets from T_FULL */
-#define T_DATA_IDX   328u    /* TABLE: data bins, offsets from T_FULL */
+#define T_DATA_IDX   264u    /* TABLE: data bins, offsets from T_FULL */
+#define T_PAIR       512u    /* TABLE: product of the training values of bins k and k + 1, Q14 */
 #define BITS_WORDS   240u    /* longest packet's decoded bits, in words */
-#define T_FULL       768u    /* TABLE: sum |H|^2, its reciprocal, then each symbol's bins */
-#define F_FIRST      512u    /* FFT0, FFT1: first long symbol's estimate at the true start */
-#define W_INDEX      0u      /* WORK0: reciprocal index per bin, once a packet */
+#define T_FULL       768u    /* TABLE: reciprocal gain per bin, then each symbol's bins */
 #define W_RECIP      512u    /* WORK0: reciprocal table, kept across packets */
+#define C_INDEX      0u      /* CHAN: reciprocal index per bin, once a packet */
+#define C_RECIP      512u    /* CHAN: copy of the reciprocal table, once a packet */
+#define P_SUM        512u    /* WORK1: sum over antennas of |Y|^2 */
+#define L_PAIR       704u    /* LLR: copy of the pair table for the second cluster */
 #define L_ONE        1016u   /* LLR: four words of one */
 #define L_SCALE      1020u   /* LLR: four words of the index scale */
 #define C_DEINT      512u    /* COMB: deinterleaved LLRs of data symbols */
@@ -63,7 +78,8 @@
 #define SHIFT_CHAN   14u
 #define SHIFT_GAIN   13u
 #define SHIFT_COMB   14u
-#define SHIFT_NORM   12u
+#define SHIFT_NORM   11u
+#define SHIFT_SLOPE  21u
 #define GAIN_ONE     24u
 
 static const uint8_t  rate_bits[7]  = {1, 2, 2, 4, 4, 6, 6};
@@ -165,6 +181,17 @@ static void build_tables(void)
       AK_BANK_WORD(WL_B_TABLE, T_DATA_IDX + data) = bin;
       data++;
     }
+  }
+
+  /* products of neighbouring training values, in the table bank and again
+   * in the LLR bank, so that the two clusters read different banks */
+  for (bin = 0; bin < N; bin++) {
+    int32_t here = (int16_t)AK_BANK_WORD(WL_B_TABLE, T_SIGN + bin);
+    int32_t next = (int16_t)AK_BANK_WORD(WL_B_TABLE, T_SIGN + ((bin + 1u) & (N - 1u)));
+    uint32_t pair = (uint32_t)((here * next) >> 14) & 0xFFFFu;
+
+    AK_BANK_WORD(WL_B_TABLE, T_PAIR + bin) = pair;
+    AK_BANK_WORD(WL_B_LLR, L_PAIR + bin) = pair;
   }
 
   /* reciprocal table and the index scale */
@@ -283,178 +310,137 @@ static void front_wait(void)
  * Channel estimate
  * ============================================================================ */
 
-/* Each spectrum times the known value of each bin: into CHAN at 256 a for
- * the first long symbol, into the cluster's work bank for the second */
-static void long_estimate(uint32_t second)
+/* Timing slope of the first long symbol. With P(k) the product of the
+ * training values of bins k and k + 1, the sum over k of Y(k + 1) times
+ * conj(Y(k) P(k)) is the sum of H(k + 1) conj(H(k)). Each cluster takes its
+ * two antennas in one job of 512 bins; the bin between them is DC, whose
+ * training value is 0. The results go to slots 0 and 2. */
+static void slope_issue(void)
 {
-  uint32_t antenna;
-
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    uint32_t shift = clamp_shift((int32_t)SHIFT_CHAN + exp_ref - exp_fft[antenna]);
-
-    exp_long = exp_fft[antenna] > exp_long ? exp_fft[antenna] : exp_long;
-    vmul(cluster(antenna), fft_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_SIGN,
-         second ? work_bank(antenna) : WL_B_CHAN, second ? N * (antenna & 1u) : N * antenna,
-         CMAC_SHIFT(shift));
-  }
-}
-
-/* Reciprocal of the sum over antennas of |H|^2 of the first long symbol,
- * per bin, into T_FULL. The sum is scaled into a table index by a multiply
- * with the index scale, and the reciprocal is gathered through the index
- * table by an indirect read (ak_mem section 3.3). The second long symbol's
- * transforms wait for the gather through the work banks' tickets. */
-static void gain(void)
-{
-  /* |H|^2 of each antenna to a bank that is free at this point, so that
-   * each add names three banks */
-  static const uint8_t temp_bank[ANTENNAS] = {WL_B_WORK1, WL_B_WORK0, WL_B_FFT0, WL_B_CHAN};
-  uint32_t antenna;
-
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    AK_SETDESC(0, wl_w0(F_FIRST + N * (antenna & 1u), 0u, N), wl_lin(fft_bank(antenna), AK_DIR_READ));
-    AK_SETDESC(2, wl_w0(0u, 0u, N), wl_lin(temp_bank[antenna], AK_DIR_WRITE));
-    AK_SETPARAM(0, CALU_K(SHIFT_GAIN));
-    AK_ISSUE(AK_UNIT_CALU, CALU_MAG2, 1, 5);
-  }
-  add(WL_B_WORK1, 0u, WL_B_WORK0, 0u, WL_B_CHAN, N, 0u);
-  add(WL_B_FFT0, 0u, WL_B_CHAN, 0u, WL_B_WORK1, N, 0u);
-  add(WL_B_CHAN, N, WL_B_WORK1, N, WL_B_TABLE, T_FULL, 0u);
-
-  /* index per bin */
-  AK_SETDESC(0, wl_w0(T_FULL, 0u, N), wl_lin(WL_B_TABLE, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(L_SCALE, 1u, N), AK_DESC_W1(L_SCALE, L_SCALE + 3u, WL_B_LLR, AK_AM_CIRC, AK_DIR_READ));
-  AK_SETDESC(2, wl_w0(W_INDEX, 0u, N), wl_lin(WL_B_WORK0, AK_DIR_WRITE));
-  AK_SETPARAM(0, CMAC_SHIFT(15));
+  AK_SETDESC(0, wl_w0(0u, 0u, 2u * N), wl_lin(WL_B_FFT0, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(T_PAIR, 1u, 2u * N), AK_DESC_W1(T_PAIR, T_PAIR + N - 1u, WL_B_TABLE, AK_AM_CIRC, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(0u, 0u, 2u * N), wl_lin(WL_B_WORK0, AK_DIR_WRITE));
+  AK_SETPARAM(0, CMAC_SHIFT(14));
   AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 1, 7);
 
-  /* gather */
-  AK_SETDESC(0, wl_w0(W_RECIP, W_INDEX, N),
-             AK_DESC_W1(W_RECIP, W_RECIP + RECIPROCALS - 1u, WL_B_WORK0, AK_AM_INDIRECT, AK_DIR_READ));
+  AK_SETDESC(0, wl_w0(0u, 0u, 2u * N), wl_lin(WL_B_FFT1, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(L_PAIR, 1u, 2u * N), AK_DESC_W1(L_PAIR, L_PAIR + N - 1u, WL_B_LLR, AK_AM_CIRC, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(0u, 0u, 2u * N), wl_lin(WL_B_WORK1, AK_DIR_WRITE));
+  AK_ISSUE(AK_UNIT_CMAC1, CMAC_VMUL, 1, 7);
+
+  AK_SETDESC(0, wl_w0(1u, 0u, 2u * N - 1u), wl_lin(WL_B_FFT0, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(0u, 0u, 2u * N - 1u), wl_lin(WL_B_WORK0, AK_DIR_READ));
+  AK_SETPARAM(0, CMAC_SHIFT(SHIFT_SLOPE) | CMAC_CONJ);
+  AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3);
+
+  AK_SETDESC(0, wl_w0(1u, 0u, 2u * N - 1u), wl_lin(WL_B_FFT1, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(0u, 0u, 2u * N - 1u), wl_lin(WL_B_WORK1, AK_DIR_READ));
+  AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 2, 3);
+}
+
+/* Sum over antennas of |Y|^2 of the first long symbol into WORK1 at P_SUM,
+ * each antenna at the exponent of antenna 0. Each add names three banks,
+ * so the squares go to banks that the slope jobs leave alone or have read. */
+static void power_issue(void)
+{
+  static const uint8_t order[ANTENNAS] = {0, 2, 1, 3};
+  static const uint8_t square_bank[ANTENNAS] = {WL_B_CHAN, WL_B_TABLE, WL_B_CHAN, WL_B_FFT0};
+  static const uint16_t square_base[ANTENNAS] = {0u, T_FULL, N, 2u * N};
+  uint32_t k;
+
+  for (k = 0; k < ANTENNAS; k++) {
+    uint32_t antenna = order[k];
+
+    AK_SETDESC(0, wl_w0(N * (antenna & 1u), 0u, N), wl_lin(fft_bank(antenna), AK_DIR_READ));
+    AK_SETDESC(2, wl_w0(square_base[antenna], 0u, N), wl_lin(square_bank[antenna], AK_DIR_WRITE));
+    AK_SETPARAM(0, CALU_K(clamp_shift((int32_t)SHIFT_GAIN + 2 * (exp_ref - exp_fft[antenna]))));
+    AK_ISSUE(AK_UNIT_CALU, CALU_MAG2, 1, 5);
+  }
+  add(WL_B_CHAN, 0u, WL_B_TABLE, T_FULL, WL_B_FFT1, 2u * N, 0u);
+  add(WL_B_CHAN, N, WL_B_FFT0, 2u * N, WL_B_TABLE, T_FULL, 0u);
+  add(WL_B_FFT1, 2u * N, WL_B_TABLE, T_FULL, WL_B_WORK1, P_SUM, 0u);
+}
+
+/* Reciprocal index per bin, rnd(511 s / 2^15), into CHAN beside the copy of
+ * the table. The job reports to slot 1 on CMAC0, so that the second long
+ * symbol's transform of antenna 1 completes after it. */
+static void index_issue(void)
+{
+  AK_SETDESC(0, wl_w0(P_SUM, 0u, N), wl_lin(WL_B_WORK1, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(L_SCALE, 1u, N), AK_DESC_W1(L_SCALE, L_SCALE + 3u, WL_B_LLR, AK_AM_CIRC, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(C_INDEX, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_WRITE));
+  AK_SETPARAM(0, CMAC_SHIFT(15));
+  AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 1, 7);
+}
+
+/* Gather of 2^24 / s per bin through the index (ak_mem section 3.3) into
+ * T_FULL */
+static void gather_issue(void)
+{
+  AK_SETDESC(0, wl_w0(C_RECIP, C_INDEX, N),
+             AK_DESC_W1(C_RECIP, C_RECIP + RECIPROCALS - 1u, WL_B_CHAN, AK_AM_INDIRECT, AK_DIR_READ));
   AK_SETDESC(2, wl_w0(T_FULL, 0u, N), wl_lin(WL_B_TABLE, AK_DIR_WRITE));
   AK_ISSUE(AK_UNIT_CALU, CALU_COPY, 1, 5);
 }
 
-/* Sum over antennas of A times conj(B), from bin offset of A and bin 0 of
- * B. A bank of WORK0 means each cluster's work bank at 256 (a & 1), FFT0
- * each cluster's FFT bank at F_FIRST + 256 (a & 1), and any other bank
- * holds antenna a at 256 a. Returns the angle of the sum and its
- * magnitude. */
-static int32_t correlate(uint32_t a_bank, uint32_t b_bank, uint32_t offset, uint32_t *magnitude)
+/* The first long symbol, transformed at a guessed start, gives the timing
+ * from its phase slope and the per-bin power for the reciprocal gains. The
+ * second, at the true start, gives H, which is scaled by the reciprocal
+ * into CHAN at 256 a at twice the long symbol's level. Returns the start of
+ * the first long symbol less the back-off, or all ones for a detect that
+ * is no long training. */
+static uint32_t estimate(uint32_t guess, uint32_t freq)
 {
   uint32_t antenna;
-  int32_t re = 0;
-  int32_t im = 0;
-  uint32_t result[ANTENNAS];
-
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    uint32_t a = a_bank == WL_B_WORK0 ? work_bank(antenna) : a_bank;
-    uint32_t b = b_bank == WL_B_WORK0 ? work_bank(antenna) : (b_bank == WL_B_FFT0 ? fft_bank(antenna) : b_bank);
-    uint32_t a_base = a_bank == WL_B_WORK0 ? N * (antenna & 1u) : N * antenna;
-    uint32_t b_base = b_bank == WL_B_WORK0 ? N * (antenna & 1u)
-                                           : (b_bank == WL_B_FFT0 ? F_FIRST + N * (antenna & 1u) : N * antenna);
-
-    AK_SETDESC(0, wl_w0(a_base + offset, 0u, N - offset), wl_lin(a, AK_DIR_READ));
-    AK_SETDESC(1, wl_w0(b_base, 0u, N - offset), wl_lin(b, AK_DIR_READ));
-    AK_SETPARAM(0, CMAC_SHIFT(20) | CMAC_CONJ);
-    switch (antenna) {
-      case 0: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3); break;
-      case 1: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 1, 3); break;
-      case 2: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 2, 3); break;
-      default: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 3, 3); break;
-    }
-  }
-  ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
-  result[0] = AK_VRES(0, 1, 0);
-  result[1] = AK_VRES(1, 1, 0);
-  result[2] = AK_VRES(2, 1, 0);
-  result[3] = AK_VRES(3, 1, 0);
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    re += (int16_t)(result[antenna] & 0xFFFFu);
-    im += (int16_t)(result[antenna] >> 16);
-  }
-  *magnitude = wl_magnitude(re, im);
-  return wl_atan2(im, re);
-}
-
-/* H of antenna a at 256 (a & 1) of its work bank, from both long symbols. The first is
- * transformed at a
- * guessed start, and the phase slope of its estimate gives the true one;
- * a rotation across the bins then moves that estimate to the true window.
- * The second is turned back by the phase it gained over one symbol.
- * Returns the start of the first long symbol less the back-off, or all
- * ones for a detect that is no long training, and the frequency
- * correction through freq_fix. */
-static uint32_t estimate(uint32_t guess, uint32_t freq, uint32_t *freq_fix)
-{
-  uint32_t antenna;
-  int32_t slope;
-  int32_t turn;
+  uint32_t slope_re;
+  uint32_t slope_im;
+  int32_t re;
+  int32_t im;
   int32_t shift;
-  uint32_t coherent;
   uint32_t long_first;
 
-  /* first long symbol at the guess: CHAN at 256 a, and a copy in the
-   * cluster's work bank for the slope */
   front_issue(guess, freq, 0u);
   front_wait();
   exp_ref = exp_fft[0];
   exp_long = exp_fft[0];
-  long_estimate(0u);
-  long_estimate(1u);
-  slope = correlate(WL_B_CHAN, WL_B_WORK0, 1u, &coherent);
-  if (coherent < COHERENT_MIN) {
+  for (antenna = 1; antenna < ANTENNAS; antenna++) {
+    exp_long = exp_fft[antenna] > exp_long ? exp_fft[antenna] : exp_long;
+  }
+  slope_issue();
+  power_issue();
+  ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
+  slope_re = AK_VRES(0, 1, 0);
+  slope_im = AK_VRES(2, 1, 0);
+  re = (int16_t)(slope_re & 0xFFFFu) + (int16_t)(slope_im & 0xFFFFu);
+  im = (int16_t)(slope_re >> 16) + (int16_t)(slope_im >> 16);
+  if (wl_magnitude(re, im) < COHERENT_MIN) {
     /* Neighbouring bins of a long training agree in phase; a tone or noise
      * that passed the detector does not, and is rejected here rather than
      * at the header. The transforms scale their output to the full 16
-     * bits, so the sum is about 26,000 for a long training whatever the
-     * input level, below 500 for noise and near zero for a tone. */
-    return 0xFFFFFFFFu;
+     * bits, so the sum is about 13,000 for a long training whatever the
+     * input level, and below 250 for noise. */
+    return NOT_FOUND;
   }
-  shift = (slope + (1 << 23)) >> 24;
+  index_issue();
+  shift = (wl_atan2(im, re) + (1 << 23)) >> 24;
   long_first = guess - (uint32_t)shift - BACKOFF;
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    AK_SETDESC(0, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_READ));
-    AK_SETDESC(2, wl_w0(F_FIRST + N * (antenna & 1u), 0u, N), wl_lin(fft_bank(antenna), AK_DIR_WRITE));
-    AK_SETPARAM(1, (long_first - guess) << 24);
-    AK_SETPARAM(2, 0u);
-    AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5);
-  }
-  gain();
 
-  /* second long symbol at the true start, and the residual offset */
+  /* second long symbol at the true start, in the frame of the data symbols */
   (void)wl_ring_wait(WL_CHAN_OFDM, long_first + N, N, AK_EV_WMARK0);
-  front_issue(long_first + N, freq, freq * (long_first + N - guess));
+  front_issue(long_first + N, freq, freq * N);
   front_wait();
   AK_CAP_REL(WL_CHAN_OFDM) = (long_first + 2u * N) & 0xFFFFu;
-  long_estimate(1u);
-  turn = correlate(WL_B_WORK0, WL_B_FFT0, 0u, &coherent);
-
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    uint32_t base = N * (antenna & 1u);
-
-    AK_SETDESC(0, wl_w0(base, 0u, N), wl_lin(work_bank(antenna), AK_DIR_READ));
-    AK_SETDESC(2, wl_w0(N * antenna, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_WRITE));
-    AK_SETPARAM(1, 0u);
-    AK_SETPARAM(2, (uint32_t)-turn);
-    AK_ISSUE(AK_UNIT_CALU, CALU_ROT, 1, 5);
-    add(fft_bank(antenna), F_FIRST + base, WL_B_CHAN, N * antenna, work_bank(antenna), base, 0u);
+    exp_long = exp_fft[antenna] > exp_long ? exp_fft[antenna] : exp_long;
+    vmul(cluster(antenna), fft_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_SIGN, work_bank(antenna),
+         N * (antenna & 1u), CMAC_SHIFT(clamp_shift((int32_t)SHIFT_CHAN + exp_ref - exp_fft[antenna])));
   }
-
-  *freq_fix = (uint32_t)(-(turn / (int32_t)N));
-  return long_first;
-}
-
-/* Each estimate times the per-bin reciprocal gain, once a packet, so that
- * the sum over antennas is the equalized symbol */
-static void normalize(void)
-{
-  uint32_t antenna;
-
+  gather_issue();
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     vmul(cluster(antenna), work_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_FULL, WL_B_CHAN, N * antenna,
          CMAC_SHIFT(SHIFT_NORM));
   }
+  return long_first;
 }
 
 /* ============================================================================
@@ -490,26 +476,6 @@ static void combine_wait(void)
   }
 }
 
-/* Angle of a value within 45 degrees of the positive real axis, 2^32 a
- * turn, by atan(x) = x (pi/4 + 0.273 (1 - |x|)) with x = im / re, within
- * 0.005 rad; other values take the CORDIC loop, which costs about 250
- * cycles a symbol on the controller */
-static int32_t pilot_angle(int32_t im, int32_t re)
-{
-  int32_t x;
-  int32_t magnitude;
-  int32_t radians;
-
-  if (re <= 0 || im > re || -im > re) {
-    return wl_atan2(im, re);
-  }
-  /* both parts are 16-bit results of the pilots' dot product */
-  x = (int32_t)((uint32_t)im << 16) / re;
-  magnitude = x < 0 ? -x : x;
-  radians = ((x >> 2) * ((51472 + ((17891 * (65536 - magnitude)) >> 16)) >> 2)) >> 12;
-  return radians * 10430;
-}
-
 /* Common phase and amplitude from the pilots, which are all +1. Returns the
  * phase, and the level spacing d through spacing. */
 static int32_t pilots(uint32_t bits_per, uint32_t *spacing)
@@ -529,7 +495,7 @@ static int32_t pilots(uint32_t bits_per, uint32_t *spacing)
   re = (int16_t)(mean & 0xFFFFu);
   im = (int16_t)(mean >> 16);
   *spacing = (wl_magnitude(re, im) * level_scale[bits_per]) >> 15;
-  return pilot_angle(im, re);
+  return wl_atan2(im, re);
 }
 
 /* LLRs of the data bins, read through the index table, into a buffer of
@@ -685,15 +651,97 @@ static void reject(uint32_t index, uint32_t trig, uint32_t stage, uint32_t rate,
   ak_abort(WL_GROUP_OFDM);
 }
 
+/* Delayed autocorrelation at the short training period over count samples
+ * from first, summed over the antennas. A job may not name one bank twice,
+ * so the earlier samples are copied first. With energy set, the power of
+ * the same samples is summed too and returned. */
+static uint32_t lag_sum(uint32_t first, uint32_t count, int32_t *re, int32_t *im, uint32_t energy)
+{
+  uint32_t antenna;
+  uint32_t pass;
+  uint32_t power = 0;
+
+  (void)wl_ring_wait(WL_CHAN_OFDM, first, count + SHORT_PERIOD, AK_EV_WMARK0);
+  for (antenna = 0; antenna < ANTENNAS; antenna++) {
+    wl_rot_ring(WL_RING(antenna), first, 1u, work_bank(antenna), N * (antenna & 1u), count, 0u, 0u, 1u);
+  }
+  *re = 0;
+  *im = 0;
+  for (pass = 0; pass < (energy ? 2u : 1u); pass++) {
+    for (antenna = 0; antenna < ANTENNAS; antenna++) {
+      AK_SETDESC(0, wl_w0((first + (pass ? 0u : SHORT_PERIOD)) & 1023u, 1u, count), wl_ring(WL_RING(antenna)));
+      AK_SETDESC(1, wl_w0(N * (antenna & 1u), 0u, count), wl_lin(work_bank(antenna), AK_DIR_READ));
+      AK_SETPARAM(0, CMAC_SHIFT(19) | CMAC_CONJ);
+      switch (antenna) {
+        case 0: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3); break;
+        case 1: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 1, 3); break;
+        case 2: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 2, 3); break;
+        default: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 3, 3); break;
+      }
+    }
+    ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
+    for (antenna = 0; antenna < ANTENNAS; antenna++) {
+      uint32_t result;
+
+      switch (antenna) {
+        case 0: result = AK_VRES(0, 1, 0); break;
+        case 1: result = AK_VRES(1, 1, 0); break;
+        case 2: result = AK_VRES(2, 1, 0); break;
+        default: result = AK_VRES(3, 1, 0); break;
+      }
+      if (pass) {
+        power += (uint32_t)(int32_t)(int16_t)(result & 0xFFFFu);
+      } else {
+        *re += (int16_t)(result & 0xFFFFu);
+        *im += (int16_t)(result >> 16);
+      }
+    }
+  }
+  return power;
+}
+
+static uint32_t short_turn(int32_t angle)
+{
+  return angle < SHORT_TURN && angle > -SHORT_TURN;
+}
+
+/* Windows of PROBE_COUNT samples from first on, in steps of PROBE_STEP, up
+ * to last. Returns the first window that holds a short training: periodic
+ * (the lag sum at least half the power) and turning slowly. Periodic
+ * windows that turn faster are passed over; a window that is not periodic
+ * ends the search when through_noise is clear. A trigger held meanwhile
+ * ends it too, because the channel then has the next start. */
+static uint32_t search(uint32_t first, uint32_t last, uint32_t through_noise)
+{
+  for (; (int16_t)(last - first) > 0; first += PROBE_STEP) {
+    int32_t re;
+    int32_t im;
+    uint32_t power;
+
+    if (AK_CAP_STAT(WL_CHAN_OFDM) & CAP_HELD) {
+      break;
+    }
+    power = lag_sum(first, PROBE_COUNT, &re, &im, 1u);
+    if (power == 0u || 2u * wl_magnitude(re, im) < power) {
+      if (!through_noise) {
+        break;
+      }
+    } else if (short_turn(wl_atan2(im, re))) {
+      return first;
+    }
+  }
+  return NOT_FOUND;
+}
+
 static void packet(void)
 {
   uint32_t start;
   uint32_t trig;
   uint32_t antenna;
-  int32_t re = 0;
-  int32_t im = 0;
+  int32_t re;
+  int32_t im;
+  int32_t angle;
   uint32_t freq;
-  uint32_t fix = 0;
   uint32_t phase;
   uint32_t long_first;
   uint32_t header;
@@ -706,65 +754,86 @@ static void packet(void)
   uint32_t spacing;
   uint32_t crc_ok;
   uint32_t index;
-  uint32_t drops = AK_CAP_DROP(WL_CHAN_OFDM);
+  uint32_t found;
+  uint32_t retried = 0;
+  uint32_t drops;
 
   /* A fire inside the packet just received was held while the ring was
-   * out; it is dropped here instead of being rejected by an abort. */
+   * out. It took the place of the fire of a packet close behind that one,
+   * which is looked for from the end of the last packet up to the samples
+   * held now. The held trigger came back with a full ring, so the samples
+   * of the last packet are released first to stop the drops. Without a
+   * packet the ring goes back, and the deadline that the detect armed is
+   * cleared here if the back has already finished. */
   trig = AK_CAP_TRIGIDX(WL_CHAN_OFDM) & 0xFFFFu;
   if (have_last && (int16_t)(trig - last_end) < 0) {
-    for (antenna = 0; antenna < ANTENNAS; antenna++) {
-      ak_release(WL_RING(antenna));
+    AK_CAP_REL(WL_CHAN_OFDM) = last_end;
+    found = search(last_end + 16u, (AK_CAP_WRIDX(WL_CHAN_OFDM) & 0xFFFFu) + PROBE_STEP, 1u);
+    if (found == NOT_FOUND) {
+      for (antenna = 0; antenna < ANTENNAS; antenna++) {
+        ak_release(WL_RING(antenna));
+      }
+      front_idle = 1;
+      if (!back_busy) {
+        ak_done();
+      }
+      return;
     }
-    return;
+    trig = found + SEARCH_TRIG;
   }
+  drops = AK_CAP_DROP(WL_CHAN_OFDM);
   index = packets++;
   __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(start));
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DETECT, 0u, 0u, 0u, start);
 
-  /* coarse offset over the short training, all antennas; a job may not
-   * name one bank twice, so the earlier samples are copied first */
-  (void)wl_ring_wait(WL_CHAN_OFDM, trig - COARSE_FROM, COARSE_COUNT + SHORT_PERIOD, AK_EV_WMARK0);
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    wl_rot_ring(WL_RING(antenna), trig - COARSE_FROM, 1u, work_bank(antenna), N * (antenna & 1u), COARSE_COUNT,
-                0u, 0u, 1u);
-  }
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    AK_SETDESC(0, wl_w0((trig - COARSE_FROM + SHORT_PERIOD) & 1023u, 1u, COARSE_COUNT), wl_ring(WL_RING(antenna)));
-    AK_SETDESC(1, wl_w0(N * (antenna & 1u), 0u, COARSE_COUNT), wl_lin(work_bank(antenna), AK_DIR_READ));
-    AK_SETPARAM(0, CMAC_SHIFT(19) | CMAC_CONJ);
-    switch (antenna) {
-      case 0: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 0, 3); break;
-      case 1: AK_ISSUE(AK_UNIT_CMAC0, CMAC_DOT, 1, 3); break;
-      case 2: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 2, 3); break;
-      default: AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 3, 3); break;
-    }
-  }
-  ak_vwait((1u << AK_UNIT_CMAC0) | (1u << AK_UNIT_CMAC1));
-  for (antenna = 0; antenna < ANTENNAS; antenna++) {
-    uint32_t result;
-    switch (antenna) {
-      case 0: result = AK_VRES(0, 1, 0); break;
-      case 1: result = AK_VRES(1, 1, 0); break;
-      case 2: result = AK_VRES(2, 1, 0); break;
-      default: result = AK_VRES(3, 1, 0); break;
-    }
-    re += (int16_t)(result & 0xFFFFu);
-    im += (int16_t)(result >> 16);
-  }
-  freq = (uint32_t)(-(wl_atan2(im, re) / (int32_t)SHORT_PERIOD));
+  /* The reciprocal table is gathered from CHAN, which no transform uses
+   * before the estimate is scaled, so a copy goes there now. */
+  AK_SETDESC(0, wl_w0(W_RECIP, 0u, RECIPROCALS), wl_lin(WL_B_WORK0, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(C_RECIP, 0u, RECIPROCALS), wl_lin(WL_B_CHAN, AK_DIR_WRITE));
+  AK_ISSUE(AK_UNIT_CALU, CALU_COPY, 1, 5);
 
-  /* channel estimate, timing and the residual offset from the long symbols */
-  (void)wl_ring_wait(WL_CHAN_OFDM, trig + LONG_GUESS, N, AK_EV_WMARK0);
-  long_first = estimate(trig + LONG_GUESS, freq, &fix);
-  if (long_first == 0xFFFFFFFFu) {
-    reject(index, trig, WL_STAGE_REJECT, 0u, 0u, start);
+  for (;;) {
+    /* coarse offset over the short training, all antennas; a retry keeps
+     * the offset of the first short training */
+    if (!retried) {
+      (void)lag_sum(trig - COARSE_FROM, COARSE_COUNT, &re, &im, 0u);
+
+      /* A tone also passes the detector, and a packet right behind it
+       * keeps the detector from firing again, so that packet is looked for
+       * here. */
+      angle = wl_atan2(im, re);
+      if (!short_turn(angle)) {
+        found = (AK_CAP_STAT(WL_CHAN_OFDM) & CAP_HELD) ? NOT_FOUND
+                                                       : search(trig + PROBE_STEP, trig + SEARCH_SPAN, 0u);
+        if (found == NOT_FOUND) {
+          reject(index, trig, WL_STAGE_REJECT, 0u, 0u, start);
+        }
+        trig = found + SEARCH_TRIG;
+        continue;
+      }
+      freq = (uint32_t)(-(angle / (int32_t)SHORT_PERIOD));
+    }
+
+    /* channel estimate and timing from the long symbols */
+    (void)wl_ring_wait(WL_CHAN_OFDM, trig + LONG_GUESS, N, AK_EV_WMARK0);
+    long_first = estimate(trig + LONG_GUESS, freq);
+    if (long_first != NOT_FOUND) {
+      break;
+    }
+
+    /* A short training where the long one should be means a second one
+     * right behind the first, for which the detector has not fired again,
+     * so the long training is tried one short training later, once. */
+    if (retried || (AK_CAP_STAT(WL_CHAN_OFDM) & CAP_HELD)) {
+      reject(index, trig, WL_STAGE_REJECT, 0u, 0u, start);
+    }
+    if (search(trig + LONG_GUESS, trig + LONG_GUESS + 1u, 0u) == NOT_FOUND) {
+      reject(index, trig, WL_STAGE_REJECT, 0u, 0u, start);
+    }
+    trig += 8u * SHORT_PERIOD;
+    retried = 1u;
   }
-  freq += fix;
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
-
-  /* The estimates sit in the work banks, so they are scaled before the
-   * header's transforms take those banks. */
-  normalize();
 
   /* header symbol: BPSK, rate 1/2, decoded here up to the tail after the
    * CRC; the fill bits after it are not decoded */

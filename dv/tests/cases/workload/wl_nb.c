@@ -11,6 +11,8 @@
 #define SYNC_BITS        32u
 #define SYNC_WORD        0x6B2E91D3u
 #define SYNC_SAMPLES     (SPS * SYNC_BITS)
+#define PREAMBLE_SAMPLES 128u
+#define PREAMBLE_PATTERN 0xE8u                   /* symbols -1 (bit 1) of one period, first at bit 0 */
 #define HEADER_SYMBOLS   44u
 #define PRE              48u
 #define COARSE_COUNT     80u
@@ -25,6 +27,7 @@
 #define S_ROT            0u      /* SYM: rotated samples, then symbols */
 #define S_BITS           640u    /* SYM: decoded bits */
 #define B_LLR            0u      /* BITS: LLRs */
+#define B_PREAMBLE       768u    /* BITS: preamble template */
 #define B_TEMPLATE       960u    /* BITS: sync template */
 
 static uint32_t bursts __attribute__((section(".data"))) = 0;
@@ -33,15 +36,20 @@ static uint32_t bursts __attribute__((section(".data"))) = 0;
 static uint32_t last_end __attribute__((section(".data"))) = 0;
 static uint32_t have_last __attribute__((section(".data"))) = 0;
 
-/* The sync word, one sample a half symbol, I only, Q14 */
+/* The sync word and the preamble, one sample a half symbol, I only, Q14 */
 static void build_template(void)
 {
   uint32_t bit;
+  uint32_t sample;
 
   for (bit = 0; bit < SYNC_BITS; bit++) {
     uint32_t value = ((SYNC_WORD >> bit) & 1u) ? 0x0000C000u : 0x00004000u;
     AK_BANK_WORD(WL_B_NB_BITS, B_TEMPLATE + SPS * bit) = value;
     AK_BANK_WORD(WL_B_NB_BITS, B_TEMPLATE + SPS * bit + 1u) = value;
+  }
+  for (sample = 0; sample < PREAMBLE_SAMPLES; sample++) {
+    uint32_t symbol = (sample / SPS) & 7u;
+    AK_BANK_WORD(WL_B_NB_BITS, B_PREAMBLE + sample) = ((PREAMBLE_PATTERN >> symbol) & 1u) ? 0x0000C000u : 0x00004000u;
   }
 }
 
@@ -185,29 +193,26 @@ static void burst(void)
   spacing = wl_magnitude(re, im) / 2u;
   phase = (uint32_t)(-wl_atan2(im, re));
 
-  /* The two halves of the sync word give the residual offset. The phase
-   * above holds at the middle of the sync word, so the correction turns
-   * about that point. */
+  /* The preamble right before the sync word gives the residual offset from
+   * the turn between its middle and that of the sync word, 96 samples on.
+   * The phase above holds at the middle of the sync word, so the correction
+   * turns about that point. */
   {
-    int32_t half_re[2];
-    int32_t half_im[2];
-    uint32_t k;
+    uint32_t word;
+    int32_t pre_re;
+    int32_t pre_im;
     int32_t fix;
 
-    for (k = 0; k < 2u; k++) {
-      uint32_t word;
-
-      AK_SETDESC(0, wl_w0(S_ROT + lag + k * SYNC_SAMPLES / 2u, 0u, SYNC_SAMPLES / 2u), wl_lin(WL_B_NB_SYM, AK_DIR_READ));
-      AK_SETDESC(1, wl_w0(B_TEMPLATE + k * SYNC_SAMPLES / 2u, 0u, SYNC_SAMPLES / 2u), wl_lin(WL_B_NB_BITS, AK_DIR_READ));
-      AK_SETPARAM(0, CMAC_SHIFT(18) | CMAC_CONJ);
-      AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 0, 3);
-      ak_vwait(1u << AK_UNIT_CMAC1);
-      word = AK_VRES(0, 1, 1);
-      half_re[k] = (int16_t)(word & 0xFFFFu);
-      half_im[k] = (int16_t)(word >> 16);
-    }
-    fix = -(wl_atan2(half_im[1] * half_re[0] - half_re[1] * half_im[0],
-                     half_re[1] * half_re[0] + half_im[1] * half_im[0]) / (int32_t)(SYNC_SAMPLES / 2u));
+    AK_SETDESC(0, wl_w0(S_ROT + lag - PREAMBLE_SAMPLES, 0u, PREAMBLE_SAMPLES), wl_lin(WL_B_NB_SYM, AK_DIR_READ));
+    AK_SETDESC(1, wl_w0(B_PREAMBLE, 0u, PREAMBLE_SAMPLES), wl_lin(WL_B_NB_BITS, AK_DIR_READ));
+    AK_SETPARAM(0, CMAC_SHIFT(20) | CMAC_CONJ);
+    AK_ISSUE(AK_UNIT_CMAC1, CMAC_DOT, 0, 3);
+    ak_vwait(1u << AK_UNIT_CMAC1);
+    word = AK_VRES(0, 1, 1);
+    pre_re = (int16_t)(word & 0xFFFFu);
+    pre_im = (int16_t)(word >> 16);
+    fix = -(wl_atan2(im * pre_re - re * pre_im, re * pre_re + im * pre_im) /
+            (int32_t)((PREAMBLE_SAMPLES + SYNC_SAMPLES) / 2u));
     freq += (uint32_t)fix;
     phase -= (uint32_t)fix * (lag + SYNC_SAMPLES / 2u);
   }

@@ -31,6 +31,7 @@
 #define B_TEMPLATE       960u    /* BITS: sync template */
 
 static uint32_t bursts __attribute__((section(".data"))) = 0;
+static uint32_t templates_ready __attribute__((section(".data"))) = 0;
 
 /* Ring index just past the last burst decoded, and whether there is one */
 static uint32_t last_end __attribute__((section(".data"))) = 0;
@@ -41,6 +42,13 @@ static void build_template(void)
 {
   uint32_t bit;
   uint32_t sample;
+
+  /* The templates stay in their bank through an abort, which only returns
+   * it to the free pool, so an abort restart does not write them again. */
+  if (templates_ready) {
+    return;
+  }
+  templates_ready = 1u;
 
   for (bit = 0; bit < SYNC_BITS; bit++) {
     uint32_t value = ((SYNC_WORD >> bit) & 1u) ? 0x0000C000u : 0x00004000u;
@@ -101,6 +109,9 @@ static uint32_t search(uint32_t first, uint32_t count, uint32_t step, uint32_t *
   uint32_t k;
 
   for (lag = first; lag < first + count * step; lag += 4u * step) {
+    /* The dot products are often done by the time they are waited for, so
+     * the controller is offered to an earlier deadline at every batch. */
+    ak_yield();
     for (k = 0; k < 4u; k++) {
       AK_SETDESC(0, wl_w0(S_ROT + lag + k * step, 0u, SYNC_SAMPLES), wl_lin(WL_B_NB_SYM, AK_DIR_READ));
       AK_SETDESC(1, wl_w0(B_TEMPLATE, 0u, SYNC_SAMPLES), wl_lin(WL_B_NB_BITS, AK_DIR_READ));
@@ -172,6 +183,7 @@ static void burst(void)
   (void)wl_ring_wait(WL_CHAN_NB, trig, COARSE_COUNT + PERIOD, AK_EV_WMARK1);
   wl_dot_ring(AK_UNIT_CMAC1, WL_RING_NB, trig, PERIOD, WL_B_NB_BITS, COARSE_COUNT, 18u, &re, &im);
   freq = (uint32_t)(-(wl_atan2(im, re) / (int32_t)PERIOD));
+  ak_yield();
 
   /* sync word: correlation peak of the turned samples gives timing, phase
    * and amplitude */
@@ -216,6 +228,7 @@ static void burst(void)
     freq += (uint32_t)fix;
     phase -= (uint32_t)fix * (lag + SYNC_SAMPLES / 2u);
   }
+  ak_yield();
   wl_record(WL_CHAN_NB, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
 
   /* header: BPSK, rate 1/2, length and CRC-8 */

@@ -122,9 +122,14 @@ A port of the set whose strobe differs from the lead's in any cycle sets
 ``CAP_STAT.SKEW``.
 
 Port ``p`` of a channel writes to bank ``CAP_BANKS.BANKp`` of that channel. A
-port must belong to one enabled channel at most. If both enabled channels
-name a port, channel 0 drives that port's capture write and channel 1's write
-for the port is lost.
+port must belong to one enabled channel at most. If both channels name a
+port, the port belongs to channel 0 in every cycle in which channel 0 is
+ARMED, HANDING or TRIGGERED, and channel 1's write of the port is lost for a
+sample that channel 1 takes in such a cycle. Nothing else of channel 1
+changes. Its lead port still decides when
+it takes a sample, its other ports are written, and WR, FILL and DROP count
+the sample as section 3.4 gives, so a lost write still steps WR. While
+channel 0 is disabled or ARMING, channel 1 writes the port.
 
 A captured sample is one 32-bit word with I in bits 15:0 and Q in bits 31:16,
 each the 12-bit input shifted left by four. Sample index ``n`` is written to
@@ -145,6 +150,34 @@ gives every bank owned by the channel to the group. The channel keeps writing
 to its banks while the group owns them. The ring has come back when every
 ring bank again shows the channel as owner, which happens after the group
 releases each bank with ``release`` or after an abort of the group.
+
+The channel registers the owners of its ring banks, so it acts on an owner
+change a cycle late. Let X be the edge from which ``i_bank_stat`` shows the
+new owner on every ring bank. The channel then reacts as listed below, for
+every sample rate.
+
+.. list-table:: Reaction to an owner change
+   :header-rows: 1
+
+   * - Change
+     - Reaction
+   * - Bind done (ARMING, every ring bank owned by the channel)
+     - ARMED from edge X+2. The first sample written is the lead-port
+       sample presented at edge X+2.
+   * - Hand-over done (HANDING, every ring bank owned by the packet group)
+     - TRIGGERED from edge X+2. DETECT is on ``o_ev_post`` in the cycle
+       after edge X+2.
+   * - Ring back (TRIGGERED, every ring bank owned by the channel)
+     - ARMED, or HANDING for a held trigger, from edge X+2. The lead-port
+       sample presented at edge X+1 is the first handled after the return,
+       so it is overwritten in ARMED or taken under the held trigger, whose
+       TRIG and K use WR and AGE from before that sample.
+
+The ring back also needs ``i_chan_home`` high in the cycle after edge X+1.
+If it rises later, at edge Y, the return is taken at edge Y+1 with the
+sample presented at edge Y. ak_mem registers ``o_chan_home`` from the owners,
+so for a ring with no ticket outstanding and no return owed it is high from
+edge X+1 and the table holds.
 
 3.3 Channel states
 ------------------
@@ -302,6 +335,8 @@ in DISABLED or ARMING has no effect. ``CAP_STAT.HELD`` shows a held trigger.
 The channel counts the samples written since the trigger was held as AGE
 (held at 1,024), and notes ``PRE`` at that time.
 
+A search point can discard a held trigger (section 3.10).
+
 A held trigger is applied as soon as the ring is available: in ARMED once the
 group's abort has ended, and in TRIGGERED when the ring has come back. The
 ring then goes straight back to HANDING without passing through ARMED. The
@@ -313,9 +348,11 @@ held trigger is applied as in section 3.5 with these values:
 
 While a trigger is held the channel keeps writing under the flow rules, so
 the samples from TRIG on stay in the ring unless firmware released them. If
-more than 1,024 samples have been written since the trigger was held, TRIG is
-the oldest sample in the ring. When K is 1,024, the sample of the applying
-cycle is dropped by rule 3.
+more than 1,024 samples have been written since the trigger was held, AGE
+stays at 1,024 and TRIG is the oldest sample in the ring at the cycle that
+applies it, which for a ring back is set by the edge of the return
+(section 3.2). When K is 1,024, the sample of the applying cycle is dropped
+by rule 3.
 
 When the ring comes back with no trigger held, the channel goes to ARMED
 with ``FILL = INTACT`` and overwrites again.
@@ -332,6 +369,46 @@ channel then acts on the ring as in section 3.8, so a trigger held during a
 false detect is posted after the abort has ended and the group's deadline has
 been disarmed. A re-arm for any other group, or with ABORT_WAIT clear, has no
 effect.
+
+3.10 Search point
+-----------------
+
+Firmware sets a search point to name the sample from which it wants the next
+detection. Set at the end of the packet it is receiving, it drops a fire held
+from inside that packet, so that the one held trigger is left for the first
+fire of the packet behind. The restart also lets the detector fire again on a
+preamble, or any periodic signal, that is still on air at the point. It is
+written to ``CAP_TRIG`` with FROM set and the index in INDEX, alone or with a
+software trigger. For a write taken at edge ``e``, the following happens in the
+cycle after edge ``e``:
+
+* a held trigger whose trigger sample (WR when it was held) is before the
+  index is discarded, unless the held trigger is applied in that cycle,
+* detector fires are muted from the fire that acts as a trigger taken at
+  edge ``e`` (section 8.4) up to the decision of the restart sample, so they
+  are counted in ``DET_STAT`` but do not act on the channel,
+* ``CAP_STAT.FROM`` is set.
+
+The restart sample is the first lead-port sample presented at edge ``e+1`` or
+later that the channel takes in ARMED, HANDING or TRIGGERED with WR at or past
+the index. The detector sample presented with it, or the next detector sample
+if the detector port has no strobe then, is decided from SEARCH with count
+zero (section 8.4). Its fire and every later one act on the channel again.
+``CAP_STAT.FROM`` clears when the restart sample is taken.
+
+Indexes compare modulo 2^16, so an index is before another when their
+difference modulo 2^16 is 32,768 or more. A search point must therefore lie
+less than 32,768 samples ahead of WR when it is written, and a held trigger
+more than 32,767 samples older than the point is kept rather than dropped,
+because the compare sees it as after the point. Firmware sets the point within
+one packet's length of WR, far inside that range. An index that WR has already passed
+makes the next sample taken the restart sample. WR does not move while the
+ring is full, so an index ahead of WR is reached only after releases make
+room. A software trigger in the same write is handled as in sections 3.5
+and 3.8 and is never discarded. A new search point written before the restart sample of
+the previous one is decided cancels that restart. A search point written
+while the channel is disabled has no effect, and disabling the channel
+clears it.
 
 4 Gain words
 ============
@@ -392,8 +469,9 @@ section 8.6.
    * - 0x14
      - CAP_TRIG
      - W
-     - 0 TRIG
-     - Software trigger when written with 1. Reads zero.
+     - 0 TRIG, 1 FROM, 31:16 INDEX
+     - Software trigger when written with TRIG set, search point at INDEX
+       when written with FROM set (section 3.10). Reads zero.
    * - 0x18
      - CAP_REL
      - RW
@@ -422,7 +500,7 @@ section 8.6.
    * - 0x2C
      - CAP_STAT
      - R, W1C
-     - 2:0 STATE, 4 HELD, 5 ABORT_WAIT, 8 OVF, 9 RELERR, 10 SKEW
+     - 2:0 STATE, 4 HELD, 5 ABORT_WAIT, 6 FROM, 8 OVF, 9 RELERR, 10 SKEW
      - State and flags. OVF, RELERR and SKEW are sticky and cleared by
        writing 1. A write only affects those three bits.
 
@@ -504,12 +582,13 @@ built as a carry-save step and a carry-select add. ``DET_NF`` shows a
 sample's update from edge ``k+7``.
 
 Built alone for the period less 278 ps (``make synth-margin-dfe``), the unit
-has a worst slack of 420.5 ps at the 2.78 ns clock by the netlist timing of
-``tools/timing.sh ak_dfe 278`` on that netlist, so no endpoint is under the
-278 ps margin. Its ports are timed there with 30 % of the period outside the
-unit on each side. In the whole design built the same way (``make
-synth-margin``, then ``make timing-margin``), no ak_dfe endpoint is under
-278 ps either.
+has a worst slack of 404.1 ps at the 2.78 ns clock by the netlist timing of
+``tools/timing.sh ak_dfe 278`` on that netlist, with the search point
+included, so no endpoint is under the 278 ps margin. Its ports are timed
+there with 30 % of the period outside the unit on each side. In the whole
+design built the same way (``make synth-margin``, then ``make
+timing-margin``), no ak_dfe endpoint was under 278 ps before the search point
+was added. That build has not been run since.
 
 8 Detector, noise floor and AGC
 ===============================
@@ -567,7 +646,8 @@ packet is, and the power gate of the next detection is not raised by it.
 
 The detector has the states SEARCH, DWELL and LATCH and a count. Let
 ``DWELL`` be ``DET_THR.DWELL``, where 0 counts as 1. Each sample is handled in
-order:
+order, and the restart sample of a search point (section 3.10) enters with
+state SEARCH and count zero:
 
 1. If the settle count (section 8.5) is above zero, it is decremented, the
    state becomes SEARCH, the count becomes zero, and nothing else happens for
@@ -583,8 +663,9 @@ order:
 
 A fire sets the state to LATCH and the count to zero. It acts on the channel
 exactly as a software trigger taken at edge ``k+10``, where ``k`` is the edge
-at which the fired sample was presented. A software trigger and a fire at the
-same edge are one trigger. ``DET_STAT`` counts the fires.
+at which the fired sample was presented, unless a search point mutes it. A
+software trigger and a fire at the same edge are one trigger. ``DET_STAT``
+counts the fires.
 
 8.5 AGC
 -------
@@ -640,7 +721,8 @@ of the detector registers given within the channel block.
      - DET_STAT
      - R
      - 1:0 STATE (0 SEARCH, 1 DWELL, 2 LATCH), 15:8 COUNT, 31:16 FIRES
-     - Decision state, count, and fires since enable held at 0xFFFF
+     - Decision state, count, and fires since enable, muted ones included,
+       held at 0xFFFF
    * - 0x9A0 + 0x10 c
      - AGC_CFG
      - RW
@@ -676,13 +758,12 @@ capture write is compared in order with the model's next write for that port
 Register read-backs (indexes, fill, drops, state, NF, detector state and
 fires) and the gain words are compared with the model after the traffic has
 been stopped for fourteen cycles. Detector fires reach the channel model ten
-edges after their sample, as section 8.4 gives. Most ring returns and aborts are applied with the
-sample traffic stopped, because the delay from a bank owner change to the
-channel is not specified. The held_apply test returns the ring under
-traffic instead, at an edge the testbench chooses. It takes the channel's
-registered view of the bank owners into account (the return acts two edges
-after the owners change), so the model applies the return at that edge. Each test ends by checking that no expected write is
-left and that the ``o_overflow`` pulses equal the model's drops. Every cycle,
+edges after their sample, as section 8.4 gives. Most ring returns and
+aborts are applied with the sample traffic stopped. The held_apply, overlap
+and owner_delay tests bind and return rings under traffic, and the model
+takes each change at the edge that section 3.2 gives. Each test ends by
+checking that no expected write is left and that the ``o_overflow`` pulses
+equal the model's drops. Every cycle,
 the capture trace is compared with the capture writes of the cycle before,
 its drop bits with the ``o_overflow`` pulse and the channel's ports, and each
 write and drop with the channel's live bit. A watchdog
@@ -739,6 +820,22 @@ ends a run after 400,000 cycles. The tests, listed in
        a GAIN write while the AGC runs, and both channels stepping their own
        words
    * - init
-     - The reset, random and detrandom tests from a random start state of
-       every register of the unit
+     - The reset, random, detrandom and detsearch tests from a random start
+       state of every register of the unit
+   * - overlap
+     - A port named by both channels, written by channel 1 while channel 0
+       is disabled or ARMING and by channel 0 while it is live, channel 1's
+       index stepping on its lost writes and its drops covering the port
+   * - owner_delay
+     - The reactions of section 3.2 measured at the outputs over twelve
+       binds, hand-overs and returns with an ownership latency of one to
+       three cycles, exact at a sample every cycle
+   * - search
+     - A held fire inside a packet discarded by a search point so that the
+       packet behind is posted with its own trigger, a restart out of LATCH
+       on a preamble that runs on, a point already passed, and fires muted
+       up to a far point
+   * - detsearch
+     - The detrandom test with search points written at random indexes
+       around WR, alone or with a software trigger
 

@@ -135,8 +135,8 @@ been run.
 | Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 284 cycles, first issue to last completion | `make test TESTS=bit_budget` |
 | DMA, 1,024 words, subordinate always ready | one 128-bit beat per cycle | 256 beats in 255 cycles each way | `make test TESTS=dma_rate_seed_amber` |
 | NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB | `make calu-bounds` |
-| Combined workload, 200 seeds | 0 deadline misses | not met: on the design 13 of the 21 seeds run pass (misses on packets close behind a long packet or a rejected decoy; seeds 3, 16 and 20 stop on model differences with every payload delivered); on the reference model 168 of 200 pass with no miss | `make workload-design-seed WL_CASE=n`, `make workload` |
-| OFDM cycles per symbol, unit by unit | 2,304 cycles | median per data symbol, ticket waits included: CMAC0 1,266, CMAC1 1,300, CALU 1,396, VIT 822, BIT 248, controller 1,137 (936 instructions); symbols processed every 2,283 cycles | `make workload-budget` |
+| Combined workload, 200 seeds | 0 deadline misses | not shown over 200 seeds on the design: all 26 seeds run pass with no miss and every payload delivered (0 to 3, 6 to 23, 25, 27, 36 and 46; smallest packet-end slack 2,361 cycles, seed 6), the other 174 not run; on the reference model 199 of 200 pass with no miss (seed 130 loses one OFDM packet to a payload CRC failure) | `make workload-design-seed WL_CASE=n`, `make workload` |
+| OFDM cycles per symbol, unit by unit | 2,304 cycles | median per data symbol over the 26 seeds, ticket waits included: CMAC0 1,186, CMAC1 1,220, CALU 1,429, VIT 703, BIT 266, controller 1,220 (982 instructions); with the three ALU adds of the combining, before the program uses lane sums; symbols processed within the 2,592-cycle symbol time | `make workload-budget` |
 | Formal proofs at two contexts and four banks | every proof decided | all 11 tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), 82 s on 8 cores at a load of 36 | `make formal`, `make test TESTS='formal_*'` |
 | Protocol models | each under 5 minutes | ownership 249,825 states in 18 to 37 s, issue pipeline 235,838 states in 103 to 177 s, 285 s for the whole target under load | `make model` |
 | Line and branch coverage of the RTL, Verilator's points | 90 % | partial run only: 95.1 % of lines and 92.3 % of branches over the unit lists of every unit but ak_vit and about half of tb.list, on the design before this landing's last merges; ak_vit alone 57.5 % and 50.5 % because its own list did not run; some simulator testbenches stop early in Verilator (known issues) | `make coverage` |

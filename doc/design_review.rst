@@ -171,6 +171,10 @@ The following table lists the findings on the changes made after the first
 review, numbered on from section 2. Rows DR-25 to DR-31 come from a review
 of the abort squash point, the DMA kill acknowledge, the contiguous chained
 Viterbi output and the capture trace by a member who had no part in them.
+Rows DR-32 to DR-38 come from a review of the MAC cluster's lane sums, the
+front end's shared port, owner-change delays and search point, and the
+pipeline stages added for timing, made the same way. DR-39 was found while
+the reference model's workload failures were traced.
 
 .. list-table:: Findings on later changes
    :header-rows: 1
@@ -425,3 +429,85 @@ Viterbi output and the capture trace by a member who had no part in them.
      - ``review_abort_arm_store``, ``review_abort_own``,
        ``review_abort_pair``, ``review_abort_yield``,
        ``review_vit_carry_high_seed_amber``
+   * - DR-32
+     - A kill of group g is held after g's ALU cluster job has ended, and a
+       job of group h starts in the fifth kill cycle. ak_calu registered its
+       acknowledge from the running job's group, which in the start cycle
+       still names g, so ``o_kill_ack`` dropped for one cycle against
+       ak_calu.rst 3.5 and ``a_kill_ack_bound`` failed.
+     - low
+     - The acknowledge is taken from the picked job's group, as in ak_bit
+       and ak_vit.
+     - ``review_calu_kill_ack_other_start``
+   * - DR-33
+     - RESUME is taken in the cycle in which a running context leaves for a
+       single step or a breakpoint, with no halt pending. The context became
+       READY while DEBUG was still raised, where the register map ignores
+       RESUME for a context that is not halted.
+     - low
+     - RESUME and STEP are ignored for a context that the controller halts
+       in the same cycle for a step, breakpoint or ebreak.
+     - ``review_sched_resume_step_bp``
+   * - DR-34
+     - After the scheduler's timing change a group's own ``GRP_CMD`` ARM,
+       or a rearm record, written in the first kill cycle reached the
+       deadline table one cycle after the one-cycle disarm, so the group was
+       ARMED after its restart in 12 of 48 runs against interface section 8,
+       and a stale deadline could abort its next packet.
+     - medium
+     - An arm taken in its group's first abort cycle is dropped before the
+       table.
+     - ``review_abort_arm_store``
+   * - DR-35
+     - ak_cmac.rst 5.8 said that a circular window with a step of 256 gives
+       the antenna-interleaved operand order. By ak_mem.rst 3.2 and 3.4 a
+       window of 512 words never advances the bin, and a window of 511 words
+       is a bounds fault.
+     - low
+     - The sentence is replaced. The bit- and digit-reversed modes give the
+       order.
+     - Found by reading; ``cmac_lane_sum_with_mem_seed_amber`` runs the
+       layout
+   * - DR-36
+     - A search point compares indexes modulo 2^16, so a point 32,768 or
+       more samples ahead of WR counts as passed, and a trigger held that
+       long before the point is kept, and ak_dfe.rst 3.10 did not say so.
+     - low
+     - ak_dfe.rst 3.10 states the range.
+     - Found by reading; no test
+   * - DR-37
+     - Budgets recomputed with the measured 256-point FFT of 433 cycles. Each
+       MAC cluster does two FFTs and one pair sum of 512 elements, about
+       1,023 cycles, against 780 for CMAC0 and 1,080 for CMAC1. Combining
+       all four antennas on CMAC1 alone would take 1,151 to 1,180. The ALU
+       keeps about 572 cycles against 450, one ADD in place of three.
+     - low
+     - None for the symbol time of 2,304 cycles, which every figure meets.
+       The per-unit figures of architecture section 9 are listed as missed
+       in the known issues.
+     - ``make workload-budget``
+   * - DR-38
+     - Review of the lane sums, the shared capture port, the owner-change
+       delays, the search point and the pipeline stages added to ak_mem,
+       ak_ctl and ak_sched. Cases worked without a failure: lane sums at
+       lengths that are not a multiple of the group (refused), a masked last
+       beat, alignment and saturation, a kill in mid-job and queued, output
+       at the bank edge, the generator's bounds check moved to the offset,
+       loop count steps applied a cycle late, the yield latency and the
+       64-cycle release. Not worked: a bind meeting another group's claim on
+       the same bank, the DMA unit, the mutants and the workload seeds.
+     - low
+     - None needed
+     - ``cmac_lane_sum_*``, ``dfe_*``, ``mem_*``, ``ctl_*``, ``sched_*``,
+       ``top_yield_latency``, ``top_abort_all_groups``
+   * - DR-39
+     - A detector fire inside a packet is held while the packet's group owns
+       the ring. Only one trigger is held and the older stays, so that fire
+       blocks the fire of a packet right behind, and firmware had no way to
+       discard it (model seed 41).
+     - medium
+     - A search point in ``CAP_TRIG`` drops a held trigger from before its
+       index and restarts the detector there (ak_dfe.rst 3.10). The receive
+       program finds such a packet by searching the ring from the previous
+       packet's end instead.
+     - ``dfe_search_*``, ``dfe_detsearch_*``, ``wl_model_seed_036``

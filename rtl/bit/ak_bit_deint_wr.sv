@@ -94,7 +94,9 @@ module ak_bit_deint_wr
     end
   end
   assign wr_fire = i_write && i_go && ib_valid_r;
-  assign wr_beat_done = (RUN_W'(in_lane_r) + wr_len) == ib_llrs_r;
+  // The run ends the beat when no limit cuts it, which is known without the
+  // run length itself, so the input ready stays short
+  assign wr_beat_done = (POS_W'(wr_avail) <= col_left) && (wr_avail <= wr_limit);
   assign wr_b0 = colrot_r + rho_r[LANE_W-1:0];
   logic in_want;
 
@@ -231,6 +233,10 @@ module ak_bit_deint_wr
   // The run limits are one cycle behind the shape
   a_no_run_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_start |=> !wr_fire);
+
+  a_beat_done_form :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    wr_fire |-> wr_beat_done == ((RUN_W'(in_lane_r) + wr_len) == ib_llrs_r));
 
   a_write_run_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) wr_fire |-> wr_len != '0);

@@ -251,7 +251,7 @@ module ak_mem
       bank_scl.valid = scl.valid && (scl_bank == BANK_W'(b));
     end
 
-    assign restart[b] = cmd[b].load || cmd[b].flush;
+    assign restart[b] = cmd[b].queued || cmd[b].flush;
 
     ak_mem_bank u_bank (
         .i_clk        (i_clk),
@@ -315,6 +315,7 @@ module ak_mem
   logic              reg_err_r;
   logic [  XLEN-1:0] reg_rdata_r;
   logic              reg_err;
+  logic              reg_read_ok;
   logic [  XLEN-1:0] reg_rdata;
 
   assign reg_take = i_rst_n && i_reg_req.valid;
@@ -367,6 +368,10 @@ module ak_mem
     end
   end
 
+  // Read data takes its own decode, so the bind check of a write stays off it
+  assign reg_read_ok = reg_hit && !i_reg_req.write && (reg_off[1:0] == 2'd0) &&
+                       (!reg_off[7] || (reg_off == OFF_CHAN_HOME));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reg_rvalid_r <= 1'b0;
@@ -375,7 +380,7 @@ module ak_mem
     end else begin
       reg_rvalid_r <= reg_take;
       reg_err_r    <= reg_take && reg_err;
-      reg_rdata_r  <= (reg_take && !reg_err && !i_reg_req.write) ? reg_rdata : '0;
+      reg_rdata_r  <= (reg_take && reg_read_ok) ? reg_rdata : '0;
     end
   end
 

@@ -57,10 +57,19 @@ module ak_mem_agen
   logic        [ WORD_AW-1:0]              cur_r;
   logic        [   WORD_AW:0]              run_r;
   logic        [  ELEM_W-1:0]              ce_r;
-  logic        [GROUP_CW-1:0]              kb_r;
+  logic        [  ELEM_W-1:0]              left_r;
+  acc_w_t                                  seed_r;
+  acc_w_t                                  step1_r;
+  acc_w_t                                  step4_r;
   logic        [GROUP_CW-1:0]              last_k_r;
   logic                                    arg_bad_r;
   logic        [   WORD_AW:0]              len_r;
+  acc_w_t                                  lo_off_r;
+  acc_w_t                                  hi_off_r;
+  logic        [  ELEM_W-1:0]              tab_room_r;
+  logic        [  ELEM_W-1:0]              rev_mask_r;
+  logic        [         3:0]              rev_shift_r;
+  logic        [  ELEM_W-1:0]              fft_mask_r;
   acc_w_t      [NUM_LANE-1:0]              acc_r;
   logic        [NUM_LANE-1:0][  IDX_W-1:0] idx_r;
   logic        [NUM_LANE-1:0]              idx_got_r;
@@ -91,6 +100,9 @@ module ak_mem_agen
   logic        [  STEP_W+2:0]              ld_step4_abs;
   logic                                    ld_arg_bad;
   logic                                    ld_crun;
+  logic        [ WORD_AW-1:0]              ld_base_eff;
+  logic        [  ELEM_W-1:0]              ld_rev_mask;
+  logic        [         3:0]              ld_rev_shift;
 
   always_comb begin
     ld_count = (i_cmd.desc.count == '0) ? ELEM_W'(BANK_WORDS) : ELEM_W'(i_cmd.desc.count);
@@ -117,6 +129,21 @@ module ak_mem_agen
       AM_LINEAR, AM_STRIDED, AM_INDIRECT: ld_arg_bad = 1'b0;
       default: ld_arg_bad = 1'b1;
     endcase
+
+    // Bounds are checked on the offset from this base, beside the address add
+    case (mode_r)
+      AM_LINEAR:  ld_base_eff = {base_r[WORD_AW-1:2], 2'b00};
+      AM_STRIDED: ld_base_eff = '0;
+      default:    ld_base_eff = base_r;
+    endcase
+
+    if (mode_r == AM_BITREV) begin
+      ld_rev_mask  = (12'd1 << step_r[3:0]) - 12'd1;
+      ld_rev_shift = 4'd10 - step_r[3:0];
+    end else begin
+      ld_rev_mask  = (12'd1 << (2 * step_r[2:0])) - 12'd1;
+      ld_rev_shift = 4'd10 - 4'(2 * step_r[2:0]);
+    end
   end
 
   // ===========================================================================
@@ -128,6 +155,7 @@ module ak_mem_agen
   logic        [         1:0]      lin_r;
   logic        [NUM_LANE-1:0]      cg_valid;
   acc_w_t      [NUM_LANE-1:0]      cg_addr;
+  acc_w_t      [NUM_LANE-1:0]      cg_offset;
   logic        [NUM_LANE-1:0][1:0] cg_elane;
   logic        [NUM_LANE-1:0]      cg_off;
   logic        [NUM_LANE-1:0]      cg_bad;
@@ -146,19 +174,19 @@ module ak_mem_agen
   // lane tags follow the element count across every wrap.
   logic [       2:0] cr_n;
   logic [ELEM_W-1:0] cr_left;
-  logic [ELEM_W-1:0] cr_last;
   logic              cr_adv;
   logic              cr_final;
   logic              cr_wrap;
 
+  // The elements left are kept in a register, and the beat of element ce_r
+  // is ce_r div 4, so a group advances the beat when it reaches lane 3
   always_comb begin
-    cr_left = count_r - ce_r;
+    cr_left = left_r;
     cr_n    = 3'd4 - 3'(cur_r[1:0]);
     if ({1'b0, run_r} < 12'(cr_n)) cr_n = 3'(run_r);
     if (cr_left < ELEM_W'(cr_n)) cr_n = 3'(cr_left);
-    cr_last  = ce_r + ELEM_W'(cr_n) - ELEM_W'(1);
-    cr_adv   = (cr_last[ELEM_W-1:2] != kb_r) || (cr_last[1:0] == 2'd3);
-    cr_final = (cr_last == count_r - ELEM_W'(1));
+    cr_adv   = ({1'b0, ce_r[1:0]} + cr_n) >= 3'd4;
+    cr_final = (ELEM_W'(cr_n) == cr_left);
     cr_wrap  = ({1'b0, run_r} == 12'(cr_n));
   end
 
@@ -166,71 +194,76 @@ module ak_mem_agen
     for (int j = 0; j < NUM_LANE; j++) begin
       logic signed [ ELEM_W+1:0] e_lin;
       logic        [ ELEM_W-1:0] e;
-      logic        [ ELEM_W-1:0] low_mask;
       logic        [        9:0] rv;
       logic        [ ELEM_W-1:0] b;
       logic        [ ELEM_W-1:0] g;
-      logic        [        3:0] w;
       logic        [        2:0] p;
-      logic        [        2:0] s;
       logic        [ ELEM_W-1:0] elem;
       logic        [ ELEM_W-1:0] high;
       logic        [WORD_AW-1:0] circ;
-      e           = {k_r, 2'(j)};
-      e_lin       = signed'({2'b00, e}) - (ELEM_W + 2)'(lin_r);
-      cg_elane[j] = 2'(j);
-      cg_off[j]   = 1'b0;
-      cg_valid[j] = (e < count_r);
-      cg_addr[j]  = '0;
-      low_mask    = '0;
-      rv          = '0;
-      b           = '0;
-      g           = '0;
-      high        = '0;
-      circ        = '0;
-      w           = step_r[3:0];
-      p           = step_r[5:3];
-      s           = step_r[2:0];
+      e            = {k_r, 2'(j)};
+      e_lin        = signed'({2'b00, e}) - (ELEM_W + 2)'(lin_r);
+      cg_elane[j]  = 2'(j);
+      cg_off[j]    = 1'b0;
+      cg_valid[j]  = (e < count_r);
+      cg_addr[j]   = '0;
+      cg_offset[j] = '0;
+      rv           = '0;
+      b            = '0;
+      g            = '0;
+      high         = '0;
+      circ         = '0;
+      p            = step_r[5:3];
       case (mode_r)
         AM_LINEAR: begin
-          cg_valid[j] = (e_lin >= 0) && (e_lin < signed'({2'b00, count_r}));
-          cg_addr[j]  = acc_w_t'({k_r + GROUP_CW'(base_r[WORD_AW-1:2]), 2'(j)});
-          cg_elane[j] = 2'(j) - lin_r;
-          cg_off[j]   = (k_r != '0) && (lin_r != 2'd0) && (2'(j) >= lin_r);
+          cg_valid[j]  = (e_lin >= 0) && (e_lin < signed'({2'b00, count_r}));
+          cg_offset[j] = acc_w_t'(e);
+          cg_addr[j]   = acc_w_t'({k_r + GROUP_CW'(base_r[WORD_AW-1:2]), 2'(j)});
+          cg_elane[j]  = 2'(j) - lin_r;
+          cg_off[j]    = (k_r != '0) && (lin_r != 2'd0) && (2'(j) >= lin_r);
         end
-        AM_STRIDED: cg_addr[j] = acc_r[j];
+        AM_STRIDED: begin
+          cg_offset[j] = acc_r[j];
+          cg_addr[j]   = acc_r[j];
+        end
         AM_CIRC: begin
           circ       = lo_r + acc_r[j][WORD_AW-1:0];
           cg_addr[j] = acc_w_t'(circ);
         end
         AM_INDIRECT: begin
-          if (cg_table) cg_addr[j] = acc_w_t'(step_r[WORD_AW-1:0]) + acc_w_t'(e);
-          else cg_addr[j] = acc_w_t'(base_r) + acc_w_t'(idx_r[j]);
+          if (cg_table) begin
+            cg_offset[j] = acc_w_t'(e);
+            cg_addr[j]   = acc_w_t'(step_r[WORD_AW-1:0]) + acc_w_t'(e);
+          end else begin
+            cg_offset[j] = acc_w_t'(idx_r[j]);
+            cg_addr[j]   = acc_w_t'(base_r) + acc_w_t'(idx_r[j]);
+          end
         end
         AM_BITREV: begin
-          low_mask   = (12'd1 << w) - 12'd1;
-          high       = e & ~low_mask;
-          rv         = rev10(10'(e & low_mask)) >> (4'd10 - w);
-          cg_addr[j] = acc_w_t'(base_r) + acc_w_t'(high) + acc_w_t'(rv);
+          high         = e & ~rev_mask_r;
+          rv           = rev10(10'(e & rev_mask_r)) >> rev_shift_r;
+          high         = high | ELEM_W'(rv);
+          cg_offset[j] = acc_w_t'(high);
+          cg_addr[j]   = acc_w_t'(base_r) + cg_offset[j];
         end
         AM_DIGITREV: begin
-          low_mask   = (12'd1 << (2 * s)) - 12'd1;
-          high       = e & ~low_mask;
-          rv         = drev5(10'(e & low_mask)) >> (4'd10 - 4'(2 * s));
-          cg_addr[j] = acc_w_t'(base_r) + acc_w_t'(high) + acc_w_t'(rv);
+          high         = e & ~rev_mask_r;
+          rv           = drev5(10'(e & rev_mask_r)) >> rev_shift_r;
+          high         = high | ELEM_W'(rv);
+          cg_offset[j] = acc_w_t'(high);
+          cg_addr[j]   = acc_w_t'(base_r) + cg_offset[j];
         end
         AM_FFT: begin
           b = e >> 2;
-          g = ((b >> (2 * p)) << (2 * (p + 3'd1))) | (ELEM_W'(j) << (2 * p)) |
-              (b & ((12'd1 << (2 * p)) - 12'd1));
+          g = ((b >> (2 * p)) << (2 * (p + 3'd1))) | (ELEM_W'(j) << (2 * p)) | (b & fft_mask_r);
           if (step_r[6]) begin
-            low_mask = (12'd1 << (2 * s)) - 12'd1;
-            rv       = drev5(10'(g & low_mask)) >> (4'd10 - 4'(2 * s));
-            g        = (g & ~low_mask) | ELEM_W'(rv);
+            rv = drev5(10'(g & rev_mask_r)) >> rev_shift_r;
+            g  = (g & ~rev_mask_r) | ELEM_W'(rv);
           end
-          cg_addr[j] = acc_w_t'(base_r) + acc_w_t'(g);
+          cg_offset[j] = acc_w_t'(g);
+          cg_addr[j]   = acc_w_t'(base_r) + cg_offset[j];
         end
-        default:    cg_addr[j] = '0;
+        default: ;
       endcase
 
       elem = ce_r + ELEM_W'(2'(j) - cur_r[1:0]);
@@ -238,17 +271,18 @@ module ak_mem_agen
         cg_valid[j] = (2'(j) >= cur_r[1:0]) && (3'(j) < 3'(cur_r[1:0]) + cr_n);
         cg_addr[j]  = acc_w_t'({cur_r[WORD_AW-1:2], 2'(j)});
         cg_elane[j] = elem[1:0];
-        cg_off[j]   = (elem[ELEM_W-1:2] != kb_r);
+        cg_off[j]   = (elem[ELEM_W-1:2] != ce_r[ELEM_W-1:2]);
       end
 
-      // Bounds check, the bank alone for index table reads
+      // Bounds check on the offset, the bank alone for index table reads.
+      // The window and bank limits were moved to the offset in SETUP, so the
+      // compare does not wait for the address add.
       if (mode_r == AM_CIRC) begin
         cg_bad[j] = 1'b0;
       end else if (cg_table) begin
-        cg_bad[j] = (cg_addr[j] > acc_w_t'(BANK_WORDS - 1));
+        cg_bad[j] = (cg_offset[j] > acc_w_t'(tab_room_r));
       end else begin
-        cg_bad[j] = (cg_addr[j] < 0) || (cg_addr[j] > acc_w_t'(BANK_WORDS - 1)) ||
-                    (cg_addr[j] < acc_w_t'(lo_r)) || (cg_addr[j] > acc_w_t'(hi_r));
+        cg_bad[j] = (cg_offset[j] < lo_off_r) || (cg_offset[j] > hi_off_r);
       end
     end
     cg_fault = arg_bad_r || |(cg_valid & cg_bad);
@@ -285,7 +319,7 @@ module ak_mem_agen
   assign can_offer = grp_valid_r && (state_r == ST_RUN);
   assign grp_done  = can_offer && i_go && (take == grp_pend_r);
   assign grp_free  = !grp_valid_r || grp_done;
-  assign more      = crun_r ? (ce_r < count_r) : (k_r <= last_k_r);
+  assign more      = crun_r ? (left_r != '0) : (k_r <= last_k_r);
 
   always_comb begin
     o_acc           = '0;
@@ -308,8 +342,6 @@ module ak_mem_agen
   // ===========================================================================
 
   logic                load_group;
-  logic                load_group_held;
-  logic                load_group_data;
   logic                idx_complete;
   logic [NUM_LANE-1:0] idx_got_nxt;
 
@@ -327,20 +359,6 @@ module ak_mem_agen
       default: load_group = 1'b0;
     endcase
   end
-
-  // The group registers load as if nothing were granted in a flush cycle.
-  // The flush picks between the two forms at the end, so it stays off the
-  // grant and group logic.
-  always_comb begin
-    load_group_held = 1'b0;
-    case (state_r)
-      ST_RUN:   load_group_held = !grp_valid_r && more;
-      ST_TWAIT: load_group_held = idx_complete;
-      default:  load_group_held = 1'b0;
-    endcase
-  end
-
-  assign load_group_data = i_cmd.flush ? load_group_held : load_group;
 
   // Circular step with its wrap, as three parallel adds and a select. The
   // sums with the window length added and taken away are set up in the first
@@ -363,6 +381,38 @@ module ak_mem_agen
     return sum;
   endfunction
 
+  // Lane accumulators start from the lane before, kept in seed_r, so the INIT
+  // add takes no lane select
+  acc_w_t seed_next;
+
+  assign seed_next = (mode_r == AM_CIRC) ? circ_next(
+      seed_r, step1_r, st1_p_r, st1_m_r
+  ) : seed_r + step1_r;
+
+  // Next state without the load and flush, which take the state register
+  // last, so the issue decode of a fast start reaches only these bits
+  state_e state_nxt;
+
+  always_comb begin
+    state_nxt = state_r;
+    if (state_r == ST_SETUP) begin
+      state_nxt = ((mode_r == AM_STRIDED || mode_r == AM_CIRC) && !ld_crun) ? ST_INIT : ST_RUN;
+    end
+    if (state_r == ST_INIT && init_cnt_r == 2'd3) state_nxt = ST_RUN;
+
+    // After an indirect table group, wait for its index words
+    if (state_r == ST_RUN && grp_done && grp_table_r) state_nxt = ST_TWAIT;
+
+    if (load_group) begin
+      if (cg_fault) state_nxt = ST_FAULT;
+      else if (state_r == ST_TWAIT) state_nxt = ST_RUN;
+    end else if (state_r == ST_RUN && grp_free && !more && !grp_table_r) begin
+      state_nxt = ST_DONE;
+    end
+  end
+
+  // The group flags start again in SETUP, and a flush leaves them to the
+  // next load, because the generator offers nothing outside RUN
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= ST_IDLE;
@@ -370,27 +420,18 @@ module ak_mem_agen
       grp_pend_r  <= '0;
       idx_got_r   <= '0;
       init_cnt_r  <= '0;
-    end else if (i_cmd.flush) begin
-      state_r     <= ST_IDLE;
-      grp_valid_r <= 1'b0;
-      grp_pend_r  <= '0;
-      idx_got_r   <= '0;
-    end else if (i_cmd.load) begin
-      state_r <= ST_SETUP;
-      init_cnt_r <= 2'd0;
-      grp_valid_r <= 1'b0;
-      grp_pend_r <= '0;
-      idx_got_r <= '0;
     end else begin
+      if (i_cmd.flush) state_r <= ST_IDLE;
+      else if (i_cmd.load) state_r <= ST_SETUP;
+      else state_r <= state_nxt;
+
       if (state_r == ST_SETUP) begin
-        state_r <= ((mode_r == AM_STRIDED || mode_r == AM_CIRC) && !ld_crun) ? ST_INIT : ST_RUN;
+        init_cnt_r  <= 2'd0;
+        grp_valid_r <= 1'b0;
       end
 
       // Step sums first, then one accumulator lane per cycle
-      if (state_r == ST_INIT) begin
-        init_cnt_r <= init_cnt_r + 2'd1;
-        if (init_cnt_r == 2'd3) state_r <= ST_RUN;
-      end
+      if (state_r == ST_INIT) init_cnt_r <= init_cnt_r + 2'd1;
 
       // Lanes issued
       if (can_offer && i_go) begin
@@ -398,31 +439,28 @@ module ak_mem_agen
         if (grp_done) grp_valid_r <= 1'b0;
       end
 
-      // After an indirect table group, wait for its index words. Words of an
-      // earlier part of a split table group can return before that.
+      // Words of an earlier part of a split table group can return before
+      // the last part is issued
       idx_got_r <= idx_got_nxt;
-      if (state_r == ST_RUN && grp_done && grp_table_r) state_r <= ST_TWAIT;
 
       if (load_group) begin
         if (cg_fault) begin
-          state_r     <= ST_FAULT;
           grp_valid_r <= 1'b0;
           grp_pend_r  <= '0;
         end else begin
           grp_valid_r <= 1'b1;
           grp_pend_r  <= cg_valid;
           if (cg_table) idx_got_r <= '0;
-          if (state_r == ST_TWAIT) state_r <= ST_RUN;
         end
-      end else if (state_r == ST_RUN && grp_free && !more && !grp_table_r) begin
-        state_r <= ST_DONE;
       end
     end
   end
 
-  // Group and accumulator registers hold data only and need no reset
+  // Descriptor registers hold data only and need no reset. While the
+  // generator is idle they take every offered descriptor, so a fast start,
+  // which always finds the generator idle, does not reach their enable.
   always_ff @(posedge i_clk) begin
-    if (i_cmd.load) begin
+    if (i_cmd.queued || (state_r == ST_IDLE)) begin
       mode_r  <= i_cmd.desc.mode;
       dir_r   <= i_cmd.desc.dir;
       base_r  <= i_cmd.desc.base;
@@ -430,16 +468,32 @@ module ak_mem_agen
       hi_r    <= i_cmd.desc.hi;
       step_r  <= i_cmd.desc.step;
       count_r <= ld_count;
-    end else if (state_r == ST_SETUP) begin
-      last_k_r  <= ld_last_k;
-      arg_bad_r <= ld_arg_bad;
-      len_r     <= ld_len;
-      k_r       <= '0;
-      crun_r    <= ld_crun;
-      cur_r     <= base_r;
-      run_r     <= {1'b0, hi_r - base_r} + (WORD_AW + 1)'(1);
-      ce_r      <= '0;
-      kb_r      <= '0;
+    end
+  end
+
+  // Group and accumulator registers take no load or flush. A load is
+  // followed by SETUP, which sets every one of them again, and a flush
+  // leaves the generator idle until the next load.
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_SETUP) begin
+      last_k_r    <= ld_last_k;
+      arg_bad_r   <= ld_arg_bad;
+      len_r       <= ld_len;
+      lo_off_r    <= acc_w_t'(lo_r) - acc_w_t'(ld_base_eff);
+      hi_off_r    <= acc_w_t'(hi_r) - acc_w_t'(ld_base_eff);
+      tab_room_r  <= ELEM_W'(BANK_WORDS - 1) - ELEM_W'(step_r[WORD_AW-1:0]);
+      rev_mask_r  <= ld_rev_mask;
+      rev_shift_r <= ld_rev_shift;
+      fft_mask_r  <= (12'd1 << (2 * step_r[5:3])) - 12'd1;
+      k_r         <= '0;
+      crun_r      <= ld_crun;
+      cur_r       <= base_r;
+      run_r       <= {1'b0, hi_r - base_r} + (WORD_AW + 1)'(1);
+      ce_r        <= '0;
+      left_r      <= count_r;
+      step1_r     <= acc_w_t'(step_s);
+      step4_r     <= step4;
+      seed_r      <= (mode_r == AM_CIRC) ? acc_w_t'(ld_circ_off) : acc_w_t'(base_r);
       for (int j = 0; j < NUM_LANE; j++) begin
         acc_r[j] <= (mode_r == AM_CIRC) ? acc_w_t'(ld_circ_off) : acc_w_t'(base_r);
       end
@@ -450,15 +504,11 @@ module ak_mem_agen
         st4_p_r <= step4 + acc_w_t'(len_r);
         st4_m_r <= step4 - acc_w_t'(len_r);
       end else if (state_r == ST_INIT) begin
-        if (mode_r == AM_CIRC) begin
-          acc_r[init_cnt_r] <=
-              circ_next(acc_r[init_cnt_r-2'd1], acc_w_t'(step_s), st1_p_r, st1_m_r);
-        end else begin
-          acc_r[init_cnt_r] <= acc_r[init_cnt_r-2'd1] + acc_w_t'(step_s);
-        end
+        seed_r            <= seed_next;
+        acc_r[init_cnt_r] <= seed_next;
       end
 
-      if (load_group_data) begin
+      if (load_group) begin
         grp_table_r <= cg_table;
         grp_addr_r  <= '0;
         for (int j = 0; j < NUM_LANE; j++) begin
@@ -473,10 +523,10 @@ module ak_mem_agen
         grp_final_r <= crun_r ? cr_final : !cg_table && (k_r == last_k_r);
 
         if (crun_r) begin
-          cur_r <= cr_wrap ? lo_r : cur_r + WORD_AW'(cr_n);
-          run_r <= cr_wrap ? len_r : run_r - (WORD_AW + 1)'(cr_n);
-          ce_r  <= ce_r + ELEM_W'(cr_n);
-          kb_r  <= kb_r + GROUP_CW'(cr_adv);
+          cur_r  <= cr_wrap ? lo_r : cur_r + WORD_AW'(cr_n);
+          run_r  <= cr_wrap ? len_r : run_r - (WORD_AW + 1)'(cr_n);
+          ce_r   <= ce_r + ELEM_W'(cr_n);
+          left_r <= left_r - ELEM_W'(cr_n);
         end
         grp_has_b_r <= |(cg_valid & cg_off);
 
@@ -484,8 +534,8 @@ module ak_mem_agen
         if (!cg_table) begin
           k_r <= k_r + GROUP_CW'(1);
           for (int j = 0; j < NUM_LANE; j++) begin
-            if (mode_r == AM_CIRC) acc_r[j] <= circ_next(acc_r[j], step4, st4_p_r, st4_m_r);
-            else acc_r[j] <= acc_r[j] + step4;
+            if (mode_r == AM_CIRC) acc_r[j] <= circ_next(acc_r[j], step4_r, st4_p_r, st4_m_r);
+            else acc_r[j] <= acc_r[j] + step4_r;
           end
         end
       end
@@ -516,6 +566,9 @@ module ak_mem_agen
     o_acc.valid |-> (o_acc.lanes & ~grp_pend_r) == '0);
   a_take_some :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc.valid |-> o_acc.lanes != '0);
+  a_fast_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd.load && !i_cmd.queued |-> state_r == ST_IDLE);
   a_load_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_cmd.load && i_cmd.flush));
 `endif

@@ -49,7 +49,9 @@ module ak_mem_bank
   logic                           gen_dir;
   logic                           restart;
 
-  assign restart = i_cmd.load || i_cmd.flush;
+  // A fast start finds the bank drained, so only a load from a port and a
+  // flush restart the pipeline
+  assign restart = i_cmd.queued || i_cmd.flush;
 
   ak_mem_agen u_agen (
       .i_clk      (i_clk),
@@ -152,15 +154,11 @@ module ak_mem_bank
         s1_we_r[s]  <= 1'b0;
         s1_tag_r[s] <= '0;
         if (i_cap[s].valid) begin
-          s1_ce_r[s]  <= 1'b1;
-          s1_we_r[s]  <= 1'b1;
-          s1_row_r[s] <= i_cap[s].row;
-          s1_wd_r[s]  <= i_cap[s].data;
+          s1_ce_r[s] <= 1'b1;
+          s1_we_r[s] <= 1'b1;
         end else if (o_scl_grant && (i_scl.sub == 2'(s))) begin
           s1_ce_r[s]      <= 1'b1;
           s1_we_r[s]      <= i_scl.write;
-          s1_row_r[s]     <= i_scl.row;
-          s1_wd_r[s]      <= i_scl.data;
           s1_tag_r[s].src <= i_scl.write ? SRC_NONE : SRC_SCALAR;
         end else if (go) begin
           for (int j = 0; j < NUM_LANE; j++) begin
@@ -171,8 +169,6 @@ module ak_mem_bank
               wr_lane  = (acc.dir == DIR_WRITE) && !acc.table_rd;
               s1_ce_r[s]        <= !wr_lane || src_mask;
               s1_we_r[s]        <= wr_lane;
-              s1_row_r[s]       <= acc.addr[j][WORD_AW-1:2];
-              s1_wd_r[s]        <= acc.off[j] ? head1.data[acc.elane[j]] : head0.data[acc.elane[j]];
               s1_tag_r[s].src   <= acc.table_rd ? SRC_TABLE : (wr_lane ? SRC_NONE : SRC_STREAM);
               s1_tag_r[s].elane <= acc.elane[j];
               s1_tag_r[s].off   <= acc.off[j];
@@ -195,6 +191,27 @@ module ak_mem_bank
           if (!i_cap[s].valid && !(o_scl_grant && (i_scl.sub == 2'(s)))) begin
             s1_ce_r[s]  <= 1'b0;
             s1_tag_r[s] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // Row and write data take the grant without the restart, which clears the
+  // enable of a squashed stream access anyway
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_SUB; s++) begin
+      if (i_cap[s].valid) begin
+        s1_row_r[s] <= i_cap[s].row;
+        s1_wd_r[s]  <= i_cap[s].data;
+      end else if (o_scl_grant && (i_scl.sub == 2'(s))) begin
+        s1_row_r[s] <= i_scl.row;
+        s1_wd_r[s]  <= i_scl.data;
+      end else if (go_open) begin
+        for (int j = 0; j < NUM_LANE; j++) begin
+          if (acc.lanes[j] && (acc.sub[j] == 2'(s))) begin
+            s1_row_r[s] <= acc.addr[j][WORD_AW-1:2];
+            s1_wd_r[s]  <= acc.off[j] ? head1.data[acc.elane[j]] : head0.data[acc.elane[j]];
           end
         end
       end
@@ -332,17 +349,34 @@ module ak_mem_bank
       if (s2_flag_r.valid) begin
         if (s2_flag_r.final_acc) begin
           asm_a_r.mask <= '0;
-          asm_b_r      <= merged_b;
+          asm_b_r.mask <= merged_b.mask;
+          asm_b_r.last <= merged_b.last;
           pend_b_r     <= s2_flag_r.flush_b;
           if (!s2_flag_r.flush_b) asm_b_r.mask <= '0;
         end else if (s2_flag_r.adv) begin
-          asm_a_r      <= merged_b;
+          asm_a_r.mask <= merged_b.mask;
           asm_a_r.last <= 1'b0;
           asm_b_r.mask <= '0;
         end else begin
-          asm_a_r <= merged_a;
-          asm_b_r <= merged_b;
+          asm_a_r.mask <= merged_a.mask;
+          asm_a_r.last <= merged_a.last;
+          asm_b_r.mask <= merged_b.mask;
+          asm_b_r.last <= merged_b.last;
         end
+      end
+    end
+  end
+
+  // Lane data follows the masks without the restart, which clears every mask
+  always_ff @(posedge i_clk) begin
+    if (s2_flag_r.valid) begin
+      if (s2_flag_r.final_acc) begin
+        asm_b_r.data <= merged_b.data;
+      end else if (s2_flag_r.adv) begin
+        asm_a_r.data <= merged_b.data;
+      end else begin
+        asm_a_r.data <= merged_a.data;
+        asm_b_r.data <= merged_b.data;
       end
     end
   end
@@ -379,8 +413,10 @@ module ak_mem_bank
     end
   end
 
+  // A beat written in a restart cycle lies past the cleared count and is
+  // never read, so the write takes no restart term
   always_ff @(posedge i_clk) begin
-    if (push && !restart) fifo_r[wr_ptr_r] <= push_beat;
+    if (push) fifo_r[wr_ptr_r] <= push_beat;
   end
 
   // ===========================================================================

@@ -78,12 +78,17 @@ module ak_mem_own
   logic     [NUM_BANK-1:0][   TICKET_W-1:0] ret_tk_n;
   logic     [NUM_BANK-1:0]                  ret_moved_n;
   logic     [NUM_BANK-1:0]                  ret_record;
+  logic     [NUM_BANK-1:0]                  op_served;
+  owner_t   [NUM_BANK-1:0]                  op_owner;
   logic     [NUM_BANK-1:0]                  conn_n;
   logic     [NUM_BANK-1:0][     PORT_W-1:0] cport_n;
   logic     [NUM_BANK-1:0][    GROUP_W-1:0] cgroup_n;
   ev_post_t [NUM_BANK-1:0]                  ev_n;
   logic     [NUM_BANK-1:0]                  reg_ok;
-  logic                                     ctl_miss;
+  logic     [NUM_BANK-1:0]                  cmd_load;
+  logic     [NUM_BANK-1:0]                  cmd_flush;
+  logic     [NUM_BANK-1:0]                  cmd_queued;
+  sdesc_t   [NUM_BANK-1:0]                  cmd_desc;
 
   // ===========================================================================
   // Decode shared by all banks
@@ -127,22 +132,28 @@ module ak_mem_own
     ret_n      = ret_r;
     ret_tk_n   = ret_tk_r;
     ret_record = '0;
+    op_served  = '0;
+    op_owner   = '0;
     conn_n     = conn_r;
     cport_n    = cport_r;
-    cgroup_n   = cgroup_r;
     ev_n       = '0;
-    o_cmd      = '0;
+    cmd_load   = '0;
+    cmd_flush  = '0;
+    cmd_queued = '0;
     reg_ok     = '0;
-    ctl_miss   = 1'b0;
 
     for (int b = 0; b < NUM_BANK; b++) begin
-      logic          outstanding;
-      logic    [1:0] cur_slot;
-      ticket_t       cur;
-      logic          loaded;
-      logic          dropped;
-      owner_t        new_owner;
-      ticket_t       entry;
+      logic            outstanding;
+      logic      [1:0] cur_slot;
+      ticket_t         cur;
+      logic            loaded;
+      logic            dropped;
+      owner_t          new_owner;
+      ticket_t         entry;
+      strm_ctl_t       ctl_conn;
+      strm_ctl_t       ctl_cur;
+      logic            conn_hit;
+      logic            cur_hit;
 
       outstanding = (next_r[b] != serve_r[b]);
       cur_slot    = serve_r[b][1:0];
@@ -152,40 +163,33 @@ module ak_mem_own
       new_owner   = OWNER_FREE;
       entry       = '0;
 
-      // Port load and drop
-      for (int p = 0; p < NUM_PORT; p++) begin
-        if (i_ctl[p].load && (i_ctl[p].desc.bank == BANK_W'(b))) begin
-          if (conn_r[b] && (cport_r[b] == PORT_W'(p))) begin
-            o_cmd[b].load = 1'b1;
-            o_cmd[b].desc = i_ctl[p].desc;
-          end else if (outstanding && (cur.kind == TK_JOB) && cur.has_port && (cur.port == PORT_W'(p)) &&
-                       !cur.started) begin
-            loaded                    = 1'b1;
-            tk_n[b][cur_slot].started = 1'b1;
-            if (!cur.void_tk && !kill_set[cur.group]) begin
-              conn_n[b]     = 1'b1;
-              cport_n[b]    = PORT_W'(p);
-              cgroup_n[b]   = cur.group;
-              o_cmd[b].load = 1'b1;
-              o_cmd[b].desc = i_ctl[p].desc;
-            end
-          end else begin
-            ctl_miss = 1'b1;
-          end
-        end
-        if (i_ctl[p].drop && (i_ctl[p].desc.bank == BANK_W'(b))) begin
-          if (outstanding && (cur.kind == TK_JOB) && cur.started && (cur.port == PORT_W'(p))) begin
-            dropped = 1'b1;
-          end else begin
-            ctl_miss = 1'b1;
-          end
-          if (conn_r[b] && (cport_r[b] == PORT_W'(p))) begin
-            conn_n[b]      = 1'b0;
-            o_cmd[b].flush = 1'b1;
-            o_cmd[b].load  = 1'b0;
-          end
+      // Port load and drop. Only the connected port and the port of the
+      // serving ticket can act on the bank, so each is picked by its register
+      // and the other ports are left to the a_ctl_match check.
+      ctl_conn    = i_ctl[cport_r[b]];
+      ctl_cur     = i_ctl[cur.port];
+      conn_hit    = conn_r[b] && (ctl_conn.desc.bank == BANK_W'(b));
+      cur_hit     = outstanding && (cur.kind == TK_JOB) && (ctl_cur.desc.bank == BANK_W'(b));
+
+      if (conn_hit && ctl_conn.load) begin
+        cmd_load[b] = 1'b1;
+      end else if (cur_hit && ctl_cur.load && cur.has_port && !cur.started &&
+                   !(conn_r[b] && (cport_r[b] == cur.port))) begin
+        loaded                    = 1'b1;
+        tk_n[b][cur_slot].started = 1'b1;
+        if (!cur.void_tk && !kill_set[cur.group]) begin
+          conn_n[b]   = 1'b1;
+          cport_n[b]  = cur.port;
+          cmd_load[b] = 1'b1;
         end
       end
+      dropped = cur_hit && ctl_cur.drop && cur.started;
+      if (conn_hit && ctl_conn.drop) begin
+        conn_n[b]    = 1'b0;
+        cmd_flush[b] = 1'b1;
+        cmd_load[b]  = 1'b0;
+      end
+      cmd_queued[b] = cmd_load[b];
 
       // Serve the current ticket. An owed return takes the bank home only
       // while the aborted group still holds it under its old epoch, which is
@@ -204,8 +208,10 @@ module ak_mem_own
             if (cur.to_home || (cur.kind == TK_RELEASE)) new_owner = home_r[b];
             else if (cur.kind == TK_CLAIM) new_owner = group_owner(cur.group);
             else new_owner = group_owner(cur.target);
-            owner_n[b] = new_owner;
-            serve_n[b] = serve_r[b] + TICKET_W'(1);
+            owner_n[b]   = new_owner;
+            op_served[b] = 1'b1;
+            op_owner[b]  = new_owner;
+            serve_n[b]   = serve_r[b] + TICKET_W'(1);
             if (new_owner.kind == OWN_GROUP) begin
               ev_n[b].valid = 1'b1;
               ev_n[b].group = new_owner.id;
@@ -227,12 +233,10 @@ module ak_mem_own
           tk_n[b][next_r[b][1:0]] = entry;
           next_n[b]               = next_r[b] + TICKET_W'(1);
           if (entry.started) begin
-            conn_n[b]      = 1'b1;
-            cport_n[b]     = entry.port;
-            cgroup_n[b]    = i_job.group;
-            o_cmd[b].load  = 1'b1;
-            o_cmd[b].flush = 1'b0;
-            o_cmd[b].desc  = i_job.desc[i];
+            conn_n[b]    = 1'b1;
+            cport_n[b]   = entry.port;
+            cmd_load[b]  = 1'b1;
+            cmd_flush[b] = 1'b0;
           end
         end
       end
@@ -291,9 +295,10 @@ module ak_mem_own
           ret_record[b] = 1'b1;
         end
         if (conn_r[b] && kill_set[cgroup_r[b]]) begin
-          conn_n[b]      = 1'b0;
-          o_cmd[b].load  = 1'b0;
-          o_cmd[b].flush = 1'b1;
+          conn_n[b]    = 1'b0;
+          cmd_load[b]   = 1'b0;
+          cmd_queued[b] = 1'b0;
+          cmd_flush[b]  = 1'b1;
         end
       end
 
@@ -363,13 +368,53 @@ module ak_mem_own
 
   assign o_reg_ok = |reg_ok;
 
-  // The owner tag of a bank with a return owed has moved on once it changes
+  // Descriptor and group of a load, chosen apart from the load decode so that
+  // the issue and ticket terms reach only the load bit. A queued load comes
+  // from the connected port or the port of the serving ticket. A fast start
+  // needs a quiet bank, so it never meets a queued load on one bank.
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      logic   [PORT_W-1:0] ctl_port;
+      logic                ctl_hit;
+      logic                job_hit;
+      sdesc_t              job_desc;
+      ctl_port = conn_r[b] ? cport_r[b] : tk_r[b][serve_r[b][1:0]].port;
+      ctl_hit  = 1'b0;
+      for (int p = 0; p < NUM_PORT; p++) begin
+        if (i_ctl[p].load && (i_ctl[p].desc.bank == BANK_W'(b))) ctl_hit = 1'b1;
+      end
+      job_hit  = 1'b0;
+      job_desc = i_job.desc[0];
+      for (int i = 0; i < NUM_DESC; i++) begin
+        if (i_job.desc_valid[i] && (i_job.desc[i].bank == BANK_W'(b))) begin
+          job_hit  = 1'b1;
+          job_desc = i_job.desc[i];
+        end
+      end
+      cmd_desc[b] = ctl_hit ? i_ctl[ctl_port].desc : job_desc;
+
+      // The group is only read while the bank is connected
+      if (conn_r[b]) cgroup_n[b] = cgroup_r[b];
+      else if (job_hit && i_job.fast) cgroup_n[b] = i_job.group;
+      else cgroup_n[b] = tk_r[b][serve_r[b][1:0]].group;
+
+      o_cmd[b].load   = cmd_load[b];
+      o_cmd[b].queued = cmd_queued[b];
+      o_cmd[b].flush  = cmd_flush[b];
+      o_cmd[b].desc   = cmd_desc[b];
+    end
+  end
+
+  // The owner tag of a bank with a return owed has moved on once it changes.
+  // While the return is owed and the tag has not moved, the bank is held by
+  // a group, and only a served ownership ticket can change that, so the
+  // capture, register and issue terms are left out of this compare.
   always_comb begin
     for (int b = 0; b < NUM_BANK; b++) begin
       if (ret_record[b]) begin
         ret_moved_n[b] = 1'b0;
       end else begin
-        ret_moved_n[b] = ret_moved_r[b] || (owner_n[b] != owner_r[b]);
+        ret_moved_n[b] = ret_moved_r[b] || (op_served[b] && (op_owner[b] != owner_r[b]));
       end
     end
   end
@@ -547,6 +592,30 @@ module ak_mem_own
       (next_r[b] == serve_r[b]) && !ret_r[b] |-> owner_eq(
         owner_r[b], final_r[b]
     ));
+  end
+
+  // Every load and drop names the bank's current ticket or connection
+  logic ctl_miss;
+
+  always_comb begin
+    ctl_miss = 1'b0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      logic job_now;
+      logic on_port;
+      job_now = (next_r[b] != serve_r[b]) && (tk_r[b][serve_r[b][1:0]].kind == TK_JOB);
+      for (int p = 0; p < NUM_PORT; p++) begin
+        on_port = job_now && (tk_r[b][serve_r[b][1:0]].port == PORT_W'(p));
+        if (i_ctl[p].load && (i_ctl[p].desc.bank == BANK_W'(b)) &&
+            !(conn_r[b] && (cport_r[b] == PORT_W'(p))) &&
+            !(on_port && tk_r[b][serve_r[b][1:0]].has_port && !tk_r[b][serve_r[b][1:0]].started)) begin
+          ctl_miss = 1'b1;
+        end
+        if (i_ctl[p].drop && (i_ctl[p].desc.bank == BANK_W'(b)) &&
+            !(on_port && tk_r[b][serve_r[b][1:0]].started)) begin
+          ctl_miss = 1'b1;
+        end
+      end
+    end
   end
 
   // Checks that need a loop over ports or descriptors

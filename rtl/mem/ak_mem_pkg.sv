@@ -81,9 +81,11 @@ package ak_mem_pkg;
     logic [CWORD_W-1:0] data;
   } side_t;
 
-  // Bank load command from the connection control
+  // Bank load command from the connection control. A load from a port
+  // (queued) restarts the bank pipeline, a fast start finds it idle.
   typedef struct packed {
     logic   load;
+    logic   queued;
     logic   flush;
     sdesc_t desc;
   } bank_cmd_t;

@@ -43,10 +43,17 @@ module ak_mem_xbar
   logic  [NUM_PORT-1:0] take_open;
   logic  [NUM_PORT-1:0] port_restart;
 
+  // A port other than DMA_TO holds one bank, the one its select names, so its
+  // restart is picked by that select
   always_comb begin
     port_restart = '0;
+    for (int p = 0; p < NUM_PORT; p++) begin
+      if (p != int'(PORT_DMA_TO)) port_restart[p] = i_port_conn[p] && i_restart[i_port_bank[p]];
+    end
     for (int b = 0; b < NUM_BANK; b++) begin
-      if (i_restart[b] && i_bank_conn[b]) port_restart[i_bank_port[b]] = 1'b1;
+      if (i_restart[b] && i_bank_conn[b] && (i_bank_port[b] == PORT_DMA_TO)) begin
+        port_restart[PORT_DMA_TO] = 1'b1;
+      end
     end
     for (int p = 0; p < NUM_PORT; p++) begin
       take_open[p] = i_port_conn[p] && i_rd_valid[i_port_bank[p]] &&
@@ -75,9 +82,11 @@ module ak_mem_xbar
     end
   end
 
+  // The beat register takes the pop without the restart, because a restart
+  // of the port's bank also clears the port's valid
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PORT; p++) begin
-      if (take[p]) prd_beat_r[p] <= i_rd_beat[i_port_bank[p]];
+      if (take_open[p]) prd_beat_r[p] <= i_rd_beat[i_port_bank[p]];
     end
   end
 

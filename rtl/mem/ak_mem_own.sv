@@ -118,6 +118,22 @@ module ak_mem_own
     end
   end
 
+  // Banks named by an issue in this cycle, taken or not
+  logic [NUM_BANK-1:0] issue_named;
+
+  always_comb begin
+    issue_named = '0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (i_own_op.valid && (i_own_op.bank == BANK_W'(b))) issue_named[b] = 1'b1;
+      for (int i = 0; i < NUM_DESC; i++) begin
+        if (|(i_job_valid & i_job_ready) && i_job.desc_valid[i] &&
+            (i_job.desc[i].bank == BANK_W'(b))) begin
+          issue_named[b] = 1'b1;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Per-bank next state
   // ===========================================================================
@@ -150,6 +166,8 @@ module ak_mem_own
       logic            dropped;
       owner_t          new_owner;
       ticket_t         entry;
+      logic            bind_free;
+      logic            bound;
       strm_ctl_t       ctl_conn;
       strm_ctl_t       ctl_cur;
       logic            conn_hit;
@@ -189,7 +207,10 @@ module ak_mem_own
         cmd_flush[b] = 1'b1;
         cmd_load[b]  = 1'b0;
       end
-      cmd_queued[b] = cmd_load[b];
+
+      // A port load restarts the bank pipeline also when it is refused,
+      // which happens only for a void or killed job on a drained bank
+      cmd_queued[b] = (conn_hit && ctl_conn.load) || (cur_hit && ctl_cur.load);
 
       // Serve the current ticket. An owed return takes the bank home only
       // while the aborted group still holds it under its old epoch, which is
@@ -233,10 +254,9 @@ module ak_mem_own
           tk_n[b][next_r[b][1:0]] = entry;
           next_n[b]               = next_r[b] + TICKET_W'(1);
           if (entry.started) begin
-            conn_n[b]    = 1'b1;
-            cport_n[b]   = entry.port;
-            cmd_load[b]  = 1'b1;
-            cmd_flush[b] = 1'b0;
+            conn_n[b]   = 1'b1;
+            cport_n[b]  = entry.port;
+            cmd_load[b] = 1'b1;
           end
         end
       end
@@ -296,13 +316,19 @@ module ak_mem_own
         end
         if (conn_r[b] && kill_set[cgroup_r[b]]) begin
           conn_n[b]    = 1'b0;
-          cmd_load[b]   = 1'b0;
-          cmd_queued[b] = 1'b0;
-          cmd_flush[b]  = 1'b1;
+          cmd_load[b]  = 1'b0;
+          cmd_flush[b] = 1'b1;
         end
       end
 
-      // Capture rings, which take no ticket
+      // Capture rings, which take no ticket. A bind needs a bank that is free
+      // with nothing outstanding and no issue naming it in this cycle. The
+      // issue is taken as named, without its kill check, so that the bind
+      // decode stays off the kill lookup, and an issue of a killed group only
+      // delays the bind by a cycle.
+      bind_free = (owner_r[b].kind == OWN_FREE) && (final_r[b].kind == OWN_FREE) &&
+                  (home_r[b].kind == OWN_FREE) && !outstanding && !issue_named[b];
+      bound = 1'b0;
       for (int c = 0; c < NUM_CHAN; c++) begin
         owner_t chan;
         chan.kind = OWN_CHAN;
@@ -310,11 +336,11 @@ module ak_mem_own
         if (i_cap_own[c].valid) begin
           case (i_cap_own[c].op)
             COP_BIND: begin
-              if (i_cap_own[c].banks[b] && (owner_r[b].kind == OWN_FREE) && (final_n[b].kind == OWN_FREE) &&
-                  (home_r[b].kind == OWN_FREE) && !outstanding && (next_n[b] == next_r[b])) begin
+              if (i_cap_own[c].banks[b] && bind_free && !bound) begin
                 owner_n[b] = chan;
                 final_n[b] = chan;
                 home_n[b]  = chan;
+                bound      = 1'b1;
               end
             end
             COP_HAND: begin
@@ -347,8 +373,7 @@ module ak_mem_own
         chan.kind = OWN_CHAN;
         chan.id   = GROUP_W'(i_reg_chan);
         if (i_reg_bind) begin
-          if ((owner_r[b].kind == OWN_FREE) && (final_n[b].kind == OWN_FREE) &&
-              (home_r[b].kind == OWN_FREE) && !outstanding && (next_n[b] == next_r[b])) begin
+          if (bind_free && !bound) begin
             owner_n[b] = chan;
             final_n[b] = chan;
             home_n[b]  = chan;
@@ -393,9 +418,11 @@ module ak_mem_own
       end
       cmd_desc[b] = ctl_hit ? i_ctl[ctl_port].desc : job_desc;
 
-      // The group is only read while the bank is connected
+      // The group is only read while the bank is connected. A fast start
+      // connects only a quiet bank, and a port load only a bank with a
+      // serving ticket.
       if (conn_r[b]) cgroup_n[b] = cgroup_r[b];
-      else if (job_hit && i_job.fast) cgroup_n[b] = i_job.group;
+      else if (job_hit && i_job.fast && (next_r[b] == serve_r[b])) cgroup_n[b] = i_job.group;
       else cgroup_n[b] = tk_r[b][serve_r[b][1:0]].group;
 
       o_cmd[b].load   = cmd_load[b];

@@ -596,6 +596,8 @@ them as stated:
 * a unit drops every port that was loaded for a job, including after an
   abort, and ak_mem keeps such a job's ticket until that drop,
 * a job or ownership operation of a group that is being killed is ignored,
+  but a bind (``i_cap_own`` BIND or ``BANK_CTRL``) is still refused in a
+  cycle in which such an issue names the bank,
 * a claim or give toward an aborted group is served as a release to home,
   and the return of the aborted group's banks is placed after the tickets
   issued before the kill, the order that the protocol model in

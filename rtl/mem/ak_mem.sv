@@ -167,6 +167,15 @@ module ak_mem
     cap_chan_r <= i_cap_chan;
   end
 
+  logic [NUM_BANK-1:0] cap_busy;
+
+  always_comb begin
+    cap_busy = '0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      for (int p = 0; p < NUM_SPORT; p++) cap_busy[b] |= cap_hit_r[p][b];
+    end
+  end
+
   always_comb begin
     cap_side = '0;
     cap_drop = '0;
@@ -258,6 +267,7 @@ module ak_mem
         .i_rst_n      (i_rst_n),
         .i_cmd        (cmd[b]),
         .i_cap        (cap_side[b]),
+        .i_cap_busy   (cap_busy[b]),
         .i_scl        (bank_scl),
         .o_scl_grant  (scl_grant[b]),
         .o_scl_rvalid (scl_rvalid[b]),

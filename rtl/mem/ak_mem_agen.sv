@@ -37,7 +37,14 @@ module ak_mem_agen
     ST_SETUP = 3'd6
   } state_e;
 
+  // Lane accumulators of the strided and circular modes. A strided lane moves
+  // by at most 4,092 per group from an address inside the bank, and the first
+  // address outside it faults the stream, so every checked address is exact.
   typedef logic signed [ACC_W-1:0] acc_w_t;
+
+  // Group addresses and their offsets from the base, wide enough for an index
+  // word added to the base
+  typedef logic signed [OFF_W-1:0] offset_t;
 
   // ===========================================================================
   // State
@@ -64,8 +71,8 @@ module ak_mem_agen
   logic        [GROUP_CW-1:0]              last_k_r;
   logic                                    arg_bad_r;
   logic        [   WORD_AW:0]              len_r;
-  acc_w_t                                  lo_off_r;
-  acc_w_t                                  hi_off_r;
+  offset_t                                 lo_off_r;
+  offset_t                                 hi_off_r;
   logic        [  ELEM_W-1:0]              tab_room_r;
   logic        [  ELEM_W-1:0]              rev_mask_r;
   logic        [         3:0]              rev_shift_r;
@@ -154,8 +161,8 @@ module ak_mem_agen
   acc_w_t                          step4;
   logic        [         1:0]      lin_r;
   logic        [NUM_LANE-1:0]      cg_valid;
-  acc_w_t      [NUM_LANE-1:0]      cg_addr;
-  acc_w_t      [NUM_LANE-1:0]      cg_offset;
+  offset_t     [NUM_LANE-1:0]      cg_addr;
+  offset_t     [NUM_LANE-1:0]      cg_offset;
   logic        [NUM_LANE-1:0][1:0] cg_elane;
   logic        [NUM_LANE-1:0]      cg_off;
   logic        [NUM_LANE-1:0]      cg_bad;
@@ -217,41 +224,41 @@ module ak_mem_agen
       case (mode_r)
         AM_LINEAR: begin
           cg_valid[j]  = (e_lin >= 0) && (e_lin < signed'({2'b00, count_r}));
-          cg_offset[j] = acc_w_t'(e);
-          cg_addr[j]   = acc_w_t'({k_r + GROUP_CW'(base_r[WORD_AW-1:2]), 2'(j)});
+          cg_offset[j] = offset_t'(e);
+          cg_addr[j]   = offset_t'({k_r + GROUP_CW'(base_r[WORD_AW-1:2]), 2'(j)});
           cg_elane[j]  = 2'(j) - lin_r;
           cg_off[j]    = (k_r != '0) && (lin_r != 2'd0) && (2'(j) >= lin_r);
         end
         AM_STRIDED: begin
-          cg_offset[j] = acc_r[j];
-          cg_addr[j]   = acc_r[j];
+          cg_offset[j] = offset_t'(acc_r[j]);
+          cg_addr[j]   = offset_t'(acc_r[j]);
         end
         AM_CIRC: begin
           circ       = lo_r + acc_r[j][WORD_AW-1:0];
-          cg_addr[j] = acc_w_t'(circ);
+          cg_addr[j] = offset_t'(circ);
         end
         AM_INDIRECT: begin
           if (cg_table) begin
-            cg_offset[j] = acc_w_t'(e);
-            cg_addr[j]   = acc_w_t'(step_r[WORD_AW-1:0]) + acc_w_t'(e);
+            cg_offset[j] = offset_t'(e);
+            cg_addr[j]   = offset_t'(step_r[WORD_AW-1:0]) + offset_t'(e);
           end else begin
-            cg_offset[j] = acc_w_t'(idx_r[j]);
-            cg_addr[j]   = acc_w_t'(base_r) + acc_w_t'(idx_r[j]);
+            cg_offset[j] = offset_t'(idx_r[j]);
+            cg_addr[j]   = offset_t'(base_r) + offset_t'(idx_r[j]);
           end
         end
         AM_BITREV: begin
           high         = e & ~rev_mask_r;
           rv           = rev10(10'(e & rev_mask_r)) >> rev_shift_r;
           high         = high | ELEM_W'(rv);
-          cg_offset[j] = acc_w_t'(high);
-          cg_addr[j]   = acc_w_t'(base_r) + cg_offset[j];
+          cg_offset[j] = offset_t'(high);
+          cg_addr[j]   = offset_t'(base_r) + cg_offset[j];
         end
         AM_DIGITREV: begin
           high         = e & ~rev_mask_r;
           rv           = drev5(10'(e & rev_mask_r)) >> rev_shift_r;
           high         = high | ELEM_W'(rv);
-          cg_offset[j] = acc_w_t'(high);
-          cg_addr[j]   = acc_w_t'(base_r) + cg_offset[j];
+          cg_offset[j] = offset_t'(high);
+          cg_addr[j]   = offset_t'(base_r) + cg_offset[j];
         end
         AM_FFT: begin
           b = e >> 2;
@@ -260,8 +267,8 @@ module ak_mem_agen
             rv = drev5(10'(g & rev_mask_r)) >> rev_shift_r;
             g  = (g & ~rev_mask_r) | ELEM_W'(rv);
           end
-          cg_offset[j] = acc_w_t'(g);
-          cg_addr[j]   = acc_w_t'(base_r) + cg_offset[j];
+          cg_offset[j] = offset_t'(g);
+          cg_addr[j]   = offset_t'(base_r) + cg_offset[j];
         end
         default: ;
       endcase
@@ -269,7 +276,7 @@ module ak_mem_agen
       elem = ce_r + ELEM_W'(2'(j) - cur_r[1:0]);
       if (crun_r) begin
         cg_valid[j] = (2'(j) >= cur_r[1:0]) && (3'(j) < 3'(cur_r[1:0]) + cr_n);
-        cg_addr[j]  = acc_w_t'({cur_r[WORD_AW-1:2], 2'(j)});
+        cg_addr[j]  = offset_t'({cur_r[WORD_AW-1:2], 2'(j)});
         cg_elane[j] = elem[1:0];
         cg_off[j]   = (elem[ELEM_W-1:2] != ce_r[ELEM_W-1:2]);
       end
@@ -280,7 +287,7 @@ module ak_mem_agen
       if (mode_r == AM_CIRC) begin
         cg_bad[j] = 1'b0;
       end else if (cg_table) begin
-        cg_bad[j] = (cg_offset[j] > acc_w_t'(tab_room_r));
+        cg_bad[j] = (cg_offset[j] > offset_t'(tab_room_r));
       end else begin
         cg_bad[j] = (cg_offset[j] < lo_off_r) || (cg_offset[j] > hi_off_r);
       end
@@ -479,8 +486,8 @@ module ak_mem_agen
       last_k_r    <= ld_last_k;
       arg_bad_r   <= ld_arg_bad;
       len_r       <= ld_len;
-      lo_off_r    <= acc_w_t'(lo_r) - acc_w_t'(ld_base_eff);
-      hi_off_r    <= acc_w_t'(hi_r) - acc_w_t'(ld_base_eff);
+      lo_off_r    <= offset_t'(lo_r) - offset_t'(ld_base_eff);
+      hi_off_r    <= offset_t'(hi_r) - offset_t'(ld_base_eff);
       tab_room_r  <= ELEM_W'(BANK_WORDS - 1) - ELEM_W'(step_r[WORD_AW-1:0]);
       rev_mask_r  <= ld_rev_mask;
       rev_shift_r <= ld_rev_shift;

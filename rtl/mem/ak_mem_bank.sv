@@ -14,6 +14,7 @@ module ak_mem_bank
 
     // Side paths
     input  side_t [NUM_SUB-1:0] i_cap,
+    input  logic                i_cap_busy,
     input  side_t               i_scl,
     output logic                o_scl_grant,
     output logic                o_scl_rvalid,
@@ -111,17 +112,16 @@ module ak_mem_bank
 
   assign o_scl_grant = i_scl.valid && !i_cap[i_scl.sub].valid;
 
-  always_comb begin
-    side_any = o_scl_grant;
-    for (int s = 0; s < NUM_SUB; s++) side_any |= i_cap[s].valid;
-  end
+  // The stall takes the capture write as addressed, before its home check,
+  // which refuses only a write that a_cap_home flags
+  assign side_any = o_scl_grant || i_cap_busy;
 
   // Read credit, two beats per access in flight at most
-  assign inflight  = 2'(s1_flag_r.valid) + 2'(s2_flag_r.valid) + 2'(pend_b_r);
+  assign inflight = 2'(s1_flag_r.valid) + 2'(s2_flag_r.valid) + 2'(pend_b_r);
   assign credit_ok = (count_r + FIFO_CW'(inflight)) <= FIFO_CW'(FIFO_DEPTH - 4);
 
   // Write data present in the FIFO
-  assign wdata_ok  = acc.need_b ? (count_r >= FIFO_CW'(2)) : (count_r >= FIFO_CW'(1));
+  assign wdata_ok = acc.need_b ? (count_r >= FIFO_CW'(2)) : (count_r >= FIFO_CW'(1));
 
   always_comb begin
     if (acc.table_rd) begin

@@ -82,6 +82,9 @@ module ak_mem_own
   owner_t   [NUM_BANK-1:0]                  op_owner;
   logic     [NUM_BANK-1:0]                  conn_n;
   logic     [NUM_BANK-1:0][     PORT_W-1:0] cport_n;
+  logic     [NUM_BANK-1:0]                  conn_keep;
+  logic     [NUM_BANK-1:0]                  conn_new;
+  logic     [NUM_BANK-1:0][     PORT_W-1:0] cur_port;
   logic     [NUM_BANK-1:0][    GROUP_W-1:0] cgroup_n;
   ev_post_t [NUM_BANK-1:0]                  ev_n;
   logic     [NUM_BANK-1:0]                  reg_ok;
@@ -115,6 +118,18 @@ module ak_mem_own
   always_comb begin
     for (int i = 0; i < NUM_DESC; i++) begin
       job_port[i] = port_of(i_job.unit, i, i_job.desc[i].dir);
+    end
+  end
+
+  // Banks named by a port load, from the registered connection control
+  logic [NUM_BANK-1:0] ctl_load_named;
+
+  always_comb begin
+    ctl_load_named = '0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      for (int p = 0; p < NUM_PORT; p++) begin
+        if (i_ctl[p].load && (i_ctl[p].desc.bank == BANK_W'(b))) ctl_load_named[b] = 1'b1;
+      end
     end
   end
 
@@ -152,6 +167,9 @@ module ak_mem_own
     op_owner   = '0;
     conn_n     = conn_r;
     cport_n    = cport_r;
+    conn_keep  = '0;
+    conn_new   = '0;
+    cur_port   = '0;
     ev_n       = '0;
     cmd_load   = '0;
     cmd_flush  = '0;
@@ -186,6 +204,7 @@ module ak_mem_own
       // and the other ports are left to the a_ctl_match check.
       ctl_conn    = i_ctl[cport_r[b]];
       ctl_cur     = i_ctl[cur.port];
+      cur_port[b] = cur.port;
       conn_hit    = conn_r[b] && (ctl_conn.desc.bank == BANK_W'(b));
       cur_hit     = outstanding && (cur.kind == TK_JOB) && (ctl_cur.desc.bank == BANK_W'(b));
 
@@ -199,6 +218,7 @@ module ak_mem_own
           conn_n[b]   = 1'b1;
           cport_n[b]  = cur.port;
           cmd_load[b] = 1'b1;
+          conn_new[b] = 1'b1;
         end
       end
       dropped = cur_hit && ctl_cur.drop && cur.started;
@@ -208,9 +228,10 @@ module ak_mem_own
         cmd_load[b]  = 1'b0;
       end
 
-      // A port load restarts the bank pipeline also when it is refused,
-      // which happens only for a void or killed job on a drained bank
-      cmd_queued[b] = (conn_hit && ctl_conn.load) || (cur_hit && ctl_cur.load);
+      // Any port load that names the bank restarts its pipeline, also one
+      // that is refused, which happens only for a void or killed job on a
+      // drained bank. A load from any other port fails a_ctl_match.
+      cmd_queued[b] = ctl_load_named[b];
 
       // Serve the current ticket. An owed return takes the bank home only
       // while the aborted group still holds it under its old epoch, which is
@@ -241,6 +262,8 @@ module ak_mem_own
           end
         endcase
       end
+
+      conn_keep[b] = conn_r[b] && !(conn_hit && ctl_conn.drop);
 
       // Job issue, with the fast start
       for (int i = 0; i < NUM_DESC; i++) begin
@@ -316,6 +339,7 @@ module ak_mem_own
         end
         if (conn_r[b] && kill_set[cgroup_r[b]]) begin
           conn_n[b]    = 1'b0;
+          conn_keep[b] = 1'b0;
           cmd_load[b]  = 1'b0;
           cmd_flush[b] = 1'b1;
         end
@@ -394,19 +418,18 @@ module ak_mem_own
   assign o_reg_ok = |reg_ok;
 
   // Descriptor and group of a load, chosen apart from the load decode so that
-  // the issue and ticket terms reach only the load bit. A queued load comes
-  // from the connected port or the port of the serving ticket. A fast start
-  // needs a quiet bank, so it never meets a queued load on one bank.
+  // the issue and ticket terms reach only the load bit. A port load takes the
+  // descriptor of the one port whose load names the bank, as an and-or
+  // select, since a second one fails a_ctl_match. A fast start needs a quiet
+  // bank, so it never meets a port load on one bank.
   always_comb begin
     for (int b = 0; b < NUM_BANK; b++) begin
-      logic   [PORT_W-1:0] ctl_port;
-      logic                ctl_hit;
-      logic                job_hit;
-      sdesc_t              job_desc;
-      ctl_port = conn_r[b] ? cport_r[b] : tk_r[b][serve_r[b][1:0]].port;
-      ctl_hit  = 1'b0;
+      sdesc_t ctl_desc;
+      logic   job_hit;
+      sdesc_t job_desc;
+      ctl_desc = '0;
       for (int p = 0; p < NUM_PORT; p++) begin
-        if (i_ctl[p].load && (i_ctl[p].desc.bank == BANK_W'(b))) ctl_hit = 1'b1;
+        if (i_ctl[p].load && (i_ctl[p].desc.bank == BANK_W'(b))) ctl_desc |= i_ctl[p].desc;
       end
       job_hit  = 1'b0;
       job_desc = i_job.desc[0];
@@ -416,7 +439,7 @@ module ak_mem_own
           job_desc = i_job.desc[i];
         end
       end
-      cmd_desc[b] = ctl_hit ? i_ctl[ctl_port].desc : job_desc;
+      cmd_desc[b] = ctl_load_named[b] ? ctl_desc : job_desc;
 
       // The group is only read while the bank is connected. A fast start
       // connects only a quiet bank, and a port load only a bank with a
@@ -458,13 +481,25 @@ module ak_mem_own
   logic [NUM_PORT-1:0]             port_conn_n;
   logic [NUM_PORT-1:0][BANK_W-1:0] port_bank_n;
 
+  // Port selects from the connections without the fast start, which is laid
+  // over them straight from the job. A fast start finds its unit idle, so its
+  // ports hold no other bank.
   always_comb begin
     port_conn_n = '0;
     port_bank_n = '0;
     for (int b = 0; b < NUM_BANK; b++) begin
-      if (conn_n[b]) begin
-        port_conn_n[cport_n[b]] = 1'b1;
-        port_bank_n[cport_n[b]] = BANK_W'(b);
+      for (int p = 0; p < NUM_PORT; p++) begin
+        if ((conn_keep[b] && (cport_r[b] == PORT_W'(p))) ||
+            (conn_new[b] && (cur_port[b] == PORT_W'(p)))) begin
+          port_conn_n[p] = 1'b1;
+          port_bank_n[p] = BANK_W'(b);
+        end
+      end
+    end
+    for (int i = 0; i < NUM_DESC; i++) begin
+      if (job_take && i_job.fast && i_job.desc_valid[i] && job_port[i][PORT_W]) begin
+        port_conn_n[job_port[i][PORT_W-1:0]] = 1'b1;
+        port_bank_n[job_port[i][PORT_W-1:0]] = i_job.desc[i].bank;
       end
     end
   end
@@ -620,6 +655,32 @@ module ak_mem_own
         owner_r[b], final_r[b]
     ));
   end
+
+  // The port selects agree with the bank connections
+  logic [NUM_PORT-1:0]             port_conn_ref;
+  logic [NUM_PORT-1:0][BANK_W-1:0] port_bank_ref;
+  logic                            port_sel_err;
+
+  always_comb begin
+    port_conn_ref = '0;
+    port_bank_ref = '0;
+    port_sel_err  = 1'b0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (conn_n[b]) begin
+        port_conn_ref[cport_n[b]] = 1'b1;
+        port_bank_ref[cport_n[b]] = BANK_W'(b);
+      end
+    end
+    for (int p = 0; p < NUM_PORT; p++) begin
+      if ((port_conn_n[p] != port_conn_ref[p]) ||
+          (port_conn_ref[p] && (p != int'(PORT_DMA_TO)) && (port_bank_n[p] != port_bank_ref[p]))) begin
+        port_sel_err = 1'b1;
+      end
+    end
+  end
+
+  a_port_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !port_sel_err);
 
   // Every load and drop names the bank's current ticket or connection
   logic ctl_miss;

@@ -18,7 +18,8 @@ package ak_mem_pkg;
   localparam int unsigned FIFO_CW = 4;
   localparam int unsigned ELEM_W = 12;
   localparam int unsigned GROUP_CW = 10;
-  localparam int unsigned ACC_W = 23;
+  localparam int unsigned ACC_W = 14;
+  localparam int unsigned OFF_W = 18;
   localparam int unsigned IDX_W = 16;
 
   // ===========================================================================

@@ -162,9 +162,14 @@ module ak_mem
     end
   end
 
+  // The sub-bank of each write is also worked out before its register, so
+  // the scalar grant does not wait for the digit sum
+  logic [NUM_SPORT-1:0][1:0] cap_sub_r;
+
   always_ff @(posedge i_clk) begin
     cap_r      <= i_cap_wr;
     cap_chan_r <= i_cap_chan;
+    for (int p = 0; p < NUM_SPORT; p++) cap_sub_r[p] <= sub_of(i_cap_wr[p].word);
   end
 
   logic [NUM_BANK-1:0] cap_busy;
@@ -186,7 +191,7 @@ module ak_mem
         logic   [1:0] sub;
         chan.kind = OWN_CHAN;
         chan.id   = GROUP_W'(cap_chan_r[p]);
-        sub       = sub_of(cap_r[p].word);
+        sub       = cap_sub_r[p];
         if (cap_hit_r[p][b]) begin
           if (!owner_eq(o_bank_stat[b].home, chan)) begin
             cap_drop[p] = 1'b1;

@@ -113,8 +113,10 @@ module ak_mem_bank
   assign o_scl_grant = i_scl.valid && !i_cap[i_scl.sub].valid;
 
   // The stall takes the capture write as addressed, before its home check,
-  // which refuses only a write that a_cap_home flags
-  assign side_any = o_scl_grant || i_cap_busy;
+  // which refuses only a write that a_cap_home flags. The scalar request
+  // counts whether or not it wins its sub-bank, because a capture write,
+  // its only rival, stalls the stream anyway.
+  assign side_any = i_scl.valid || i_cap_busy;
 
   // Read credit, two beats per access in flight at most
   assign inflight = 2'(s1_flag_r.valid) + 2'(s2_flag_r.valid) + 2'(pend_b_r);
@@ -466,6 +468,9 @@ module ak_mem_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_pop |-> o_rd_valid);
   a_push_b_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_b_r |-> !s2_flag_r.valid);
+  a_cap_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cap[0].valid || i_cap[1].valid || i_cap[2].valid || i_cap[3].valid |-> i_cap_busy);
   a_scl_one_sub :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_scl_grant |-> !i_cap[i_scl.sub].valid);
 `endif

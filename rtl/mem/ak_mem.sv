@@ -162,9 +162,23 @@ module ak_mem
     end
   end
 
+  // The sub-bank of each write is also worked out before its register, so
+  // the scalar grant does not wait for the digit sum
+  logic [NUM_SPORT-1:0][1:0] cap_sub_r;
+
   always_ff @(posedge i_clk) begin
     cap_r      <= i_cap_wr;
     cap_chan_r <= i_cap_chan;
+    for (int p = 0; p < NUM_SPORT; p++) cap_sub_r[p] <= sub_of(i_cap_wr[p].word);
+  end
+
+  logic [NUM_BANK-1:0] cap_busy;
+
+  always_comb begin
+    cap_busy = '0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      for (int p = 0; p < NUM_SPORT; p++) cap_busy[b] |= cap_hit_r[p][b];
+    end
   end
 
   always_comb begin
@@ -177,7 +191,7 @@ module ak_mem
         logic   [1:0] sub;
         chan.kind = OWN_CHAN;
         chan.id   = GROUP_W'(cap_chan_r[p]);
-        sub       = sub_of(cap_r[p].word);
+        sub       = cap_sub_r[p];
         if (cap_hit_r[p][b]) begin
           if (!owner_eq(o_bank_stat[b].home, chan)) begin
             cap_drop[p] = 1'b1;
@@ -251,13 +265,14 @@ module ak_mem
       bank_scl.valid = scl.valid && (scl_bank == BANK_W'(b));
     end
 
-    assign restart[b] = cmd[b].load || cmd[b].flush;
+    assign restart[b] = cmd[b].queued || cmd[b].flush;
 
     ak_mem_bank u_bank (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_cmd        (cmd[b]),
         .i_cap        (cap_side[b]),
+        .i_cap_busy   (cap_busy[b]),
         .i_scl        (bank_scl),
         .o_scl_grant  (scl_grant[b]),
         .o_scl_rvalid (scl_rvalid[b]),
@@ -315,6 +330,7 @@ module ak_mem
   logic              reg_err_r;
   logic [  XLEN-1:0] reg_rdata_r;
   logic              reg_err;
+  logic              reg_read_ok;
   logic [  XLEN-1:0] reg_rdata;
 
   assign reg_take = i_rst_n && i_reg_req.valid;
@@ -367,6 +383,10 @@ module ak_mem
     end
   end
 
+  // Read data takes its own decode, so the bind check of a write stays off it
+  assign reg_read_ok = reg_hit && !i_reg_req.write && (reg_off[1:0] == 2'd0) &&
+                       (!reg_off[7] || (reg_off == OFF_CHAN_HOME));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reg_rvalid_r <= 1'b0;
@@ -375,7 +395,7 @@ module ak_mem
     end else begin
       reg_rvalid_r <= reg_take;
       reg_err_r    <= reg_take && reg_err;
-      reg_rdata_r  <= (reg_take && !reg_err && !i_reg_req.write) ? reg_rdata : '0;
+      reg_rdata_r  <= (reg_take && reg_read_ok) ? reg_rdata : '0;
     end
   end
 

@@ -78,12 +78,20 @@ module ak_mem_own
   logic     [NUM_BANK-1:0][   TICKET_W-1:0] ret_tk_n;
   logic     [NUM_BANK-1:0]                  ret_moved_n;
   logic     [NUM_BANK-1:0]                  ret_record;
+  logic     [NUM_BANK-1:0]                  op_served;
+  owner_t   [NUM_BANK-1:0]                  op_owner;
   logic     [NUM_BANK-1:0]                  conn_n;
   logic     [NUM_BANK-1:0][     PORT_W-1:0] cport_n;
+  logic     [NUM_BANK-1:0]                  conn_keep;
+  logic     [NUM_BANK-1:0]                  conn_new;
+  logic     [NUM_BANK-1:0][     PORT_W-1:0] cur_port;
   logic     [NUM_BANK-1:0][    GROUP_W-1:0] cgroup_n;
   ev_post_t [NUM_BANK-1:0]                  ev_n;
   logic     [NUM_BANK-1:0]                  reg_ok;
-  logic                                     ctl_miss;
+  logic     [NUM_BANK-1:0]                  cmd_load;
+  logic     [NUM_BANK-1:0]                  cmd_flush;
+  logic     [NUM_BANK-1:0]                  cmd_queued;
+  sdesc_t   [NUM_BANK-1:0]                  cmd_desc;
 
   // ===========================================================================
   // Decode shared by all banks
@@ -113,6 +121,34 @@ module ak_mem_own
     end
   end
 
+  // Banks named by a port load, from the registered connection control
+  logic [NUM_BANK-1:0] ctl_load_named;
+
+  always_comb begin
+    ctl_load_named = '0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      for (int p = 0; p < NUM_PORT; p++) begin
+        if (i_ctl[p].load && (i_ctl[p].desc.bank == BANK_W'(b))) ctl_load_named[b] = 1'b1;
+      end
+    end
+  end
+
+  // Banks named by an issue in this cycle, taken or not
+  logic [NUM_BANK-1:0] issue_named;
+
+  always_comb begin
+    issue_named = '0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (i_own_op.valid && (i_own_op.bank == BANK_W'(b))) issue_named[b] = 1'b1;
+      for (int i = 0; i < NUM_DESC; i++) begin
+        if (|(i_job_valid & i_job_ready) && i_job.desc_valid[i] &&
+            (i_job.desc[i].bank == BANK_W'(b))) begin
+          issue_named[b] = 1'b1;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Per-bank next state
   // ===========================================================================
@@ -127,22 +163,33 @@ module ak_mem_own
     ret_n      = ret_r;
     ret_tk_n   = ret_tk_r;
     ret_record = '0;
+    op_served  = '0;
+    op_owner   = '0;
     conn_n     = conn_r;
     cport_n    = cport_r;
-    cgroup_n   = cgroup_r;
+    conn_keep  = '0;
+    conn_new   = '0;
+    cur_port   = '0;
     ev_n       = '0;
-    o_cmd      = '0;
+    cmd_load   = '0;
+    cmd_flush  = '0;
+    cmd_queued = '0;
     reg_ok     = '0;
-    ctl_miss   = 1'b0;
 
     for (int b = 0; b < NUM_BANK; b++) begin
-      logic          outstanding;
-      logic    [1:0] cur_slot;
-      ticket_t       cur;
-      logic          loaded;
-      logic          dropped;
-      owner_t        new_owner;
-      ticket_t       entry;
+      logic            outstanding;
+      logic      [1:0] cur_slot;
+      ticket_t         cur;
+      logic            loaded;
+      logic            dropped;
+      owner_t          new_owner;
+      ticket_t         entry;
+      logic            bind_free;
+      logic            bound;
+      strm_ctl_t       ctl_conn;
+      strm_ctl_t       ctl_cur;
+      logic            conn_hit;
+      logic            cur_hit;
 
       outstanding = (next_r[b] != serve_r[b]);
       cur_slot    = serve_r[b][1:0];
@@ -152,40 +199,39 @@ module ak_mem_own
       new_owner   = OWNER_FREE;
       entry       = '0;
 
-      // Port load and drop
-      for (int p = 0; p < NUM_PORT; p++) begin
-        if (i_ctl[p].load && (i_ctl[p].desc.bank == BANK_W'(b))) begin
-          if (conn_r[b] && (cport_r[b] == PORT_W'(p))) begin
-            o_cmd[b].load = 1'b1;
-            o_cmd[b].desc = i_ctl[p].desc;
-          end else if (outstanding && (cur.kind == TK_JOB) && cur.has_port && (cur.port == PORT_W'(p)) &&
-                       !cur.started) begin
-            loaded                    = 1'b1;
-            tk_n[b][cur_slot].started = 1'b1;
-            if (!cur.void_tk && !kill_set[cur.group]) begin
-              conn_n[b]     = 1'b1;
-              cport_n[b]    = PORT_W'(p);
-              cgroup_n[b]   = cur.group;
-              o_cmd[b].load = 1'b1;
-              o_cmd[b].desc = i_ctl[p].desc;
-            end
-          end else begin
-            ctl_miss = 1'b1;
-          end
-        end
-        if (i_ctl[p].drop && (i_ctl[p].desc.bank == BANK_W'(b))) begin
-          if (outstanding && (cur.kind == TK_JOB) && cur.started && (cur.port == PORT_W'(p))) begin
-            dropped = 1'b1;
-          end else begin
-            ctl_miss = 1'b1;
-          end
-          if (conn_r[b] && (cport_r[b] == PORT_W'(p))) begin
-            conn_n[b]      = 1'b0;
-            o_cmd[b].flush = 1'b1;
-            o_cmd[b].load  = 1'b0;
-          end
+      // Port load and drop. Only the connected port and the port of the
+      // serving ticket can act on the bank, so each is picked by its register
+      // and the other ports are left to the a_ctl_match check.
+      ctl_conn    = i_ctl[cport_r[b]];
+      ctl_cur     = i_ctl[cur.port];
+      cur_port[b] = cur.port;
+      conn_hit    = conn_r[b] && (ctl_conn.desc.bank == BANK_W'(b));
+      cur_hit     = outstanding && (cur.kind == TK_JOB) && (ctl_cur.desc.bank == BANK_W'(b));
+
+      if (conn_hit && ctl_conn.load) begin
+        cmd_load[b] = 1'b1;
+      end else if (cur_hit && ctl_cur.load && cur.has_port && !cur.started &&
+                   !(conn_r[b] && (cport_r[b] == cur.port))) begin
+        loaded                    = 1'b1;
+        tk_n[b][cur_slot].started = 1'b1;
+        if (!cur.void_tk && !kill_set[cur.group]) begin
+          conn_n[b]   = 1'b1;
+          cport_n[b]  = cur.port;
+          cmd_load[b] = 1'b1;
+          conn_new[b] = 1'b1;
         end
       end
+      dropped = cur_hit && ctl_cur.drop && cur.started;
+      if (conn_hit && ctl_conn.drop) begin
+        conn_n[b]    = 1'b0;
+        cmd_flush[b] = 1'b1;
+        cmd_load[b]  = 1'b0;
+      end
+
+      // Any port load that names the bank restarts its pipeline, also one
+      // that is refused, which happens only for a void or killed job on a
+      // drained bank. A load from any other port fails a_ctl_match.
+      cmd_queued[b] = ctl_load_named[b];
 
       // Serve the current ticket. An owed return takes the bank home only
       // while the aborted group still holds it under its old epoch, which is
@@ -204,8 +250,10 @@ module ak_mem_own
             if (cur.to_home || (cur.kind == TK_RELEASE)) new_owner = home_r[b];
             else if (cur.kind == TK_CLAIM) new_owner = group_owner(cur.group);
             else new_owner = group_owner(cur.target);
-            owner_n[b] = new_owner;
-            serve_n[b] = serve_r[b] + TICKET_W'(1);
+            owner_n[b]   = new_owner;
+            op_served[b] = 1'b1;
+            op_owner[b]  = new_owner;
+            serve_n[b]   = serve_r[b] + TICKET_W'(1);
             if (new_owner.kind == OWN_GROUP) begin
               ev_n[b].valid = 1'b1;
               ev_n[b].group = new_owner.id;
@@ -214,6 +262,8 @@ module ak_mem_own
           end
         endcase
       end
+
+      conn_keep[b] = conn_r[b] && !(conn_hit && ctl_conn.drop);
 
       // Job issue, with the fast start
       for (int i = 0; i < NUM_DESC; i++) begin
@@ -227,12 +277,9 @@ module ak_mem_own
           tk_n[b][next_r[b][1:0]] = entry;
           next_n[b]               = next_r[b] + TICKET_W'(1);
           if (entry.started) begin
-            conn_n[b]      = 1'b1;
-            cport_n[b]     = entry.port;
-            cgroup_n[b]    = i_job.group;
-            o_cmd[b].load  = 1'b1;
-            o_cmd[b].flush = 1'b0;
-            o_cmd[b].desc  = i_job.desc[i];
+            conn_n[b]   = 1'b1;
+            cport_n[b]  = entry.port;
+            cmd_load[b] = 1'b1;
           end
         end
       end
@@ -291,13 +338,21 @@ module ak_mem_own
           ret_record[b] = 1'b1;
         end
         if (conn_r[b] && kill_set[cgroup_r[b]]) begin
-          conn_n[b]      = 1'b0;
-          o_cmd[b].load  = 1'b0;
-          o_cmd[b].flush = 1'b1;
+          conn_n[b]    = 1'b0;
+          conn_keep[b] = 1'b0;
+          cmd_load[b]  = 1'b0;
+          cmd_flush[b] = 1'b1;
         end
       end
 
-      // Capture rings, which take no ticket
+      // Capture rings, which take no ticket. A bind needs a bank that is free
+      // with nothing outstanding and no issue naming it in this cycle. The
+      // issue is taken as named, without its kill check, so that the bind
+      // decode stays off the kill lookup, and an issue of a killed group only
+      // delays the bind by a cycle.
+      bind_free = (owner_r[b].kind == OWN_FREE) && (final_r[b].kind == OWN_FREE) &&
+                  (home_r[b].kind == OWN_FREE) && !outstanding && !issue_named[b];
+      bound = 1'b0;
       for (int c = 0; c < NUM_CHAN; c++) begin
         owner_t chan;
         chan.kind = OWN_CHAN;
@@ -305,11 +360,11 @@ module ak_mem_own
         if (i_cap_own[c].valid) begin
           case (i_cap_own[c].op)
             COP_BIND: begin
-              if (i_cap_own[c].banks[b] && (owner_r[b].kind == OWN_FREE) && (final_n[b].kind == OWN_FREE) &&
-                  (home_r[b].kind == OWN_FREE) && !outstanding && (next_n[b] == next_r[b])) begin
+              if (i_cap_own[c].banks[b] && bind_free && !bound) begin
                 owner_n[b] = chan;
                 final_n[b] = chan;
                 home_n[b]  = chan;
+                bound      = 1'b1;
               end
             end
             COP_HAND: begin
@@ -342,8 +397,7 @@ module ak_mem_own
         chan.kind = OWN_CHAN;
         chan.id   = GROUP_W'(i_reg_chan);
         if (i_reg_bind) begin
-          if ((owner_r[b].kind == OWN_FREE) && (final_n[b].kind == OWN_FREE) &&
-              (home_r[b].kind == OWN_FREE) && !outstanding && (next_n[b] == next_r[b])) begin
+          if (bind_free && !bound) begin
             owner_n[b] = chan;
             final_n[b] = chan;
             home_n[b]  = chan;
@@ -363,13 +417,54 @@ module ak_mem_own
 
   assign o_reg_ok = |reg_ok;
 
-  // The owner tag of a bank with a return owed has moved on once it changes
+  // Descriptor and group of a load, chosen apart from the load decode so that
+  // the issue and ticket terms reach only the load bit. A port load takes the
+  // descriptor of the one port whose load names the bank, as an and-or
+  // select, since a second one fails a_ctl_match. A fast start needs a quiet
+  // bank, so it never meets a port load on one bank.
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      sdesc_t ctl_desc;
+      logic   job_hit;
+      sdesc_t job_desc;
+      ctl_desc = '0;
+      for (int p = 0; p < NUM_PORT; p++) begin
+        if (i_ctl[p].load && (i_ctl[p].desc.bank == BANK_W'(b))) ctl_desc |= i_ctl[p].desc;
+      end
+      job_hit  = 1'b0;
+      job_desc = i_job.desc[0];
+      for (int i = 0; i < NUM_DESC; i++) begin
+        if (i_job.desc_valid[i] && (i_job.desc[i].bank == BANK_W'(b))) begin
+          job_hit  = 1'b1;
+          job_desc = i_job.desc[i];
+        end
+      end
+      cmd_desc[b] = ctl_load_named[b] ? ctl_desc : job_desc;
+
+      // The group is only read while the bank is connected. A fast start
+      // connects only a quiet bank, and a port load only a bank with a
+      // serving ticket.
+      if (conn_r[b]) cgroup_n[b] = cgroup_r[b];
+      else if (job_hit && i_job.fast && (next_r[b] == serve_r[b])) cgroup_n[b] = i_job.group;
+      else cgroup_n[b] = tk_r[b][serve_r[b][1:0]].group;
+
+      o_cmd[b].load   = cmd_load[b];
+      o_cmd[b].queued = cmd_queued[b];
+      o_cmd[b].flush  = cmd_flush[b];
+      o_cmd[b].desc   = cmd_desc[b];
+    end
+  end
+
+  // The owner tag of a bank with a return owed has moved on once it changes.
+  // While the return is owed and the tag has not moved, the bank is held by
+  // a group, and only a served ownership ticket can change that, so the
+  // capture, register and issue terms are left out of this compare.
   always_comb begin
     for (int b = 0; b < NUM_BANK; b++) begin
       if (ret_record[b]) begin
         ret_moved_n[b] = 1'b0;
       end else begin
-        ret_moved_n[b] = ret_moved_r[b] || (owner_n[b] != owner_r[b]);
+        ret_moved_n[b] = ret_moved_r[b] || (op_served[b] && (op_owner[b] != owner_r[b]));
       end
     end
   end
@@ -386,13 +481,25 @@ module ak_mem_own
   logic [NUM_PORT-1:0]             port_conn_n;
   logic [NUM_PORT-1:0][BANK_W-1:0] port_bank_n;
 
+  // Port selects from the connections without the fast start, which is laid
+  // over them straight from the job. A fast start finds its unit idle, so its
+  // ports hold no other bank.
   always_comb begin
     port_conn_n = '0;
     port_bank_n = '0;
     for (int b = 0; b < NUM_BANK; b++) begin
-      if (conn_n[b]) begin
-        port_conn_n[cport_n[b]] = 1'b1;
-        port_bank_n[cport_n[b]] = BANK_W'(b);
+      for (int p = 0; p < NUM_PORT; p++) begin
+        if ((conn_keep[b] && (cport_r[b] == PORT_W'(p))) ||
+            (conn_new[b] && (cur_port[b] == PORT_W'(p)))) begin
+          port_conn_n[p] = 1'b1;
+          port_bank_n[p] = BANK_W'(b);
+        end
+      end
+    end
+    for (int i = 0; i < NUM_DESC; i++) begin
+      if (job_take && i_job.fast && i_job.desc_valid[i] && job_port[i][PORT_W]) begin
+        port_conn_n[job_port[i][PORT_W-1:0]] = 1'b1;
+        port_bank_n[job_port[i][PORT_W-1:0]] = i_job.desc[i].bank;
       end
     end
   end
@@ -547,6 +654,56 @@ module ak_mem_own
       (next_r[b] == serve_r[b]) && !ret_r[b] |-> owner_eq(
         owner_r[b], final_r[b]
     ));
+  end
+
+  // The port selects agree with the bank connections
+  logic [NUM_PORT-1:0]             port_conn_ref;
+  logic [NUM_PORT-1:0][BANK_W-1:0] port_bank_ref;
+  logic                            port_sel_err;
+
+  always_comb begin
+    port_conn_ref = '0;
+    port_bank_ref = '0;
+    port_sel_err  = 1'b0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (conn_n[b]) begin
+        port_conn_ref[cport_n[b]] = 1'b1;
+        port_bank_ref[cport_n[b]] = BANK_W'(b);
+      end
+    end
+    for (int p = 0; p < NUM_PORT; p++) begin
+      if ((port_conn_n[p] != port_conn_ref[p]) ||
+          (port_conn_ref[p] && (p != int'(PORT_DMA_TO)) && (port_bank_n[p] != port_bank_ref[p]))) begin
+        port_sel_err = 1'b1;
+      end
+    end
+  end
+
+  a_port_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !port_sel_err);
+
+  // Every load and drop names the bank's current ticket or connection
+  logic ctl_miss;
+
+  always_comb begin
+    ctl_miss = 1'b0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      logic job_now;
+      logic on_port;
+      job_now = (next_r[b] != serve_r[b]) && (tk_r[b][serve_r[b][1:0]].kind == TK_JOB);
+      for (int p = 0; p < NUM_PORT; p++) begin
+        on_port = job_now && (tk_r[b][serve_r[b][1:0]].port == PORT_W'(p));
+        if (i_ctl[p].load && (i_ctl[p].desc.bank == BANK_W'(b)) &&
+            !(conn_r[b] && (cport_r[b] == PORT_W'(p))) &&
+            !(on_port && tk_r[b][serve_r[b][1:0]].has_port && !tk_r[b][serve_r[b][1:0]].started)) begin
+          ctl_miss = 1'b1;
+        end
+        if (i_ctl[p].drop && (i_ctl[p].desc.bank == BANK_W'(b)) &&
+            !(on_port && tk_r[b][serve_r[b][1:0]].started)) begin
+          ctl_miss = 1'b1;
+        end
+      end
+    end
   end
 
   // Checks that need a loop over ports or descriptors

@@ -18,7 +18,8 @@ package ak_mem_pkg;
   localparam int unsigned FIFO_CW = 4;
   localparam int unsigned ELEM_W = 12;
   localparam int unsigned GROUP_CW = 10;
-  localparam int unsigned ACC_W = 23;
+  localparam int unsigned ACC_W = 14;
+  localparam int unsigned OFF_W = 18;
   localparam int unsigned IDX_W = 16;
 
   // ===========================================================================
@@ -81,9 +82,11 @@ package ak_mem_pkg;
     logic [CWORD_W-1:0] data;
   } side_t;
 
-  // Bank load command from the connection control
+  // Bank load command from the connection control. A load from a port
+  // (queued) restarts the bank pipeline, a fast start finds it idle.
   typedef struct packed {
     logic   load;
+    logic   queued;
     logic   flush;
     sdesc_t desc;
   } bank_cmd_t;

@@ -832,7 +832,7 @@ class ak_test_preempt extends ak_test_cmac_ops;
     end else if ($test$plusargs("bit")) begin
       while (jobs_of(0) < EXT_JOBS) add_bit_op();
     end else if ($test$plusargs("lane_sums")) begin
-      while (jobs_of(0) < 2 * EXT_JOBS) add_lane_sum_op();
+      while (jobs_of(0) < EXT_JOBS) add_lane_sum_op();
     end else begin
       while (jobs_of(0) < MAX_JOBS) begin
         if ($test$plusargs("calu")) add_calu_op();

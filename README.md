@@ -75,7 +75,9 @@ tested on the team's OFDM and narrowband framings
 (`make test TESTS='tb_dfe_framing_*'`), and a task's output is checked
 identical alone and under random preemption for the MAC and ALU clusters,
 the bit accelerator and whole and chained Viterbi blocks
-(`make test TESTS='tb_preempt_*'`).
+(`make test TESTS='tb_preempt_*'`), VMUL lane sums on both clusters
+(`make test TESTS='tb_*lane_sums*'`), and a Viterbi save killed in mid-save
+with the chain restarted (`make test TESTS=tb_vit_killed_save_shears`).
 
 Outside CI, `make model` runs the protocol models, `make formal` the proofs,
 `make sqnr` the FFT SQNR sweep, `make mutants` the mutant table, `make synth`

@@ -119,11 +119,16 @@ them. Unit documents describe the individual tests.
      - ``cmac.list``
      - FFT of every size and scaling against the model, vector jobs,
        rounding edges, kill, bounds fault, backpressure, reset in a job,
-       twiddle table, SQNR
+       twiddle table, SQNR, VMUL lane sums (pairs and four lanes, operand
+       alignment, the reversed antenna layouts, refusals, kill, rate through
+       the memory unit)
    * - Front end
      - ``dfe.list``
      - Capture with history, release, watermark, held trigger, abort, two
-       channels, detector, AGC, registers, reset
+       channels, a port named by both channels (``dfe_overlap_*``), the
+       owner-change reactions of ak_dfe.rst 3.2 (``dfe_owner_delay_*``), the
+       search point (``dfe_search_*``, ``dfe_detsearch_*``), detector, AGC,
+       registers, reset
    * - Registers
      - ``cfg.list``
      - Windows, errors, interrupts, shared registers, reset, register header
@@ -315,12 +320,16 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
      - FFT of every size, forward and inverse, with and without the
        headroom pass; DOT, CORR, VMUL and MATVEC at the sizes of the cluster
        document, every matrix shape, both conjugations, random shifts, and
-       undefined op codes; on CMAC0, CMAC1 and both
+       undefined op codes; on CMAC0, CMAC1 and both; VMUL lane sums with
+       G = 2 and 4 at random length, shift, conjugation and alignment,
+       linear and in the reversed antenna layouts, followed by plain jobs
+       (``tb_cmac*_lane_sums_*``)
    * - Preemption invariance
      - ``tb_preempt_*``, ``tb_preempt_calu_*`` (ALU cluster kernels),
        ``tb_preempt_demap_*`` (DEMAP), ``tb_preempt_bit_*`` (bit
        accelerator), ``tb_preempt_vit_*`` (whole Viterbi blocks),
-       ``tb_preempt_vit_chain_*`` (chained Viterbi blocks)
+       ``tb_preempt_vit_chain_*`` (chained Viterbi blocks),
+       ``tb_preempt_lane_sums_*`` (VMUL lane sums)
      - A table of MAC jobs, of ALU cluster jobs (ADD, SUB, COPY, MAG2,
        MAX, ROT, CORDIC) with ``+calu``, or of eight jobs with parameter
        words 1 to 3: whole Viterbi blocks of random soft values at the four
@@ -466,8 +475,9 @@ table after the first landing. Each test fails on the design before its fix.
        ``a_release_bound`` in ak_sched_abort (active in every test), formal
        ``abort_bound`` and ``sched_abort``
    * - DR-20, a refused job does not hold its unit
-     - ``cmac_bad_config_seed_amber``, ``top_bad_job_other_stream``, and the
-       refused-configuration tests of each new unit
+     - ``cmac_bad_config_seed_amber``, ``cmac_lane_sum_refused_seed_amber``,
+       ``top_bad_job_other_stream``, and the refused-configuration tests of
+       each new unit
    * - DR-21, owed return after a converted give
      - ``top_owed_return_after_convert``, ``make model``, ``fv_mem_sva_*``
    * - DR-22, noise floor held during a packet

@@ -60,7 +60,7 @@ module ak_ctl
   logic       [NUM_CTX-1:0][     XLEN-1:0]                     pc_save_r;
   logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_start_r;
   logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_end_r;
-  logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           loop_count_r;
+  logic       [NUM_CTX-1:0][ NUM_LOOP-1:0]                     loop_more;
   sdesc_t     [NUM_CTX-1:0][ NUM_DESC-1:0]                     desc_r;
   logic       [NUM_CTX-1:0][NUM_PARAM-1:0][XLEN-1:0]           param_r;
   logic       [NUM_CTX-1:0][ NUM_SLOT-1:0][     2:0][XLEN-1:0] slot_r;
@@ -217,6 +217,8 @@ module ak_ctl
   logic         [          3:0][      33:0] mul_partial;
 
   ak_ctl_ex u_ex (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_ex            (ex_r),
       .i_mem           (mem_r),
       .i_wb            (wb_r),
@@ -505,7 +507,7 @@ module ak_ctl
       .o_run_ctx      (run_ctx_r),
       .i_loop_start   (loop_start_r),
       .i_loop_end     (loop_end_r),
-      .i_loop_count   (loop_count_r),
+      .i_loop_more    (loop_more),
       .i_front_hold   (front_hold),
       .i_id_advance   (id_advance),
       .i_ex_redirect  (ex_redirect),
@@ -654,7 +656,7 @@ module ak_ctl
       .o_pc_save         (pc_save_r),
       .o_loop_start      (loop_start_r),
       .o_loop_end        (loop_end_r),
-      .o_loop_count      (loop_count_r),
+      .o_loop_more       (loop_more),
       .o_desc            (desc_r),
       .o_param           (param_r),
       .o_slot            (slot_r),

@@ -4,6 +4,7 @@
 
 module ak_ctl_ctx
   import ak_pkg::*;
+  import ak_ctl_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -71,7 +72,7 @@ module ak_ctl_ctx
     output logic       [NUM_CTX-1:0][     XLEN-1:0]                     o_pc_save,
     output logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           o_loop_start,
     output logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           o_loop_end,
-    output logic       [NUM_CTX-1:0][ NUM_LOOP-1:0][XLEN-1:0]           o_loop_count,
+    output logic       [NUM_CTX-1:0][ NUM_LOOP-1:0]                     o_loop_more,
     output sdesc_t     [NUM_CTX-1:0][ NUM_DESC-1:0]                     o_desc,
     output logic       [NUM_CTX-1:0][NUM_PARAM-1:0][XLEN-1:0]           o_param,
     output logic       [NUM_CTX-1:0][ NUM_SLOT-1:0][     2:0][XLEN-1:0] o_slot,
@@ -115,6 +116,86 @@ module ak_ctl_ctx
 
   assign count_value = count_down_r ? instret_r[count_ctx_r] - 64'd1 : instret_r[count_ctx_r] + 64'd1;
 
+  // Loop count steps. The back edge and the undo of squashed back edges are
+  // decided late in the cycle, so both are registered and applied one cycle
+  // later, and every result is formed from the count register alone. A back
+  // edge still pending is taken into account by the compare that decides the
+  // next one. An undo comes from a squash that takes its context off the
+  // controller, and that context's counts are not read again before it is
+  // fetched anew.
+  loop_step_e [NUM_CTX-1:0][NUM_LOOP-1:0]           loop_step;
+  logic       [NUM_CTX-1:0][NUM_LOOP-1:0][XLEN-1:0] loop_down;
+  logic       [NUM_CTX-1:0][NUM_LOOP-1:0][XLEN-1:0] loop_up1;
+  logic       [NUM_CTX-1:0][NUM_LOOP-1:0][XLEN-1:0] loop_up2;
+  logic                                             back_r;
+  logic       [  CTX_W-1:0]                         back_ctx_r;
+  logic                                             back_level_r;
+  logic                                             undo_ex_r;
+  logic       [  CTX_W-1:0]                         undo_ex_ctx_r;
+  logic                                             undo_ex_level_r;
+  logic                                             undo_mem_r;
+  logic       [  CTX_W-1:0]                         undo_mem_ctx_r;
+  logic                                             undo_mem_level_r;
+
+  // A loop setup or restart in the cycle of the back edge overwrites it
+  logic                                             back_kept;
+
+  assign back_kept = i_back && !i_restart[i_back_ctx] && !(hits(
+      i_loop_set, i_loop_ctx, i_back_ctx
+  ) && i_loop_level == i_back_level);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      back_r           <= 1'b0;
+      back_ctx_r       <= '0;
+      back_level_r     <= 1'b0;
+      undo_ex_r        <= 1'b0;
+      undo_ex_ctx_r    <= '0;
+      undo_ex_level_r  <= 1'b0;
+      undo_mem_r       <= 1'b0;
+      undo_mem_ctx_r   <= '0;
+      undo_mem_level_r <= 1'b0;
+    end else begin
+      back_r           <= back_kept;
+      back_ctx_r       <= i_back_ctx;
+      back_level_r     <= i_back_level;
+      undo_ex_r        <= i_undo_ex;
+      undo_ex_ctx_r    <= i_undo_ex_ctx;
+      undo_ex_level_r  <= i_undo_ex_level;
+      undo_mem_r       <= i_undo_mem;
+      undo_mem_ctx_r   <= i_undo_mem_ctx;
+      undo_mem_level_r <= i_undo_mem_level;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int l = 0; l < NUM_LOOP; l++) begin
+        logic       down;
+        logic [1:0] up;
+        down = hits(back_r, back_ctx_r, CTX_W'(c)) && back_level_r == 1'(l);
+        up = 2'(hits(undo_ex_r, undo_ex_ctx_r, CTX_W'(c)) && undo_ex_level_r == 1'(l)) +
+            2'(hits(undo_mem_r, undo_mem_ctx_r, CTX_W'(c)) && undo_mem_level_r == 1'(l));
+        case ({
+          down, up
+        })
+          3'b100:  loop_step[c][l] = STEP_DOWN;
+          3'b001:  loop_step[c][l] = STEP_UP1;
+          3'b010:  loop_step[c][l] = STEP_UP2;
+          3'b110:  loop_step[c][l] = STEP_UP1;
+          default: loop_step[c][l] = STEP_KEEP;
+        endcase
+        loop_down[c][l] = loop_count_r[c][l] - 1'b1;
+        loop_up1[c][l] = loop_count_r[c][l] + 1'b1;
+        loop_up2[c][l] = loop_count_r[c][l] + XLEN'(2'd2);
+
+        // a back edge is taken while the count is above one
+        o_loop_more[c][l] = down ? loop_count_r[c][l] > XLEN'(2'd2) :
+            loop_count_r[c][l] > XLEN'(1'b1);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pc_save_r    <= '0;
@@ -147,10 +228,12 @@ module ak_ctl_ctx
             loop_end_r[c][l]   <= i_loop_end;
             loop_count_r[c][l] <= i_loop_count;
           end else begin
-            loop_count_r[c][l] <= loop_count_r[c][l] -
-                XLEN'(hits(i_back, i_back_ctx, CTX_W'(c)) && i_back_level == 1'(l)) +
-                XLEN'(hits(i_undo_ex, i_undo_ex_ctx, CTX_W'(c)) && i_undo_ex_level == 1'(l)) +
-                XLEN'(hits(i_undo_mem, i_undo_mem_ctx, CTX_W'(c)) && i_undo_mem_level == 1'(l));
+            case (loop_step[c][l])
+              STEP_DOWN: loop_count_r[c][l] <= loop_down[c][l];
+              STEP_UP1:  loop_count_r[c][l] <= loop_up1[c][l];
+              STEP_UP2:  loop_count_r[c][l] <= loop_up2[c][l];
+              default:   ;
+            endcase
           end
         end
 
@@ -210,7 +293,6 @@ module ak_ctl_ctx
   assign o_pc_save      = pc_save_r;
   assign o_loop_start   = loop_start_r;
   assign o_loop_end     = loop_end_r;
-  assign o_loop_count   = loop_count_r;
   assign o_desc         = desc_r;
   assign o_param        = param_r;
   assign o_slot         = slot_r;

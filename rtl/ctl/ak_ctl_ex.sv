@@ -6,6 +6,9 @@ module ak_ctl_ex
   import ak_pkg::*;
   import ak_ctl_pkg::*;
 (
+    input logic i_clk,
+    input logic i_rst_n,
+
     // Stage contents
     input ex_t  i_ex,
     input mem_t i_mem,
@@ -88,6 +91,20 @@ module ak_ctl_ex
 
   assign o_rs1 = operand[0];
   assign o_rs2 = operand[1];
+
+  // Same operands for the multiplier, through the selects registered with
+  // the stage
+  logic [XLEN-1:0] mul_operand[2];
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      for (int h = 0; h < 2; h++) begin
+        mul_operand[k][16*h+:16] = ({16{i_ex.mul_fwd[k][h].mem}} & i_mem.result[16*h+:16]) |
+            ({16{i_ex.mul_fwd[k][h].wb}} & i_wb.value[16*h+:16]) |
+            ({16{i_ex.mul_fwd[k][h].stored}} & operand_stored[k][16*h+:16]);
+      end
+    end
+  end
 
   logic [XLEN-1:0] addr;
 
@@ -280,12 +297,13 @@ module ak_ctl_ex
   logic signed [16:0] mul_b_lo;
 
   always_comb begin
-    mul_a_hi = {(i_ex.dec.funct3[1:0] != 2'b11) && o_rs1[31], o_rs1[31:16]};
+    mul_a_hi = {(i_ex.dec.funct3[1:0] != 2'b11) && mul_operand[0][31], mul_operand[0][31:16]};
     mul_b_hi = {
-      (i_ex.dec.funct3[1:0] == 2'b01 || i_ex.dec.funct3[1:0] == 2'b00) && o_rs2[31], o_rs2[31:16]
+      (i_ex.dec.funct3[1:0] == 2'b01 || i_ex.dec.funct3[1:0] == 2'b00) && mul_operand[1][31],
+      mul_operand[1][31:16]
     };
-    mul_a_lo = {1'b0, o_rs1[15:0]};
-    mul_b_lo = {1'b0, o_rs2[15:0]};
+    mul_a_lo = {1'b0, mul_operand[0][15:0]};
+    mul_b_lo = {1'b0, mul_operand[1][15:0]};
     o_mul_partial[0] = 34'($signed(mul_a_lo) * $signed(mul_b_lo));
     o_mul_partial[1] = 34'($signed(mul_a_hi) * $signed(mul_b_lo));
     o_mul_partial[2] = 34'($signed(mul_a_lo) * $signed(mul_b_hi));
@@ -297,5 +315,14 @@ module ak_ctl_ex
   logic unused_stage_fields;
 
   assign unused_stage_fields = ^{i_ex, i_mem, i_wb};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Case equality, because a register that was never written reads as X
+  a_mul_operands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ex.valid && !i_ex.pseudo |-> mul_operand[0] === operand[0] && mul_operand[1] === operand[1]);
 
 endmodule

@@ -33,7 +33,7 @@ module ak_ctl_fetch
     // Hardware loops
     input logic [NUM_CTX-1:0][NUM_LOOP-1:0][XLEN-1:0] i_loop_start,
     input logic [NUM_CTX-1:0][NUM_LOOP-1:0][XLEN-1:0] i_loop_end,
-    input logic [NUM_CTX-1:0][NUM_LOOP-1:0][XLEN-1:0] i_loop_count,
+    input logic [NUM_CTX-1:0][NUM_LOOP-1:0]           i_loop_more,
 
     // Later stages
     input logic             i_front_hold,
@@ -125,8 +125,8 @@ module ak_ctl_fetch
   assign id_fault = id_fetch_fault_r || (!id_compressed && id_pc_r[13:1] == 13'h1FFF);
 
   // Loop back edge, level 1 first
-  assign id_take1 = id_at_end_r[1] && i_loop_count[id_ctx_r][1] > 32'd1;
-  assign id_take0 = !id_take1 && id_at_end_r[0] && i_loop_count[id_ctx_r][0] > 32'd1;
+  assign id_take1 = id_at_end_r[1] && i_loop_more[id_ctx_r][1];
+  assign id_take0 = !id_take1 && id_at_end_r[0] && i_loop_more[id_ctx_r][0];
   assign id_next_pc = id_take1 ? i_loop_start[id_ctx_r][1] :
                       id_take0 ? i_loop_start[id_ctx_r][0] : id_seq_pc;
 

@@ -135,20 +135,28 @@ package ak_ctl_pkg;
     M_MUL   = 3'd5
   } mem_kind_e;
 
+  // One-hot operand select of the multiplier, per operand and 16-bit half
   typedef struct packed {
-    logic             valid;
-    logic [CTX_W-1:0] ctx;
-    logic [XLEN-1:0]  pc;
-    logic [XLEN-1:0]  insn;
-    logic             compressed;
-    logic             fetch_fault;
-    dec_t             dec;
-    logic [XLEN-1:0]  rs1_val;
-    logic [XLEN-1:0]  rs2_val;
-    logic             fast;
-    logic             loop_dec;
-    logic             loop_level;
-    logic             pseudo;
+    logic mem;
+    logic wb;
+    logic stored;
+  } mul_fwd_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [CTX_W-1:0]    ctx;
+    logic [XLEN-1:0]     pc;
+    logic [XLEN-1:0]     insn;
+    logic                compressed;
+    logic                fetch_fault;
+    dec_t                dec;
+    logic [XLEN-1:0]     rs1_val;
+    logic [XLEN-1:0]     rs2_val;
+    logic                fast;
+    logic                loop_dec;
+    logic                loop_level;
+    logic                pseudo;
+    mul_fwd_t [1:0][1:0] mul_fwd;
   } ex_t;
 
   typedef struct packed {
@@ -188,5 +196,16 @@ package ak_ctl_pkg;
     logic [3:0]        strobe;
     logic [XLEN-1:0]   wdata;
   } wb_t;
+
+  // ===========================================================================
+  // Loop count step of one cycle
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    STEP_KEEP = 2'd0,
+    STEP_DOWN = 2'd1,
+    STEP_UP1  = 2'd2,
+    STEP_UP2  = 2'd3
+  } loop_step_e;
 
 endpackage

@@ -62,6 +62,9 @@ module ak_sched_ctx
   logic     [NUM_CTX-1:0][     XLEN-1:0] sp_r;
   logic     [NUM_CTX-1:0][NUM_EVENT-1:0] wake_r;
   logic     [NUM_CTX-1:0][     XLEN-1:0] cycles_r;
+  logic                                  cycles_wr_r;
+  logic     [  CTX_W-1:0]                cycles_ctx_r;
+  logic     [   XLEN-1:0]                cycles_data_r;
   logic     [NUM_CTX-1:0]                parked;
   logic     [NUM_CTX-1:0]                ready;
   logic     [NUM_CTX-1:0]                running;
@@ -142,8 +145,10 @@ module ak_sched_ctx
     for (int c = 0; c < NUM_CTX; c++) begin
       logic [3:0] ctrl;
       logic       to_halt;
-      ctrl    = (ctrl_wr && reg_ctx == CTX_W'(c)) ? acc.wdata[3:0] : 4'd0;
-      to_halt = 1'b0;
+      logic       withdraw;
+      ctrl     = (ctrl_wr && reg_ctx == CTX_W'(c)) ? acc.wdata[3:0] : 4'd0;
+      to_halt  = 1'b0;
+      withdraw = ctrl[CTRL_RESUME] && halt_pend_r[c];
 
       if (i_restart.valid && i_restart.groups[group_r[c]]) begin
         // abort restart of a started context
@@ -170,11 +175,13 @@ module ak_sched_ctx
             wait_mask_nxt[c] = '0;
             on_units_nxt[c]  = 1'b0;
             irq_fault        = 1'b1;
-          end else if (halt_pend_r[c] || step_r[c] || i_ctl.leave_kind == LV_HALT) begin
+          end else if (step_r[c] || (i_ctl.leave_kind == LV_HALT && i_ctl.bp_hit) ||
+                       (!withdraw && (halt_pend_r[c] || i_ctl.leave_kind == LV_HALT))) begin
             to_halt = 1'b1;
           end else begin
+            // a halt withdrawn by RESUME in this cycle leaves as a yield
             case (i_ctl.leave_kind)
-              LV_YIELD: state_nxt[c] = CS_READY;
+              LV_YIELD, LV_HALT: state_nxt[c] = CS_READY;
               LV_VWAIT: begin
                 state_nxt[c]      = CS_WAITING;
                 wait_units_nxt[c] = i_ctl.leave_units;
@@ -209,9 +216,14 @@ module ak_sched_ctx
           halt_pend_nxt[c] = 1'b0;
           step_nxt[c]      = 1'b0;
           irq_debug        = 1'b1;
-        end else if ((ctrl[CTRL_RESUME] || ctrl[CTRL_STEP]) && state_nxt[c] == CS_HALTED) begin
+        end
+
+        // RESUME and STEP act on the state left by the halt above
+        if ((ctrl[CTRL_RESUME] || ctrl[CTRL_STEP]) && state_nxt[c] == CS_HALTED) begin
           state_nxt[c] = CS_READY;
           step_nxt[c]  = ctrl[CTRL_STEP];
+        end else if (ctrl[CTRL_RESUME]) begin
+          halt_pend_nxt[c] = 1'b0;
         end
 
         // wake
@@ -247,38 +259,50 @@ module ak_sched_ctx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= {NUM_CTX{CS_IDLE}};
-      wait_mask_r  <= '0;
-      wait_units_r <= '0;
-      on_units_r   <= '0;
-      pending_r    <= '0;
-      jobs_r       <= '0;
-      halt_pend_r  <= '0;
-      step_r       <= '0;
-      restart_r    <= '0;
-      group_r      <= '0;
-      pc_r         <= '0;
-      sp_r         <= '0;
-      wake_r       <= '0;
-      cycles_r     <= '0;
+      state_r       <= {NUM_CTX{CS_IDLE}};
+      wait_mask_r   <= '0;
+      wait_units_r  <= '0;
+      on_units_r    <= '0;
+      pending_r     <= '0;
+      jobs_r        <= '0;
+      halt_pend_r   <= '0;
+      step_r        <= '0;
+      restart_r     <= '0;
+      group_r       <= '0;
+      pc_r          <= '0;
+      sp_r          <= '0;
+      wake_r        <= '0;
+      cycles_r      <= '0;
+      cycles_wr_r   <= 1'b0;
+      cycles_ctx_r  <= '0;
+      cycles_data_r <= '0;
     end else begin
-      state_r      <= state_nxt;
-      wait_mask_r  <= wait_mask_nxt;
-      wait_units_r <= wait_units_nxt;
-      on_units_r   <= on_units_nxt;
-      pending_r    <= pending_nxt;
-      jobs_r       <= jobs_nxt;
-      halt_pend_r  <= halt_pend_nxt;
-      step_r       <= step_nxt;
-      restart_r    <= restart_nxt;
+      state_r       <= state_nxt;
+      wait_mask_r   <= wait_mask_nxt;
+      wait_units_r  <= wait_units_nxt;
+      on_units_r    <= on_units_nxt;
+      pending_r     <= pending_nxt;
+      jobs_r        <= jobs_nxt;
+      halt_pend_r   <= halt_pend_nxt;
+      step_r        <= step_nxt;
+      restart_r     <= restart_nxt;
+      // A CTX_CYCLES write is applied one cycle late, with that cycle's count
+      // added, so that the register port stays off the incrementers. The register
+      // engine cannot read the count in between.
+      cycles_wr_r   <= cycles_wr;
+      cycles_ctx_r  <= reg_ctx;
+      cycles_data_r <= acc.wdata;
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (running[c]) cycles_r[c] <= cycles_r[c] + 1'b1;
+        if (cycles_wr_r && cycles_ctx_r == CTX_W'(c)) begin
+          cycles_r[c] <= cycles_data_r + XLEN'(running[c]);
+        end else if (running[c]) begin
+          cycles_r[c] <= cycles_r[c] + 1'b1;
+        end
       end
       if (pc_wr) pc_r[reg_ctx] <= acc.wdata;
       if (sp_wr) sp_r[reg_ctx] <= acc.wdata;
       if (group_wr) group_r[reg_ctx] <= acc.wdata[GROUP_W-1:0];
       if (wake_wr) wake_r[reg_ctx] <= acc.wdata[NUM_EVENT-1:0];
-      if (cycles_wr) cycles_r[reg_ctx] <= acc.wdata;
     end
   end
 

@@ -65,6 +65,15 @@ module ak_sched_group
   group_op_t    [  NUM_DET-1:0]              det_r;
   logic         [   TIME_W-1:0]              det_time_r;
 
+  // Controller records, applied in the cycle after they arrive
+  logic                                      rearm_valid_r;
+  logic         [  GROUP_W-1:0]              rearm_group_r;
+  logic         [   TIME_W-1:0]              rearm_rel_r;
+  group_op_t                                 done_r;
+  logic                                      cmd_arm_r;
+  logic                                      cmd_disarm_r;
+  logic         [  GROUP_W-1:0]              cmd_group_r;
+
   // Done pipeline
   logic                                      done_valid_r;
   logic         [  GROUP_W-1:0]              done_group_r;
@@ -112,8 +121,8 @@ module ak_sched_group
 
   always_comb begin
     for (int d = 0; d < NUM_DET; d++) det_abs[d] = det_time_r + rel_r[det_r[d].group];
-    rearm_abs = i_now + i_rearm_rel;
-    cmd_abs   = i_now + rel_r[reg_group];
+    rearm_abs = det_time_r + rearm_rel_r;
+    cmd_abs   = det_time_r + rel_r[cmd_group_r];
   end
 
   always_comb begin
@@ -122,8 +131,8 @@ module ak_sched_group
     touch     = '0;
     for (int g = 0; g < NUM_GROUP; g++) begin
       // done and disarm
-      if ((i_done.valid && i_done.group == GROUP_W'(g)) ||
-          (wr_cmd && reg_group == GROUP_W'(g) && i_reg.wdata[CMD_DISARM])) begin
+      if ((done_r.valid && done_r.group == GROUP_W'(g)) ||
+          (cmd_disarm_r && cmd_group_r == GROUP_W'(g))) begin
         armed_nxt[g] = 1'b0;
         touch[g]     = 1'b1;
       end
@@ -136,12 +145,12 @@ module ak_sched_group
           touch[g]     = 1'b1;
         end
       end
-      if (i_rearm_valid && i_rearm_group == GROUP_W'(g)) begin
+      if (rearm_valid_r && rearm_group_r == GROUP_W'(g)) begin
         armed_nxt[g] = 1'b1;
         abs_nxt[g]   = rearm_abs;
         touch[g]     = 1'b1;
       end
-      if (wr_cmd && reg_group == GROUP_W'(g) && i_reg.wdata[CMD_ARM]) begin
+      if (cmd_arm_r && cmd_group_r == GROUP_W'(g)) begin
         armed_nxt[g] = 1'b1;
         abs_nxt[g]   = cmd_abs;
         touch[g]     = 1'b1;
@@ -206,22 +215,41 @@ module ak_sched_group
   // Detect, done and miss pipelines
   // ===========================================================================
 
+  // The controller's rearm and done records come late in the cycle, so they
+  // are registered first with the time of their cycle, and the adder and
+  // table write follow one cycle later. GRP_CMD ARM and DISARM take the same
+  // stage, so that every arm source keeps its order and priority.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      det_r        <= '0;
-      det_time_r   <= '0;
-      done_valid_r <= 1'b0;
-      done_group_r <= '0;
-      done_slack_r <= '0;
-      o_miss       <= '0;
-      o_reg_abort  <= '0;
+      det_r         <= '0;
+      det_time_r    <= '0;
+      rearm_valid_r <= 1'b0;
+      rearm_group_r <= '0;
+      rearm_rel_r   <= '0;
+      done_r        <= '0;
+      cmd_arm_r     <= 1'b0;
+      cmd_disarm_r  <= 1'b0;
+      cmd_group_r   <= '0;
+      done_valid_r  <= 1'b0;
+      done_group_r  <= '0;
+      done_slack_r  <= '0;
+      o_miss        <= '0;
+      o_reg_abort   <= '0;
     end else begin
       det_r             <= i_detect;
       det_time_r        <= i_now;
 
-      done_valid_r      <= i_done.valid && armed_r[i_done.group];
-      done_group_r      <= i_done.group;
-      done_slack_r      <= abs_r[i_done.group] - i_now;
+      rearm_valid_r     <= i_rearm_valid;
+      rearm_group_r     <= i_rearm_group;
+      rearm_rel_r       <= i_rearm_rel;
+      done_r            <= i_done;
+      cmd_arm_r         <= wr_cmd && i_reg.wdata[CMD_ARM];
+      cmd_disarm_r      <= wr_cmd && i_reg.wdata[CMD_DISARM];
+      cmd_group_r       <= reg_group;
+
+      done_valid_r      <= done_r.valid && armed_r[done_r.group];
+      done_group_r      <= done_r.group;
+      done_slack_r      <= abs_r[done_r.group] - det_time_r;
 
       o_miss            <= missed;
 

@@ -345,6 +345,8 @@ module tb_sched;
     m_armed[g] = 1'b1;
     m_abs[g] = now + rel;
     tick();
+    // the table takes the record one cycle later
+    tick();
   endtask
 
   task automatic wait_state(int c, ctx_state_e st, int limit, string what);
@@ -407,7 +409,7 @@ module tb_sched;
               ctl.rearm_rel = m_abs[other] - now;
               m_armed[g] = 1'b1;
               m_abs[g] = m_abs[other];
-              tick();
+              tick(2);
             end
           end
         endcase
@@ -889,6 +891,8 @@ module tb_sched;
       ctl.rearm_rel   = target - now;
       tick();
     end
+    // the table takes a rearm one cycle after its record
+    tick();
     for (int g = 0; g < 24; g++) begin
       if (dut.grp_abs[g] != target) fail($sformatf("all: group %0d deadline %0d", g, dut.grp_abs[g]));
     end
@@ -1072,6 +1076,71 @@ module tb_sched;
   endtask
 
   // ===========================================================================
+  // Test: RESUME with a halt pending
+  // ===========================================================================
+
+  task automatic test_resume();
+    logic [31:0] data;
+    logic        err;
+    bit          seen_debug = 1'b0;
+
+    bind_ctx(4, 3);
+    ctx_cmd(4, 4'b0001);
+    ctl_run(4);
+    expect_state(4, CS_RUNNING, "resume: run");
+
+    // a withdrawn halt leaves the context running, and its next leave is plain
+    ctx_cmd(4, 4'b0010);
+    if (!sched.halt_req[4]) fail("resume: HALT did not set HALT_PENDING");
+    ctx_cmd(4, 4'b0100);
+    if (sched.halt_req[4]) fail("resume: HALT_PENDING still set after RESUME");
+    expect_state(4, CS_RUNNING, "resume: runs on");
+    expect_reg(ctx_reg(4, 'h04), 32'h17, 32'h02, "resume: status RUNNING, no HALT_PENDING");
+    ctl_leave(4, LV_YIELD);
+    expect_state(4, CS_READY, "resume: yield after the withdrawn halt");
+
+    // the controller leaves for the halt in the cycle in which RESUME arrives
+    ctl_run(4);
+    ctx_cmd(4, 4'b0010);
+    fork
+      begin
+        ctl.leave_valid = 1'b1;
+        ctl.leave_ctx   = 3'd4;
+        ctl.leave_kind  = LV_HALT;
+        reg_access(1'b1, ctx_reg(4, 'h00), 32'h4, 4'hF, data, err);
+        if (err) fail("resume: RESUME write answered with an error");
+      end
+      begin
+        repeat (4) begin
+          @(posedge clk);
+          if (irq_set[IRQ_DEBUG]) seen_debug = 1'b1;
+        end
+      end
+    join
+    expect_state(4, CS_READY, "resume: halt leave in the cycle of RESUME");
+    if (sched.halt_req[4]) fail("resume: HALT_PENDING left after the race");
+    if (seen_debug) fail("resume: DEBUG raised for a withdrawn halt");
+
+    // HALT and RESUME in one write, applied in order
+    ctx_cmd(4, 4'b0110);
+    expect_state(4, CS_READY, "resume: HALT then RESUME of a READY context");
+    ctl_run(4);
+    ctx_cmd(4, 4'b0110);
+    expect_state(4, CS_RUNNING, "resume: HALT then RESUME of a RUNNING context");
+    if (sched.halt_req[4]) fail("resume: HALT_PENDING left by HALT then RESUME");
+
+    // STEP does not withdraw a pending halt
+    ctx_cmd(4, 4'b0010);
+    ctx_cmd(4, 4'b1000);
+    if (!sched.halt_req[4]) fail("resume: STEP withdrew the pending halt");
+    ctl_leave(4, LV_YIELD);
+    expect_state(4, CS_HALTED, "resume: pending halt taken after STEP");
+    ctx_cmd(4, 4'b0100);
+    expect_state(4, CS_READY, "resume: RESUME of the HALTED context");
+    $display("resume: pending halt withdrawn, race with the halt leave, order within one write");
+  endtask
+
+  // ===========================================================================
   // Test: reset in mid-operation and access in the first cycle after reset
   // ===========================================================================
 
@@ -1189,14 +1258,18 @@ module tb_sched;
       ctx_state_e st = r_state[c];
       logic [3:0] ctrl = '0;
       bit to_halt = 1'b0;
+      bit withdraw;
       bit restart = 1'b0;
       logic [15:0] set = '0;
       logic [15:0] clear = '0;
       if (reg_req.valid && reg_req.write && reg_req.addr == ctx_reg(c, 'h00))
         ctrl = reg_req.wdata[3:0];
+      // RESUME withdraws a halt request that is still pending
+      withdraw = ctrl[2] && r_halt[c];
       if (ctl.leave_valid && ctl.leave_ctx == CTX_W'(c) && st == CS_RUNNING) begin
-        if (r_halt[c] || r_step[c] || ctl.leave_kind == LV_HALT) to_halt = 1'b1;
-        else if (ctl.leave_kind == LV_YIELD) st = CS_READY;
+        if (r_step[c] || (ctl.leave_kind == LV_HALT && ctl.bp_hit)) to_halt = 1'b1;
+        else if (!withdraw && (r_halt[c] || ctl.leave_kind == LV_HALT)) to_halt = 1'b1;
+        else if (ctl.leave_kind == LV_YIELD || ctl.leave_kind == LV_HALT) st = CS_READY;
         else if (ctl.leave_kind == LV_VWAIT) begin
           st            = CS_WAITING;
           r_units[c]    = ctl.leave_units;
@@ -1221,9 +1294,12 @@ module tb_sched;
         st        = CS_HALTED;
         r_halt[c] = 1'b0;
         r_step[c] = 1'b0;
-      end else if ((ctrl[2] || ctrl[3]) && st == CS_HALTED) begin
+      end
+      if ((ctrl[2] || ctrl[3]) && st == CS_HALTED) begin
         st        = CS_READY;
         r_step[c] = ctrl[3];
+      end else if (ctrl[2]) begin
+        r_halt[c] = 1'b0;
       end
       if (r_state[c] == CS_WAITING && st == CS_WAITING) begin
         bit wake;
@@ -1678,6 +1754,7 @@ module tb_sched;
       "miss": test_miss();
       "all": test_all();
       "debug": test_debug();
+      "resume": test_resume();
       "reset": test_reset();
       "regs": test_regs();
       "traffic": test_traffic(rounds * 50);

@@ -291,11 +291,17 @@ the one before.
    * - 2
      - ``RESUME``
      - A HALTED context becomes READY and continues at its saved PC. A
-       context that was waiting re-executes its ``wait`` or ``vwait``.
+       context that was waiting re-executes its ``wait`` or ``vwait``. A
+       RUNNING context with ``HALT_PENDING`` set has the request withdrawn
+       and runs on as if it had not been made, without a DEBUG interrupt. If
+       the context leaves the controller for that halt in the cycle in which
+       ``RESUME`` is taken, it becomes READY instead of HALTED. Otherwise
+       ignored.
    * - 3
      - ``STEP``
-     - As ``RESUME``, but the context retires exactly one instruction and
-       becomes HALTED again
+     - As ``RESUME`` for a HALTED context, but the context retires exactly
+       one instruction and becomes HALTED again. A pending halt is kept.
+       Otherwise ignored.
 
 Event bit 15 of ``CTX_EVENTS`` is the internal RETRY event that resumes
 contexts waiting on a retry, and it is set most of the time.

@@ -167,7 +167,17 @@ DEBUG), the capture overflow pulse and writes of ``IRQ_SET``. A bit set in the
 same cycle in which a W1C write clears it stays set. ``o_irq`` is the OR of
 ``IRQ_STATUS & IRQ_ENABLE`` and comes from flip-flops.
 
-3.4 Reset
+3.4 Run control
+---------------
+
+The context commands of ``CTX_CTRL`` (START, HALT, RESUME, STEP) are
+forwarded to ak_sched, which applies them in the order of the register map.
+A debugger that writes HALT and then RESUME before the halt has been taken
+finds the context running on, because RESUME withdraws a pending halt
+(register map, section 3). The breakpoints are held here and compared by the
+controller.
+
+3.5 Reset
 ---------
 
 During reset, and in the cycle in which reset is sampled low, ``PREADY`` is

@@ -171,7 +171,10 @@ state after a leave.
      - by ``RESUME`` or ``STEP``
 
 A leave of any kind other than ``LV_FAULT`` makes the context HALTED while its
-``halt_req`` or ``step`` bit is set. A leave for a context that is not RUNNING,
+``halt_req`` or ``step`` bit is set. A ``RESUME`` written in the cycle of such
+a leave withdraws the halt request first, so the leave is taken as it would be
+without the request (``LV_HALT`` without ``bp_hit`` as ``LV_YIELD``) and DEBUG
+is not raised. A leave for a context that is not RUNNING,
 and any leave or run for a parked context, is ignored. Wake conditions are
 levels taken from the registered pending bits and counts, so an event that
 arrives before the leave wakes the context one cycle after it.
@@ -267,7 +270,11 @@ context.
 
 A detect post also arms its group with absolute deadline = detect cycle +
 ``GRP_DEADLINE``, two cycles after the post. ``rearm`` arms the group with
-time + ``rearm_rel``, and ``done`` records the slack and disarms it.
+time + ``rearm_rel``, and ``done`` records the slack and disarms it. Time here
+is the cycle of the controller's record, but the table takes both records one
+cycle later, in the same stage as a detect, so a ``rearm`` or ``done`` changes
+the deadline and armed flag two cycles after the record. ``GRP_CMD`` ARM and
+DISARM take the same stage, with time the cycle of the write.
 
 3.4 Outstanding jobs
 --------------------
@@ -478,6 +485,10 @@ with ``make test TESTS='sched_*'``. The table lists what each test checks.
    * - ``debug``
      - cycle counters, halt of a running and of a READY context, single step,
        resume, a fault leave with its interrupt and fault record
+   * - ``resume``
+     - RESUME withdrawing a pending halt, RESUME in the cycle of the halt
+       leave (READY, no DEBUG), HALT and RESUME in one write to a READY and to
+       a RUNNING context, STEP keeping a pending halt
    * - ``regs``
      - register errors and a partial-strobe write without effect
    * - ``reset``

@@ -237,6 +237,10 @@ register window accesses are sent from MEM, one at a time, and MEM waits for
 their response.
 
 Multiply forms four 17 x 17 partial products in EX and adds them in MEM.
+The multiplier takes its operands through its own forwarding mux, whose
+selects are compared one cycle ahead from the contents that EX, MEM and WB
+will hold, so the compare does not sit in front of the multiply. Its
+operands equal those of the ALU, which an assertion checks.
 
 3.4 Checks in EX
 ----------------
@@ -488,6 +492,14 @@ decremented, and when it is squashed by its own retry, wait, vwait or fault,
 or by a retry or fault of an older instruction of its context in MEM, the
 count is incremented again. A taken branch or jump at a loop end goes to
 its target, and the count is still decremented.
+
+Both the decrement and the increment reach the count register one cycle
+after the cycle in which they are decided. The back-edge test of the next
+instruction allows for a decrement still pending on its level, so a body of
+one instruction takes its back edge in every cycle. A loop setup or restart
+in the cycle of a back edge overwrites that decrement, as it would have
+before. An increment always belongs to a context that leaves the controller
+in that cycle, so no instruction reads the count in between.
 
 8 Divider
 =========

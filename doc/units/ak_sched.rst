@@ -269,12 +269,16 @@ stays set. START and an abort restart clear every pending bit of the
 context.
 
 A detect post also arms its group with absolute deadline = detect cycle +
-``GRP_DEADLINE``, two cycles after the post. ``rearm`` arms the group with
+``GRP_DEADLINE``, two cycles after the post, with ``GRP_DEADLINE`` as it
+stands in the cycle of the post. ``rearm`` arms the group with
 time + ``rearm_rel``, and ``done`` records the slack and disarms it. Time here
 is the cycle of the controller's record, but the table takes both records one
 cycle later, in the same stage as a detect, so a ``rearm`` or ``done`` changes
 the deadline and armed flag two cycles after the record. ``GRP_CMD`` ARM and
-DISARM take the same stage, with time the cycle of the write.
+DISARM take the same stage, with time the cycle of the write. The slack of a
+``done`` is the deadline in the cycle after the record minus the record's
+time, and ``GRP_MIN_SLACK`` takes it in the fourth cycle after the record,
+which is before a register read that the next instruction can make.
 
 3.4 Outstanding jobs
 --------------------

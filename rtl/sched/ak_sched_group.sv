@@ -74,10 +74,18 @@ module ak_sched_group
   logic                                      cmd_disarm_r;
   logic         [  GROUP_W-1:0]              cmd_group_r;
 
-  // Done pipeline
+  // Done pipeline: deadline picked, then slack, then the minimum
   logic                                      done_valid_r;
   logic         [  GROUP_W-1:0]              done_group_r;
+  logic         [   TIME_W-1:0]              done_abs_r;
+  logic         [   TIME_W-1:0]              done_time_r;
+  logic                                      slack_valid_r;
+  logic         [  GROUP_W-1:0]              slack_group_r;
   logic         [   TIME_W-1:0]              done_slack_r;
+
+  // Relative deadlines picked for each arm source
+  logic         [  NUM_DET-1:0][ TIME_W-1:0] det_rel_r;
+  logic         [   TIME_W-1:0]              cmd_rel_r;
 
   // Misses and abort first cycle
   logic         [NUM_GROUP-1:0]              missed;
@@ -120,9 +128,9 @@ module ak_sched_group
   logic [ TIME_W-1:0]             cmd_abs;
 
   always_comb begin
-    for (int d = 0; d < NUM_DET; d++) det_abs[d] = det_time_r + rel_r[det_r[d].group];
+    for (int d = 0; d < NUM_DET; d++) det_abs[d] = det_time_r + det_rel_r[d];
     rearm_abs = det_time_r + rearm_rel_r;
-    cmd_abs   = det_time_r + rel_r[cmd_group_r];
+    cmd_abs   = det_time_r + cmd_rel_r;
   end
 
   always_comb begin
@@ -205,8 +213,8 @@ module ak_sched_group
         end
       end
 
-      if (done_valid_r && ($signed(done_slack_r) < $signed(min_slack_r[done_group_r]))) begin
-        min_slack_r[done_group_r] <= done_slack_r;
+      if (slack_valid_r && ($signed(done_slack_r) < $signed(min_slack_r[slack_group_r]))) begin
+        min_slack_r[slack_group_r] <= done_slack_r;
       end
     end
   end
@@ -232,11 +240,19 @@ module ak_sched_group
       cmd_group_r   <= '0;
       done_valid_r  <= 1'b0;
       done_group_r  <= '0;
+      done_abs_r    <= '0;
+      done_time_r   <= '0;
+      slack_valid_r <= 1'b0;
+      slack_group_r <= '0;
       done_slack_r  <= '0;
+      det_rel_r     <= '0;
+      cmd_rel_r     <= '0;
       o_miss        <= '0;
       o_reg_abort   <= '0;
     end else begin
-      det_r             <= i_detect;
+      det_r <= i_detect;
+      for (int d = 0; d < NUM_DET; d++) det_rel_r[d] <= rel_r[i_detect[d].group];
+      cmd_rel_r         <= rel_r[reg_group];
       det_time_r        <= i_now;
 
       rearm_valid_r     <= i_rearm_valid;
@@ -249,7 +265,12 @@ module ak_sched_group
 
       done_valid_r      <= done_r.valid && armed_r[done_r.group];
       done_group_r      <= done_r.group;
-      done_slack_r      <= abs_r[done_r.group] - det_time_r;
+      done_abs_r        <= abs_r[done_r.group];
+      done_time_r       <= det_time_r;
+
+      slack_valid_r     <= done_valid_r;
+      slack_group_r     <= done_group_r;
+      done_slack_r      <= done_abs_r - done_time_r;
 
       o_miss            <= missed;
 

@@ -991,7 +991,8 @@ module tb_sched;
     // a done before the deadline records slack and disarms
     ctl.done_valid = 1'b1;
     ctl.done_group = 5'd20;
-    tick(3);
+    // GRP_MIN_SLACK takes the slack in the fourth cycle after the record
+    tick(4);
     reg_read(grp_reg(20, 'h18), data);
     if ($signed(data) <= 0 || $signed(data) > 40) fail($sformatf("slack %0d", $signed(data)));
     expect_reg(grp_reg(20, 'h0C), 32'h1, 32'h0, "disarmed by done");

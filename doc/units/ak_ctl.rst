@@ -679,13 +679,15 @@ tests named, not by a separate review.
   kept away by the scheduler) gives no further guarantee to that context.
 * The unit alone built with the margin (``make synth-margin-ctl``, then
   ``tools/timing.sh ak_ctl 278`` on its netlist) meets the period with
-  104.8 ps of slack, but 72 endpoints stay under the 278 ps margin: EX
-  operand forwarding into the multiplier and adder results of MEM (104.8 ps)
-  and paths from the scheduler port, taken with 30 % of the period as input
-  delay, into the loop counters (119.1 ps). The breakpoint compare now sits
-  in fetch and the ``instret`` update one cycle after its event, which
-  removed the two worst groups of the earlier build (78.1 ps, 225 endpoints).
-  No layout has been run.
+  169.6 ps of slack, but 72 endpoints stay under the 278 ps margin: EX into
+  the multiplier partial products (169.6 ps), paths from the bank status
+  port, taken with 30 % of the period as input delay, through the job checks
+  into the loop counters (206.4 ps), and the registered back edge and undo
+  into the loop counters, whose three increments synthesis merges into one
+  ripple adder (223.2 ps). The whole design built with the margin
+  (``make synth-margin``, ``make timing-margin``) gave 44.4 ps for the
+  multiplier path and a negative path from EX through the fast start into
+  the ak_mem crossbar (-20.4 ps). No layout has been run.
 * A restart while a bank access is outstanding is not exercised by a
   directed test.
 * Line and branch coverage has not been measured. The testbench builds and

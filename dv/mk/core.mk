@@ -24,3 +24,14 @@ reset-init-build: $(RESET_INIT_BIN)
 # RESET_INIT_START: 0 every flop starts at zero, 1 at one
 reset-init-run: $(RESET_INIT_BIN)
 	@$(RESET_INIT_BIN) +verilator+rand+reset+$(RESET_INIT_START) +verilator+seed+7 +start=$(RESET_INIT_START)
+
+# The Verilator build above takes two minutes and more on a loaded machine,
+# which the runner's per-test limit would count against the first run. It is
+# therefore made before the runner starts whenever top-level tests are
+# selected. A failed build is left to the runs, which retry it and report it.
+reset-init-prebuild:
+	-@$(MAKE) --no-print-directory reset-init-build
+
+ifneq ($(filter top_%,$(or $(TESTS),top_all)),)
+test: reset-init-prebuild
+endif

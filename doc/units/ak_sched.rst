@@ -174,7 +174,9 @@ A leave of any kind other than ``LV_FAULT`` makes the context HALTED while its
 ``halt_req`` or ``step`` bit is set. A ``RESUME`` written in the cycle of such
 a leave withdraws the halt request first, so the leave is taken as it would be
 without the request (``LV_HALT`` without ``bp_hit`` as ``LV_YIELD``) and DEBUG
-is not raised. A leave for a context that is not RUNNING,
+is not raised. A ``RESUME`` or ``STEP`` in the cycle of a leave that halts the
+context for a step, a breakpoint or an ``ebreak`` is ignored, because the
+context was RUNNING without a halt pending when the command arrived. A leave for a context that is not RUNNING,
 and any leave or run for a parked context, is ignored. Wake conditions are
 levels taken from the registered pending bits and counts, so an event that
 arrives before the leave wakes the context one cycle after it.

@@ -146,9 +146,11 @@ module ak_sched_ctx
       logic [3:0] ctrl;
       logic       to_halt;
       logic       withdraw;
-      ctrl     = (ctrl_wr && reg_ctx == CTX_W'(c)) ? acc.wdata[3:0] : 4'd0;
-      to_halt  = 1'b0;
-      withdraw = ctrl[CTRL_RESUME] && halt_pend_r[c];
+      logic       leave_halt;
+      ctrl       = (ctrl_wr && reg_ctx == CTX_W'(c)) ? acc.wdata[3:0] : 4'd0;
+      to_halt    = 1'b0;
+      withdraw   = ctrl[CTRL_RESUME] && halt_pend_r[c];
+      leave_halt = 1'b0;
 
       if (i_restart.valid && i_restart.groups[group_r[c]]) begin
         // abort restart of a started context
@@ -177,7 +179,8 @@ module ak_sched_ctx
             irq_fault        = 1'b1;
           end else if (step_r[c] || (i_ctl.leave_kind == LV_HALT && i_ctl.bp_hit) ||
                        (!withdraw && (halt_pend_r[c] || i_ctl.leave_kind == LV_HALT))) begin
-            to_halt = 1'b1;
+            to_halt    = 1'b1;
+            leave_halt = 1'b1;
           end else begin
             // a halt withdrawn by RESUME in this cycle leaves as a yield
             case (i_ctl.leave_kind)
@@ -218,8 +221,9 @@ module ak_sched_ctx
           irq_debug        = 1'b1;
         end
 
-        // RESUME and STEP act on the state left by the halt above
-        if ((ctrl[CTRL_RESUME] || ctrl[CTRL_STEP]) && state_nxt[c] == CS_HALTED) begin
+        // RESUME and STEP act on a context halted before this cycle or by
+        // this write's HALT, not on one that the controller halts now
+        if ((ctrl[CTRL_RESUME] || ctrl[CTRL_STEP]) && state_nxt[c] == CS_HALTED && !leave_halt) begin
           state_nxt[c] = CS_READY;
           step_nxt[c]  = ctrl[CTRL_STEP];
         end else if (ctrl[CTRL_RESUME]) begin

@@ -226,7 +226,9 @@ module ak_sched_group
   // The controller's rearm and done records come late in the cycle, so they
   // are registered first with the time of their cycle, and the adder and
   // table write follow one cycle later. GRP_CMD ARM and DISARM take the same
-  // stage, so that every arm source keeps its order and priority.
+  // stage, so that every arm source keeps its order and priority. An arm taken
+  // in the first cycle of its group's abort is dropped here, because that
+  // cycle's disarm wins over it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       det_r         <= '0;
@@ -255,11 +257,11 @@ module ak_sched_group
       cmd_rel_r         <= rel_r[reg_group];
       det_time_r        <= i_now;
 
-      rearm_valid_r     <= i_rearm_valid;
+      rearm_valid_r     <= i_rearm_valid && !first_set[i_rearm_group];
       rearm_group_r     <= i_rearm_group;
       rearm_rel_r       <= i_rearm_rel;
       done_r            <= i_done;
-      cmd_arm_r         <= wr_cmd && i_reg.wdata[CMD_ARM];
+      cmd_arm_r         <= wr_cmd && i_reg.wdata[CMD_ARM] && !first_set[reg_group];
       cmd_disarm_r      <= wr_cmd && i_reg.wdata[CMD_DISARM];
       cmd_group_r       <= reg_group;
 

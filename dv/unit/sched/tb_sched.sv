@@ -1260,6 +1260,7 @@ module tb_sched;
       logic [3:0] ctrl = '0;
       bit to_halt = 1'b0;
       bit withdraw;
+      bit leave_halt;
       bit restart = 1'b0;
       logic [15:0] set = '0;
       logic [15:0] clear = '0;
@@ -1267,9 +1268,11 @@ module tb_sched;
         ctrl = reg_req.wdata[3:0];
       // RESUME withdraws a halt request that is still pending
       withdraw = ctrl[2] && r_halt[c];
+      leave_halt = 1'b0;
       if (ctl.leave_valid && ctl.leave_ctx == CTX_W'(c) && st == CS_RUNNING) begin
-        if (r_step[c] || (ctl.leave_kind == LV_HALT && ctl.bp_hit)) to_halt = 1'b1;
-        else if (!withdraw && (r_halt[c] || ctl.leave_kind == LV_HALT)) to_halt = 1'b1;
+        if (r_step[c] || (ctl.leave_kind == LV_HALT && ctl.bp_hit)) leave_halt = 1'b1;
+        else if (!withdraw && (r_halt[c] || ctl.leave_kind == LV_HALT)) leave_halt = 1'b1;
+        if (leave_halt) to_halt = 1'b1;
         else if (ctl.leave_kind == LV_YIELD || ctl.leave_kind == LV_HALT) st = CS_READY;
         else if (ctl.leave_kind == LV_VWAIT) begin
           st            = CS_WAITING;
@@ -1296,7 +1299,7 @@ module tb_sched;
         r_halt[c] = 1'b0;
         r_step[c] = 1'b0;
       end
-      if ((ctrl[2] || ctrl[3]) && st == CS_HALTED) begin
+      if ((ctrl[2] || ctrl[3]) && st == CS_HALTED && !leave_halt) begin
         st        = CS_READY;
         r_step[c] = ctrl[3];
       end else if (ctrl[2]) begin

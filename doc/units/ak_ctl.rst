@@ -237,6 +237,10 @@ register window accesses are sent from MEM, one at a time, and MEM waits for
 their response.
 
 Multiply forms four 17 x 17 partial products in EX and adds them in MEM.
+The multiplier takes its operands through its own forwarding mux, whose
+selects are compared one cycle ahead from the contents that EX, MEM and WB
+will hold, so the compare does not sit in front of the multiply. Its
+operands equal those of the ALU, which an assertion checks.
 
 3.4 Checks in EX
 ----------------
@@ -489,6 +493,14 @@ or by a retry or fault of an older instruction of its context in MEM, the
 count is incremented again. A taken branch or jump at a loop end goes to
 its target, and the count is still decremented.
 
+Both the decrement and the increment reach the count register one cycle
+after the cycle in which they are decided. The back-edge test of the next
+instruction allows for a decrement still pending on its level, so a body of
+one instruction takes its back edge in every cycle. A loop setup or restart
+in the cycle of a back edge overwrites that decrement, as it would have
+before. An increment always belongs to a context that leaves the controller
+in that cycle, so no instruction reads the count in between.
+
 8 Divider
 =========
 
@@ -667,13 +679,15 @@ tests named, not by a separate review.
   kept away by the scheduler) gives no further guarantee to that context.
 * The unit alone built with the margin (``make synth-margin-ctl``, then
   ``tools/timing.sh ak_ctl 278`` on its netlist) meets the period with
-  104.8 ps of slack, but 72 endpoints stay under the 278 ps margin: EX
-  operand forwarding into the multiplier and adder results of MEM (104.8 ps)
-  and paths from the scheduler port, taken with 30 % of the period as input
-  delay, into the loop counters (119.1 ps). The breakpoint compare now sits
-  in fetch and the ``instret`` update one cycle after its event, which
-  removed the two worst groups of the earlier build (78.1 ps, 225 endpoints).
-  No layout has been run.
+  169.6 ps of slack, but 72 endpoints stay under the 278 ps margin: EX into
+  the multiplier partial products (169.6 ps), paths from the bank status
+  port, taken with 30 % of the period as input delay, through the job checks
+  into the loop counters (206.4 ps), and the registered back edge and undo
+  into the loop counters, whose three increments synthesis merges into one
+  ripple adder (223.2 ps). The whole design built with the margin
+  (``make synth-margin``, ``make timing-margin``) gave 44.4 ps for the
+  multiplier path and a negative path from EX through the fast start into
+  the ak_mem crossbar (-20.4 ps). No layout has been run.
 * A restart while a bank access is outstanding is not exercised by a
   directed test.
 * Line and branch coverage has not been measured. The testbench builds and

@@ -143,7 +143,7 @@ been run.
 | Protocol models | each under 5 minutes | ownership 249,825 states in 18 to 37 s, issue pipeline 235,838 states in 103 to 177 s, 285 s for the whole target under load | `make model` |
 | Line and branch coverage of the RTL, Verilator's points | 90 % | partial run only: 95.1 % of lines and 92.3 % of branches over the unit lists of every unit but ak_vit and about half of tb.list, on the design before this landing's last merges; ak_vit alone 57.5 % and 50.5 % because its own list did not run; some simulator testbenches stop early in Verilator (known issues) | `make coverage` |
 | Clock, whole design | 360 MHz (2.78 ns) | met by 135 ps by the synthesis estimate, 815,148 cells; the harsher netlist timing of that build finds negative endpoints in ak_mem (-105.8 ps), ak_ctl (-103.8 ps), ak_bit (-45.8 ps) and ak_sched (-0.1 ps) | `make synth`, `make timing` |
-| Clock, whole design aimed 278 ps (10 %) below the period | 2.78 ns with 278 ps to spare | met by 349 ps by the estimate, 822,853 cells; the netlist timing finds no negative endpoint, and endpoints under 278 ps only in ak_mem (264, worst 55.4 ps), ak_ctl (121, worst 169.6 ps) and ak_sched (63, worst 175.8 ps), many of them from the reset port | `make synth-margin`, `make timing-margin` |
+| Clock, whole design aimed 278 ps (10 %) below the period | 2.78 ns with 278 ps to spare | met by 332 ps by the estimate, 816,008 cells; the netlist timing of data paths finds no negative endpoint, and endpoints under 278 ps in ak_ctl (59, worst 103.7 ps, EX into MEM through the multiplier), ak_sched (12, worst 149.5 ps, from the controller's WB stage), ak_bit (251, worst 260.4 ps), ak_calu (6, worst 249.4 ps) and ak_cmac (2, worst 260.2 ps), none in ak_mem | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 61 ps, ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
 | Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_vit (worst 350 ps), ak_bit (378 ps, before its deinterleaver change of this landing), ak_dma (344 ps), ak_calu (359.6 ps), ak_cmac (327.9 ps, with lane sums), ak_dfe (404.1 ps, with the search point), ak_sched (370.6 ps) and ak_cfg (468.1 ps); ak_mem 20.1 ps with 72 endpoints, all inside the address generator; ak_ctl 169.6 ps with 72 (multiplier, loop counters) | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
 

@@ -668,8 +668,8 @@ build small and reach nearly every unit's lines, and of each test pattern
 that the cover point table names the first test, which adds the top-level
 tests of ``top.list`` and ``tb.list`` that the cover points need. On the design
 of this release before its last merge, ``make coverage-ci`` measured 98.6 %
-of the RTL's lines and 97.2 % of its branches, and 97.0 % of the branches
-from its unit lists alone. The cover point of a reset during an APB access
+of the RTL's lines and 97.2 % of its branches, and 98.6 % and 97.0 % when
+236 of its runs, nearly all from the unit lists, had finished. The cover point of a reset during an APB access
 was counted only once ``tb_reset_mid_traffic_basalt`` joined the subset,
 whose run on the same build was added to the counts. The selection is
 printed by ``python3 dv/scripts/coverage_runs.py --lists LISTS --cover-points

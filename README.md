@@ -53,14 +53,18 @@ listed in `dv/tests/known_issues.txt`.
 The checks run from the repository root:
 
 ```
-make lint test elab
+make lint test elab coverage-ci
 ```
 
 `make lint` runs Verilator and slang on the whole design and on each unit,
 `make test` runs every test list in parallel and prints `N passed, N failed`,
 and `make elab` has synthesis read the whole design and refuse latches,
-combinational loops and undriven or multiply driven nets. `.ci/run` installs
-what the checks need and runs the three CI targets.
+combinational loops and undriven or multiply driven nets. `make coverage-ci`
+runs the unit lists and the tests that the plan's cover points name on a
+Verilator coverage build and checks line and branch coverage against 90 %
+and every cover point (`make coverage` runs every list; `doc/verification.rst`
+section 4.1). `.ci/run` installs what the checks need and runs the four CI
+targets.
 
 `make test` also runs each formal proof task as a line of its own
 (`dv/tests/lists/formal.list`) and the reset tests of the top level from
@@ -141,7 +145,7 @@ been run.
 | OFDM cycles per symbol, unit by unit | 2,304 cycles | median per data symbol over the 26 seeds, ticket waits included: CMAC0 1,186, CMAC1 1,220, CALU 1,429, VIT 703, BIT 266, controller 1,220 (982 instructions); with the three ALU adds of the combining, before the program uses lane sums; symbols processed within the 2,592-cycle symbol time | `make workload-budget` |
 | Formal proofs at two contexts and four banks | every proof decided | all 11 tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), 82 s on 8 cores at a load of 36 | `make formal`, `make test TESTS='formal_*'` |
 | Protocol models | each under 5 minutes | ownership 249,825 states in 18 to 37 s, issue pipeline 235,838 states in 103 to 177 s, 285 s for the whole target under load | `make model` |
-| Line and branch coverage of the RTL, Verilator's points | 90 % | partial run only: 95.1 % of lines and 92.3 % of branches over the unit lists of every unit but ak_vit and about half of tb.list, on the design before this landing's last merges; ak_vit alone 57.5 % and 50.5 % because its own list did not run; some simulator testbenches stop early in Verilator (known issues) | `make coverage` |
+| Line and branch coverage of the RTL, Verilator's points, and the plan's cover points | 90 %, every cover point | 98.6 % of lines and 97.2 % of branches over the CI subset, every unit at 93.8 % or more, all 31 cover points hit (the reset-during-access point only once tb_reset_mid_traffic_basalt's counts were added, and that test is now in the subset), no exclusions; measured on the design before this landing's unit changes were merged; a stopped run of every list merged with it gave 98.7 % and 97.3 % | `make coverage-ci`, `make coverage` |
 | Clock, whole design | 360 MHz (2.78 ns) | met by 135 ps by the synthesis estimate, 815,148 cells; the harsher netlist timing of that build finds negative endpoints in ak_mem (-105.8 ps), ak_ctl (-103.8 ps), ak_bit (-45.8 ps) and ak_sched (-0.1 ps) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps (10 %) below the period | 2.78 ns with 278 ps to spare | met by 332 ps by the estimate, 816,008 cells; the netlist timing of data paths finds no negative endpoint, and endpoints under 278 ps in ak_ctl (59, worst 103.7 ps, EX into MEM through the multiplier), ak_sched (12, worst 149.5 ps, from the controller's WB stage), ak_bit (251, worst 260.4 ps), ak_calu (6, worst 249.4 ps) and ak_cmac (2, worst 260.2 ps), none in ak_mem | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 61 ps, ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |

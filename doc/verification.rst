@@ -591,7 +591,7 @@ that a request of an old epoch and a duplicate start no sequence.
    * - Completion of an old epoch discarded
      - ``top_fft_kill_queued_*``, model cover point
    * - Stale abort request ignored
-     - model cover point; no simulation test
+     - ``sched_abort_seed_*``, model cover point
    * - Trigger held while the packet group owns the ring, then posted
      - ``dfe_held_calm``, ``top_dr09_false_detect_held``, model cover point
    * - Yield in the last instruction of a hardware loop

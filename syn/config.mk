@@ -1,24 +1,31 @@
 # =============================================================================
-# config.mk : OpenROAD flow settings for the Angklung-BBP layout
+# config.mk : OpenROAD flow settings for one Angklung-BBP unit
 # =============================================================================
 
-export DESIGN_NAME     = ak_top
-export DESIGN_NICKNAME = angklung
+# The unit is chosen on the command line, as UNIT=cmac for ak_cmac
+UNIT ?= cfg
+
+export DESIGN_NAME     = ak_$(UNIT)
+export DESIGN_NICKNAME = ak_$(UNIT)
 export PLATFORM        = asap7
 
 # The netlist comes from synthesis, not from the flow's own synthesis step
 export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
 export SDC_FILE        = $(DESIGN_HOME)/syn/ak_top.sdc
 
+# The reset port is timed from clock tree synthesis on, once placement has
+# buffered its fan-out
+export PRE_CTS_TCL     = $(DESIGN_HOME)/syn/reset_delay.tcl
+
 # -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------
 
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-                         $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
-export GDS_ALLOW_EMPTY = fakeram.*
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                          $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export GDS_ALLOW_EMPTY  = fakeram.*
 export MACRO_PLACE_HALO = 2 2
 
 # -----------------------------------------------------------------------------

@@ -1,27 +1,262 @@
 #!/usr/bin/env bash
 # =============================================================================
-# pnr.sh : layout of the synthesized netlist with laypnr
+# pnr.sh : unit synthesis, layout and equivalence with gatesyn, laypnr, eqcheck
 # =============================================================================
-# Usage: tools/pnr.sh [CONFIG]
+# Usage: tools/pnr.sh [CONFIG [UNIT..]]
+# Units come from the words after CONFIG, else from PNR_UNITS, else all ten.
+# Each unit leaves build/pnr/<unit>/summary.txt, and the run ends with a table
+# of every unit in build/pnr/summary.txt. Exit status is 1 if any unit misses
+# a check or a check could not run.
 set -euo pipefail
 
 config=${1:-syn/config.mk}
-netlist=build/infra/synth/ak_top.v
-out=build/infra/pnr
+shift || true
+units=("$@")
+if ((${#units[@]} == 0)); then
+  read -r -a units <<<"${PNR_UNITS:-cfg sched calu dma dfe vit bit cmac ctl mem}"
+fi
+
+root=$PWD
 flow=${FLOW_HOME:-/opt/orfs/flow}
+platform=$flow/platforms/asap7
+libdir=$platform/lib/NLDM
+sdc=syn/ak_top.sdc
+cores=${PNR_CORES:-4}
+eq_wall=${PNR_EQ_WALL_S:-1800}
+out_root=build/pnr
 
-command -v laypnr >/dev/null || { echo "pnr: laypnr not found" >&2; exit 2; }
+for tool in gatesyn laypnr eqcheck; do
+  command -v "$tool" >/dev/null || { echo "pnr: $tool not found" >&2; exit 2; }
+done
 [[ -f $flow/Makefile ]] || { echo "pnr: flow not found at $flow" >&2; exit 2; }
-[[ -f $config ]] || { echo "pnr: $config not found" >&2; exit 2; }
-[[ -f $netlist ]] || tools/synth.sh
-mkdir -p "$out"
+for file in "$config" "$sdc" syn/report.tcl syn/ram/ak_ram_sp.sv; do
+  [[ -f $file ]] || { echo "pnr: $file not found" >&2; exit 2; }
+done
+((cores <= 4)) || { echo "pnr: PNR_CORES over 4 is not allowed on the shared machine" >&2; exit 2; }
 
-# The stock flow runs with laypnr in place of openroad and the synthesized
-# netlist in place of its own synthesis.
-make -f "$flow/Makefile" \
-  DESIGN_CONFIG="$PWD/$config" \
-  DESIGN_HOME="$PWD" \
-  WORK_HOME="$PWD/$out" \
-  OPENROAD_EXE="$(command -v laypnr)" \
-  SYNTH_NETLIST_FILES="$PWD/$netlist" \
-  NUM_CORES="$(nproc)"
+# -----------------------------------------------------------------------------
+# Libraries, slow corner for synthesis and the equivalence check
+# -----------------------------------------------------------------------------
+
+slow_libs=()
+for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+             SEQ_RVT_SS_nldm_220123 SIMPLE_RVT_SS_nldm_211120; do
+  lib=$(ls "$libdir"/asap7sc7p5t_"$group".lib* 2>/dev/null | head -n 1)
+  [[ -n $lib ]] || { echo "pnr: library $group not found" >&2; exit 2; }
+  slow_libs+=("$lib")
+done
+for macro in fakeram7_2048x39 fakeram7_256x32; do
+  [[ -f $libdir/$macro.lib ]] || { echo "pnr: $macro.lib not found" >&2; exit 2; }
+  slow_libs+=("$libdir/$macro.lib")
+done
+
+unit_filelist() {
+  local unit=$1 list
+  for list in rtl/$unit/ak_$unit.f rtl/$unit/$unit.f; do
+    [[ -f $list ]] && { echo "$list"; return 0; }
+  done
+  return 1
+}
+
+# Any line that is not "name value" in the summary is a missing figure
+field() {
+  awk -v key="$2" '$1 == key { print $2; found = 1 } END { if (!found) print "missing" }' "$1"
+}
+
+# -----------------------------------------------------------------------------
+# One unit
+# -----------------------------------------------------------------------------
+
+run_unit() {
+  local unit=$1
+  local top=ak_$unit
+  local dir=$out_root/$unit
+  local syn=$dir/synth
+  local work=$dir/flow
+  local eq=$dir/eq
+  local summary=$dir/summary.txt
+  local filelist start seconds status
+
+  filelist=$(unit_filelist "$unit") || { echo "pnr: no file list for $unit" >&2; return 2; }
+  rm -rf "$dir"
+  mkdir -p "$syn" "$work" "$eq/in"
+  start=$(date +%s)
+
+  # Synthesis with the macro RAM wrapper
+  if grep -q 'rtl/common/ak_ram_sp.sv' "$filelist"; then
+    sed 's|rtl/common/ak_ram_sp.sv|syn/ram/ak_ram_sp.sv|' "$filelist" >"$syn/$top.f"
+  else
+    cp "$filelist" "$syn/$top.f"
+  fi
+  local lib_args=()
+  for lib in "${slow_libs[@]}"; do lib_args+=(--lib "$lib"); done
+  set +e
+  gatesyn --top "$top" "${lib_args[@]}" \
+    --sdc "$sdc" \
+    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+    --dont-use 'SDF*' --dont-use 'ICG*' \
+    --same-polarity \
+    --threads "$cores" \
+    --stages "$eq/in/stages" \
+    --stat "$syn/$top.stat" \
+    -o "$syn/$top.v" \
+    -f "$syn/$top.f" >"$syn/$top.log" 2>&1
+  status=$?
+  set -e
+  if ((status != 0)); then
+    echo "pnr: $unit synthesis failed (log $syn/$top.log)"
+    echo "synthesis fail" >"$summary"
+    return 1
+  fi
+
+  # Layout: the stock flow with laypnr in place of openroad
+  set +e
+  make -f "$flow/Makefile" \
+    DESIGN_CONFIG="$root/$config" \
+    DESIGN_HOME="$root" \
+    UNIT="$unit" \
+    WORK_HOME="$root/$work" \
+    OPENROAD_EXE="$(command -v laypnr)" \
+    SYNTH_NETLIST_FILES="$root/$syn/$top.v" \
+    NUM_CORES="$cores" >"$dir/flow.log" 2>&1
+  status=$?
+  set -e
+  local results=$work/results/asap7/$top/base
+  local logs=$work/logs/asap7/$top/base
+  if ((status != 0)) || [[ ! -f $results/6_final.odb ]]; then
+    echo "pnr: $unit layout failed (log $dir/flow.log)"
+    echo "layout fail" >"$summary"
+    return 1
+  fi
+
+  # Figures of the routed design, read with the flow's own loader
+  set +e
+  make -f "$flow/Makefile" \
+    DESIGN_CONFIG="$root/$config" \
+    DESIGN_HOME="$root" \
+    UNIT="$unit" \
+    WORK_HOME="$root/$work" \
+    OPENROAD_EXE="$(command -v laypnr)" \
+    SYNTH_NETLIST_FILES="$root/$syn/$top.v" \
+    NUM_CORES="$cores" \
+    RUN_SCRIPT="$root/syn/report.tcl" \
+    RUN_LOG_NAME_STEM=ak_report \
+    AK_REPORT="$root/$dir/layout.txt" \
+    run >"$dir/report.log" 2>&1
+  status=$?
+  set -e
+  if ((status != 0)) || [[ ! -s $dir/layout.txt ]]; then
+    echo "pnr: $unit layout report failed (log $dir/report.log)"
+    echo "report fail" >"$summary"
+    return 1
+  fi
+
+  # Router violations from the last detailed routing report
+  local drc
+  drc=$(grep -E 'Number of violations' "$logs/5_2_route.log" | tail -n 1 |
+    sed -E 's/.*= *([0-9]+).*/\1/')
+  [[ $drc =~ ^[0-9]+$ ]] || drc=missing
+  seconds=$(($(date +%s) - start))
+
+  # Equivalence of the routed netlist to the RTL
+  cp "$results/6_final.v" "$eq/in/routed.v"
+  set +e
+  gatesyn ref --top "$top" "${lib_args[@]}" \
+    -o "$eq/in/ref.v" --findings "$eq/in/ref.findings" \
+    -f "$syn/$top.f" >"$eq/ref.log" 2>&1
+  status=$?
+  set -e
+  local eq_result=missing
+  if ((status != 0)); then
+    eq_result="ref-fail"
+  else
+    local dont_care=free
+    if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$eq/in/ref.findings"; then
+      dont_care=dont_care
+    fi
+    local liberty
+    liberty=$(printf "'%s', " "${slow_libs[@]}")
+    cat >"$eq/job.yaml" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/routed.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${liberty%, }]
+mode: replace
+golden_x: $dont_care
+coarse_cells: true
+clock: ['i_clk']
+hints: ['in/stages']
+budget_wall_s: $eq_wall
+threads: $cores
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+EOF
+    set +e
+    (cd "$eq" && eqcheck --config job.yaml >run.log 2>&1)
+    status=$?
+    set -e
+    case $status in
+      0) eq_result=equal ;;
+      1) eq_result=not-equal ;;
+      2) eq_result=undecided ;;
+      *) eq_result="refused-$status" ;;
+    esac
+  fi
+
+  {
+    cat "$dir/layout.txt"
+    echo "router_drc $drc"
+    echo "equivalence $eq_result"
+    echo "seconds $seconds"
+  } >"$summary"
+  echo "pnr: $unit done in $seconds s"
+}
+
+# -----------------------------------------------------------------------------
+# All units, then one table
+# -----------------------------------------------------------------------------
+
+mkdir -p "$out_root"
+failed=0
+for unit in "${units[@]}"; do
+  run_unit "$unit" || failed=1
+done
+
+table=$out_root/summary.txt
+{
+  printf '%-6s %8s %10s %7s %5s %9s %9s %9s %9s %-10s %7s %s\n' \
+    unit cells area_um2 unrouted drc wc_setup wc_hold bc_setup bc_hold equivalence seconds result
+  for unit in "${units[@]}"; do
+    file=$out_root/$unit/summary.txt
+    if [[ ! -f $file ]]; then
+      printf '%-6s %s\n' "$unit" "no summary"
+      failed=1
+      continue
+    fi
+    if ! grep -q '^cells ' "$file"; then
+      printf '%-6s %s\n' "$unit" "$(cat "$file")"
+      failed=1
+      continue
+    fi
+    verdict=pass
+    for key in cells area unrouted router_drc wc_setup wc_hold bc_setup bc_hold equivalence; do
+      [[ $(field "$file" $key) != missing ]] || verdict=fail
+    done
+    [[ $(field "$file" unrouted) == 0 ]] || verdict=fail
+    [[ $(field "$file" router_drc) == 0 ]] || verdict=fail
+    [[ $(field "$file" equivalence) == equal ]] || verdict=fail
+    for key in wc_setup wc_hold bc_setup bc_hold; do
+      awk -v s="$(field "$file" $key)" 'BEGIN { exit !(s ~ /^-?[0-9.]+$/ && s >= 0) }' ||
+        verdict=fail
+    done
+    [[ $verdict == pass ]] || failed=1
+    printf '%-6s %8s %10s %7s %5s %9s %9s %9s %9s %-10s %7s %s\n' "$unit" \
+      "$(field "$file" cells)" "$(field "$file" area)" "$(field "$file" unrouted)" \
+      "$(field "$file" router_drc)" "$(field "$file" wc_setup)" "$(field "$file" wc_hold)" \
+      "$(field "$file" bc_setup)" "$(field "$file" bc_hold)" "$(field "$file" equivalence)" \
+      "$(field "$file" seconds)" "$verdict"
+  done
+} | tee "$table"
+exit $failed

@@ -27,3 +27,11 @@ SLANG       := slang
 VERIBLE_FMT := verible-verilog-format
 RUMUR       := rumur
 SBY         := sby
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+
+# The cell models' delays and timing checks are left out; the netlist runs
+# with zero delay from unknown values
+GATE_SIM_FLAGS := -nospecify

@@ -3,10 +3,6 @@
 # pnr.sh : unit synthesis, layout and equivalence with gatesyn, laypnr, eqcheck
 # =============================================================================
 # Usage: tools/pnr.sh [CONFIG [UNIT..]]
-# Units come from the words after CONFIG, else from PNR_UNITS, else all ten.
-# Each unit leaves build/pnr/<unit>/summary.txt, and the run ends with a table
-# of every unit in build/pnr/summary.txt. Exit status is 1 if any unit misses
-# a check or a check could not run.
 set -euo pipefail
 
 config=${1:-syn/config.mk}
@@ -151,11 +147,18 @@ run_unit() {
     return 1
   fi
 
-  # Router violations from the last detailed routing report
+  # Router violations from the last count of detailed routing; a report file
+  # with content also counts, as the count line may be cut off
   local drc
   drc=$(grep -E 'Number of violations' "$logs/5_2_route.log" | tail -n 1 |
     sed -E 's/.*= *([0-9]+).*/\1/')
   [[ $drc =~ ^[0-9]+$ ]] || drc=missing
+  local drc_report=$work/reports/asap7/$top/base/5_route_drc.rpt
+  if [[ ! -f $drc_report ]]; then
+    drc=missing
+  elif [[ -s $drc_report && $drc == 0 ]]; then
+    drc=report
+  fi
   seconds=$(($(date +%s) - start))
 
   # Equivalence of the routed netlist to the RTL
@@ -167,10 +170,12 @@ run_unit() {
   status=$?
   set -e
   local eq_result=missing
+  local eq_seconds=0
+  local dont_care=""
   if ((status != 0)); then
     eq_result="ref-fail"
   else
-    local dont_care=free
+    dont_care=free
     if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$eq/in/ref.findings"; then
       dont_care=dont_care
     fi
@@ -193,10 +198,13 @@ threads: $cores
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 EOF
+    local eq_start
+    eq_start=$(date +%s)
     set +e
     (cd "$eq" && eqcheck --config job.yaml >run.log 2>&1)
     status=$?
     set -e
+    eq_seconds=$(($(date +%s) - eq_start))
     case $status in
       0) eq_result=equal ;;
       1) eq_result=not-equal ;;
@@ -210,6 +218,8 @@ EOF
     echo "router_drc $drc"
     echo "equivalence $eq_result"
     echo "seconds $seconds"
+    echo "equivalence_seconds $eq_seconds"
+    echo "golden_x ${dont_care:-none}"
   } >"$summary"
   echo "pnr: $unit done in $seconds s"
 }
@@ -218,11 +228,14 @@ EOF
 # All units, then one table
 # -----------------------------------------------------------------------------
 
+# PNR_TABLE_ONLY=1 prints the table of earlier runs
 mkdir -p "$out_root"
 failed=0
-for unit in "${units[@]}"; do
-  run_unit "$unit" || failed=1
-done
+if [[ ${PNR_TABLE_ONLY:-0} != 1 ]]; then
+  for unit in "${units[@]}"; do
+    run_unit "$unit" || failed=1
+  done
+fi
 
 table=$out_root/summary.txt
 {

@@ -46,8 +46,9 @@ for macro in fakeram7_2048x39 fakeram7_256x32; do
   slow_libs+=("$libdir/$macro.lib")
 done
 
+# A part of a unit, as mem_bank for ak_mem_bank, takes its unit's file list
 unit_filelist() {
-  local unit=$1 list
+  local unit=${1%%_*} list
   for list in rtl/$unit/ak_$unit.f rtl/$unit/$unit.f; do
     [[ -f $list ]] && { echo "$list"; return 0; }
   done
@@ -74,9 +75,19 @@ run_unit() {
   local filelist start seconds status
 
   filelist=$(unit_filelist "$unit") || { echo "pnr: no file list for $unit" >&2; return 2; }
-  rm -rf "$dir"
-  mkdir -p "$syn" "$work" "$eq/in"
+  local results=$work/results/asap7/$top/base
+  local logs=$work/logs/asap7/$top/base
   start=$(date +%s)
+
+  # PNR_REUSE=1 takes the unit's earlier layout and redoes only its figures
+  # and the equivalence check
+  local reuse=0
+  if [[ ${PNR_REUSE:-0} == 1 && -f $results/6_final.odb && -f $syn/$top.v ]]; then
+    reuse=1
+  else
+    rm -rf "$dir"
+    mkdir -p "$syn" "$work" "$eq/in"
+  fi
 
   # Synthesis with the macro RAM wrapper
   if grep -q 'rtl/common/ak_ram_sp.sv' "$filelist"; then
@@ -86,43 +97,43 @@ run_unit() {
   fi
   local lib_args=()
   for lib in "${slow_libs[@]}"; do lib_args+=(--lib "$lib"); done
-  set +e
-  gatesyn --top "$top" "${lib_args[@]}" \
-    --sdc "$sdc" \
-    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
-    --dont-use 'SDF*' --dont-use 'ICG*' \
-    --same-polarity \
-    --threads "$cores" \
-    --stages "$eq/in/stages" \
-    --stat "$syn/$top.stat" \
-    -o "$syn/$top.v" \
-    -f "$syn/$top.f" >"$syn/$top.log" 2>&1
-  status=$?
-  set -e
-  if ((status != 0)); then
-    echo "pnr: $unit synthesis failed (log $syn/$top.log)"
-    echo "synthesis fail" >"$summary"
-    return 1
-  fi
+  if ((reuse == 0)); then
+    set +e
+    gatesyn --top "$top" "${lib_args[@]}" \
+      --sdc "$sdc" \
+      --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+      --dont-use 'SDF*' --dont-use 'ICG*' \
+      --same-polarity \
+      --threads "$cores" \
+      --stages "$eq/in/stages" \
+      --stat "$syn/$top.stat" \
+      -o "$syn/$top.v" \
+      -f "$syn/$top.f" >"$syn/$top.log" 2>&1
+    status=$?
+    set -e
+    if ((status != 0)); then
+      echo "pnr: $unit synthesis failed (log $syn/$top.log)"
+      echo "synthesis fail" >"$summary"
+      return 1
+    fi
 
-  # Layout: the stock flow with laypnr in place of openroad
-  set +e
-  make -f "$flow/Makefile" \
-    DESIGN_CONFIG="$root/$config" \
-    DESIGN_HOME="$root" \
-    UNIT="$unit" \
-    WORK_HOME="$root/$work" \
-    OPENROAD_EXE="$(command -v laypnr)" \
-    SYNTH_NETLIST_FILES="$root/$syn/$top.v" \
-    NUM_CORES="$cores" >"$dir/flow.log" 2>&1
-  status=$?
-  set -e
-  local results=$work/results/asap7/$top/base
-  local logs=$work/logs/asap7/$top/base
-  if ((status != 0)) || [[ ! -f $results/6_final.odb ]]; then
-    echo "pnr: $unit layout failed (log $dir/flow.log)"
-    echo "layout fail" >"$summary"
-    return 1
+    # Layout: the stock flow with laypnr in place of openroad
+    set +e
+    make -f "$flow/Makefile" \
+      DESIGN_CONFIG="$root/$config" \
+      DESIGN_HOME="$root" \
+      UNIT="$unit" \
+      WORK_HOME="$root/$work" \
+      OPENROAD_EXE="$(command -v laypnr)" \
+      SYNTH_NETLIST_FILES="$root/$syn/$top.v" \
+      NUM_CORES="$cores" >"$dir/flow.log" 2>&1
+    status=$?
+    set -e
+    if ((status != 0)) || [[ ! -f $results/6_final.odb ]]; then
+      echo "pnr: $unit layout failed (log $dir/flow.log)"
+      echo "layout fail" >"$summary"
+      return 1
+    fi
   fi
 
   # Figures of the routed design, read with the flow's own loader
@@ -160,6 +171,12 @@ run_unit() {
     drc=report
   fi
   seconds=$(($(date +%s) - start))
+  ((reuse == 0)) || seconds=reused
+
+  # Layout time alone from the flow's own table of stages
+  local layout_seconds
+  layout_seconds=$(awk '$1 == "Total" && $2 ~ /^[0-9]+$/ { total = $2 } END { print total }' "$dir/flow.log")
+  [[ -n $layout_seconds ]] || layout_seconds=missing
 
   # Equivalence of the routed netlist to the RTL
   cp "$results/6_final.v" "$eq/in/routed.v"
@@ -218,6 +235,7 @@ EOF
     echo "router_drc $drc"
     echo "equivalence $eq_result"
     echo "seconds $seconds"
+    echo "layout_seconds $layout_seconds"
     echo "equivalence_seconds $eq_seconds"
     echo "golden_x ${dont_care:-none}"
   } >"$summary"
@@ -239,17 +257,17 @@ fi
 
 table=$out_root/summary.txt
 {
-  printf '%-6s %8s %10s %7s %5s %9s %9s %9s %9s %-10s %7s %s\n' \
-    unit cells area_um2 unrouted drc wc_setup wc_hold bc_setup bc_hold equivalence seconds result
+  printf '%-10s %8s %10s %7s %5s %9s %9s %9s %9s %-10s %7s %7s %s\n' \
+    unit cells area_um2 unrouted drc wc_setup wc_hold bc_setup bc_hold equivalence layout_s total_s result
   for unit in "${units[@]}"; do
     file=$out_root/$unit/summary.txt
     if [[ ! -f $file ]]; then
-      printf '%-6s %s\n' "$unit" "no summary"
+      printf '%-10s %s\n' "$unit" "no summary"
       failed=1
       continue
     fi
     if ! grep -q '^cells ' "$file"; then
-      printf '%-6s %s\n' "$unit" "$(cat "$file")"
+      printf '%-10s %s\n' "$unit" "$(cat "$file")"
       failed=1
       continue
     fi
@@ -265,11 +283,11 @@ table=$out_root/summary.txt
         verdict=fail
     done
     [[ $verdict == pass ]] || failed=1
-    printf '%-6s %8s %10s %7s %5s %9s %9s %9s %9s %-10s %7s %s\n' "$unit" \
+    printf '%-10s %8s %10s %7s %5s %9s %9s %9s %9s %-10s %7s %7s %s\n' "$unit" \
       "$(field "$file" cells)" "$(field "$file" area)" "$(field "$file" unrouted)" \
       "$(field "$file" router_drc)" "$(field "$file" wc_setup)" "$(field "$file" wc_hold)" \
       "$(field "$file" bc_setup)" "$(field "$file" bc_hold)" "$(field "$file" equivalence)" \
-      "$(field "$file" seconds)" "$verdict"
+      "$(field "$file" layout_seconds)" "$(field "$file" seconds)" "$verdict"
   done
 } | tee "$table"
 exit $failed

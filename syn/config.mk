@@ -43,3 +43,13 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY    = 0.60
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+
+# Hold is repaired with 20 ps to spare up to global routing, because detailed
+# routing moves early paths at BC by a few picoseconds (ak_calu ended 3.6 ps
+# short without it)
+export HOLD_SLACK_MARGIN = 20
+

@@ -49,7 +49,6 @@ export PLACE_DENSITY    = 0.60
 # -----------------------------------------------------------------------------
 
 # Hold is repaired with 20 ps to spare up to global routing, because detailed
-# routing moves early paths at BC by a few picoseconds (ak_calu ended 3.6 ps
-# short without it)
+# routing moves early paths at BC by a few picoseconds
 export HOLD_SLACK_MARGIN = 20
 

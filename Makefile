@@ -78,7 +78,7 @@ model:
 synth:
 	@$(SYNTH) $(TOP_F) $(TOP)
 
-# Layout is release work and has no flow configuration yet
+# Every unit laid out in turn from one configuration (syn/config.mk)
 pnr:
 	@[[ -f syn/config.mk ]] || { echo "pnr: syn/config.mk not found" >&2; exit 1; }
 	@$(PNR) syn/config.mk

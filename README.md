@@ -146,7 +146,7 @@ been run.
 | Formal proofs at two contexts and four banks | every proof decided | all 11 tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), 82 s on 8 cores at a load of 36 | `make formal`, `make test TESTS='formal_*'` |
 | Protocol models | each under 5 minutes | ownership 249,825 states in 18 to 37 s, issue pipeline 235,838 states in 103 to 177 s, 285 s for the whole target under load | `make model` |
 | Line and branch coverage of the RTL, Verilator's points, and the plan's cover points | 90 %, every cover point | 98.6 % of lines and 97.2 % of branches over the CI subset, every unit at 93.8 % or more, all 31 cover points hit (the reset-during-access point only once tb_reset_mid_traffic_basalt's counts were added, and that test is now in the subset), no exclusions; measured on the design before this landing's unit changes were merged; a stopped run of every list merged with it gave 98.7 % and 97.3 % | `make coverage-ci`, `make coverage` |
-| Clock, whole design | 360 MHz (2.78 ns) | met by 135 ps by the synthesis estimate, 815,148 cells; the harsher netlist timing of that build finds negative endpoints in ak_mem (-105.8 ps), ak_ctl (-103.8 ps), ak_bit (-45.8 ps) and ak_sched (-0.1 ps) | `make synth`, `make timing` |
+| Clock, whole design | 360 MHz (2.78 ns) | met by 7 ps by the synthesis estimate, 813,367 cells; the harsher netlist timing of data paths of that build finds negative endpoints in ak_ctl (681 under 278 ps, worst -246.8 ps, EX into MEM through the multiplier) and ak_sched (worst -102.0 ps, the controller's EX into doomed_r), none in the other units (ak_mem worst 6.2 ps); built with the SDC before the reset port lost its delays for layout | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps (10 %) below the period | 2.78 ns with 278 ps to spare | met by 332 ps by the estimate, 816,008 cells; the netlist timing of data paths finds no negative endpoint, and endpoints under 278 ps in ak_ctl (59, worst 103.7 ps, EX into MEM through the multiplier), ak_sched (12, worst 149.5 ps, from the controller's WB stage), ak_bit (251, worst 260.4 ps), ak_calu (6, worst 249.4 ps) and ak_cmac (2, worst 260.2 ps), none in ak_mem | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 61 ps, ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
 | Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_vit (worst 350 ps), ak_bit (378 ps, before its deinterleaver change of this landing), ak_dma (344 ps), ak_calu (359.6 ps), ak_cmac (327.9 ps, with lane sums), ak_dfe (404.1 ps, with the search point), ak_sched (370.6 ps) and ak_cfg (468.1 ps); ak_mem 20.1 ps with 72 endpoints, all inside the address generator; ak_ctl 169.6 ps with 72 (multiplier, loop counters) | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |

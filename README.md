@@ -121,8 +121,9 @@ The tools, their versions and the tool that runs each step are listed in
 The following table gives measured figures against the requirements'
 targets and the units' own stated figures, with the make target that
 measured each. Synthesis figures are the synthesis tool's estimates at the
-ASAP7 slow corner. Layout (`make pnr`) and the equivalence check have not
-been run.
+ASAP7 slow corner. Layout is unit by unit, because the whole design is about
+815,000 cells: each unit is laid out from `syn/config.mk` with `UNIT` set and
+one SDC, and ak_mem also by its parts (`make pnr-mem_bank`).
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
@@ -146,6 +147,10 @@ been run.
 | Formal proofs at two contexts and four banks | every proof decided | all 11 tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), 82 s on 8 cores at a load of 36 | `make formal`, `make test TESTS='formal_*'` |
 | Protocol models | each under 5 minutes | ownership 249,825 states in 18 to 37 s, issue pipeline 235,838 states in 103 to 177 s, 285 s for the whole target under load | `make model` |
 | Line and branch coverage of the RTL, Verilator's points, and the plan's cover points | 90 %, every cover point | 98.6 % of lines and 97.2 % of branches over the CI subset, every unit at 93.8 % or more, all 31 cover points hit (the reset-during-access point only once tb_reset_mid_traffic_basalt's counts were added, and that test is now in the subset), no exclusions; measured on the design before this landing's unit changes were merged; a stopped run of every list merged with it gave 98.7 % and 97.3 % | `make coverage-ci`, `make coverage` |
+| Layout, units alone at the WC and BC corners | every net routed, no router violation, no negative setup or hold slack at 2.78 ns | ak_cfg, ak_sched, ak_dma, ak_cmac, ak_dfe, ak_vit, ak_bit and one ak_mem bank with its four macros pass; ak_calu misses hold at BC by 9.2 ps and ak_ctl by 10.5 ps after detailed routing; ak_mem at full size (288,486 cells, 64 macros) did not finish global routing in two hours; measured on the RTL before this landing's unit changes | `make pnr`, `make pnr-<unit>` |
+| Routed netlist against its RTL | proved equal | proved for the nine units and the bank that were routed | `make pnr` |
+| Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL | `make synth`, `make gate-fft` |
+| Synthesized netlist started from X, control outputs after reset | known | known from the second edge in reset, at all 242 edges checked | `make gate-reset` |
 | Clock, whole design | 360 MHz (2.78 ns) | met by 7 ps by the synthesis estimate, 813,367 cells; the harsher netlist timing of data paths of that build finds negative endpoints in ak_ctl (681 under 278 ps, worst -246.8 ps, EX into MEM through the multiplier) and ak_sched (worst -102.0 ps, the controller's EX into doomed_r), none in the other units (ak_mem worst 6.2 ps); built with the SDC before the reset port lost its delays for layout | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps (10 %) below the period | 2.78 ns with 278 ps to spare | met by 332 ps by the estimate, 816,008 cells; the netlist timing of data paths finds no negative endpoint, and endpoints under 278 ps in ak_ctl (59, worst 103.7 ps, EX into MEM through the multiplier), ak_sched (12, worst 149.5 ps, from the controller's WB stage), ak_bit (251, worst 260.4 ps), ak_calu (6, worst 249.4 ps) and ak_cmac (2, worst 260.2 ps), none in ak_mem | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 61 ps, ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |

@@ -86,6 +86,9 @@ with the chain restarted (`make test TESTS=tb_vit_killed_save_shears`).
 Outside CI, `make model` runs the protocol models, `make formal` the proofs,
 `make sqnr` the FFT SQNR sweep, `make mutants` the mutant table, `make synth`
 the synthesis of the whole design and `make timing` its path report.
+`make pnr` lays out every unit in turn (`make pnr-<unit>` one), checks each
+routed netlist equal to its RTL, and `make gate-reset` and `make gate-fft` run
+the synthesized netlist of the whole design in the simulator.
 `make vit-ber` runs the Viterbi bit-error-rate sweep, `make calu-bounds` the
 ALU cluster's error bounds, and `make vit-synth`, `make calu-synth`,
 `make synth-bit` and `make dma-synth` synthesize one unit alone, and

@@ -78,6 +78,17 @@ The following table lists the make targets that run checks.
    * - ``make synth``
      - Synthesis of the whole design at the slow corner
      - no
+   * - ``make pnr``
+     - Synthesis, layout at both corners and equivalence of each routed
+       netlist, unit by unit
+     - no
+   * - ``make gate-reset``, ``make gate-fft``
+     - The synthesized netlist of the whole design in the simulator
+       (``dv/gate/tb_gate.sv``): control outputs known after reset from an
+       unknown start, and a capture and FFT job through the ports checked
+       against the port samples and a double-precision FFT. The netlist has
+       no traces, so the reference model is not used.
+     - no
    * - ``make tb-long``
      - The top-level feature tests of section 3.4 with more rounds, wider
        tables and both clusters, and the framing detector runs on more

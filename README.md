@@ -145,7 +145,7 @@ one SDC, and ak_mem also by its parts (`make pnr-mem_bank`).
 | Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 284 cycles, first issue to last completion | `make test TESTS=bit_budget` |
 | DMA, 1,024 words, subordinate always ready | one 128-bit beat per cycle | 256 beats in 255 cycles each way | `make test TESTS=dma_rate_seed_amber` |
 | NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB | `make calu-bounds` |
-| Combined workload, 200 seeds | 0 deadline misses | not shown over 200 seeds on the design: all 26 seeds run pass with no miss and every payload delivered (0 to 3, 6 to 23, 25, 27, 36 and 46; smallest packet-end slack 2,361 cycles, seed 6), the other 174 not run; on the reference model 199 of 200 pass with no miss (seed 130 loses one OFDM packet to a payload CRC failure) | `make workload-design-seed WL_CASE=n`, `make workload` |
+| Combined workload, 200 seeds | 0 deadline misses | not shown over 200 seeds on the design: all 80 seeds run pass with no miss and every payload delivered (0 to 79; smallest packet-end slack 2,079 cycles, seed 47; 0 to 57 before this landing's timing changes, 47 and 58 to 79 after them), the other 120 not run; on the reference model 199 of 200 pass with no miss (seed 130 loses one OFDM payload to a CRC failure) | `make workload-design-seed WL_CASE=n`, `make workload` |
 | OFDM cycles per symbol, unit by unit | 2,304 cycles | median per data symbol over the 26 seeds, ticket waits included: CMAC0 1,186, CMAC1 1,220, CALU 1,429, VIT 703, BIT 266, controller 1,220 (982 instructions); with the three ALU adds of the combining, before the program uses lane sums; symbols processed within the 2,592-cycle symbol time | `make workload-budget` |
 | Formal proofs at two contexts and four banks | every proof decided | all 11 tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), 82 s on 8 cores at a load of 36 | `make formal`, `make test TESTS='formal_*'` |
 | Protocol models | each under 5 minutes | ownership 249,825 states in 18 to 37 s, issue pipeline 235,838 states in 103 to 177 s, 285 s for the whole target under load | `make model` |

@@ -71,7 +71,7 @@ def main():
             if w[15] == NO_CPL or w[18] or w[27]:
                 continue
             desc = (ctypes.c_uint32 * 8)(*w[3:11])
-            param = (ctypes.c_uint32 * 4)(w[1], 0, 0, 0)
+            param = (ctypes.c_uint32 * 4)(w[1], w[31], 0, 0)
             result = (ctypes.c_uint32 * 2)()
             status = lib.ak_model_run_job(args.unit, w[0], w[2], desc, param, result)
             checked += 1

@@ -1675,7 +1675,7 @@ module tb;
     give_back(0);
     ticks(30);
     if (detects[0] != 2) fail($sformatf("%0d DETECT posts, expected 2", detects[0]));
-    if (model[0].index_before(model[0].trig, point)) fail("posted trigger is before the search point");
+    if (dfe_chan_model::index_before(model[0].trig, point)) fail("posted trigger is before the search point");
     check_regs(0, "search, packet behind posted");
     release_to(0, model[0].wr);
     give_back(0);

@@ -93,7 +93,7 @@ clean:
 	rm -rf $(BUILD)
 
 help:
-	@echo "targets: lint test elab coverage-ci (CI), coverage model synth pnr mutants (outside CI), tools-check clean"
+	@echo "targets: lint test elab (CI), coverage-ci coverage model synth pnr mutants (outside CI), tools-check clean"
 
 # -----------------------------------------------------------------------------
 # Area fragments

@@ -65,7 +65,7 @@ The following table lists the make targets that run checks.
      - The unit lists and the tests that the cover points of section 4 name
        on a Verilator build, with the line and branch coverage of the RTL
        against 90 % and every cover point, as described in section 4.1
-     - yes
+     - not yet (section 6, coverage_ci_time)
    * - ``make coverage``
      - The same over every unit and top-level list
      - no
@@ -681,7 +681,7 @@ leaves out the lines of ``dv/tests/coverage_exclude.txt``, each entered with
 the designer's reason, and fails on a goal or cover point missed, on an
 exclusion that matches no point, and on a missing or unparsed count file.
 
-CI runs ``make coverage-ci`` rather than every list a second time, because
+CI is to run ``make coverage-ci`` rather than every list a second time, because
 the whole set on the coverage build takes far longer than the half hour of
 CI. It runs the unit lists whole (``bit``, ``calu``, ``cfg``, ``cmac``,
 ``ctl``, ``dfe``, ``dma``, ``mem``, ``sched``, ``vit``), whose testbenches

@@ -53,18 +53,19 @@ listed in `dv/tests/known_issues.txt`.
 The checks run from the repository root:
 
 ```
-make lint test elab coverage-ci
+make lint test elab
 ```
 
 `make lint` runs Verilator and slang on the whole design and on each unit,
 `make test` runs every test list in parallel and prints `N passed, N failed`,
 and `make elab` has synthesis read the whole design and refuse latches,
-combinational loops and undriven or multiply driven nets. `make coverage-ci`
-runs the unit lists and the tests that the plan's cover points name on a
-Verilator coverage build and checks line and branch coverage against 90 %
-and every cover point (`make coverage` runs every list; `doc/verification.rst`
-section 4.1). `.ci/run` installs what the checks need and runs the four CI
-targets.
+combinational loops and undriven or multiply driven nets. `.ci/run` installs
+what the checks need and runs the three CI targets. `make coverage-ci` runs
+the unit lists and the tests that the plan's cover points name on a Verilator
+coverage build and checks line and branch coverage against 90 % and every
+cover point (`make coverage` runs every list; `doc/verification.rst` section
+4.1). It is not yet in `.ci/run`, because its run time has not been measured
+on an idle machine (known issue coverage_ci_time).
 
 `make test` also runs each formal proof task as a line of its own
 (`dv/tests/lists/formal.list`) and the reset tests of the top level from

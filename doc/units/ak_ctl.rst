@@ -200,6 +200,13 @@ register file writes in WB and a read in the same cycle sees the written
 value. An instruction held in EX keeps the forwarded values of its operands,
 because their producer can retire while it waits.
 
+A multiply takes no forwarded operand. It reads its operands in ID, from the
+register file with the write of WB passed through, and enters EX only when no
+older instruction of its context that writes one of them is left in EX or
+MEM. A multiply that reads the result of the instruction just before it
+therefore waits two cycles in ID, and one that reads the result of the
+instruction two before it waits one cycle.
+
 ID stalls in the following cases. Each compares context and register.
 
 .. list-table:: ID stalls
@@ -209,6 +216,10 @@ ID stalls in the following cases. Each compares context and register.
      - Length
    * - A load or multiply in EX writes a register that ID reads
      - 1 cycle
+   * - ID is a multiply, and EX or MEM holds an instruction of the same
+       context, a returned quotient included, that writes a register the
+       multiply reads
+     - until that instruction is in WB (2 cycles from EX, 1 from MEM)
    * - A divide in EX writes a register that ID reads or writes
      - until the divider holds it (1 cycle)
    * - The divider holds a divide of this context whose ``rd`` ID reads or
@@ -237,10 +248,10 @@ register window accesses are sent from MEM, one at a time, and MEM waits for
 their response.
 
 Multiply forms four 17 x 17 partial products in EX and adds them in MEM.
-The multiplier takes its operands through its own forwarding mux, whose
-selects are compared one cycle ahead from the contents that EX, MEM and WB
-will hold, so the compare does not sit in front of the multiply. Its
-operands equal those of the ALU, which an assertion checks.
+The partial products are formed straight from the operand registers of the
+EX stage, with no forwarding mux in front of them, which the ID stall of
+section 3.2 makes possible. An assertion checks that the operands of a
+multiply in EX equal those that forwarding would give.
 
 3.4 Checks in EX
 ----------------
@@ -494,7 +505,10 @@ count is incremented again. A taken branch or jump at a loop end goes to
 its target, and the count is still decremented.
 
 Both the decrement and the increment reach the count register one cycle
-after the cycle in which they are decided. The back-edge test of the next
+after the cycle in which they are decided. The step of each count (down one,
+up one or up two) is decoded in the cycle of the decision and registered
+beside the count, and the three stepped values of every count are kept in
+registers, so the count register only selects between registers. The back-edge test of the next
 instruction allows for a decrement still pending on its level, so a body of
 one instruction takes its back edge in every cycle. A loop setup or restart
 in the cycle of a back edge overwrites that decrement, as it would have
@@ -559,7 +573,8 @@ return zero. The ``instret`` count is incremented as each instruction of the
 context leaves EX and decremented again when a bank access retries in MEM,
 so a read sees every older instruction and not itself. The counter register
 takes each change one cycle after its event, and a read in that cycle is
-given the changed value. A divide counts at its
+given the changed value. The values one above and one below each count are
+kept in registers, so neither the change nor such a read waits for an adder. A divide counts at its
 own place in program order. Every ``restart`` pulse clears the count.
 
 12 Reset

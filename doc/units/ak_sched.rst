@@ -136,7 +136,16 @@ All ports are synchronous to ``i_clk``. Types are from ``ak_pkg``.
 -----------------------
 
 The controller sends at most one leave and one run per cycle in
-``ctl2sched_t``. A run (``run_valid``, ``run_ctx``) names the context that the
+``ctl2sched_t``. The controller decides both late in its cycle, so the
+scheduler registers the leave, run and breakpoint fields at its input and
+applies them to the context state in the next cycle. Everything the unit
+shows (``o_sched.ready``, ``halt_req`` and ``step``, the choices, the status
+registers) is formed from the state with the registered leave and run
+already applied, so it is the same as if the record had been taken at the
+edge that ended its cycle. Commands and wakes of the cycle after the record
+act after it. The event clear, post, ``done``, ``rearm`` and issue fields are
+taken in their own cycle, as sections 3.3 and 3.4 describe. The rules below
+are stated in terms of the cycle in which the controller sends a record. A run (``run_valid``, ``run_ctx``) names the context that the
 controller starts issuing from, which must be READY in ``o_sched.ready`` of
 that cycle, and it becomes RUNNING. A leave (``leave_valid``, ``leave_ctx``,
 ``leave_kind``) names the RUNNING context that stops. A yield that switches
@@ -176,7 +185,11 @@ a leave withdraws the halt request first, so the leave is taken as it would be
 without the request (``LV_HALT`` without ``bp_hit`` as ``LV_YIELD``) and DEBUG
 is not raised. A ``RESUME`` or ``STEP`` in the cycle of a leave that halts the
 context for a step, a breakpoint or an ``ebreak`` is ignored, because the
-context was RUNNING without a halt pending when the command arrived. A leave for a context that is not RUNNING,
+context was RUNNING without a halt pending when the command arrived. A
+``HALT`` written in the cycle in which the controller starts a READY context
+finds it RUNNING, so it sets ``HALT_PENDING``. The FAULT and DEBUG interrupt
+pulses of a leave, and the DEBUG pulse of a ``HALT`` that stops a READY
+context, come one cycle after that cycle. A leave for a context that is not RUNNING,
 and any leave or run for a parked context, is ignored. Wake conditions are
 levels taken from the registered pending bits and counts, so an event that
 arrives before the leave wakes the context one cycle after it.
@@ -329,6 +342,10 @@ first cycle disarms over everything, then a miss disarms, then an arm
 
 Requests come from the controller, the completion arbiter (BOUNDS), the DMA
 unit, the watchdog (MISS, a set of groups) and ``GRP_CMD`` (SW). The
+controller's request is registered at the input of the unit and is
+presented to these rules one cycle after the controller sends it. Every
+cycle count of this section and of section 3.2 counts from the cycle in
+which a request is presented. The
 controller sends the epoch of the requesting context's own group. A
 controller request with cause SW (the ``abort`` instruction) may name another
 group, so it is taken with the named group's current epoch and is never
@@ -423,8 +440,9 @@ then lasts W + 4 cycles from its first cycle to the cycle in which the next
 one can take the pending set. The longest wait is that of a request taken in
 the cycle in which another sequence takes its set: it waits W + 4 cycles for
 that sequence and 1 + W + 2 cycles in its own, so its contexts are restarted
-2W + 7 cycles after the request. With W at most 24 that is 55 cycles, inside
-the 64-cycle target, and it does not grow with the number of groups that fail
+2W + 7 cycles after the request. With W at most 24 that is 55 cycles, and
+56 from the cycle in which the controller sends a request, inside the
+64-cycle target, and it does not grow with the number of groups that fail
 together.
 
 The scheduler testbench checks the 4 and 5 cycles with immediate

@@ -679,6 +679,19 @@ The tests of ``dv/tests/lists/ctl.list`` are the following.
        rerun against Spike
    * - ``ctl_random_init_*``
      - Multi-context and directed programs from a random initial state
+   * - ``ctl_mul_hazard``
+     - ALU, load and divide results read by a multiply, and multiply
+       results read by ALU instructions and multiplies, with 0 to 4
+       instructions between them, against Spike
+   * - ``ctl_mul_switch``
+     - Producer and consumer on the two sides of a yield at 0 to 4
+       instructions, two contexts writing the same registers, against Spike
+   * - ``ctl_mul_abort``
+     - Dependent multiplies of a context aborted from outside, beside a
+       context with multiplies across yields that is compared against Spike
+   * - ``ctl_mul_loop``
+     - Multiplies as the last instruction of hardware loops, read at the loop
+       start, after the inner loop and behind a yield, stores against Spike
 
 The yield latency is 3 cycles at both alignments
 (``make test TESTS=ctl_yield_latency``). With debug traffic stealing fetch

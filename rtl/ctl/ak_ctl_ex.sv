@@ -92,19 +92,12 @@ module ak_ctl_ex
   assign o_rs1 = operand[0];
   assign o_rs2 = operand[1];
 
-  // Same operands for the multiplier, through the selects registered with
-  // the stage
+  // The multiplier reads the stage registers alone. ID holds a multiply until
+  // its operands no longer need forwarding (ak_ctl_fetch).
   logic [XLEN-1:0] mul_operand[2];
 
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      for (int h = 0; h < 2; h++) begin
-        mul_operand[k][16*h+:16] = ({16{i_ex.mul_fwd[k][h].mem}} & i_mem.result[16*h+:16]) |
-            ({16{i_ex.mul_fwd[k][h].wb}} & i_wb.value[16*h+:16]) |
-            ({16{i_ex.mul_fwd[k][h].stored}} & operand_stored[k][16*h+:16]);
-      end
-    end
-  end
+  assign mul_operand[0] = operand_stored[0];
+  assign mul_operand[1] = operand_stored[1];
 
   logic [XLEN-1:0] addr;
 
@@ -323,6 +316,7 @@ module ak_ctl_ex
   // Case equality, because a register that was never written reads as X
   a_mul_operands :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ex.valid && !i_ex.pseudo |-> mul_operand[0] === operand[0] && mul_operand[1] === operand[1]);
+    i_ex.valid && !i_ex.pseudo && i_ex.dec.kind == K_MUL |->
+      mul_operand[0] === operand[0] && mul_operand[1] === operand[1]);
 
 endmodule

@@ -157,6 +157,7 @@ module ak_ctl_fetch
   logic id_reads       [32];
   logic id_late_hazard;
   logic id_div_hazard;
+  logic id_mul_hazard;
   logic id_late_risk;
   logic id_stall;
 
@@ -179,6 +180,14 @@ module ak_ctl_fetch
                            id_dec.kind == K_DIV)) ||
                          (id_dec.kind == K_DIV && i_ex.valid && !i_ex.pseudo &&
                           i_ex.ctx == id_ctx_r && i_ex.dec.kind == K_DIV);
+
+  // A multiply takes no forwarded operand, so it waits until every older
+  // producer of its operands, a returned quotient included, is in WB
+  assign id_mul_hazard = id_dec.kind == K_MUL &&
+                         ((i_ex.valid && i_ex.ctx == id_ctx_r && i_ex.dec.rd_we &&
+                           id_reads[i_ex.dec.rd]) ||
+                          (i_mem.valid && i_mem.ctx == id_ctx_r && i_mem.rd_we &&
+                           id_reads[i_mem.rd]));
 
   // An older load or store of this context may still retry or fault in MEM
   assign id_late_risk = (i_ex.valid && !i_ex.pseudo && i_ex.ctx == id_ctx_r &&
@@ -213,7 +222,7 @@ module ak_ctl_fetch
                        (bp_match && !i_bp_skip[id_ctx_r]);
   assign id_is_yield = id_dec.kind == K_YIELD && !id_fault;
 
-  assign id_stall = id_late_hazard || id_div_hazard ||
+  assign id_stall = id_late_hazard || id_div_hazard || id_mul_hazard ||
                     ((id_halt_req || id_is_yield) && id_late_risk);
 
   // ===========================================================================

@@ -135,13 +135,6 @@ package ak_ctl_pkg;
     M_MUL   = 3'd5
   } mem_kind_e;
 
-  // One-hot operand select of the multiplier, per operand and 16-bit half
-  typedef struct packed {
-    logic mem;
-    logic wb;
-    logic stored;
-  } mul_fwd_t;
-
   typedef struct packed {
     logic                valid;
     logic [CTX_W-1:0]    ctx;
@@ -156,7 +149,6 @@ package ak_ctl_pkg;
     logic                loop_dec;
     logic                loop_level;
     logic                pseudo;
-    mul_fwd_t [1:0][1:0] mul_fwd;
   } ex_t;
 
   typedef struct packed {

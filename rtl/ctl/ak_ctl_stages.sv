@@ -74,7 +74,6 @@ module ak_ctl_stages
   wb_t     wb_r;
   retire_t retire_r;
   ex_t     ex_nxt;
-  ex_t     ex_load;
   mem_t    mem_nxt;
   wb_t     wb_nxt;
 
@@ -177,40 +176,13 @@ module ak_ctl_stages
     wb_nxt.wdata  = mem_r.wdata & i_mem_strobe_mask;
   end
 
-  // Multiplier operand selects of the next EX contents, from the next MEM and
-  // WB contents. The register compare, the operand mux and a 17 x 17 multiply
-  // do not fit one stage, so the compare is done a cycle early. Each 16-bit
-  // half gets its own copy to keep the select fanout low. x0 reads as zero
-  // from the register file, so it needs no select of its own.
-  logic [1:0][4:0] next_reg;
-  logic [1:0]      next_mem;
-  logic [1:0]      next_wb;
-
-  assign next_reg[0] = ex_nxt.dec.rs1;
-  assign next_reg[1] = ex_nxt.dec.rs2;
-
-  always_comb begin
-    ex_load = ex_nxt;
-    for (int k = 0; k < 2; k++) begin
-      next_mem[k] = next_reg[k] != 5'd0 && mem_nxt.valid && mem_nxt.rd_we &&
-          mem_nxt.ctx == ex_nxt.ctx && mem_nxt.rd == next_reg[k] && mem_nxt.kind == M_ALU;
-      next_wb[k] = next_reg[k] != 5'd0 && wb_nxt.valid && wb_nxt.rd_we &&
-          wb_nxt.ctx == ex_nxt.ctx && wb_nxt.rd == next_reg[k];
-      for (int h = 0; h < 2; h++) begin
-        ex_load.mul_fwd[k][h].mem    = next_mem[k];
-        ex_load.mul_fwd[k][h].wb     = next_wb[k] && !next_mem[k];
-        ex_load.mul_fwd[k][h].stored = !next_wb[k] && !next_mem[k];
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ex_r.valid  <= 1'b0;
       mem_r.valid <= 1'b0;
       wb_r.valid  <= 1'b0;
     end else begin
-      ex_r  <= ex_load;
+      ex_r  <= ex_nxt;
       mem_r <= mem_nxt;
       wb_r  <= wb_nxt;
     end

@@ -106,6 +106,12 @@ TESTS = {
                           no_check=[0], expect=dict(aborts=1)),
     "reset_mid": dict(ctx={0: "rv32_directed.S"}, mode="commits", single=True,
                       plusargs=["+reset_at=350"]),
+    "mul_hazard": dict(ctx={0: "mul_hazard.S"}, mode="commits", single=True),
+    "mul_switch": dict(ctx={0: "mul_switch_a.S", 1: "mul_switch_b.S"}, mode="commits"),
+    "mul_abort": dict(ctx={0: "mul_victim.S", 1: "mul_switch_b.S"}, mode="commits",
+                      plusargs=["+bank_mask=0001", "+bank_group=1", "+abort_at=300"],
+                      no_check=[0], expect=dict(aborts=1)),
+    "mul_loop": dict(ctx={0: "mul_loop.S", 1: "mul_switch_b.S"}, mode="stores"),
 }
 
 

@@ -689,6 +689,10 @@ The tests of ``dv/tests/lists/ctl.list`` are the following.
    * - ``ctl_mul_abort``
      - Dependent multiplies of a context aborted from outside, beside a
        context with multiplies across yields that is compared against Spike
+   * - ``ctl_instret``
+     - ``instret`` read back to back, across a divide, a multiply, yields, a
+       bank store retried until its claim is served and within loop
+       iterations, checked by the program
    * - ``ctl_mul_loop``
      - Multiplies as the last instruction of hardware loops, read at the loop
        start, after the inner loop and behind a yield, stores against Spike

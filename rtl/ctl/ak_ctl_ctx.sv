@@ -96,46 +96,39 @@ module ak_ctl_ctx
     return valid && ctx == c;
   endfunction
 
-  // Retired count event of the previous cycle
-  logic             count_r;
-  logic             count_down_r;
-  logic [CTX_W-1:0] count_ctx_r;
-  logic [     63:0] count_value;
+  // Retired count event of the previous cycle, decoded per context
+  logic [NUM_CTX-1:0]       count_hit_r;
+  logic                     count_down_r;
+  logic [NUM_CTX-1:0][63:0] instret_up_r;
+  logic [NUM_CTX-1:0][63:0] instret_down_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r      <= 1'b0;
+      count_hit_r  <= '0;
       count_down_r <= 1'b0;
-      count_ctx_r  <= '0;
     end else begin
-      count_r      <= i_count_up || i_count_down;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        count_hit_r[c] <= i_count_up ? i_count_up_ctx == CTX_W'(c) :
+                                       i_count_down && i_count_down_ctx == CTX_W'(c);
+      end
       count_down_r <= !i_count_up;
-      count_ctx_r  <= i_count_up ? i_count_up_ctx : i_count_down_ctx;
     end
   end
 
-  assign count_value = count_down_r ? instret_r[count_ctx_r] - 64'd1 : instret_r[count_ctx_r] + 64'd1;
-
   // Loop count steps. The back edge and the undo of squashed back edges are
-  // decided late in the cycle, so both are registered and applied one cycle
-  // later, and every result is formed from the count register alone. A back
-  // edge still pending is taken into account by the compare that decides the
+  // decided late in the cycle, so each count's step is decoded then,
+  // registered beside it and applied one cycle later. The stepped values of
+  // every count are kept in registers, so the step only selects. A back edge
+  // still pending is taken into account by the compare that decides the
   // next one. An undo comes from a squash that takes its context off the
   // controller, and that context's counts are not read again before it is
   // fetched anew.
-  loop_step_e [NUM_CTX-1:0][NUM_LOOP-1:0]           loop_step;
-  logic       [NUM_CTX-1:0][NUM_LOOP-1:0][XLEN-1:0] loop_down;
-  logic       [NUM_CTX-1:0][NUM_LOOP-1:0][XLEN-1:0] loop_up1;
-  logic       [NUM_CTX-1:0][NUM_LOOP-1:0][XLEN-1:0] loop_up2;
-  logic                                             back_r;
-  logic       [  CTX_W-1:0]                         back_ctx_r;
-  logic                                             back_level_r;
-  logic                                             undo_ex_r;
-  logic       [  CTX_W-1:0]                         undo_ex_ctx_r;
-  logic                                             undo_ex_level_r;
-  logic                                             undo_mem_r;
-  logic       [  CTX_W-1:0]                         undo_mem_ctx_r;
-  logic                                             undo_mem_level_r;
+  loop_step_e [NUM_CTX-1:0][NUM_LOOP-1:0]           loop_step_r;
+  logic       [NUM_CTX-1:0][NUM_LOOP-1:0]           loop_back_r;
+  logic       [NUM_CTX-1:0][NUM_LOOP-1:0][XLEN-1:0] loop_less_r;
+  logic       [NUM_CTX-1:0][NUM_LOOP-1:0][XLEN-1:0] loop_more_r;
+  logic       [NUM_CTX-1:0][NUM_LOOP-1:0][XLEN-1:0] loop_most_r;
+  logic       [NUM_CTX-1:0][NUM_LOOP-1:0]           loop_stale_r;
 
   // A loop setup or restart in the cycle of the back edge overwrites it
   logic                                             back_kept;
@@ -146,51 +139,36 @@ module ak_ctl_ctx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      back_r           <= 1'b0;
-      back_ctx_r       <= '0;
-      back_level_r     <= 1'b0;
-      undo_ex_r        <= 1'b0;
-      undo_ex_ctx_r    <= '0;
-      undo_ex_level_r  <= 1'b0;
-      undo_mem_r       <= 1'b0;
-      undo_mem_ctx_r   <= '0;
-      undo_mem_level_r <= 1'b0;
+      loop_step_r <= '0;
+      loop_back_r <= '0;
     end else begin
-      back_r           <= back_kept;
-      back_ctx_r       <= i_back_ctx;
-      back_level_r     <= i_back_level;
-      undo_ex_r        <= i_undo_ex;
-      undo_ex_ctx_r    <= i_undo_ex_ctx;
-      undo_ex_level_r  <= i_undo_ex_level;
-      undo_mem_r       <= i_undo_mem;
-      undo_mem_ctx_r   <= i_undo_mem_ctx;
-      undo_mem_level_r <= i_undo_mem_level;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        for (int l = 0; l < NUM_LOOP; l++) begin
+          logic       down;
+          logic [1:0] up;
+          down = hits(back_kept, i_back_ctx, CTX_W'(c)) && i_back_level == 1'(l);
+          up = 2'(hits(i_undo_ex, i_undo_ex_ctx, CTX_W'(c)) && i_undo_ex_level == 1'(l)) +
+              2'(hits(i_undo_mem, i_undo_mem_ctx, CTX_W'(c)) && i_undo_mem_level == 1'(l));
+          case ({
+            down, up
+          })
+            3'b100:  loop_step_r[c][l] <= STEP_DOWN;
+            3'b001:  loop_step_r[c][l] <= STEP_UP1;
+            3'b010:  loop_step_r[c][l] <= STEP_UP2;
+            3'b110:  loop_step_r[c][l] <= STEP_UP1;
+            default: loop_step_r[c][l] <= STEP_KEEP;
+          endcase
+          loop_back_r[c][l] <= down;
+        end
+      end
     end
   end
 
+  // a back edge is taken while the count is above one
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       for (int l = 0; l < NUM_LOOP; l++) begin
-        logic       down;
-        logic [1:0] up;
-        down = hits(back_r, back_ctx_r, CTX_W'(c)) && back_level_r == 1'(l);
-        up = 2'(hits(undo_ex_r, undo_ex_ctx_r, CTX_W'(c)) && undo_ex_level_r == 1'(l)) +
-            2'(hits(undo_mem_r, undo_mem_ctx_r, CTX_W'(c)) && undo_mem_level_r == 1'(l));
-        case ({
-          down, up
-        })
-          3'b100:  loop_step[c][l] = STEP_DOWN;
-          3'b001:  loop_step[c][l] = STEP_UP1;
-          3'b010:  loop_step[c][l] = STEP_UP2;
-          3'b110:  loop_step[c][l] = STEP_UP1;
-          default: loop_step[c][l] = STEP_KEEP;
-        endcase
-        loop_down[c][l] = loop_count_r[c][l] - 1'b1;
-        loop_up1[c][l] = loop_count_r[c][l] + 1'b1;
-        loop_up2[c][l] = loop_count_r[c][l] + XLEN'(2'd2);
-
-        // a back edge is taken while the count is above one
-        o_loop_more[c][l] = down ? loop_count_r[c][l] > XLEN'(2'd2) :
+        o_loop_more[c][l] = loop_back_r[c][l] ? loop_count_r[c][l] > XLEN'(2'd2) :
             loop_count_r[c][l] > XLEN'(1'b1);
       end
     end
@@ -206,8 +184,14 @@ module ak_ctl_ctx
       param_r      <= '0;
       slot_r       <= '0;
       fault_r      <= '0;
-      instret_r    <= '0;
-      bp_skip_r    <= '0;
+      loop_less_r    <= '1;
+      loop_more_r    <= {(NUM_CTX * NUM_LOOP) {XLEN'(1)}};
+      loop_most_r    <= {(NUM_CTX * NUM_LOOP) {XLEN'(2)}};
+      loop_stale_r   <= '0;
+      instret_r      <= '0;
+      instret_up_r   <= {NUM_CTX{64'd1}};
+      instret_down_r <= '1;
+      bp_skip_r      <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         // Resume address
@@ -223,16 +207,41 @@ module ak_ctl_ctx
             loop_start_r[c][l] <= '0;
             loop_end_r[c][l]   <= '0;
             loop_count_r[c][l] <= '0;
+            loop_less_r[c][l]  <= '1;
+            loop_more_r[c][l]  <= XLEN'(1);
+            loop_most_r[c][l]  <= XLEN'(2);
+            loop_stale_r[c][l] <= 1'b0;
           end else if (hits(i_loop_set, i_loop_ctx, CTX_W'(c)) && i_loop_level == 1'(l)) begin
             loop_start_r[c][l] <= i_loop_start;
             loop_end_r[c][l]   <= i_loop_end;
             loop_count_r[c][l] <= i_loop_count;
+            loop_stale_r[c][l] <= 1'b1;
           end else begin
-            case (loop_step[c][l])
-              STEP_DOWN: loop_count_r[c][l] <= loop_down[c][l];
-              STEP_UP1:  loop_count_r[c][l] <= loop_up1[c][l];
-              STEP_UP2:  loop_count_r[c][l] <= loop_up2[c][l];
-              default:   ;
+            // After a setup or an increment the stepped values are formed
+            // again in the next cycle, in which no step can come
+            case (loop_step_r[c][l])
+              STEP_DOWN: begin
+                loop_count_r[c][l] <= loop_less_r[c][l];
+                loop_less_r[c][l]  <= loop_less_r[c][l] - 1'b1;
+                loop_more_r[c][l]  <= loop_count_r[c][l];
+                loop_most_r[c][l]  <= loop_more_r[c][l];
+              end
+              STEP_UP1: begin
+                loop_count_r[c][l] <= loop_more_r[c][l];
+                loop_stale_r[c][l] <= 1'b1;
+              end
+              STEP_UP2: begin
+                loop_count_r[c][l] <= loop_most_r[c][l];
+                loop_stale_r[c][l] <= 1'b1;
+              end
+              default: begin
+                if (loop_stale_r[c][l]) begin
+                  loop_less_r[c][l]  <= loop_count_r[c][l] - 1'b1;
+                  loop_more_r[c][l]  <= loop_count_r[c][l] + 1'b1;
+                  loop_most_r[c][l]  <= loop_count_r[c][l] + XLEN'(2'd2);
+                  loop_stale_r[c][l] <= 1'b0;
+                end
+              end
             endcase
           end
         end
@@ -268,9 +277,13 @@ module ak_ctl_ctx
 
         // Retired count, one cycle after the event
         if (i_restart[c]) begin
-          instret_r[c] <= '0;
-        end else if (hits(count_r, count_ctx_r, CTX_W'(c))) begin
-          instret_r[c] <= count_value;
+          instret_r[c]      <= '0;
+          instret_up_r[c]   <= 64'd1;
+          instret_down_r[c] <= '1;
+        end else if (count_hit_r[c]) begin
+          instret_r[c]      <= count_down_r ? instret_down_r[c] : instret_up_r[c];
+          instret_up_r[c]   <= count_down_r ? instret_r[c] : instret_r[c] + 64'd2;
+          instret_down_r[c] <= count_down_r ? instret_r[c] - 64'd2 : instret_r[c];
         end
 
         // Breakpoint skip
@@ -301,7 +314,8 @@ module ak_ctl_ctx
   // not reach the 64-bit adder. A read in that cycle sees the new value.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      o_instret[c] = hits(count_r, count_ctx_r, CTX_W'(c)) ? count_value : instret_r[c];
+      o_instret[c] = !count_hit_r[c] ? instret_r[c] :
+                     count_down_r ? instret_down_r[c] : instret_up_r[c];
     end
   end
   assign o_bp_skip = bp_skip_r;
@@ -314,5 +328,18 @@ module ak_ctl_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_count_up && i_count_down));
   a_setup_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_desc_we && i_param_we));
+
+  // The stepped values are formed again before any step can use them
+  for (genvar gc = 0; gc < NUM_CTX; gc++) begin : g_loop_check
+    for (genvar gl = 0; gl < NUM_LOOP; gl++) begin : g_level
+      a_step_fresh :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        loop_stale_r[gc][gl] |-> loop_step_r[gc][gl] == STEP_KEEP || i_restart[gc]);
+      a_less :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !loop_stale_r[gc][gl] |-> loop_less_r[gc][gl] == loop_count_r[gc][gl] - 1'b1 &&
+            loop_most_r[gc][gl] == loop_count_r[gc][gl] + XLEN'(2'd2));
+    end
+  end
 
 endmodule

@@ -513,6 +513,12 @@ with ``make test TESTS='sched_*'``. The table lists what each test checks.
      - RESUME withdrawing a pending halt, RESUME in the cycle of the halt
        leave (READY, no DEBUG), HALT and RESUME in one write to a READY and to
        a RUNNING context, STEP keeping a pending halt
+   * - ``boundary``
+     - a run and a leave shown in the next cycle, ``HALT`` and ``HALT`` with
+       ``RESUME`` written in the cycle of a run (RUNNING, pending halt as
+       written, no DEBUG), DEBUG for the halt of a READY context, FAULT for a
+       fault leave, first kill cycle 3 cycles after a controller request and
+       2 after a DMA request
    * - ``regs``
      - register errors and a partial-strobe write without effect
    * - ``reset``

@@ -89,6 +89,7 @@ module ak_sched
 
   // Abort sequencer
   abort_req_t   [       NUM_ABORT_SRC-1:0]                abort_req;
+  abort_req_t                                             abort_ctl_r;
   group_set_t                                             abort_first;
   group_set_t                                             abort_park;
   group_set_t                                             abort_restart;
@@ -271,12 +272,18 @@ module ak_sched
       .o_prio         (grp_prio)
   );
 
-  // The controller sends its own context's epoch with every request. An
-  // abort instruction may name another group, so SW requests take the named
-  // group's current epoch instead.
+  // The controller decides a request late in its cycle, so it is registered
+  // here and taken one cycle later. The controller sends its own context's
+  // epoch with every request. An abort instruction may name another group,
+  // so SW requests take the named group's current epoch instead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) abort_ctl_r <= '0;
+    else abort_ctl_r <= i_abort_ctl;
+  end
+
   always_comb begin
-    abort_req[0] = i_abort_ctl;
-    if (i_abort_ctl.cause == AC_SW) abort_req[0].epoch = grp_epoch[i_abort_ctl.group];
+    abort_req[0] = abort_ctl_r;
+    if (abort_ctl_r.cause == AC_SW) abort_req[0].epoch = grp_epoch[abort_ctl_r.group];
   end
   assign abort_req[1] = bounds_req;
   assign abort_req[2] = i_abort_dma;

@@ -73,6 +73,31 @@ module ak_sched_ctx
   logic                                  irq_fault;
   logic                                  irq_debug;
 
+  // Controller records of the previous cycle
+  logic                                  leave_r;
+  logic     [  CTX_W-1:0]                leave_ctx_r;
+  leave_e                                leave_kind_r;
+  logic     [NUM_EVENT-1:0]              leave_mask_r;
+  logic     [ NUM_UNIT-1:0]              leave_units_r;
+  logic                                  bp_hit_r;
+  logic                                  run_r;
+  logic     [  CTX_W-1:0]                run_ctx_r;
+
+  // Commands of the previous cycle that a registered record may meet
+  logic     [NUM_CTX-1:0]                withdrawn_r, withdrawn_nxt;
+  logic     [NUM_CTX-1:0]                held_r, held_nxt;
+  logic     [NUM_CTX-1:0]                held_step_r, held_step_nxt;
+  logic     [NUM_CTX-1:0]                held_pend_r, held_pend_nxt;
+  logic                                  irq_halt;
+
+  // Current view, the state with the registered records applied
+  ctx_state_e [NUM_CTX-1:0] state_v;
+  logic [NUM_CTX-1:0][NUM_EVENT-1:0] wait_mask_v;
+  logic [NUM_CTX-1:0][NUM_UNIT-1:0] wait_units_v;
+  logic [NUM_CTX-1:0] on_units_v;
+  logic [NUM_CTX-1:0] halt_pend_v;
+  logic [NUM_CTX-1:0] step_v;
+
   // ===========================================================================
   // Register decode
   // ===========================================================================
@@ -122,39 +147,128 @@ module ak_sched_ctx
   // Context state
   // ===========================================================================
 
+  // The controller decides a leave or a run late in its cycle, so both are
+  // registered here and applied in the next cycle. Everything that the unit
+  // shows comes from the view with them applied, which is the state that
+  // taking them at their own edge would have given.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leave_r     <= 1'b0;
+      bp_hit_r    <= 1'b0;
+      run_r       <= 1'b0;
+      withdrawn_r <= '0;
+      held_r      <= '0;
+      held_step_r <= '0;
+      held_pend_r <= '0;
+    end else begin
+      leave_r     <= i_ctl.leave_valid;
+      bp_hit_r    <= i_ctl.bp_hit;
+      run_r       <= i_ctl.run_valid;
+      withdrawn_r <= withdrawn_nxt;
+      held_r      <= held_nxt;
+      held_step_r <= held_step_nxt;
+      held_pend_r <= held_pend_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    leave_ctx_r   <= i_ctl.leave_ctx;
+    leave_kind_r  <= i_ctl.leave_kind;
+    leave_mask_r  <= i_ctl.leave_mask;
+    leave_units_r <= i_ctl.leave_units;
+    run_ctx_r     <= i_ctl.run_ctx;
+  end
+
+  always_comb begin
+    state_v      = state_r;
+    wait_mask_v  = wait_mask_r;
+    wait_units_v = wait_units_r;
+    on_units_v   = on_units_r;
+    halt_pend_v  = halt_pend_r;
+    step_v       = step_r;
+    irq_fault    = 1'b0;
+    irq_debug    = bp_hit_r;
+
+    for (int c = 0; c < NUM_CTX; c++) begin
+      // leave from the controller
+      if (leave_r && leave_ctx_r == CTX_W'(c) && state_r[c] == CS_RUNNING) begin
+        if (leave_kind_r == LV_FAULT) begin
+          state_v[c]     = CS_WAITING;
+          wait_mask_v[c] = '0;
+          on_units_v[c]  = 1'b0;
+          irq_fault      = 1'b1;
+        end else if (step_r[c] || (leave_kind_r == LV_HALT && bp_hit_r) ||
+                     (!withdrawn_r[c] && (halt_pend_r[c] || leave_kind_r == LV_HALT))) begin
+          state_v[c]     = CS_HALTED;
+          halt_pend_v[c] = 1'b0;
+          step_v[c]      = 1'b0;
+          irq_debug      = 1'b1;
+        end else begin
+          // a halt withdrawn by RESUME in the cycle of the leave leaves as a yield
+          case (leave_kind_r)
+            LV_YIELD, LV_HALT: state_v[c] = CS_READY;
+            LV_VWAIT: begin
+              state_v[c]      = CS_WAITING;
+              wait_units_v[c] = leave_units_r;
+              on_units_v[c]   = 1'b1;
+            end
+            default: begin
+              state_v[c]     = CS_WAITING;
+              wait_mask_v[c] = leave_mask_r;
+              on_units_v[c]  = 1'b0;
+            end
+          endcase
+        end
+      end
+
+      // controller starts issuing from the context. A HALT written in the
+      // cycle of the run met a context that was already running, so it only
+      // leaves a pending halt (unless RESUME came with it) and no DEBUG pulse.
+      if (run_r && run_ctx_r == CTX_W'(c)) begin
+        if (held_r[c]) begin
+          state_v[c]     = CS_RUNNING;
+          halt_pend_v[c] = held_pend_r[c];
+          step_v[c]      = held_step_r[c];
+        end else if (state_v[c] == CS_READY) begin
+          state_v[c] = CS_RUNNING;
+        end
+      end
+      if (held_r[c] && !(run_r && run_ctx_r == CTX_W'(c))) irq_debug = 1'b1;
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       parked[c]  = i_park.valid && i_park.groups[group_r[c]];
-      ready[c]   = (state_r[c] == CS_READY) && !parked[c];
-      running[c] = (state_r[c] == CS_RUNNING);
+      ready[c]   = (state_v[c] == CS_READY) && !parked[c];
+      running[c] = (state_v[c] == CS_RUNNING);
       for (int u = 0; u < NUM_UNIT; u++) busy[c][u] = (jobs_r[c][u] != '0);
     end
   end
 
   always_comb begin
-    state_nxt      = state_r;
-    wait_mask_nxt  = wait_mask_r;
-    wait_units_nxt = wait_units_r;
-    on_units_nxt   = on_units_r;
-    halt_pend_nxt  = halt_pend_r;
-    step_nxt       = step_r;
+    state_nxt      = state_v;
+    wait_mask_nxt  = wait_mask_v;
+    wait_units_nxt = wait_units_v;
+    on_units_nxt   = on_units_v;
+    halt_pend_nxt  = halt_pend_v;
+    step_nxt       = step_v;
     restart_nxt    = '0;
-    irq_fault      = 1'b0;
-    irq_debug      = i_ctl.bp_hit;
+    withdrawn_nxt  = '0;
+    held_nxt       = '0;
+    held_step_nxt  = '0;
+    held_pend_nxt  = '0;
+    irq_halt       = 1'b0;
 
     for (int c = 0; c < NUM_CTX; c++) begin
       logic [3:0] ctrl;
       logic       to_halt;
-      logic       withdraw;
-      logic       leave_halt;
-      ctrl       = (ctrl_wr && reg_ctx == CTX_W'(c)) ? acc.wdata[3:0] : 4'd0;
-      to_halt    = 1'b0;
-      withdraw   = ctrl[CTRL_RESUME] && halt_pend_r[c];
-      leave_halt = 1'b0;
+      ctrl    = (ctrl_wr && reg_ctx == CTX_W'(c)) ? acc.wdata[3:0] : 4'd0;
+      to_halt = 1'b0;
 
       if (i_restart.valid && i_restart.groups[group_r[c]]) begin
         // abort restart of a started context
-        if (state_r[c] != CS_IDLE) begin
+        if (state_v[c] != CS_IDLE) begin
           state_nxt[c]     = CS_WAITING;
           wait_mask_nxt[c] = wake_r[c];
           on_units_nxt[c]  = 1'b0;
@@ -164,76 +278,47 @@ module ak_sched_ctx
         step_nxt[c]      = 1'b0;
       end else if (parked[c]) begin
         // parked contexts wait for the restart
-        if (state_r[c] == CS_READY || state_r[c] == CS_RUNNING || state_r[c] == CS_WAITING) begin
+        if (state_v[c] == CS_READY || state_v[c] == CS_RUNNING || state_v[c] == CS_WAITING) begin
           state_nxt[c]     = CS_WAITING;
           wait_mask_nxt[c] = '0;
           on_units_nxt[c]  = 1'b0;
         end
       end else begin
-        // leave from the controller
-        if (i_ctl.leave_valid && i_ctl.leave_ctx == CTX_W'(c) && state_r[c] == CS_RUNNING) begin
-          if (i_ctl.leave_kind == LV_FAULT) begin
-            state_nxt[c]     = CS_WAITING;
-            wait_mask_nxt[c] = '0;
-            on_units_nxt[c]  = 1'b0;
-            irq_fault        = 1'b1;
-          end else if (step_r[c] || (i_ctl.leave_kind == LV_HALT && i_ctl.bp_hit) ||
-                       (!withdraw && (halt_pend_r[c] || i_ctl.leave_kind == LV_HALT))) begin
-            to_halt    = 1'b1;
-            leave_halt = 1'b1;
-          end else begin
-            // a halt withdrawn by RESUME in this cycle leaves as a yield
-            case (i_ctl.leave_kind)
-              LV_YIELD, LV_HALT: state_nxt[c] = CS_READY;
-              LV_VWAIT: begin
-                state_nxt[c]      = CS_WAITING;
-                wait_units_nxt[c] = i_ctl.leave_units;
-                on_units_nxt[c]   = 1'b1;
-              end
-              default: begin
-                state_nxt[c]     = CS_WAITING;
-                wait_mask_nxt[c] = i_ctl.leave_mask;
-                on_units_nxt[c]  = 1'b0;
-              end
-            endcase
-          end
-        end
-
-        // controller starts issuing from the context
-        if (i_ctl.run_valid && i_ctl.run_ctx == CTX_W'(c) && state_nxt[c] == CS_READY) begin
-          state_nxt[c] = CS_RUNNING;
-        end
-
         // run control
         if (ctrl[CTRL_START] && (state_nxt[c] == CS_IDLE || state_nxt[c] == CS_HALTED)) begin
           state_nxt[c]   = CS_READY;
           restart_nxt[c] = 1'b1;
-          to_halt        = 1'b0;
         end
         if (ctrl[CTRL_HALT]) begin
           if (state_nxt[c] == CS_READY || state_nxt[c] == CS_WAITING) to_halt = 1'b1;
           else if (state_nxt[c] == CS_RUNNING) halt_pend_nxt[c] = 1'b1;
         end
         if (to_halt) begin
+          // the DEBUG pulse of a READY context waits for a run of this cycle
+          held_nxt[c]      = state_v[c] == CS_READY;
+          held_step_nxt[c] = step_nxt[c];
+          held_pend_nxt[c] = !ctrl[CTRL_RESUME];
+          irq_halt         = irq_halt || state_v[c] != CS_READY;
           state_nxt[c]     = CS_HALTED;
           halt_pend_nxt[c] = 1'b0;
           step_nxt[c]      = 1'b0;
-          irq_debug        = 1'b1;
         end
 
         // RESUME and STEP act on a context halted before this cycle or by
-        // this write's HALT, not on one that the controller halts now
-        if ((ctrl[CTRL_RESUME] || ctrl[CTRL_STEP]) && state_nxt[c] == CS_HALTED && !leave_halt) begin
+        // this write's HALT. A leave of this cycle is applied in the next,
+        // so RESUME withdraws the halt that it may carry.
+        if ((ctrl[CTRL_RESUME] || ctrl[CTRL_STEP]) && state_nxt[c] == CS_HALTED) begin
           state_nxt[c] = CS_READY;
           step_nxt[c]  = ctrl[CTRL_STEP];
         end else if (ctrl[CTRL_RESUME]) begin
+          withdrawn_nxt[c] = halt_pend_v[c];
           halt_pend_nxt[c] = 1'b0;
         end
 
         // wake
-        if (state_r[c] == CS_WAITING && state_nxt[c] == CS_WAITING) begin
-          if (on_units_r[c] ? ((busy[c] & wait_units_r[c]) == '0)
-                            : ((pending_r[c] & wait_mask_r[c]) != '0)) begin
+        if (state_v[c] == CS_WAITING && state_nxt[c] == CS_WAITING) begin
+          if (on_units_v[c] ? ((busy[c] & wait_units_v[c]) == '0)
+                            : ((pending_r[c] & wait_mask_v[c]) != '0)) begin
             state_nxt[c] = CS_READY;
           end
         end
@@ -324,19 +409,19 @@ module ak_sched_ctx
       ans_ctx.rdata = {
         18'd0,
         busy[reg_ctx],
-        on_units_r[reg_ctx],
+        on_units_v[reg_ctx],
         parked[reg_ctx],
-        step_r[reg_ctx],
-        halt_pend_r[reg_ctx],
+        step_v[reg_ctx],
+        halt_pend_v[reg_ctx],
         1'b0,
-        state_r[reg_ctx]
+        state_v[reg_ctx]
       };
       CTX_PC: ans_ctx.rdata = pc_r[reg_ctx];
       CTX_SP: ans_ctx.rdata = sp_r[reg_ctx];
       CTX_GROUP: ans_ctx.rdata = {27'd0, group_r[reg_ctx]};
       CTX_WAKE: ans_ctx.rdata = {16'd0, wake_r[reg_ctx]};
       CTX_CYCLES: ans_ctx.rdata = cycles_r[reg_ctx];
-      CTX_EVENTS: ans_ctx.rdata = {wait_mask_r[reg_ctx], pending_r[reg_ctx]};
+      CTX_EVENTS: ans_ctx.rdata = {wait_mask_v[reg_ctx], pending_r[reg_ctx]};
       CTX_FAULT_CAUSE: ans_ctx.rdata = {28'd0, i_fault[reg_ctx].cause};
       CTX_FAULT_PC: ans_ctx.rdata = i_fault[reg_ctx].pc;
       CTX_FAULT_VALUE: ans_ctx.rdata = i_fault[reg_ctx].value;
@@ -364,10 +449,10 @@ module ak_sched_ctx
   assign o_ready      = ready;
   assign o_running    = running;
   assign o_restart    = restart_r;
-  assign o_halt_pend  = halt_pend_r;
-  assign o_step       = step_r;
+  assign o_halt_pend  = halt_pend_v;
+  assign o_step       = step_v;
   assign o_irq_fault  = irq_fault;
-  assign o_irq_debug  = irq_debug;
+  assign o_irq_debug  = irq_debug || irq_halt;
 
   // Fields that other parts of the scheduler act on
   logic unused;

@@ -314,7 +314,7 @@ module tb_sched;
   endtask
 
   function automatic ctx_state_e state_of(int c);
-    return dut.u_ctx.state_r[c];
+    return dut.u_ctx.state_v[c];
   endfunction
 
   task automatic expect_state(int c, ctx_state_e st, string what);
@@ -805,10 +805,12 @@ module tb_sched;
     if (kill_count - kills != 1) fail("SW abort of another group ignored");
     expect_reg(grp_reg(6, 'h14), 32'hFFFF, 32'd2, "SW abort of another group");
 
-    // two groups requested in one cycle share one sequence
+    // two groups presented in one cycle share one sequence; the controller's
+    // request is registered, so it is sent one cycle ahead
     ack_delay_max = 12;
     kills = kill_count;
     request_abort(abort_ctl, 7, AC_FAULT, 1);
+    tick();
     request_abort(abort_dma, 5, AC_DMA, 1);
     t_req = cycle;
     tick();
@@ -897,12 +899,13 @@ module tb_sched;
       if (dut.grp_abs[g] != target) fail($sformatf("all: group %0d deadline %0d", g, dut.grp_abs[g]));
     end
 
-    // controller and DMA aborts in the cycle in which the misses are presented
+    // controller and DMA aborts presented in the cycle of the misses, the
+    // controller's sent one cycle ahead because it is registered
     kills = kill_count;
     do @(negedge clk); while (dut.u_group.missed == '0);
-    @(negedge clk);
-    if (dut.miss_set[23:0] != 24'hFF_FFFF) fail($sformatf("all: miss set %08h", dut.miss_set));
     request_abort(abort_ctl, 24, AC_SW, 0);
+    tick();
+    if (dut.miss_set[23:0] != 24'hFF_FFFF) fail($sformatf("all: miss set %08h", dut.miss_set));
     request_abort(abort_dma, 25, AC_DMA, 0);
     tick();
 
@@ -939,7 +942,8 @@ module tb_sched;
   endtask
 
   // A context of a group with an accepted abort leaves the choices two cycles
-  // after the request, when it is parked at the earliest.
+  // after the request is presented, when it is parked at the earliest. A
+  // controller request is presented one cycle after it is sent.
   task automatic test_doomed();
     bind_ctx(2, 6);
     bind_ctx(3, 7);
@@ -953,7 +957,7 @@ module tb_sched;
     tick(3);
     if (sched.run_first) fail("doomed: run_first with an earlier READY context");
     request_abort(abort_ctl, 6, AC_FAULT, 0);
-    tick(2);
+    tick(3);
     if (sched.pick1_valid || !sched.run_first) begin
       fail($sformatf(
            "doomed: two cycles after the request pick1 %0d/%0d run_first %0d",
@@ -1164,7 +1168,7 @@ module tb_sched;
     tick();
     request_abort(abort_ctl, 0, AC_SW, 0);
     cpl_queue[0].push_back(make_cpl(0, 0, 0, 0, CST_DONE));
-    tick(2);
+    tick(3);
     if (!kill.valid) fail("abort did not start before the reset");
     cpl_queue[2].push_back(make_cpl(2, 1, 1, 0, CST_DONE));
 
@@ -1358,12 +1362,12 @@ module tb_sched;
 
   task automatic model_compare(string when);
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (dut.u_ctx.state_r[c] != r_state[c])
+      if (dut.u_ctx.state_v[c] != r_state[c])
         fail($sformatf(
              "%s: context %0d state %s, reference %s",
              when,
              c,
-             dut.u_ctx.state_r[c].name(),
+             dut.u_ctx.state_v[c].name(),
              r_state[c].name()
              ));
       if (dut.u_ctx.pending_r[c] != r_pending[c])
@@ -1612,17 +1616,17 @@ module tb_sched;
             c_jobs[c][u] = int'(dut.u_ctx.jobs_r[c][u]);
           end
         end
-        if (sched.park[c] && (sched.ready[c] || dut.u_ctx.state_r[c] == CS_RUNNING) &&
+        if (sched.park[c] && (sched.ready[c] || dut.u_ctx.state_v[c] == CS_RUNNING) &&
             !(dut.abort_first.valid)) begin
-          fail($sformatf("chaos cycle %0d: parked context %0d is %s", n, c, dut.u_ctx.state_r[c].name()));
+          fail($sformatf("chaos cycle %0d: parked context %0d is %s", n, c, dut.u_ctx.state_v[c].name()));
         end
-        if (sched.restart[c] && dut.u_ctx.state_r[c] == CS_WAITING) begin
-          if (dut.u_ctx.wait_mask_r[c] != 16'h0080 || dut.u_ctx.pending_r[c] != '0 || sched.busy[c] != '0) begin
+        if (sched.restart[c] && dut.u_ctx.state_v[c] == CS_WAITING) begin
+          if (dut.u_ctx.wait_mask_v[c] != 16'h0080 || dut.u_ctx.pending_r[c] != '0 || sched.busy[c] != '0) begin
             fail($sformatf(
                  "chaos cycle %0d: context %0d restarted with mask %h pending %h busy %b",
                  n,
                  c,
-                 dut.u_ctx.wait_mask_r[c],
+                 dut.u_ctx.wait_mask_v[c],
                  dut.u_ctx.pending_r[c],
                  sched.busy[c]
                  ));
@@ -1638,7 +1642,7 @@ module tb_sched;
       if (errors > 20) break;
 
       // the controller stops issuing for a parked context
-      if (running >= 0 && (dut.u_ctx.state_r[running] != CS_RUNNING || sched.park[running])) running = -1;
+      if (running >= 0 && (dut.u_ctx.state_v[running] != CS_RUNNING || sched.park[running])) running = -1;
       for (int c = 0; c < NUM_CTX; c++) if (sched.ready[c]) ready_list.push_back(c);
 
       if (running >= 0) begin
@@ -1701,6 +1705,115 @@ module tb_sched;
   endtask
 
   // ===========================================================================
+  // Test: controller records registered at the boundary
+  // ===========================================================================
+
+  // Drive a run of context c in the cycle in which a CTX_CTRL write of bits
+  // to it takes effect, and count DEBUG pulses over the next cycles.
+  task automatic run_with_cmd(int c, logic [3:0] bits, output bit seen_debug);
+    logic [31:0] data;
+    logic        err;
+    seen_debug = 1'b0;
+    fork
+      begin
+        reg_access(1'b1, ctx_reg(c, 'h00), 32'(bits), 4'hF, data, err);
+        if (err) fail("boundary: CTX_CTRL write answered with an error");
+      end
+      begin
+        #1;
+        while (!(dut.u_ctx.ctrl_wr && dut.u_ctx.reg_ctx == CTX_W'(c))) @(negedge clk);
+        if (!sched.ready[c]) fail($sformatf("boundary: context %0d not READY at the run", c));
+        ctl.run_valid = 1'b1;
+        ctl.run_ctx   = CTX_W'(c);
+        @(posedge clk);
+        if (irq_set[IRQ_DEBUG]) seen_debug = 1'b1;
+        #1;
+        ctl.run_valid = 1'b0;
+        repeat (3) begin
+          @(posedge clk);
+          if (irq_set[IRQ_DEBUG]) seen_debug = 1'b1;
+        end
+      end
+    join
+    @(negedge clk);
+  endtask
+
+  task automatic test_boundary();
+    bit              seen;
+    longint unsigned sent;
+    bind_ctx(1, 3);
+    bind_ctx(2, 4);
+    ctx_cmd(1, 4'b0001);
+    ctx_cmd(2, 4'b0001);
+    tick(2);
+
+    // a run and a leave show in the next cycle
+    ctl_run(1);
+    expect_state(1, CS_RUNNING, "boundary: run");
+    if (sched.ready[1] || !dut.u_ctx.running[1]) fail("boundary: run not shown in the next cycle");
+    ctl_leave(1, LV_YIELD);
+    expect_state(1, CS_READY, "boundary: yield");
+    if (!sched.ready[1]) fail("boundary: yield not shown in the next cycle");
+
+    // HALT in the cycle of the run finds the context RUNNING
+    run_with_cmd(1, 4'b0010, seen);
+    expect_state(1, CS_RUNNING, "boundary: HALT in the cycle of the run");
+    if (!sched.halt_req[1]) fail("boundary: HALT in the cycle of the run left no pending halt");
+    if (seen) fail("boundary: DEBUG for a halt that is only pending");
+    ctl_leave(1, LV_YIELD);
+    expect_state(1, CS_HALTED, "boundary: pending halt taken at the leave");
+    ctx_cmd(1, 4'b0100);
+    expect_state(1, CS_READY, "boundary: resume");
+
+    // HALT and RESUME in one write, in the cycle of the run
+    run_with_cmd(1, 4'b0110, seen);
+    expect_state(1, CS_RUNNING, "boundary: HALT then RESUME in the cycle of the run");
+    if (sched.halt_req[1]) fail("boundary: HALT then RESUME left a pending halt");
+    if (seen) fail("boundary: DEBUG for a withdrawn halt");
+    ctl_leave(1, LV_YIELD);
+    expect_state(1, CS_READY, "boundary: plain yield");
+
+    // HALT of a READY context with no run still raises DEBUG
+    seen = 1'b0;
+    fork
+      ctx_cmd(2, 4'b0010);
+      repeat (8) begin
+        @(posedge clk);
+        if (irq_set[IRQ_DEBUG]) seen = 1'b1;
+      end
+    join
+    expect_state(2, CS_HALTED, "boundary: HALT of a READY context");
+    if (!seen) fail("boundary: no DEBUG for the halt of a READY context");
+
+    // a fault leave raises FAULT and the controller's request starts the
+    // sequence one cycle later than a DMA request
+    ack_delay_max = 0;
+    ctl_run(1);
+    seen = 1'b0;
+    fork
+      ctl_leave(1, LV_FAULT);
+      repeat (3) begin
+        @(posedge clk);
+        if (irq_set[IRQ_FAULT]) seen = 1'b1;
+      end
+    join
+    if (!seen) fail("boundary: no FAULT for a fault leave");
+    @(negedge clk);
+    request_abort(abort_ctl, 3, AC_FAULT, 0);
+    sent = cycle;
+    tick(30);
+    if (first_cycle[3] - sent != 3)
+      fail($sformatf("boundary: controller request to first kill cycle %0d, expected 3",
+                     first_cycle[3] - sent));
+    request_abort(abort_dma, 4, AC_DMA, 0);
+    sent = cycle;
+    tick(30);
+    if (first_cycle[4] - sent != 2)
+      fail($sformatf("boundary: DMA request to first kill cycle %0d, expected 2",
+                     first_cycle[4] - sent));
+  endtask
+
+  // ===========================================================================
   // Test: register errors
   // ===========================================================================
 
@@ -1759,6 +1872,7 @@ module tb_sched;
       "all": test_all();
       "debug": test_debug();
       "resume": test_resume();
+      "boundary": test_boundary();
       "reset": test_reset();
       "regs": test_regs();
       "traffic": test_traffic(rounds * 50);

@@ -98,20 +98,20 @@ module ak_ctl_ctx
 
   // Retired count event of the previous cycle, decoded per context
   logic [NUM_CTX-1:0]       count_hit_r;
-  logic                     count_down_r;
+  logic [NUM_CTX-1:0]       count_down_r;
   logic [NUM_CTX-1:0][63:0] instret_up_r;
   logic [NUM_CTX-1:0][63:0] instret_down_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_hit_r  <= '0;
-      count_down_r <= 1'b0;
+      count_down_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        count_hit_r[c] <= i_count_up ? i_count_up_ctx == CTX_W'(c) :
-                                       i_count_down && i_count_down_ctx == CTX_W'(c);
+        count_hit_r[c]  <= i_count_up ? i_count_up_ctx == CTX_W'(c) :
+                                        i_count_down && i_count_down_ctx == CTX_W'(c);
+        count_down_r[c] <= !i_count_up;
       end
-      count_down_r <= !i_count_up;
     end
   end
 
@@ -176,17 +176,17 @@ module ak_ctl_ctx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pc_save_r    <= '0;
-      loop_start_r <= '0;
-      loop_end_r   <= '0;
-      loop_count_r <= '0;
-      desc_r       <= '0;
-      param_r      <= '0;
-      slot_r       <= '0;
-      fault_r      <= '0;
+      pc_save_r      <= '0;
+      loop_start_r   <= '0;
+      loop_end_r     <= '0;
+      loop_count_r   <= '0;
+      desc_r         <= '0;
+      param_r        <= '0;
+      slot_r         <= '0;
+      fault_r        <= '0;
       loop_less_r    <= '1;
-      loop_more_r    <= {(NUM_CTX * NUM_LOOP) {XLEN'(1)}};
-      loop_most_r    <= {(NUM_CTX * NUM_LOOP) {XLEN'(2)}};
+      loop_more_r    <= {(NUM_CTX * NUM_LOOP) {XLEN'(1'b1)}};
+      loop_most_r    <= {(NUM_CTX * NUM_LOOP) {XLEN'(2'd2)}};
       loop_stale_r   <= '0;
       instret_r      <= '0;
       instret_up_r   <= {NUM_CTX{64'd1}};
@@ -208,41 +208,38 @@ module ak_ctl_ctx
             loop_end_r[c][l]   <= '0;
             loop_count_r[c][l] <= '0;
             loop_less_r[c][l]  <= '1;
-            loop_more_r[c][l]  <= XLEN'(1);
-            loop_most_r[c][l]  <= XLEN'(2);
+            loop_more_r[c][l]  <= XLEN'(1'b1);
+            loop_most_r[c][l]  <= XLEN'(2'd2);
             loop_stale_r[c][l] <= 1'b0;
-          end else if (hits(i_loop_set, i_loop_ctx, CTX_W'(c)) && i_loop_level == 1'(l)) begin
-            loop_start_r[c][l] <= i_loop_start;
-            loop_end_r[c][l]   <= i_loop_end;
-            loop_count_r[c][l] <= i_loop_count;
-            loop_stale_r[c][l] <= 1'b1;
           end else begin
-            // After a setup or an increment the stepped values are formed
-            // again in the next cycle, in which no step can come
-            case (loop_step_r[c][l])
-              STEP_DOWN: begin
-                loop_count_r[c][l] <= loop_less_r[c][l];
-                loop_less_r[c][l]  <= loop_less_r[c][l] - 1'b1;
-                loop_more_r[c][l]  <= loop_count_r[c][l];
-                loop_most_r[c][l]  <= loop_more_r[c][l];
-              end
-              STEP_UP1: begin
-                loop_count_r[c][l] <= loop_more_r[c][l];
-                loop_stale_r[c][l] <= 1'b1;
-              end
-              STEP_UP2: begin
-                loop_count_r[c][l] <= loop_most_r[c][l];
-                loop_stale_r[c][l] <= 1'b1;
-              end
-              default: begin
-                if (loop_stale_r[c][l]) begin
-                  loop_less_r[c][l]  <= loop_count_r[c][l] - 1'b1;
-                  loop_more_r[c][l]  <= loop_count_r[c][l] + 1'b1;
-                  loop_most_r[c][l]  <= loop_count_r[c][l] + XLEN'(2'd2);
-                  loop_stale_r[c][l] <= 1'b0;
-                end
-              end
-            endcase
+            // Stepped values, kept off the setup enable. After a setup or an
+            // increment they are formed again in the next cycle, in which no
+            // step can come.
+            if (loop_step_r[c][l] == STEP_DOWN) begin
+              loop_less_r[c][l] <= loop_less_r[c][l] - 1'b1;
+              loop_more_r[c][l] <= loop_count_r[c][l];
+              loop_most_r[c][l] <= loop_more_r[c][l];
+            end else if (loop_step_r[c][l] == STEP_KEEP && loop_stale_r[c][l]) begin
+              loop_less_r[c][l] <= loop_count_r[c][l] - 1'b1;
+              loop_more_r[c][l] <= loop_count_r[c][l] + 1'b1;
+              loop_most_r[c][l] <= loop_count_r[c][l] + XLEN'(2'd2);
+            end
+
+            // Count, a setup wins over a step
+            if (hits(i_loop_set, i_loop_ctx, CTX_W'(c)) && i_loop_level == 1'(l)) begin
+              loop_start_r[c][l] <= i_loop_start;
+              loop_end_r[c][l]   <= i_loop_end;
+              loop_count_r[c][l] <= i_loop_count;
+              loop_stale_r[c][l] <= 1'b1;
+            end else begin
+              case (loop_step_r[c][l])
+                STEP_DOWN: loop_count_r[c][l] <= loop_less_r[c][l];
+                STEP_UP1:  loop_count_r[c][l] <= loop_more_r[c][l];
+                STEP_UP2:  loop_count_r[c][l] <= loop_most_r[c][l];
+                default:   ;
+              endcase
+              loop_stale_r[c][l] <= loop_step_r[c][l] == STEP_UP1 || loop_step_r[c][l] == STEP_UP2;
+            end
           end
         end
 
@@ -281,9 +278,11 @@ module ak_ctl_ctx
           instret_up_r[c]   <= 64'd1;
           instret_down_r[c] <= '1;
         end else if (count_hit_r[c]) begin
-          instret_r[c]      <= count_down_r ? instret_down_r[c] : instret_up_r[c];
-          instret_up_r[c]   <= count_down_r ? instret_r[c] : instret_r[c] + 64'd2;
-          instret_down_r[c] <= count_down_r ? instret_r[c] - 64'd2 : instret_r[c];
+          // Each neighbour steps from its own register, so no adder waits
+          // for the direction
+          instret_r[c]      <= count_down_r[c] ? instret_down_r[c] : instret_up_r[c];
+          instret_up_r[c]   <= count_down_r[c] ? instret_r[c] : instret_up_r[c] + 64'd1;
+          instret_down_r[c] <= count_down_r[c] ? instret_down_r[c] - 64'd1 : instret_r[c];
         end
 
         // Breakpoint skip
@@ -315,7 +314,7 @@ module ak_ctl_ctx
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       o_instret[c] = !count_hit_r[c] ? instret_r[c] :
-                     count_down_r ? instret_down_r[c] : instret_up_r[c];
+                     count_down_r[c] ? instret_down_r[c] : instret_up_r[c];
     end
   end
   assign o_bp_skip = bp_skip_r;

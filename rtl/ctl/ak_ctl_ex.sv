@@ -92,12 +92,12 @@ module ak_ctl_ex
   assign o_rs1 = operand[0];
   assign o_rs2 = operand[1];
 
-  // The multiplier reads the stage registers alone. ID holds a multiply until
-  // its operands no longer need forwarding (ak_ctl_fetch).
-  logic [XLEN-1:0] mul_operand[2];
+  // The multiplier reads its own stage registers alone. ID holds a multiply
+  // until its operands no longer need forwarding (ak_ctl_fetch).
+  logic [XLEN:0] mul_operand[2];
 
-  assign mul_operand[0] = operand_stored[0];
-  assign mul_operand[1] = operand_stored[1];
+  assign mul_operand[0] = i_ex.mul_op[0];
+  assign mul_operand[1] = i_ex.mul_op[1];
 
   logic [XLEN-1:0] addr;
 
@@ -290,11 +290,8 @@ module ak_ctl_ex
   logic signed [16:0] mul_b_lo;
 
   always_comb begin
-    mul_a_hi = {(i_ex.dec.funct3[1:0] != 2'b11) && mul_operand[0][31], mul_operand[0][31:16]};
-    mul_b_hi = {
-      (i_ex.dec.funct3[1:0] == 2'b01 || i_ex.dec.funct3[1:0] == 2'b00) && mul_operand[1][31],
-      mul_operand[1][31:16]
-    };
+    mul_a_hi = mul_operand[0][XLEN:16];
+    mul_b_hi = mul_operand[1][XLEN:16];
     mul_a_lo = {1'b0, mul_operand[0][15:0]};
     mul_b_lo = {1'b0, mul_operand[1][15:0]};
     o_mul_partial[0] = 34'($signed(mul_a_lo) * $signed(mul_b_lo));
@@ -317,6 +314,6 @@ module ak_ctl_ex
   a_mul_operands :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ex.valid && !i_ex.pseudo && i_ex.dec.kind == K_MUL |->
-      mul_operand[0] === operand[0] && mul_operand[1] === operand[1]);
+      mul_operand[0][XLEN-1:0] === operand[0] && mul_operand[1][XLEN-1:0] === operand[1]);
 
 endmodule

@@ -136,19 +136,20 @@ package ak_ctl_pkg;
   } mem_kind_e;
 
   typedef struct packed {
-    logic                valid;
-    logic [CTX_W-1:0]    ctx;
-    logic [XLEN-1:0]     pc;
-    logic [XLEN-1:0]     insn;
-    logic                compressed;
-    logic                fetch_fault;
-    dec_t                dec;
-    logic [XLEN-1:0]     rs1_val;
-    logic [XLEN-1:0]     rs2_val;
-    logic                fast;
-    logic                loop_dec;
-    logic                loop_level;
-    logic                pseudo;
+    logic               valid;
+    logic [CTX_W-1:0]   ctx;
+    logic [XLEN-1:0]    pc;
+    logic [XLEN-1:0]    insn;
+    logic               compressed;
+    logic               fetch_fault;
+    dec_t               dec;
+    logic [XLEN-1:0]    rs1_val;
+    logic [XLEN-1:0]    rs2_val;
+    logic               fast;
+    logic               loop_dec;
+    logic               loop_level;
+    logic               pseudo;
+    logic [1:0][XLEN:0] mul_op;
   } ex_t;
 
   typedef struct packed {

@@ -69,13 +69,20 @@ module ak_ctl_stages
     output wb_t  o_wb
 );
 
-  ex_t     ex_r;
-  mem_t    mem_r;
-  wb_t     wb_r;
-  retire_t retire_r;
-  ex_t     ex_nxt;
-  mem_t    mem_nxt;
-  wb_t     wb_nxt;
+  ex_t           ex_r;
+  mem_t          mem_r;
+  wb_t           wb_r;
+  retire_t       retire_r;
+  ex_t           ex_nxt;
+  mem_t          mem_nxt;
+  wb_t           wb_nxt;
+
+  // The multiplier gets its own copies of the operands with their sign bits,
+  // so that the partial products start from lightly loaded registers
+  logic    [1:0] mul_sign;
+
+  assign mul_sign[0] = i_id_dec.funct3[1:0] != 2'b11 && i_id_rs1_val[XLEN-1];
+  assign mul_sign[1] = !i_id_dec.funct3[1] && i_id_rs2_val[XLEN-1];
 
   always_comb begin
     ex_nxt = ex_r;
@@ -115,6 +122,8 @@ module ak_ctl_stages
       ex_nxt.fast        = i_id_fast;
       ex_nxt.loop_dec    = i_id_take1 || i_id_take0;
       ex_nxt.loop_level  = i_id_take1;
+      ex_nxt.mul_op[0]   = {mul_sign[0], i_id_rs1_val};
+      ex_nxt.mul_op[1]   = {mul_sign[1], i_id_rs2_val};
     end
   end
 

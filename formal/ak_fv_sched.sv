@@ -191,7 +191,7 @@ module ak_fv_sched
       key[c].deadline = u_sched.grp_abs[g];
       key[c].period   = u_sched.grp_class[g];
       key[c].prio     = u_sched.grp_prio[g];
-      cand[c]         = (u_sched.u_ctx.state_r[c] == CS_READY) && !sched.park[c] && !doomed_1r[c];
+      cand[c]         = (u_sched.u_ctx.state_v[c] == CS_READY) && !sched.park[c] && !doomed_1r[c];
       parked[c]       = sched.park[c];
     end
   end
@@ -369,9 +369,9 @@ module ak_fv_sched
     // or another context is
     s_yield_pick :
     assert property (i_leave_valid && i_leave_kind == 3'(LV_YIELD) && i_leave_ctx == 1'(c) && !i_reg_valid &&
-                     u_sched.u_ctx.state_r[c] == CS_RUNNING && !parked[c] && !u_sched.halt_pend_r[c] &&
+                     u_sched.u_ctx.state_v[c] == CS_RUNNING && !parked[c] && !u_sched.halt_pend_r[c] &&
                      !u_sched.step_r[c] |=>
-                     (u_sched.u_ctx.state_r[c] == CS_READY and
+                     (u_sched.u_ctx.state_v[c] == CS_READY and
                       (cand[c] |=> sched.pick1_valid || sched.pick2_valid || parked[c])));
   end
 `endif

@@ -126,7 +126,7 @@ module tb_fv_sched;
     running     = 1'b0;
     running_ctx = '0;
     for (int c = 0; c < 2; c++) begin
-      if (dut.u_sched.u_ctx.state_r[c] == CS_RUNNING) begin
+      if (dut.u_sched.u_ctx.state_v[c] == CS_RUNNING) begin
         running     = 1'b1;
         running_ctx = CTX_W'(c);
       end
@@ -173,7 +173,7 @@ module tb_fv_sched;
         default: reg_wdata = chance(80) ? 32'h1 : (chance(50) ? 32'h2 : 32'h4);
       endcase
       // with +group_idle a context changes group only while IDLE or HALTED
-      if (group_idle && reg_sel == 3'd1 && !(dut.u_sched.u_ctx.state_r[reg_index] inside {CS_IDLE, CS_HALTED}))
+      if (group_idle && reg_sel == 3'd1 && !(dut.u_sched.u_ctx.state_v[reg_index] inside {CS_IDLE, CS_HALTED}))
         reg_valid = 1'b0;
     end
     if (chance(2)) begin

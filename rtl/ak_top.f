@@ -10,6 +10,7 @@ rtl/ctl/ak_ctl_tcm.sv
 rtl/ctl/ak_ctl_ctx.sv
 rtl/ctl/ak_ctl_issue.sv
 rtl/ctl/ak_ctl_ex.sv
+rtl/ctl/ak_ctl_exec.sv
 rtl/ctl/ak_ctl_mem.sv
 rtl/ctl/ak_ctl_leave.sv
 rtl/ctl/ak_ctl_stages.sv

@@ -27,7 +27,7 @@ The controller contains the following blocks.
      - Contents
    * - Pipeline
      - ``ak_ctl.sv``
-     - Connection of the blocks, stall and squash, kill of jobs in EX
+     - Connection of the blocks, stall and squash
    * - Fetch and decode stage
      - ``ak_ctl_fetch.sv``
      - Running context, fetch address and redirect, ID register, register
@@ -36,6 +36,10 @@ The controller contains the following blocks.
    * - Stage registers
      - ``ak_ctl_stages.sv``
      - EX, MEM and WB registers, retire trace, kill acknowledge
+   * - Execute stage
+     - ``ak_ctl_exec.sv``
+     - EX outcome, issue of jobs and ownership operations, divider
+       connection
    * - Execute
      - ``ak_ctl_ex.sv``
      - Forwarding, ALU, branches, addresses, EX checks, CSRs, results,

@@ -51,7 +51,6 @@ module ak_ctl
     output retire_t o_retire
 );
 
-
   // ===========================================================================
   // Declarations
   // ===========================================================================
@@ -164,43 +163,12 @@ module ak_ctl
   logic                                     id_halt_req;
   logic                                     id_is_yield;
 
-  // Divider status
-  logic                                     div_busy;
-  logic                                     div_done;
-  logic         [    CTX_W-1:0]             div_ctx;
-  logic         [          4:0]             div_rd;
-  logic         [     XLEN-1:0]             div_pc;
-  logic         [     XLEN-1:0]             div_insn;
-  logic         [     XLEN-1:0]             div_result;
-  logic                                     div_start;
-  logic                                     div_blocked;
-  logic                                     div_take;
-
-  // Job and ownership checks
-  logic                                     id_fast;
-  logic         [ NUM_DESC-1:0][BANK_W-1:0] ex_banks;
-  logic         [ NUM_DESC-1:0]             ex_bank_valid;
-  logic         [   BANK_W-1:0]             own_bank;
-  logic                                     job_twice;
-  logic         [   BANK_W-1:0]             job_twice_bank;
-  logic                                     job_owner_bad;
-  logic         [   BANK_W-1:0]             job_owner_bank;
-  logic                                     job_busy;
-  logic                                     own_bad;
-  logic                                     own_busy;
-  logic                                     job_send;
-  logic                                     own_send;
-
-  // ===========================================================================
-  // EX stage
-  // ===========================================================================
-
+  // Execute stage
   logic         [     XLEN-1:0]             ex_rs1;
   logic         [     XLEN-1:0]             ex_rs2;
   logic         [     XLEN-1:0]             ex_link;
   logic         [   ADDR_W-1:0]             ex_addr;
   logic         [     XLEN-1:0]             ex_target;
-  logic                                     ex_taken;
   logic                                     ex_is_mem;
   region_e                                  ex_region;
   logic         [          3:0]             ex_strobe;
@@ -210,146 +178,88 @@ module ak_ctl
   logic         [     XLEN-1:0]             ex_value;
   logic                                     ex_retry;
   logic                                     ex_wait_leave;
-  logic                                     ex_vwait_leave;
   logic                                     ex_abort_own;
   logic         [NUM_EVENT-1:0]             ex_pending;
+  logic                                     ex_go;
+  logic                                     ex_leave;
+  logic                                     ex_complete;
+  logic                                     ex_redirect;
   logic         [     XLEN-1:0]             ex_result;
   logic         [          3:0][      33:0] mul_partial;
+  logic                                     id_fast;
+  logic         [ NUM_DESC-1:0][BANK_W-1:0] ex_banks;
+  logic         [ NUM_DESC-1:0]             ex_bank_valid;
+  logic         [   BANK_W-1:0]             own_bank;
+  logic                                     job_send;
+  logic                                     div_busy;
+  logic         [    CTX_W-1:0]             div_ctx;
+  logic         [          4:0]             div_rd;
+  logic         [     XLEN-1:0]             div_pc;
+  logic         [     XLEN-1:0]             div_insn;
+  logic         [     XLEN-1:0]             div_result;
+  logic                                     div_take;
 
-  ak_ctl_ex u_ex (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_ex            (ex_r),
-      .i_mem           (mem_r),
-      .i_wb            (wb_r),
-      .i_pending       (i_from_sched.pending),
-      .i_busy          (i_from_sched.busy),
-      .i_group         (i_from_sched.group),
-      .i_epoch         (i_from_sched.epoch),
-      .i_now           (i_from_sched.now),
-      .i_instret       (instret_r),
-      .i_slot          (slot_r),
-      .i_div_busy      (div_blocked),
-      .i_job_twice     (job_twice),
-      .i_job_twice_bank(job_twice_bank),
-      .i_job_owner_bad (job_owner_bad),
-      .i_job_owner_bank(job_owner_bank),
-      .i_job_busy      (job_busy),
-      .i_own_bad       (own_bad),
-      .i_own_busy      (own_busy),
-      .i_own_bank      (own_bank),
-      .o_rs1           (ex_rs1),
-      .o_rs2           (ex_rs2),
-      .o_link          (ex_link),
-      .o_addr          (ex_addr),
-      .o_target        (ex_target),
-      .o_taken         (ex_taken),
-      .o_is_mem        (ex_is_mem),
-      .o_region        (ex_region),
-      .o_strobe        (ex_strobe),
-      .o_store_data    (ex_store_data),
-      .o_fault         (ex_fault),
-      .o_cause         (ex_cause),
-      .o_value         (ex_value),
-      .o_retry         (ex_retry),
-      .o_wait_leave    (ex_wait_leave),
-      .o_vwait_leave   (ex_vwait_leave),
-      .o_abort_own     (ex_abort_own),
-      .o_pending       (ex_pending),
-      .o_result        (ex_result),
-      .o_mul_partial   (mul_partial)
+  // ===========================================================================
+  // EX stage and divider
+  // ===========================================================================
+
+  ak_ctl_exec u_exec (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ex           (ex_r),
+      .i_mem          (mem_r),
+      .i_wb           (wb_r),
+      .i_front_hold   (front_hold),
+      .i_gone         (gone),
+      .i_kill         (i_kill),
+      .i_id_dec       (id_dec),
+      .i_id_ctx       (id_ctx_r),
+      .i_from_sched   (i_from_sched),
+      .i_instret      (instret_r),
+      .i_slot         (slot_r),
+      .i_desc         (desc_r),
+      .i_param        (param_r),
+      .i_job_ready    (i_job_ready),
+      .i_unit_idle    (i_unit_idle),
+      .i_bank_stat    (i_bank_stat),
+      .o_job_valid    (o_job_valid),
+      .o_job          (o_job),
+      .o_own_op       (o_own_op),
+      .o_rs1          (ex_rs1),
+      .o_rs2          (ex_rs2),
+      .o_link         (ex_link),
+      .o_addr         (ex_addr),
+      .o_target       (ex_target),
+      .o_is_mem       (ex_is_mem),
+      .o_region       (ex_region),
+      .o_strobe       (ex_strobe),
+      .o_store_data   (ex_store_data),
+      .o_fault        (ex_fault),
+      .o_cause        (ex_cause),
+      .o_value        (ex_value),
+      .o_retry        (ex_retry),
+      .o_wait_leave   (ex_wait_leave),
+      .o_abort_own    (ex_abort_own),
+      .o_pending      (ex_pending),
+      .o_go           (ex_go),
+      .o_leave        (ex_leave),
+      .o_complete     (ex_complete),
+      .o_redirect     (ex_redirect),
+      .o_result       (ex_result),
+      .o_mul_partial  (mul_partial),
+      .o_id_fast      (id_fast),
+      .o_ex_banks     (ex_banks),
+      .o_ex_bank_valid(ex_bank_valid),
+      .o_own_bank     (own_bank),
+      .o_job_send     (job_send),
+      .o_div_busy     (div_busy),
+      .o_div_ctx      (div_ctx),
+      .o_div_rd       (div_rd),
+      .o_div_pc       (div_pc),
+      .o_div_insn     (div_insn),
+      .o_div_result   (div_result),
+      .o_div_take     (div_take)
   );
-
-  // ===========================================================================
-  // EX stage: job and ownership checks, fast start
-  // ===========================================================================
-
-  ak_ctl_issue u_issue (
-      .i_id_dec        (id_dec),
-      .i_id_ctx        (id_ctx_r),
-      .i_ex            (ex_r),
-      .i_ex_rs1        (ex_rs1),
-      .i_ex_rs2        (ex_rs2),
-      .i_mem           (mem_r),
-      .i_job_send      (job_send),
-      .i_own_send      (own_send),
-      .i_desc          (desc_r),
-      .i_param         (param_r),
-      .i_group         (i_from_sched.group),
-      .i_epoch         (i_from_sched.epoch),
-      .i_armed         (i_from_sched.armed),
-      .i_deadline      (i_from_sched.deadline),
-      .i_bank_stat     (i_bank_stat),
-      .i_job_ready     (i_job_ready),
-      .i_unit_idle     (i_unit_idle),
-      .o_id_fast       (id_fast),
-      .o_ex_banks      (ex_banks),
-      .o_ex_bank_valid (ex_bank_valid),
-      .o_own_bank      (own_bank),
-      .o_job_twice     (job_twice),
-      .o_job_twice_bank(job_twice_bank),
-      .o_job_owner_bad (job_owner_bad),
-      .o_job_owner_bank(job_owner_bank),
-      .o_job_busy      (job_busy),
-      .o_own_bad       (own_bad),
-      .o_own_busy      (own_busy),
-      .o_job_valid     (o_job_valid),
-      .o_job           (o_job),
-      .o_own_op        (o_own_op)
-  );
-
-  // ===========================================================================
-  // EX stage: outcome
-  // ===========================================================================
-
-  logic ex_go;
-  logic ex_leave;
-  logic ex_complete;
-  logic ex_redirect;
-
-  // Outputs stay idle in the reset cycle whatever the registers hold
-  assign ex_go = i_rst_n && ex_r.valid && !front_hold && !gone[ex_r.ctx] &&
-                 !(i_kill.valid && i_kill.groups[i_from_sched.group[ex_r.ctx]]);
-
-  assign ex_leave = ex_go && (ex_fault || ex_retry || ex_wait_leave || ex_vwait_leave);
-  assign ex_complete = ex_go && !ex_leave;
-  assign ex_redirect = ex_complete && !ex_r.pseudo &&
-                       ((ex_r.dec.kind == K_BRANCH && ex_taken) || ex_r.dec.kind == K_JAL ||
-                        ex_r.dec.kind == K_JALR || ex_r.dec.kind == K_LOOP);
-
-  // ===========================================================================
-  // Divider and multiplier
-  // ===========================================================================
-
-  assign div_start = ex_complete && !ex_r.pseudo && ex_r.dec.kind == K_DIV;
-
-  ak_ctl_div u_div (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (div_start),
-      .i_op      (div_op_e'(ex_r.dec.funct3[1:0])),
-      .i_dividend(ex_rs1),
-      .i_divisor (ex_rs2),
-      .i_ctx     (ex_r.ctx),
-      .i_rd      (ex_r.dec.rd),
-      .i_pc      (ex_r.pc),
-      .i_insn    (ex_r.insn),
-      .i_request (ex_go && !ex_r.pseudo && ex_r.dec.kind == K_DIV),
-      .o_blocked (div_blocked),
-      .i_cancel  (gone),
-      .o_busy    (div_busy),
-      .o_done    (div_done),
-      .o_ctx     (div_ctx),
-      .o_rd      (div_rd),
-      .o_pc      (div_pc),
-      .o_insn    (div_insn),
-      .o_result  (div_result),
-      .i_take    (div_take)
-  );
-
-  // The quotient takes the EX slot of the instruction in ID for one cycle and
-  // then flows to WB like an ALU result, so forwarding and the trace see it.
-  assign div_take = div_done && !front_hold && !gone[div_ctx];
 
   // ===========================================================================
   // MEM stage
@@ -666,16 +576,6 @@ module ak_ctl
   );
 
   assign o_fault_rec = fault_r;
-
-  // ===========================================================================
-  // Jobs and ownership operations
-  // ===========================================================================
-
-  logic ex_killed_group;
-
-  assign ex_killed_group = i_kill.valid && i_kill.groups[i_from_sched.group[ex_r.ctx]];
-  assign job_send = ex_complete && !ex_r.pseudo && ex_r.dec.kind == K_ISSUE && !ex_killed_group;
-  assign own_send = ex_complete && !ex_r.pseudo && ex_r.dec.kind == K_OWN && !ex_killed_group;
 
   // ===========================================================================
   // Assertions

@@ -56,54 +56,54 @@ module ak_sched_ctx
   logic [NUM_CTX-1:0] halt_pend_r, halt_pend_nxt;
   logic [NUM_CTX-1:0] step_r, step_nxt;
   logic [NUM_CTX-1:0] restart_r, restart_nxt;
-  logic     [NUM_CTX-1:0][  GROUP_W-1:0] group_r;
-  logic     [NUM_CTX-1:0][  GROUP_W-1:0] group_next;
-  logic     [NUM_CTX-1:0][     XLEN-1:0] pc_r;
-  logic     [NUM_CTX-1:0][     XLEN-1:0] sp_r;
-  logic     [NUM_CTX-1:0][NUM_EVENT-1:0] wake_r;
-  logic     [NUM_CTX-1:0][     XLEN-1:0] cycles_r;
+  logic   [  NUM_CTX-1:0][  GROUP_W-1:0] group_r;
+  logic   [  NUM_CTX-1:0][  GROUP_W-1:0] group_next;
+  logic   [  NUM_CTX-1:0][     XLEN-1:0] pc_r;
+  logic   [  NUM_CTX-1:0][     XLEN-1:0] sp_r;
+  logic   [  NUM_CTX-1:0][NUM_EVENT-1:0] wake_r;
+  logic   [  NUM_CTX-1:0][     XLEN-1:0] cycles_r;
   logic                                  cycles_wr_r;
-  logic     [  CTX_W-1:0]                cycles_ctx_r;
-  logic     [   XLEN-1:0]                cycles_data_r;
-  logic     [NUM_CTX-1:0]                parked;
-  logic     [NUM_CTX-1:0]                ready;
-  logic     [NUM_CTX-1:0]                running;
-  logic     [NUM_CTX-1:0][ NUM_UNIT-1:0] busy;
-  logic     [NUM_CTX-1:0][NUM_EVENT-1:0] ev_clear;
+  logic   [    CTX_W-1:0]                cycles_ctx_r;
+  logic   [     XLEN-1:0]                cycles_data_r;
+  logic   [  NUM_CTX-1:0]                parked;
+  logic   [  NUM_CTX-1:0]                ready;
+  logic   [  NUM_CTX-1:0]                running;
+  logic   [  NUM_CTX-1:0][ NUM_UNIT-1:0] busy;
+  logic   [  NUM_CTX-1:0][NUM_EVENT-1:0] ev_clear;
   logic                                  irq_fault;
   logic                                  irq_debug;
 
   // Controller records of the previous cycle
   logic                                  leave_r;
-  logic     [  CTX_W-1:0]                leave_ctx_r;
+  logic   [    CTX_W-1:0]                leave_ctx_r;
   leave_e                                leave_kind_r;
-  logic     [NUM_EVENT-1:0]              leave_mask_r;
-  logic     [ NUM_UNIT-1:0]              leave_units_r;
+  logic   [NUM_EVENT-1:0]                leave_mask_r;
+  logic   [ NUM_UNIT-1:0]                leave_units_r;
   logic                                  bp_hit_r;
   logic                                  run_r;
-  logic     [  CTX_W-1:0]                run_ctx_r;
+  logic   [    CTX_W-1:0]                run_ctx_r;
 
   // Commands of the previous cycle that a registered record may meet
-  logic     [NUM_CTX-1:0]                withdrawn_r, withdrawn_nxt;
-  logic     [NUM_CTX-1:0]                held_r, held_nxt;
-  logic     [NUM_CTX-1:0]                held_step_r, held_step_nxt;
-  logic     [NUM_CTX-1:0]                held_pend_r, held_pend_nxt;
-  logic                                  irq_halt;
+  logic [NUM_CTX-1:0] withdrawn_r, withdrawn_nxt;
+  logic [NUM_CTX-1:0] held_r, held_nxt;
+  logic [NUM_CTX-1:0] held_step_r, held_step_nxt;
+  logic [NUM_CTX-1:0] held_pend_r, held_pend_nxt;
+  logic                                    irq_halt;
 
   // Current view, the state with the registered records applied
-  ctx_state_e [NUM_CTX-1:0] state_v;
-  logic [NUM_CTX-1:0][NUM_EVENT-1:0] wait_mask_v;
-  logic [NUM_CTX-1:0][NUM_UNIT-1:0] wait_units_v;
-  logic [NUM_CTX-1:0] on_units_v;
-  logic [NUM_CTX-1:0] halt_pend_v;
-  logic [NUM_CTX-1:0] step_v;
+  ctx_state_e [NUM_CTX-1:0]                state_v;
+  logic       [NUM_CTX-1:0][NUM_EVENT-1:0] wait_mask_v;
+  logic       [NUM_CTX-1:0][ NUM_UNIT-1:0] wait_units_v;
+  logic       [NUM_CTX-1:0]                on_units_v;
+  logic       [NUM_CTX-1:0]                halt_pend_v;
+  logic       [NUM_CTX-1:0]                step_v;
 
   // ===========================================================================
   // Register decode
   // ===========================================================================
 
-  reg_acc_t                              acc;
-  reg_ans_t                              ans_ctx;
+  reg_acc_t                                acc;
+  reg_ans_t                                ans_ctx;
 
   assign acc   = i_reg;
   assign o_reg = ans_ctx;

@@ -115,13 +115,16 @@ them. Unit documents describe the individual tests.
    * - Controller
      - ``ctl.list``, ``model.list``
      - RV32IMC against Spike, compressed instructions, multiply and divide,
-       loops, faults, custom instructions, yield latency, divider sharing,
-       run control, reset in mid-program, random multi-context programs
-       replayed against the reference model
+       multiply operands and results at 0 to 4 instructions, across yields,
+       aborts and loop ends, loops, faults, custom instructions, yield
+       latency, divider sharing, ``instret`` reads, run control, reset in
+       mid-program, random multi-context programs replayed against the
+       reference model
    * - Scheduler
      - ``sched.list``
      - Pick order, wait and events, abort sequence, deadline miss, debug,
-       registers, reset, random traffic and abort storms
+       the controller records registered at the input, registers, reset,
+       random traffic and abort storms
    * - Memory
      - ``mem.list``
      - Every address mode, stream rate, concurrent streams, scalar path,

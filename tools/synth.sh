@@ -27,6 +27,12 @@ if ((margin > 0)); then
   period=$(awk '$1 == "set" && $2 == "clk_period" { print $3 }' "$sdc")
   [[ -n $period ]] || { echo "synth: no clk_period in $sdc" >&2; exit 2; }
   figures=(--figures "aim $(awk -v p="$period" -v m="$margin" 'BEGIN { printf "%.4f", (p - m) / p }')")
+else
+  # At the period the estimate passes deep arithmetic (multiplier, product
+  # sum, 64-bit counters) as ripple chains that timing.sh then finds up to a
+  # tenth of the period late, so paths between registers get a late derate of
+  # a tenth. The clock and the SDC stay as they are.
+  figures=(--figures "derate 0.1")
 fi
 mkdir -p "$out"
 

@@ -108,6 +108,24 @@ No port accepts a transfer in a cycle in which ``i_rst_n`` is sampled low.
 Reset clears every owner, home and ticket, every connection and every queue
 of the unit. The bank contents are kept.
 
+The unit has one parameter, shown in the following table.
+
+.. list-table:: ak_mem parameter
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Description
+   * - ``BANKS``
+     - 16 (``NUM_BANK``)
+     - Number of banks built
+
+A build with ``BANKS`` = 4 is made for layout only. It keeps the sub-bank
+map, the 16 stream ports, the crossbar and one address generator per bank,
+and ``o_bank_stat`` and ``o_ev_post`` have ``BANKS`` entries. Jobs, accesses
+and register writes in such a build must name banks below ``BANKS``. The top
+level, the tests and the proofs use the default.
+
 3 Address generation
 ====================
 

@@ -5,7 +5,9 @@
 module ak_mem
   import ak_pkg::*;
   import ak_mem_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = NUM_BANK
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -20,8 +22,8 @@ module ak_mem
     input  logic       [NUM_UNIT-1:0] i_job_ready,
     input  job_t                      i_job,
     input  own_op_t                   i_own_op,
-    output bank_stat_t [NUM_BANK-1:0] o_bank_stat,
-    output ev_post_t   [NUM_BANK-1:0] o_ev_post,
+    output bank_stat_t [   BANKS-1:0] o_bank_stat,
+    output ev_post_t   [   BANKS-1:0] o_ev_post,
 
     // Abort
     input  kill_t i_kill,
@@ -43,6 +45,9 @@ module ak_mem
     input  bus_req_t i_reg_req,
     output bus_rsp_t o_reg_rsp
 );
+
+  // Bank numbers are decoded on the bits that BANKS needs
+  localparam int unsigned BANK_SEL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
   // ===========================================================================
   // Connection control, registered at the unit boundary
@@ -81,9 +86,9 @@ module ak_mem
   // Ownership, tickets and connections
   // ===========================================================================
 
-  bank_cmd_t [NUM_BANK-1:0]             cmd;
-  logic      [NUM_BANK-1:0]             bank_conn;
-  logic      [NUM_BANK-1:0][PORT_W-1:0] bank_port;
+  bank_cmd_t [   BANKS-1:0]             cmd;
+  logic      [   BANKS-1:0]             bank_conn;
+  logic      [   BANKS-1:0][PORT_W-1:0] bank_port;
   logic      [NUM_PORT-1:0]             port_conn;
   logic      [NUM_PORT-1:0][BANK_W-1:0] port_bank;
   logic                                 reg_wr;
@@ -111,7 +116,9 @@ module ak_mem
 
   assign o_kill_ack = own_ack && i_kill.valid;
 
-  ak_mem_own u_own (
+  ak_mem_own #(
+      .BANKS(BANKS)
+  ) u_own (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_job_valid(i_job_valid),
@@ -141,12 +148,12 @@ module ak_mem
   // Capture writes, lower sample port first per sub-bank
   // ===========================================================================
 
-  logic    [NUM_SPORT-1:0][NUM_BANK-1:0] cap_hit_r;
-  cap_wr_t [NUM_SPORT-1:0]               cap_r;
-  logic    [NUM_SPORT-1:0][  CHAN_W-1:0] cap_chan_r;
-  side_t   [ NUM_BANK-1:0][ NUM_SUB-1:0] cap_side;
-  logic    [NUM_SPORT-1:0]               cap_drop;
-  logic    [NUM_SPORT-1:0]               cap_lost;
+  logic    [NUM_SPORT-1:0][  BANKS-1:0] cap_hit_r;
+  cap_wr_t [NUM_SPORT-1:0]              cap_r;
+  logic    [NUM_SPORT-1:0][ CHAN_W-1:0] cap_chan_r;
+  side_t   [    BANKS-1:0][NUM_SUB-1:0] cap_side;
+  logic    [NUM_SPORT-1:0]              cap_drop;
+  logic    [NUM_SPORT-1:0]              cap_lost;
 
   // The bank of each write is decoded before its register, so the home
   // check below reads each bank's home without a select
@@ -155,7 +162,7 @@ module ak_mem
       cap_hit_r <= '0;
     end else begin
       for (int p = 0; p < NUM_SPORT; p++) begin
-        for (int b = 0; b < NUM_BANK; b++) begin
+        for (int b = 0; b < BANKS; b++) begin
           cap_hit_r[p][b] <= i_cap_wr[p].valid && (i_cap_wr[p].bank == BANK_W'(b));
         end
       end
@@ -172,11 +179,11 @@ module ak_mem
     for (int p = 0; p < NUM_SPORT; p++) cap_sub_r[p] <= sub_of(i_cap_wr[p].word);
   end
 
-  logic [NUM_BANK-1:0] cap_busy;
+  logic [BANKS-1:0] cap_busy;
 
   always_comb begin
     cap_busy = '0;
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       for (int p = 0; p < NUM_SPORT; p++) cap_busy[b] |= cap_hit_r[p][b];
     end
   end
@@ -185,7 +192,7 @@ module ak_mem
     cap_side = '0;
     cap_drop = '0;
     cap_lost = '0;
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       for (int p = 0; p < NUM_SPORT; p++) begin
         owner_t       chan;
         logic   [1:0] sub;
@@ -213,21 +220,23 @@ module ak_mem
   // Scalar path
   // ===========================================================================
 
-  side_t                             scl;
-  logic  [  BANK_W-1:0]              scl_bank;
-  logic  [NUM_BANK-1:0]              scl_grant;
-  logic  [NUM_BANK-1:0]              scl_rvalid;
-  logic  [NUM_BANK-1:0][CWORD_W-1:0] scl_rdata;
-  logic  [ CWORD_W-1:0]              scl_rdata_any;
+  side_t                            scl;
+  logic  [ BANK_W-1:0]              scl_bank;
+  logic  [  BANKS-1:0]              scl_grant;
+  logic  [  BANKS-1:0]              scl_rvalid;
+  logic  [  BANKS-1:0][CWORD_W-1:0] scl_rdata;
+  logic  [CWORD_W-1:0]              scl_rdata_any;
 
   always_comb begin
     scl_rdata_any = '0;
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if (scl_rvalid[b]) scl_rdata_any = scl_rdata[b];
     end
   end
 
-  ak_mem_scalar u_scalar (
+  ak_mem_scalar #(
+      .BANKS(BANKS)
+  ) u_scalar (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_ctl_req  (i_ctl_scalar_req),
@@ -237,7 +246,7 @@ module ak_mem
       .i_bank_stat(o_bank_stat),
       .o_scl      (scl),
       .o_scl_bank (scl_bank),
-      .i_grant    (scl_grant[scl_bank]),
+      .i_grant    (scl_grant[scl_bank[BANK_SEL_W-1:0]]),
       .i_rvalid   (|scl_rvalid),
       .i_rdata    (scl_rdata_any)
   );
@@ -246,18 +255,18 @@ module ak_mem
   // Banks
   // ===========================================================================
 
-  logic  [NUM_BANK-1:0] wbeat_valid;
-  beat_t [NUM_BANK-1:0] wbeat;
-  logic  [NUM_BANK-1:0] wr_ready;
-  logic  [NUM_BANK-1:0] rd_valid;
-  beat_t [NUM_BANK-1:0] rd_beat;
-  logic  [NUM_BANK-1:0] rd_pop;
-  logic  [NUM_BANK-1:0] idle;
-  logic  [NUM_BANK-1:0] fault;
-  logic  [NUM_BANK-1:0] wr_last;
-  logic  [NUM_BANK-1:0] restart;
+  logic  [BANKS-1:0] wbeat_valid;
+  beat_t [BANKS-1:0] wbeat;
+  logic  [BANKS-1:0] wr_ready;
+  logic  [BANKS-1:0] rd_valid;
+  beat_t [BANKS-1:0] rd_beat;
+  logic  [BANKS-1:0] rd_pop;
+  logic  [BANKS-1:0] idle;
+  logic  [BANKS-1:0] fault;
+  logic  [BANKS-1:0] wr_last;
+  logic  [BANKS-1:0] restart;
 
-  for (genvar b = 0; b < NUM_BANK; b++) begin : g_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     side_t bank_scl;
 
     always_comb begin
@@ -293,7 +302,9 @@ module ak_mem
   // Crossbar
   // ===========================================================================
 
-  ak_mem_xbar u_xbar (
+  ak_mem_xbar #(
+      .BANKS(BANKS)
+  ) u_xbar (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_strm_req   (i_strm_req),
@@ -345,7 +356,7 @@ module ak_mem
 
   bank_stat_t st;
 
-  assign st = o_bank_stat[reg_sel];
+  assign st = o_bank_stat[reg_sel[BANK_SEL_W-1:0]];
 
   always_comb begin
     reg_err   = 1'b0;
@@ -422,7 +433,7 @@ module ak_mem
   a_cap_sub :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_lost == '0);
 
-  for (genvar b = 0; b < NUM_BANK; b++) begin : g_assert
+  for (genvar b = 0; b < BANKS; b++) begin : g_assert
     // Only the owner's agents reach a bank through a stream
     a_stream_owner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

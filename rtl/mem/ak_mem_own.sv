@@ -5,7 +5,9 @@
 module ak_mem_own
   import ak_pkg::*;
   import ak_mem_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = NUM_BANK
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -31,76 +33,79 @@ module ak_mem_own
     output logic                    o_reg_ok,
 
     // Status
-    output bank_stat_t [NUM_BANK-1:0] o_bank_stat,
-    output ev_post_t   [NUM_BANK-1:0] o_ev_post,
+    output bank_stat_t [   BANKS-1:0] o_bank_stat,
+    output ev_post_t   [   BANKS-1:0] o_ev_post,
     output logic       [NUM_CHAN-1:0] o_chan_home,
 
     // Bank commands and connections
-    output bank_cmd_t [NUM_BANK-1:0]             o_cmd,
-    output logic      [NUM_BANK-1:0]             o_bank_conn,
-    output logic      [NUM_BANK-1:0][PORT_W-1:0] o_bank_port,
+    output bank_cmd_t [   BANKS-1:0]             o_cmd,
+    output logic      [   BANKS-1:0]             o_bank_conn,
+    output logic      [   BANKS-1:0][PORT_W-1:0] o_bank_port,
     output logic      [NUM_PORT-1:0]             o_port_conn,
     output logic      [NUM_PORT-1:0][BANK_W-1:0] o_port_bank
 );
 
   localparam owner_t OWNER_FREE = '{kind: OWN_FREE, id: '0};
 
+  // Bank numbers are decoded on the bits that BANKS needs
+  localparam int unsigned BANK_SEL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+
   // ===========================================================================
   // State
   // ===========================================================================
 
-  owner_t   [NUM_BANK-1:0]                  owner_r;
-  owner_t   [NUM_BANK-1:0]                  final_r;
-  owner_t   [NUM_BANK-1:0]                  home_r;
-  logic     [NUM_BANK-1:0][   TICKET_W-1:0] next_r;
-  logic     [NUM_BANK-1:0][   TICKET_W-1:0] serve_r;
-  ticket_t  [NUM_BANK-1:0][MAX_TICKETS-1:0] tk_r;
-  logic     [NUM_BANK-1:0]                  ret_r;
-  logic     [NUM_BANK-1:0][   TICKET_W-1:0] ret_tk_r;
-  logic     [NUM_BANK-1:0]                  ret_moved_r;
-  logic     [NUM_BANK-1:0]                  conn_r;
-  logic     [NUM_BANK-1:0][     PORT_W-1:0] cport_r;
-  logic     [NUM_BANK-1:0][    GROUP_W-1:0] cgroup_r;
-  ev_post_t [NUM_BANK-1:0]                  ev_r;
+  owner_t   [   BANKS-1:0]                  owner_r;
+  owner_t   [   BANKS-1:0]                  final_r;
+  owner_t   [   BANKS-1:0]                  home_r;
+  logic     [   BANKS-1:0][   TICKET_W-1:0] next_r;
+  logic     [   BANKS-1:0][   TICKET_W-1:0] serve_r;
+  ticket_t  [   BANKS-1:0][MAX_TICKETS-1:0] tk_r;
+  logic     [   BANKS-1:0]                  ret_r;
+  logic     [   BANKS-1:0][   TICKET_W-1:0] ret_tk_r;
+  logic     [   BANKS-1:0]                  ret_moved_r;
+  logic     [   BANKS-1:0]                  conn_r;
+  logic     [   BANKS-1:0][     PORT_W-1:0] cport_r;
+  logic     [   BANKS-1:0][    GROUP_W-1:0] cgroup_r;
+  ev_post_t [   BANKS-1:0]                  ev_r;
   logic                                     kill_seen_r;
   logic                                     ack_r;
   logic     [NUM_PORT-1:0]                  port_conn_r;
   logic     [NUM_PORT-1:0][     BANK_W-1:0] port_bank_r;
   logic     [NUM_CHAN-1:0]                  chan_home_r;
 
-  owner_t   [NUM_BANK-1:0]                  owner_n;
-  owner_t   [NUM_BANK-1:0]                  final_n;
-  owner_t   [NUM_BANK-1:0]                  home_n;
-  logic     [NUM_BANK-1:0][   TICKET_W-1:0] next_n;
-  logic     [NUM_BANK-1:0][   TICKET_W-1:0] serve_n;
-  ticket_t  [NUM_BANK-1:0][MAX_TICKETS-1:0] tk_n;
-  logic     [NUM_BANK-1:0]                  ret_n;
-  logic     [NUM_BANK-1:0][   TICKET_W-1:0] ret_tk_n;
-  logic     [NUM_BANK-1:0]                  ret_moved_n;
-  logic     [NUM_BANK-1:0]                  ret_record;
-  logic     [NUM_BANK-1:0]                  op_served;
-  owner_t   [NUM_BANK-1:0]                  op_owner;
-  logic     [NUM_BANK-1:0]                  conn_n;
-  logic     [NUM_BANK-1:0][     PORT_W-1:0] cport_n;
-  logic     [NUM_BANK-1:0]                  conn_keep;
-  logic     [NUM_BANK-1:0]                  conn_new;
-  logic     [NUM_BANK-1:0][     PORT_W-1:0] cur_port;
-  logic     [NUM_BANK-1:0][    GROUP_W-1:0] cgroup_n;
-  ev_post_t [NUM_BANK-1:0]                  ev_n;
-  logic     [NUM_BANK-1:0]                  reg_ok;
-  logic     [NUM_BANK-1:0]                  cmd_load;
-  logic     [NUM_BANK-1:0]                  cmd_flush;
-  logic     [NUM_BANK-1:0]                  cmd_queued;
-  sdesc_t   [NUM_BANK-1:0]                  cmd_desc;
+  owner_t   [   BANKS-1:0]                  owner_n;
+  owner_t   [   BANKS-1:0]                  final_n;
+  owner_t   [   BANKS-1:0]                  home_n;
+  logic     [   BANKS-1:0][   TICKET_W-1:0] next_n;
+  logic     [   BANKS-1:0][   TICKET_W-1:0] serve_n;
+  ticket_t  [   BANKS-1:0][MAX_TICKETS-1:0] tk_n;
+  logic     [   BANKS-1:0]                  ret_n;
+  logic     [   BANKS-1:0][   TICKET_W-1:0] ret_tk_n;
+  logic     [   BANKS-1:0]                  ret_moved_n;
+  logic     [   BANKS-1:0]                  ret_record;
+  logic     [   BANKS-1:0]                  op_served;
+  owner_t   [   BANKS-1:0]                  op_owner;
+  logic     [   BANKS-1:0]                  conn_n;
+  logic     [   BANKS-1:0][     PORT_W-1:0] cport_n;
+  logic     [   BANKS-1:0]                  conn_keep;
+  logic     [   BANKS-1:0]                  conn_new;
+  logic     [   BANKS-1:0][     PORT_W-1:0] cur_port;
+  logic     [   BANKS-1:0][    GROUP_W-1:0] cgroup_n;
+  ev_post_t [   BANKS-1:0]                  ev_n;
+  logic     [   BANKS-1:0]                  reg_ok;
+  logic     [   BANKS-1:0]                  cmd_load;
+  logic     [   BANKS-1:0]                  cmd_flush;
+  logic     [   BANKS-1:0]                  cmd_queued;
+  sdesc_t   [   BANKS-1:0]                  cmd_desc;
 
   // ===========================================================================
   // Decode shared by all banks
   // ===========================================================================
 
-  logic     [NUM_BANK-1:0][   TICKET_W-1:0] used;
+  logic     [   BANKS-1:0][   TICKET_W-1:0] used;
 
   always_comb begin
-    for (int b = 0; b < NUM_BANK; b++) used[b] = next_r[b] - serve_r[b];
+    for (int b = 0; b < BANKS; b++) used[b] = next_r[b] - serve_r[b];
   end
 
   logic                           kill_first;
@@ -122,11 +127,11 @@ module ak_mem_own
   end
 
   // Banks named by a port load, from the registered connection control
-  logic [NUM_BANK-1:0] ctl_load_named;
+  logic [BANKS-1:0] ctl_load_named;
 
   always_comb begin
     ctl_load_named = '0;
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       for (int p = 0; p < NUM_PORT; p++) begin
         if (i_ctl[p].load && (i_ctl[p].desc.bank == BANK_W'(b))) ctl_load_named[b] = 1'b1;
       end
@@ -134,11 +139,11 @@ module ak_mem_own
   end
 
   // Banks named by an issue in this cycle, taken or not
-  logic [NUM_BANK-1:0] issue_named;
+  logic [BANKS-1:0] issue_named;
 
   always_comb begin
     issue_named = '0;
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if (i_own_op.valid && (i_own_op.bank == BANK_W'(b))) issue_named[b] = 1'b1;
       for (int i = 0; i < NUM_DESC; i++) begin
         if (|(i_job_valid & i_job_ready) && i_job.desc_valid[i] &&
@@ -176,7 +181,7 @@ module ak_mem_own
     cmd_queued = '0;
     reg_ok     = '0;
 
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       logic            outstanding;
       logic      [1:0] cur_slot;
       ticket_t         cur;
@@ -423,7 +428,7 @@ module ak_mem_own
   // select, since a second one fails a_ctl_match. A fast start needs a quiet
   // bank, so it never meets a port load on one bank.
   always_comb begin
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       sdesc_t ctl_desc;
       logic   job_hit;
       sdesc_t job_desc;
@@ -460,7 +465,7 @@ module ak_mem_own
   // a group, and only a served ownership ticket can change that, so the
   // capture, register and issue terms are left out of this compare.
   always_comb begin
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if (ret_record[b]) begin
         ret_moved_n[b] = 1'b0;
       end else begin
@@ -487,7 +492,7 @@ module ak_mem_own
   always_comb begin
     port_conn_n = '0;
     port_bank_n = '0;
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       for (int p = 0; p < NUM_PORT; p++) begin
         if ((conn_keep[b] && (cport_r[b] == PORT_W'(p))) ||
             (conn_new[b] && (cur_port[b] == PORT_W'(p)))) begin
@@ -551,7 +556,7 @@ module ak_mem_own
 
   always_comb begin
     ack_cond = i_kill.valid && kill_seen_r;
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if ((owner_r[b].kind == OWN_GROUP) && kill_set[owner_r[b].id]) ack_cond = 1'b0;
       if (conn_r[b] && kill_set[cgroup_r[b]]) ack_cond = 1'b0;
       for (int t = 0; t < MAX_TICKETS; t++) begin
@@ -569,7 +574,7 @@ module ak_mem_own
       chan.kind      = OWN_CHAN;
       chan.id        = GROUP_W'(c);
       chan_home_n[c] = 1'b1;
-      for (int b = 0; b < NUM_BANK; b++) begin
+      for (int b = 0; b < BANKS; b++) begin
         if (owner_eq(
                 home_r[b], chan
             ) && !(owner_eq(
@@ -601,7 +606,7 @@ module ak_mem_own
   // ===========================================================================
 
   always_comb begin
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       o_bank_stat[b].owner        = owner_r[b];
       o_bank_stat[b].owner_final  = final_r[b];
       o_bank_stat[b].home         = home_r[b];
@@ -623,7 +628,7 @@ module ak_mem_own
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  for (genvar b = 0; b < NUM_BANK; b++) begin : g_assert
+  for (genvar b = 0; b < BANKS; b++) begin : g_assert
     // Tickets are served one at a time and in order
     a_serve_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_r[b] != $past(
@@ -665,7 +670,7 @@ module ak_mem_own
     port_conn_ref = '0;
     port_bank_ref = '0;
     port_sel_err  = 1'b0;
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if (conn_n[b]) begin
         port_conn_ref[cport_n[b]] = 1'b1;
         port_bank_ref[cport_n[b]] = BANK_W'(b);
@@ -687,7 +692,7 @@ module ak_mem_own
 
   always_comb begin
     ctl_miss = 1'b0;
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       logic job_now;
       logic on_port;
       job_now = (next_r[b] != serve_r[b]) && (tk_r[b][serve_r[b][1:0]].kind == TK_JOB);
@@ -722,8 +727,9 @@ module ak_mem_own
     bank_twice    = 1'b0;
     ticket_err    = 1'b0;
     for (int i = 0; i < NUM_DESC; i++) begin
-      if (i_job.desc_valid[i] && (i_job.ticket[i] != next_r[i_job.desc[i].bank])) ticket_err = 1'b1;
-      if (i_job.desc_valid[i] && (next_r[i_job.desc[i].bank] != serve_r[i_job.desc[i].bank]))
+      if (i_job.desc_valid[i] && (i_job.ticket[i] != next_r[i_job.desc[i].bank[BANK_SEL_W-1:0]]))
+        ticket_err = 1'b1;
+      if (i_job.desc_valid[i] && (next_r[i_job.desc[i].bank[BANK_SEL_W-1:0]] != serve_r[i_job.desc[i].bank[BANK_SEL_W-1:0]]))
         fast_busy = 1'b1;
       for (int k = i + 1; k < NUM_DESC; k++) begin
         if (i_job.desc_valid[i] && i_job.desc_valid[k] && (i_job.desc[i].bank == i_job.desc[k].bank)) begin
@@ -731,7 +737,7 @@ module ak_mem_own
         end
       end
     end
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if (conn_n[b]) begin
         if (port_used[cport_n[b]] && (cport_n[b] != PORT_DMA_TO)) port_multi = 1'b1;
         port_used[cport_n[b]] = 1'b1;
@@ -753,7 +759,7 @@ module ak_mem_own
   always_comb begin
     hand_busy = 1'b0;
     for (int c = 0; c < NUM_CHAN; c++) begin
-      for (int b = 0; b < NUM_BANK; b++) begin
+      for (int b = 0; b < BANKS; b++) begin
         if (i_cap_own[c].valid && (i_cap_own[c].op == COP_HAND) && i_cap_own[c].banks[b] &&
             owner_eq(
                 home_r[b], '{kind: OWN_CHAN, id: GROUP_W'(c)}

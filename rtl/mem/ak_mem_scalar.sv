@@ -5,7 +5,9 @@
 module ak_mem_scalar
   import ak_pkg::*;
   import ak_mem_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = NUM_BANK
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -16,7 +18,7 @@ module ak_mem_scalar
     output scalar_rsp_t o_dbg_rsp,
 
     // Ownership
-    input bank_stat_t [NUM_BANK-1:0] i_bank_stat,
+    input bank_stat_t [BANKS-1:0] i_bank_stat,
 
     // Bank access
     output side_t               o_scl,
@@ -25,6 +27,9 @@ module ak_mem_scalar
     input  logic                i_rvalid,
     input  logic  [CWORD_W-1:0] i_rdata
 );
+
+  // Bank numbers are decoded on the bits that BANKS needs
+  localparam int unsigned BANK_SEL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
   typedef enum logic [2:0] {
     ST_IDLE   = 3'd0,
@@ -52,8 +57,8 @@ module ak_mem_scalar
   assign take_ctl = i_rst_n && (state_r == ST_IDLE) && i_ctl_req.valid;
   assign take_dbg = i_rst_n && (state_r == ST_IDLE) && !i_ctl_req.valid && i_dbg_req.valid;
   assign group    = group_owner(req_r.group);
-  assign owner_ok = req_r.debug || owner_eq(i_bank_stat[req_r.bank].owner, group);
-  assign final_ok = owner_eq(i_bank_stat[req_r.bank].owner_final, group);
+  assign owner_ok = req_r.debug || owner_eq(i_bank_stat[req_r.bank[BANK_SEL_W-1:0]].owner, group);
+  assign final_ok = owner_eq(i_bank_stat[req_r.bank[BANK_SEL_W-1:0]].owner_final, group);
 
   // Partial strobes merge the new bytes into the word just read
   always_comb begin

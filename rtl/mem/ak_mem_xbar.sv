@@ -5,7 +5,9 @@
 module ak_mem_xbar
   import ak_pkg::*;
   import ak_mem_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = NUM_BANK
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -15,23 +17,35 @@ module ak_mem_xbar
     input  logic      [  BANK_W-1:0] i_dma_wr_bank,
 
     // Connection selects
-    input logic [NUM_BANK-1:0]             i_bank_conn,
-    input logic [NUM_BANK-1:0][PORT_W-1:0] i_bank_port,
+    input logic [   BANKS-1:0]             i_bank_conn,
+    input logic [   BANKS-1:0][PORT_W-1:0] i_bank_port,
     input logic [NUM_PORT-1:0]             i_port_conn,
     input logic [NUM_PORT-1:0][BANK_W-1:0] i_port_bank,
-    input logic [NUM_BANK-1:0]             i_restart,
+    input logic [   BANKS-1:0]             i_restart,
 
     // Bank side
-    output logic  [NUM_BANK-1:0] o_wbeat_valid,
-    output beat_t [NUM_BANK-1:0] o_wbeat,
-    input  logic  [NUM_BANK-1:0] i_wr_ready,
-    input  logic  [NUM_BANK-1:0] i_rd_valid,
-    input  beat_t [NUM_BANK-1:0] i_rd_beat,
-    output logic  [NUM_BANK-1:0] o_rd_pop,
-    input  logic  [NUM_BANK-1:0] i_idle,
-    input  logic  [NUM_BANK-1:0] i_fault,
-    input  logic  [NUM_BANK-1:0] i_wr_last
+    output logic  [BANKS-1:0] o_wbeat_valid,
+    output beat_t [BANKS-1:0] o_wbeat,
+    input  logic  [BANKS-1:0] i_wr_ready,
+    input  logic  [BANKS-1:0] i_rd_valid,
+    input  beat_t [BANKS-1:0] i_rd_beat,
+    output logic  [BANKS-1:0] o_rd_pop,
+    input  logic  [BANKS-1:0] i_idle,
+    input  logic  [BANKS-1:0] i_fault,
+    input  logic  [BANKS-1:0] i_wr_last
 );
+
+  // Bank numbers are decoded on the bits that BANKS needs
+  localparam int unsigned BANK_SEL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+
+  logic [  NUM_PORT-1:0][BANK_SEL_W-1:0] port_sel;
+  logic [BANK_SEL_W-1:0]                 dma_sel;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORT; p++) port_sel[p] = i_port_bank[p][BANK_SEL_W-1:0];
+  end
+
+  assign dma_sel = i_dma_wr_bank[BANK_SEL_W-1:0];
 
   // ===========================================================================
   // Read side, one beat register per port
@@ -48,23 +62,23 @@ module ak_mem_xbar
   always_comb begin
     port_restart = '0;
     for (int p = 0; p < NUM_PORT; p++) begin
-      if (p != int'(PORT_DMA_TO)) port_restart[p] = i_port_conn[p] && i_restart[i_port_bank[p]];
+      if (p != int'(PORT_DMA_TO)) port_restart[p] = i_port_conn[p] && i_restart[port_sel[p]];
     end
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if (i_restart[b] && i_bank_conn[b] && (i_bank_port[b] == PORT_DMA_TO)) begin
         port_restart[PORT_DMA_TO] = 1'b1;
       end
     end
     for (int p = 0; p < NUM_PORT; p++) begin
-      take_open[p] = i_port_conn[p] && i_rd_valid[i_port_bank[p]] &&
+      take_open[p] = i_port_conn[p] && i_rd_valid[port_sel[p]] &&
                      (!prd_valid_r[p] || i_strm_req[p].rd_ready);
-      take[p] = take_open[p] && !i_restart[i_port_bank[p]];
+      take[p] = take_open[p] && !i_restart[port_sel[p]];
     end
 
     // The pop leaves out the restart, which clears the bank FIFO anyway, so
     // the load and kill decode stays off the bank count adder
     o_rd_pop = '0;
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       o_rd_pop[b] = i_bank_conn[b] && take_open[i_bank_port[b]] &&
                     (i_port_bank[i_bank_port[b]] == BANK_W'(b));
     end
@@ -86,7 +100,7 @@ module ak_mem_xbar
   // of the port's bank also clears the port's valid
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PORT; p++) begin
-      if (take_open[p]) prd_beat_r[p] <= i_rd_beat[i_port_bank[p]];
+      if (take_open[p]) prd_beat_r[p] <= i_rd_beat[port_sel[p]];
     end
   end
 
@@ -94,12 +108,12 @@ module ak_mem_xbar
   // Write side, one beat register per bank
   // ===========================================================================
 
-  logic  [NUM_BANK-1:0] wtake;
-  logic  [NUM_BANK-1:0] wb_valid_r;
-  beat_t [NUM_BANK-1:0] wb_beat_r;
+  logic  [BANKS-1:0] wtake;
+  logic  [BANKS-1:0] wb_valid_r;
+  beat_t [BANKS-1:0] wb_beat_r;
 
   always_comb begin
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       wtake[b] = i_bank_conn[b] && i_wr_ready[b] && i_strm_req[i_bank_port[b]].wr_valid &&
                  ((i_bank_port[b] != PORT_DMA_TO) || (i_dma_wr_bank == BANK_W'(b)));
     end
@@ -111,7 +125,7 @@ module ak_mem_xbar
   end
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < NUM_BANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if (wtake[b]) begin
         wb_beat_r[b].mask <= i_strm_req[i_bank_port[b]].wr_mask;
         wb_beat_r[b].last <= 1'b0;
@@ -129,13 +143,13 @@ module ak_mem_xbar
 
   always_comb begin
     for (int p = 0; p < NUM_PORT; p++) begin
-      logic [BANK_W-1:0] sel;
-      logic              conn;
+      logic [BANK_SEL_W-1:0] sel;
+      logic                  conn;
       if (p == int'(PORT_DMA_TO)) begin
-        sel  = i_dma_wr_bank;
-        conn = i_bank_conn[i_dma_wr_bank] && (i_bank_port[i_dma_wr_bank] == PORT_DMA_TO);
+        sel  = dma_sel;
+        conn = i_bank_conn[dma_sel] && (i_bank_port[dma_sel] == PORT_DMA_TO);
       end else begin
-        sel  = i_port_bank[p];
+        sel  = port_sel[p];
         conn = i_port_conn[p];
       end
       o_strm_rsp[p]          = '0;

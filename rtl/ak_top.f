@@ -28,6 +28,7 @@ rtl/cfg/ak_cfg.sv
 rtl/mem/ak_mem_pkg.sv
 rtl/mem/ak_mem_agen.sv
 rtl/mem/ak_mem_bank.sv
+rtl/mem/ak_mem_own_bank.sv
 rtl/mem/ak_mem_own.sv
 rtl/mem/ak_mem_scalar.sv
 rtl/mem/ak_mem_xbar.sv

@@ -45,8 +45,6 @@ module ak_mem_own
     output logic      [NUM_PORT-1:0][BANK_W-1:0] o_port_bank
 );
 
-  localparam owner_t OWNER_FREE = '{kind: OWN_FREE, id: '0};
-
   // Bank numbers are decoded on the bits that BANKS needs
   localparam int unsigned BANK_SEL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
@@ -158,266 +156,82 @@ module ak_mem_own
   // Per-bank next state
   // ===========================================================================
 
+  logic [NUM_PORT-1:0]             ctl_load;
+  logic [NUM_PORT-1:0]             ctl_drop;
+  logic [NUM_PORT-1:0][BANK_W-1:0] ctl_bank;
+  logic [NUM_DESC-1:0][BANK_W-1:0] job_bank;
+
   always_comb begin
-    owner_n    = owner_r;
-    final_n    = final_r;
-    home_n     = home_r;
-    next_n     = next_r;
-    serve_n    = serve_r;
-    tk_n       = tk_r;
-    ret_n      = ret_r;
-    ret_tk_n   = ret_tk_r;
-    ret_record = '0;
-    op_served  = '0;
-    op_owner   = '0;
-    conn_n     = conn_r;
-    cport_n    = cport_r;
-    conn_keep  = '0;
-    conn_new   = '0;
-    cur_port   = '0;
-    ev_n       = '0;
-    cmd_load   = '0;
-    cmd_flush  = '0;
-    cmd_queued = '0;
-    reg_ok     = '0;
-
-    for (int b = 0; b < BANKS; b++) begin
-      logic            outstanding;
-      logic      [1:0] cur_slot;
-      ticket_t         cur;
-      logic            loaded;
-      logic            dropped;
-      owner_t          new_owner;
-      ticket_t         entry;
-      logic            bind_free;
-      logic            bound;
-      strm_ctl_t       ctl_conn;
-      strm_ctl_t       ctl_cur;
-      logic            conn_hit;
-      logic            cur_hit;
-
-      outstanding = (next_r[b] != serve_r[b]);
-      cur_slot    = serve_r[b][1:0];
-      cur         = tk_r[b][cur_slot];
-      loaded      = 1'b0;
-      dropped     = 1'b0;
-      new_owner   = OWNER_FREE;
-      entry       = '0;
-
-      // Port load and drop. Only the connected port and the port of the
-      // serving ticket can act on the bank, so each is picked by its register
-      // and the other ports are left to the a_ctl_match check.
-      ctl_conn    = i_ctl[cport_r[b]];
-      ctl_cur     = i_ctl[cur.port];
-      cur_port[b] = cur.port;
-      conn_hit    = conn_r[b] && (ctl_conn.desc.bank == BANK_W'(b));
-      cur_hit     = outstanding && (cur.kind == TK_JOB) && (ctl_cur.desc.bank == BANK_W'(b));
-
-      if (conn_hit && ctl_conn.load) begin
-        cmd_load[b] = 1'b1;
-      end else if (cur_hit && ctl_cur.load && cur.has_port && !cur.started &&
-                   !(conn_r[b] && (cport_r[b] == cur.port))) begin
-        loaded                    = 1'b1;
-        tk_n[b][cur_slot].started = 1'b1;
-        if (!cur.void_tk && !kill_set[cur.group]) begin
-          conn_n[b]   = 1'b1;
-          cport_n[b]  = cur.port;
-          cmd_load[b] = 1'b1;
-          conn_new[b] = 1'b1;
-        end
-      end
-      dropped = cur_hit && ctl_cur.drop && cur.started;
-      if (conn_hit && ctl_conn.drop) begin
-        conn_n[b]    = 1'b0;
-        cmd_flush[b] = 1'b1;
-        cmd_load[b]  = 1'b0;
-      end
-
-      // Any port load that names the bank restarts its pipeline, also one
-      // that is refused, which happens only for a void or killed job on a
-      // drained bank. A load from any other port fails a_ctl_match.
-      cmd_queued[b] = ctl_load_named[b];
-
-      // Serve the current ticket. An owed return takes the bank home only
-      // while the aborted group still holds it under its old epoch, which is
-      // the owner tag it had at the kill, unchanged since.
-      if (ret_r[b] && (serve_r[b] == ret_tk_r[b])) begin
-        if (!ret_moved_r[b]) owner_n[b] = home_r[b];
-        ret_n[b] = 1'b0;
-      end else if (outstanding) begin
-        case (cur.kind)
-          TK_JOB: begin
-            if (dropped || (!cur.started && !loaded && (cur.void_tk || !cur.has_port))) begin
-              serve_n[b] = serve_r[b] + TICKET_W'(1);
-            end
-          end
-          default: begin
-            if (cur.to_home || (cur.kind == TK_RELEASE)) new_owner = home_r[b];
-            else if (cur.kind == TK_CLAIM) new_owner = group_owner(cur.group);
-            else new_owner = group_owner(cur.target);
-            owner_n[b]   = new_owner;
-            op_served[b] = 1'b1;
-            op_owner[b]  = new_owner;
-            serve_n[b]   = serve_r[b] + TICKET_W'(1);
-            if (new_owner.kind == OWN_GROUP) begin
-              ev_n[b].valid = 1'b1;
-              ev_n[b].group = new_owner.id;
-              ev_n[b].ev    = EV_BANK;
-            end
-          end
-        endcase
-      end
-
-      conn_keep[b] = conn_r[b] && !(conn_hit && ctl_conn.drop);
-
-      // Job issue, with the fast start
-      for (int i = 0; i < NUM_DESC; i++) begin
-        if (job_take && i_job.desc_valid[i] && (i_job.desc[i].bank == BANK_W'(b))) begin
-          entry                   = '0;
-          entry.kind              = TK_JOB;
-          entry.group             = i_job.group;
-          entry.has_port          = job_port[i][PORT_W];
-          entry.port              = job_port[i][PORT_W-1:0];
-          entry.started           = i_job.fast && job_port[i][PORT_W];
-          tk_n[b][next_r[b][1:0]] = entry;
-          next_n[b]               = next_r[b] + TICKET_W'(1);
-          if (entry.started) begin
-            conn_n[b]   = 1'b1;
-            cport_n[b]  = entry.port;
-            cmd_load[b] = 1'b1;
-          end
-        end
-      end
-
-      // Ownership operation issue
-      if (op_take && (i_own_op.bank == BANK_W'(b))) begin
-        entry        = '0;
-        entry.group  = i_own_op.group;
-        entry.target = i_own_op.target;
-        case (i_own_op.op)
-          BOP_CLAIM: begin
-            entry.kind = TK_CLAIM;
-            final_n[b] = group_owner(i_own_op.group);
-          end
-          BOP_GIVE: begin
-            // A give toward a group under kill is served as a release, as if
-            // it had been served just before the kill
-            entry.kind    = TK_GIVE;
-            entry.to_home = kill_set[i_own_op.target];
-            final_n[b]    = kill_set[i_own_op.target] ? home_r[b] : group_owner(i_own_op.target);
-          end
-          default: begin
-            entry.kind = TK_RELEASE;
-            final_n[b] = home_r[b];
-          end
-        endcase
-        tk_n[b][next_r[b][1:0]] = entry;
-        next_n[b]               = next_r[b] + TICKET_W'(1);
-      end
-
-      // First cycle of a kill
-      if (kill_first) begin
-        for (int t = 0; t < MAX_TICKETS; t++) begin
-          if (TICKET_W'(t) < used[b]) begin
-            logic [1:0] slot;
-            slot = 2'(serve_r[b] + TICKET_W'(t));
-            if ((tk_r[b][slot].kind == TK_JOB) && kill_set[tk_r[b][slot].group]) begin
-              tk_n[b][slot].void_tk = 1'b1;
-            end
-            if (((tk_r[b][slot].kind == TK_CLAIM) && kill_set[tk_r[b][slot].group]) ||
-                ((tk_r[b][slot].kind == TK_GIVE) && kill_set[tk_r[b][slot].target])) begin
-              tk_n[b][slot].to_home = 1'b1;
-            end
-          end
-        end
-        if ((final_r[b].kind == OWN_GROUP) && kill_set[final_r[b].id]) begin
-          final_n[b] = home_r[b];
-        end
-        // A return is owed only for a bank that the group holds now, a
-        // give to it served in this cycle included. A pending return of an
-        // earlier kill that still holds keeps its earlier point.
-        if ((owner_n[b].kind == OWN_GROUP) && kill_set[owner_n[b].id] &&
-            !(ret_n[b] && !ret_moved_r[b])) begin
-          ret_tk_n[b]   = next_r[b];
-          ret_n[b]      = 1'b1;
-          ret_record[b] = 1'b1;
-        end
-        if (conn_r[b] && kill_set[cgroup_r[b]]) begin
-          conn_n[b]    = 1'b0;
-          conn_keep[b] = 1'b0;
-          cmd_load[b]  = 1'b0;
-          cmd_flush[b] = 1'b1;
-        end
-      end
-
-      // Capture rings, which take no ticket. A bind needs a bank that is free
-      // with nothing outstanding and no issue naming it in this cycle. The
-      // issue is taken as named, without its kill check, so that the bind
-      // decode stays off the kill lookup, and an issue of a killed group only
-      // delays the bind by a cycle.
-      bind_free = (owner_r[b].kind == OWN_FREE) && (final_r[b].kind == OWN_FREE) &&
-                  (home_r[b].kind == OWN_FREE) && !outstanding && !issue_named[b];
-      bound = 1'b0;
-      for (int c = 0; c < NUM_CHAN; c++) begin
-        owner_t chan;
-        chan.kind = OWN_CHAN;
-        chan.id   = GROUP_W'(c);
-        if (i_cap_own[c].valid) begin
-          case (i_cap_own[c].op)
-            COP_BIND: begin
-              if (i_cap_own[c].banks[b] && bind_free && !bound) begin
-                owner_n[b] = chan;
-                final_n[b] = chan;
-                home_n[b]  = chan;
-                bound      = 1'b1;
-              end
-            end
-            COP_HAND: begin
-              if (owner_eq(owner_r[b], chan) && !outstanding) begin
-                owner_n[b]    = group_owner(i_cap_own[c].group);
-                final_n[b]    = group_owner(i_cap_own[c].group);
-                ev_n[b].valid = 1'b1;
-                ev_n[b].group = i_cap_own[c].group;
-                ev_n[b].ev    = EV_BANK;
-              end
-            end
-            COP_UNBIND: begin
-              // Compare with the next state, so that a release served or
-              // issued in this cycle, which returns the bank to the old home,
-              // is unbound as well
-              if (owner_eq(home_r[b], chan)) begin
-                home_n[b] = OWNER_FREE;
-                if (owner_eq(final_n[b], chan)) final_n[b] = OWNER_FREE;
-                if (owner_eq(owner_n[b], chan)) owner_n[b] = OWNER_FREE;
-              end
-            end
-            default: ;
-          endcase
-        end
-      end
-
-      // Bank control register
-      if (i_reg_wr && (i_reg_bank == BANK_W'(b))) begin
-        owner_t chan;
-        chan.kind = OWN_CHAN;
-        chan.id   = GROUP_W'(i_reg_chan);
-        if (i_reg_bind) begin
-          if (bind_free && !bound) begin
-            owner_n[b] = chan;
-            final_n[b] = chan;
-            home_n[b]  = chan;
-            reg_ok[b]  = 1'b1;
-          end
-        end else if ((home_r[b].kind == OWN_CHAN) && owner_eq(
-                owner_r[b], home_r[b]
-            ) && !outstanding) begin
-          owner_n[b] = OWNER_FREE;
-          final_n[b] = OWNER_FREE;
-          home_n[b]  = OWNER_FREE;
-          reg_ok[b]  = 1'b1;
-        end
-      end
+    for (int p = 0; p < NUM_PORT; p++) begin
+      ctl_load[p] = i_ctl[p].load;
+      ctl_drop[p] = i_ctl[p].drop;
+      ctl_bank[p] = i_ctl[p].desc.bank;
     end
+    for (int i = 0; i < NUM_DESC; i++) job_bank[i] = i_job.desc[i].bank;
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_next
+    ak_mem_own_bank #(
+        .BANK(b)
+    ) u_bank (
+        .i_owner         (owner_r[b]),
+        .i_final         (final_r[b]),
+        .i_home          (home_r[b]),
+        .i_next          (next_r[b]),
+        .i_serve         (serve_r[b]),
+        .i_used          (used[b]),
+        .i_tk            (tk_r[b]),
+        .i_ret           (ret_r[b]),
+        .i_ret_tk        (ret_tk_r[b]),
+        .i_ret_moved     (ret_moved_r[b]),
+        .i_conn          (conn_r[b]),
+        .i_cport         (cport_r[b]),
+        .i_cgroup        (cgroup_r[b]),
+        .i_ctl_load      (ctl_load),
+        .i_ctl_drop      (ctl_drop),
+        .i_ctl_bank      (ctl_bank),
+        .i_ctl_load_named(ctl_load_named[b]),
+        .i_kill_first    (kill_first),
+        .i_kill_set      (kill_set),
+        .i_job_take      (job_take),
+        .i_job_group     (i_job.group),
+        .i_job_fast      (i_job.fast),
+        .i_job_desc_valid(i_job.desc_valid),
+        .i_job_bank      (job_bank),
+        .i_job_port      (job_port),
+        .i_op_take       (op_take),
+        .i_op_kind       (i_own_op.op),
+        .i_op_bank       (i_own_op.bank),
+        .i_op_group      (i_own_op.group),
+        .i_op_target     (i_own_op.target),
+        .i_issue_named   (issue_named[b]),
+        .i_cap_own       (i_cap_own),
+        .i_reg_wr        (i_reg_wr),
+        .i_reg_bank      (i_reg_bank),
+        .i_reg_bind      (i_reg_bind),
+        .i_reg_chan      (i_reg_chan),
+        .o_owner         (owner_n[b]),
+        .o_final         (final_n[b]),
+        .o_home          (home_n[b]),
+        .o_next          (next_n[b]),
+        .o_serve         (serve_n[b]),
+        .o_tk            (tk_n[b]),
+        .o_ret           (ret_n[b]),
+        .o_ret_tk        (ret_tk_n[b]),
+        .o_ret_record    (ret_record[b]),
+        .o_op_served     (op_served[b]),
+        .o_op_owner      (op_owner[b]),
+        .o_conn          (conn_n[b]),
+        .o_cport         (cport_n[b]),
+        .o_conn_keep     (conn_keep[b]),
+        .o_conn_new      (conn_new[b]),
+        .o_cur_port      (cur_port[b]),
+        .o_ev            (ev_n[b]),
+        .o_cmd_load      (cmd_load[b]),
+        .o_cmd_flush     (cmd_flush[b]),
+        .o_cmd_queued    (cmd_queued[b]),
+        .o_reg_ok        (reg_ok[b])
+    );
   end
 
   assign o_reg_ok = |reg_ok;

@@ -38,8 +38,10 @@ rtl/cmac/ak_cmac_twiddle.sv
 rtl/common/ak_job_queue.sv
 rtl/cmac/ak_cmac_acc.sv
 rtl/cmac/ak_cmac_result.sv
+rtl/cmac/ak_cmac_mul.sv
 rtl/cmac/ak_cmac_dp.sv
 rtl/cmac/ak_cmac_check.sv
+rtl/cmac/ak_cmac_strm.sv
 rtl/cmac/ak_cmac_ctl.sv
 rtl/cmac/ak_cmac.sv
 rtl/calu/ak_calu_pkg.sv

@@ -34,12 +34,14 @@ cycle while the streams flow. Output beats go through a sixteen-entry output
 queue, and a read beat is taken only while the queue has room for every beat
 in flight, so the pipeline never stalls on the write port.
 
-The unit is made of seven modules: ``ak_cmac`` (top), ``ak_job_queue`` (job
+The unit is made of nine modules: ``ak_cmac`` (top), ``ak_job_queue`` (job
 queue and start choice), ``ak_cmac_ctl`` (passes, stream control,
-completion and kill), ``ak_cmac_check`` (configuration check),
-``ak_cmac_dp`` (pipeline and output queue), ``ak_cmac_acc`` (accumulate and
-clamp stages) and ``ak_cmac_result`` (output headroom, DOT result and
-saturation count), with the twiddle table ``ak_cmac_twiddle``. The file list is ``rtl/cmac/cmac.f``.
+completion and kill), ``ak_cmac_strm`` (stream read and write handshakes),
+``ak_cmac_check`` (configuration check), ``ak_cmac_dp`` (pipeline and output
+queue), ``ak_cmac_mul`` (complex product stages), ``ak_cmac_acc``
+(accumulate and clamp stages) and ``ak_cmac_result`` (output headroom, DOT
+result and saturation count), with the twiddle table ``ak_cmac_twiddle``.
+The file list is ``rtl/cmac/cmac.f``.
 
 A complex word holds I in bits 15:0 and Q in bits 31:16, both two's
 complement. Lane ``m`` of a beat is bits ``32m+31:32m`` of ``rd_data`` and

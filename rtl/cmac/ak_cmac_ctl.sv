@@ -63,8 +63,6 @@ module ak_cmac_ctl
   // Helpers
   // ===========================================================================
 
-  localparam logic [1:0] WPORT_NONE = 2'd3;
-
   typedef enum logic [2:0] {
     ST_IDLE  = 3'd0,
     ST_PASS  = 3'd1,
@@ -134,122 +132,59 @@ module ak_cmac_ctl
   assign corr_lags  = full_count(job_r.desc[CPORT_D].count);
 
   // ===========================================================================
-  // Read handshake
+  // Stream handshakes
   // ===========================================================================
 
-  logic                 running;
-  logic                 stop;
-  logic                 fault;
-  logic                 go;
-  logic                 all_valid;
-  logic                 take;
-  logic                 last_beat;
-  logic                 reserve;
-  logic [          1:0] primary;
-  logic [NUM_CPORT-1:0] rd_ready;
+  logic running;
+  logic stop;
+  logic fault;
+  logic take;
+  logic last_beat;
+  logic reserve;
+  logic oq_pop;
+  logic wr_idle;
+  logic killed;
+  logic room;
 
   assign running = (state_r == ST_PASS) || (state_r == ST_DRAIN);
+  assign killed  = i_kill.valid && i_kill.groups[job_r.group];
+  assign room    = res_count_r < ($clog2(OQ_DEPTH) + 1)'(OQ_DEPTH);
 
-  always_comb begin
-    fault = 1'b0;
-    for (int p = 0; p < NUM_CPORT; p++) begin
-      if (job_r.desc_valid[p] && i_strm_rsp[p].fault) begin
-        fault = 1'b1;
-      end
-    end
-  end
-
-  assign stop = running && ((i_kill.valid && i_kill.groups[job_r.group]) || fault || cfg_err_r);
-
-  assign go = (state_r == ST_PASS) && !stop && !i_mat_busy && (res_count_r < ($clog2(
-      OQ_DEPTH
-  ) + 1)'(OQ_DEPTH));
-
-  always_comb begin
-    all_valid = 1'b1;
-    for (int p = 0; p < NUM_CPORT; p++) begin
-      if (rd_ports_r[p] && !i_strm_rsp[p].rd_valid) begin
-        all_valid = 1'b0;
-      end
-    end
-    for (int p = 0; p < NUM_CPORT; p++) begin
-      rd_ready[p] = go && rd_ports_r[p];
-      for (int q = 0; q < NUM_CPORT; q++) begin
-        if (q != p && rd_ports_r[q] && !i_strm_rsp[q].rd_valid) begin
-          rd_ready[p] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Port selects are two bits wide, so index 3 reads port D
-  function automatic strm_rsp_t port_rsp(input strm_rsp_t [NUM_CPORT-1:0] rsp,
-                                         input logic [1:0] port);
-    return rsp[(port==2'd0)?0 : ((port==2'd1)?1 : 2)];
-  endfunction
-
-  assign take      = go && all_valid;
-  assign last_beat = port_rsp(i_strm_rsp, last_port_r).rd_last;
-  assign primary   = (cfg_r.kind == PK_FFT || cfg_r.kind == PK_MLOAD) ? last_port_r : 2'(CPORT_A);
-  assign reserve   = o_take_beat.push || (cfg_r.kind == PK_MAT);
-
-  always_comb begin
-    o_take_beat       = '0;
-    o_take_beat.valid = (cfg_r.kind != PK_SCAN) && (cfg_r.kind != PK_MLOAD);
-    o_take_beat.mask  = port_rsp(i_strm_rsp, primary).rd_mask;
-    o_take_beat.clear = beat_r == '0;
-    o_take_beat.lane  = lag_r[1:0];
-    case (cfg_r.kind)
-      PK_FFT, PK_VMUL: begin
-        o_take_beat.emit = 1'b1;
-        o_take_beat.push = 1'b1;
-      end
-      PK_VSUM: begin
-        o_take_beat.emit = 1'b1;
-        if (cfg_r.quad) begin
-          o_take_beat.lane = beat_r[1:0];
-          o_take_beat.push = last_beat || (beat_r[1:0] == 2'd3);
-        end else begin
-          o_take_beat.lane = {beat_r[0], 1'b0};
-          o_take_beat.push = last_beat || beat_r[0];
-        end
-      end
-      PK_DOT: begin
-        o_take_beat.emit   = last_beat;
-        o_take_beat.result = last_beat;
-      end
-      PK_CORR: begin
-        o_take_beat.emit = last_beat;
-        o_take_beat.push = last_beat && ((lag_r[1:0] == 2'd3) || (lag_r == corr_lags - 1'b1));
-      end
-      default: ;
-    endcase
-  end
+  ak_cmac_strm u_strm (
+      .i_running   (running),
+      .i_pass      (state_r == ST_PASS),
+      .i_desc_valid(job_r.desc_valid[NUM_CPORT-1:0]),
+      .i_killed    (killed),
+      .i_cfg_err   (cfg_err_r),
+      .i_room      (room),
+      .i_mat_busy  (i_mat_busy),
+      .i_kind      (cfg_r.kind),
+      .i_quad      (cfg_r.quad),
+      .i_rd_ports  (rd_ports_r),
+      .i_wr_port   (wr_port_r),
+      .i_last_port (last_port_r),
+      .i_beat      (beat_r),
+      .i_lag       (lag_r),
+      .i_corr_lags (corr_lags),
+      .o_strm_req  (o_strm_req),
+      .i_strm_rsp  (i_strm_rsp),
+      .i_oq_valid  (i_oq_valid),
+      .i_oq_head   (i_oq_head),
+      .o_oq_pop    (oq_pop),
+      .o_fault     (fault),
+      .o_stop      (stop),
+      .o_take      (take),
+      .o_reserve   (reserve),
+      .o_last_beat (last_beat),
+      .o_wr_idle   (wr_idle),
+      .o_take_beat (o_take_beat),
+      .o_rd_a      (o_rd_a),
+      .o_rd_b      (o_rd_b)
+  );
 
   assign o_take       = take;
-  assign o_rd_a       = port_rsp(i_strm_rsp, primary).rd_data;
-  assign o_rd_b       = i_strm_rsp[CPORT_B].rd_data;
+  assign o_oq_pop     = oq_pop;
   assign o_beat_index = beat_r[7:0];
-
-  // ===========================================================================
-  // Write side
-  // ===========================================================================
-
-  logic oq_pop;
-
-  assign oq_pop = running && i_oq_valid && (wr_port_r != WPORT_NONE) && port_rsp(
-      i_strm_rsp, wr_port_r
-  ).wr_ready;
-  assign o_oq_pop = oq_pop;
-
-  always_comb begin
-    for (int p = 0; p < NUM_CPORT; p++) begin
-      o_strm_req[p].rd_ready = rd_ready[p];
-      o_strm_req[p].wr_valid = running && i_oq_valid && (wr_port_r == 2'(p));
-      o_strm_req[p].wr_mask  = i_oq_head.mask;
-      o_strm_req[p].wr_data  = i_oq_head.data;
-    end
-  end
 
   // ===========================================================================
   // Pass sequencing
@@ -260,7 +195,7 @@ module ak_cmac_ctl
 
   assign need_idle = (wr_port_r != WPORT_NONE)
                   && ((cfg_r.kind != PK_CORR) || (lag_r == corr_lags - 1'b1));
-  assign drained = !i_busy && i_oq_empty && (!need_idle || port_rsp(i_strm_rsp, wr_port_r).idle);
+  assign drained = !i_busy && i_oq_empty && (!need_idle || wr_idle);
 
   logic start_queued;
   logic start_fast;

@@ -24,6 +24,9 @@ package ak_cmac_pkg;
   localparam int unsigned CPORT_B = 1;
   localparam int unsigned CPORT_D = 2;
 
+  // Write port select of a pass that writes nothing
+  localparam logic [1:0] WPORT_NONE = 2'd3;
+
   localparam int unsigned ACC_W = 40;
   localparam int unsigned PROD_W = 32;
   localparam int unsigned CPLX_W = 33;

@@ -188,28 +188,55 @@ module ak_mem
     end
   end
 
+  // Each sub-bank goes to the lowest sample port that asks for it, decided
+  // for all ports at once. A loop that marks the sub-bank taken port by port
+  // builds a chain through every port's data select.
+  logic [BANKS-1:0][NUM_SUB-1:0][NUM_SPORT-1:0] cap_req;
+  logic [BANKS-1:0][NUM_SUB-1:0][NUM_SPORT-1:0] cap_win;
+
   always_comb begin
-    cap_side = '0;
     cap_drop = '0;
-    cap_lost = '0;
     for (int b = 0; b < BANKS; b++) begin
       for (int p = 0; p < NUM_SPORT; p++) begin
-        owner_t       chan;
-        logic   [1:0] sub;
+        owner_t chan;
+        logic   home_ok;
         chan.kind = OWN_CHAN;
         chan.id   = GROUP_W'(cap_chan_r[p]);
-        sub       = cap_sub_r[p];
-        if (cap_hit_r[p][b]) begin
-          if (!owner_eq(o_bank_stat[b].home, chan)) begin
-            cap_drop[p] = 1'b1;
-          end else if (cap_side[b][sub].valid) begin
-            cap_lost[p] = 1'b1;
-          end else begin
-            cap_side[b][sub].valid = 1'b1;
-            cap_side[b][sub].write = 1'b1;
-            cap_side[b][sub].sub   = sub;
-            cap_side[b][sub].row   = cap_r[p].word[WORD_AW-1:2];
-            cap_side[b][sub].data  = cap_r[p].data;
+        home_ok   = owner_eq(o_bank_stat[b].home, chan);
+        if (cap_hit_r[p][b] && !home_ok) cap_drop[p] = 1'b1;
+        for (int s = 0; s < NUM_SUB; s++) begin
+          cap_req[b][s][p] = cap_hit_r[p][b] && home_ok && (cap_sub_r[p] == 2'(s));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    cap_lost = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int s = 0; s < NUM_SUB; s++) begin
+        logic taken;
+        taken = 1'b0;
+        for (int p = 0; p < NUM_SPORT; p++) begin
+          cap_win[b][s][p] = cap_req[b][s][p] && !taken;
+          if (cap_req[b][s][p] && taken) cap_lost[p] = 1'b1;
+          taken = taken || cap_req[b][s][p];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    cap_side = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int s = 0; s < NUM_SUB; s++) begin
+        cap_side[b][s].valid = |cap_req[b][s];
+        cap_side[b][s].write = |cap_req[b][s];
+        cap_side[b][s].sub   = (|cap_req[b][s]) ? 2'(s) : 2'd0;
+        for (int p = 0; p < NUM_SPORT; p++) begin
+          if (cap_win[b][s][p]) begin
+            cap_side[b][s].row |= cap_r[p].word[WORD_AW-1:2];
+            cap_side[b][s].data |= cap_r[p].data;
           end
         end
       end

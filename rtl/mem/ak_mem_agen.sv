@@ -50,66 +50,67 @@ module ak_mem_agen
   // State
   // ===========================================================================
 
-  state_e                                  state_r;
-  logic        [         1:0]              init_cnt_r;
-  amode_e                                  mode_r;
-  logic                                    dir_r;
-  logic        [ WORD_AW-1:0]              base_r;
-  logic        [ WORD_AW-1:0]              lo_r;
-  logic        [ WORD_AW-1:0]              hi_r;
-  logic        [  STEP_W-1:0]              step_r;
-  logic        [  ELEM_W-1:0]              count_r;
-  logic        [GROUP_CW-1:0]              k_r;
-  logic                                    crun_r;
-  logic        [ WORD_AW-1:0]              cur_r;
-  logic        [   WORD_AW:0]              run_r;
-  logic        [  ELEM_W-1:0]              ce_r;
-  logic        [  ELEM_W-1:0]              left_r;
-  acc_w_t                                  seed_r;
-  acc_w_t                                  step1_r;
-  acc_w_t                                  step4_r;
-  logic        [GROUP_CW-1:0]              last_k_r;
-  logic                                    arg_bad_r;
-  logic        [   WORD_AW:0]              len_r;
-  offset_t                                 lo_off_r;
-  offset_t                                 hi_off_r;
-  logic        [  ELEM_W-1:0]              tab_room_r;
-  logic        [  ELEM_W-1:0]              rev_mask_r;
-  logic        [         3:0]              rev_shift_r;
-  logic        [  ELEM_W-1:0]              fft_mask_r;
-  acc_w_t      [NUM_LANE-1:0]              acc_r;
-  logic        [NUM_LANE-1:0][  IDX_W-1:0] idx_r;
-  logic        [NUM_LANE-1:0]              idx_got_r;
+  state_e                                   state_r;
+  logic        [         1:0]               init_cnt_r;
+  amode_e                                   mode_r;
+  logic                                     dir_r;
+  logic        [ WORD_AW-1:0]               base_r;
+  logic        [ WORD_AW-1:0]               lo_r;
+  logic        [ WORD_AW-1:0]               hi_r;
+  logic        [  STEP_W-1:0]               step_r;
+  logic        [  ELEM_W-1:0]               count_r;
+  logic        [GROUP_CW-1:0]               k_r;
+  logic                                     crun_r;
+  logic        [ WORD_AW-1:0]               cur_r;
+  logic        [   WORD_AW:0]               run_r;
+  logic        [  ELEM_W-1:0]               ce_r;
+  logic        [  ELEM_W-1:0]               left_r;
+  acc_w_t                                   seed_r;
+  acc_w_t                                   step1_r;
+  acc_w_t                                   step4_r;
+  logic        [GROUP_CW-1:0]               last_k_r;
+  logic                                     arg_bad_r;
+  logic        [   WORD_AW:0]               len_r;
+  offset_t                                  lo_off_r;
+  offset_t                                  hi_off_r;
+  logic        [  ELEM_W-1:0]               tab_room_r;
+  logic        [  ELEM_W-1:0]               rev_mask_r;
+  logic        [         3:0]               rev_shift_r;
+  logic        [  ELEM_W-1:0]               fft_mask_r;
+  acc_w_t      [NUM_LANE-1:0]               acc_r;
+  logic        [NUM_LANE-1:0][   IDX_W-1:0] idx_r;
+  logic        [NUM_LANE-1:0]               idx_got_r;
 
   // Current group
-  logic                                    grp_valid_r;
-  logic                                    grp_table_r;
-  logic        [NUM_LANE-1:0]              grp_pend_r;
-  logic        [NUM_LANE-1:0][WORD_AW-1:0] grp_addr_r;
-  logic        [NUM_LANE-1:0][        1:0] grp_sub_r;
-  logic        [NUM_LANE-1:0][        1:0] grp_elane_r;
-  logic        [NUM_LANE-1:0]              grp_off_r;
-  logic                                    grp_adv_r;
-  logic                                    grp_final_r;
-  logic                                    grp_has_b_r;
-  logic        [NUM_LANE-1:0]              grp_need_r;
+  logic                                     grp_valid_r;
+  logic                                     grp_table_r;
+  logic        [NUM_LANE-1:0]               grp_pend_r;
+  logic        [NUM_LANE-1:0][ WORD_AW-1:0] grp_addr_r;
+  logic        [NUM_LANE-1:0][         1:0] grp_sub_r;
+  logic        [NUM_LANE-1:0][NUM_LANE-1:0] grp_clash_r;
+  logic        [NUM_LANE-1:0][         1:0] grp_elane_r;
+  logic        [NUM_LANE-1:0]               grp_off_r;
+  logic                                     grp_adv_r;
+  logic                                     grp_final_r;
+  logic                                     grp_has_b_r;
+  logic        [NUM_LANE-1:0]               grp_need_r;
 
   // ===========================================================================
   // Load decode
   // ===========================================================================
 
-  logic        [  ELEM_W-1:0]              ld_count;
-  logic        [  ELEM_W-3:0]              ld_last_row;
-  logic        [GROUP_CW-1:0]              ld_last_k;
-  logic        [   WORD_AW:0]              ld_len;
-  logic        [ WORD_AW-1:0]              ld_circ_off;
-  logic signed [  STEP_W+2:0]              ld_step4;
-  logic        [  STEP_W+2:0]              ld_step4_abs;
-  logic                                    ld_arg_bad;
-  logic                                    ld_crun;
-  logic        [ WORD_AW-1:0]              ld_base_eff;
-  logic        [  ELEM_W-1:0]              ld_rev_mask;
-  logic        [         3:0]              ld_rev_shift;
+  logic        [  ELEM_W-1:0]               ld_count;
+  logic        [  ELEM_W-3:0]               ld_last_row;
+  logic        [GROUP_CW-1:0]               ld_last_k;
+  logic        [   WORD_AW:0]               ld_len;
+  logic        [ WORD_AW-1:0]               ld_circ_off;
+  logic signed [  STEP_W+2:0]               ld_step4;
+  logic        [  STEP_W+2:0]               ld_step4_abs;
+  logic                                     ld_arg_bad;
+  logic                                     ld_crun;
+  logic        [ WORD_AW-1:0]               ld_base_eff;
+  logic        [  ELEM_W-1:0]               ld_rev_mask;
+  logic        [         3:0]               ld_rev_shift;
 
   always_comb begin
     ld_count = (i_cmd.desc.count == '0) ? ELEM_W'(BANK_WORDS) : ELEM_W'(i_cmd.desc.count);
@@ -295,6 +296,12 @@ module ak_mem_agen
     cg_fault = arg_bad_r || |(cg_valid & cg_bad);
   end
 
+  logic [NUM_LANE-1:0][1:0] cg_sub;
+
+  always_comb begin
+    for (int j = 0; j < NUM_LANE; j++) cg_sub[j] = sub_of(WORD_AW'(cg_addr[j]));
+  end
+
   // ===========================================================================
   // Offered access, the longest lane-order run in distinct sub-banks
   // ===========================================================================
@@ -305,26 +312,31 @@ module ak_mem_agen
   logic                more;
   logic                can_offer;
 
+  // Lane pairs that share a sub-bank are compared when the group loads, so
+  // the issued run and the group-done term are flat decodes of registers.
+  // Before the first pending lane that meets an earlier pending lane in its
+  // sub-bank, every pending lane is taken, which is the lane-order run.
+  logic [NUM_LANE-1:0] clash;
+  logic                take_all;
+
   always_comb begin
-    logic [3:0] used;
-    logic       stop;
-    used = '0;
-    stop = 1'b0;
-    take = '0;
+    logic stop;
     for (int j = 0; j < NUM_LANE; j++) begin
-      if (grp_pend_r[j] && !stop) begin
-        if (used[grp_sub_r[j]]) begin
-          stop = 1'b1;
-        end else begin
-          take[j]            = 1'b1;
-          used[grp_sub_r[j]] = 1'b1;
-        end
-      end
+      clash[j] = 1'b0;
+      for (int i = 0; i < j; i++) clash[j] |= grp_pend_r[i] && grp_clash_r[j][i];
+      clash[j] = clash[j] && grp_pend_r[j];
+    end
+    stop = 1'b0;
+    for (int j = 0; j < NUM_LANE; j++) begin
+      stop    = stop || clash[j];
+      take[j] = grp_pend_r[j] && !stop;
     end
   end
 
+  assign take_all  = (clash == '0);
+
   assign can_offer = grp_valid_r && (state_r == ST_RUN);
-  assign grp_done  = can_offer && i_go && (take == grp_pend_r);
+  assign grp_done  = can_offer && i_go && take_all;
   assign grp_free  = !grp_valid_r || grp_done;
   assign more      = crun_r ? (left_r != '0) : (k_r <= last_k_r);
 
@@ -338,9 +350,9 @@ module ak_mem_agen
     o_acc.sub       = grp_sub_r;
     o_acc.elane     = grp_elane_r;
     o_acc.off       = grp_off_r;
-    o_acc.adv       = (take == grp_pend_r) && grp_adv_r;
-    o_acc.final_acc = (take == grp_pend_r) && grp_final_r;
-    o_acc.flush_b   = (take == grp_pend_r) && grp_final_r && grp_has_b_r;
+    o_acc.adv       = take_all && grp_adv_r;
+    o_acc.final_acc = take_all && grp_final_r;
+    o_acc.flush_b   = take_all && grp_final_r && grp_has_b_r;
     o_acc.need_b    = |(take & grp_off_r);
   end
 
@@ -520,8 +532,9 @@ module ak_mem_agen
         grp_addr_r  <= '0;
         for (int j = 0; j < NUM_LANE; j++) begin
           grp_addr_r[j]  <= WORD_AW'(cg_addr[j]);
-          grp_sub_r[j]   <= sub_of(WORD_AW'(cg_addr[j]));
+          grp_sub_r[j]   <= cg_sub[j];
           grp_elane_r[j] <= cg_elane[j];
+          for (int i = 0; i < NUM_LANE; i++) grp_clash_r[j][i] <= (cg_sub[i] == cg_sub[j]);
         end
         grp_off_r <= cg_off;
         grp_need_r <= cg_table ? cg_valid : '0;

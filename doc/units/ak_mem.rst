@@ -685,6 +685,23 @@ The following results were measured by these tests.
      - 8 cycles, against 64
      - ``mem_own_seed_amber``
 
+The unit was also built alone for the period less 278 ps with
+``make synth-margin-mem`` and timed at the 2.78 ns period on its data paths
+with ``tools/timing.sh ak_mem 278``. The result is shown below against the
+target of no endpoint under 278 ps.
+
+.. list-table:: Timing of the unit alone
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Worst slack
+     - Endpoints under 278 ps
+   * - ``BANKS`` = 16
+     - 283,675
+     - 377.3 ps (``u_scalar.req_r`` into the generator's ``cur_r``)
+     - none
+
 A capture write to a bank that is not bound to the writing channel, and two
 capture writes to one sub-bank in one cycle, stop the simulation by
 assertion, so no test drives them.

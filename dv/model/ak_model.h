@@ -73,6 +73,9 @@ constexpr int32_t kKilledViewSlack = 4;
 constexpr uint32_t kWindowTaken = 5;
 constexpr uint32_t kFlowKept    = 8;
 
+// Viterbi state area of a chained job, in words (ak_vit.rst 6)
+constexpr int kVitStateWords = 236;
+
 constexpr uint32_t kItcmBase  = 0x00000;
 constexpr uint32_t kItcmBytes = 0x04000;
 constexpr uint32_t kDtcmBase  = 0x10000;

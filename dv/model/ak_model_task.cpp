@@ -583,14 +583,14 @@ void Model::note_killed_jobs(uint32_t groups) {
     save.bank = field(job.desc[1][1], 23, 20);
     save.offset = static_cast<int>((job.param[1] >> 16) & 0x3ff);
     const Bank &after = whole.banks_[save.bank];
-    save.complete.assign(after.word + save.offset, after.word + save.offset + 124);
+    save.complete.assign(after.word + save.offset, after.word + save.offset + kVitStateWords);
     killed_saves_.erase(std::remove_if(killed_saves_.begin(), killed_saves_.end(),
                                        [&](const KilledSave &k) {
                                          return k.bank == save.bank && k.offset == save.offset;
                                        }),
                         killed_saves_.end());
     killed_saves_.push_back(save);
-    for (int w = 0; w < 124; ++w) {
+    for (int w = 0; w < kVitStateWords; ++w) {
       const int index = save.bank * kBankWords + save.offset + w;
       if (!unknown_[index]) unknown_count_++;
       unknown_[index] = 1;
@@ -617,10 +617,10 @@ void Model::settle_killed_save(const Job &job, int status, uint32_t r0, uint32_t
   if (it == killed_saves_.end()) return;
 
   enum { kAsBefore, kNoMarker, kComplete };
-  std::array<uint32_t, 124> area_before;
-  std::copy(banks_[bank].word + offset, banks_[bank].word + offset + 124, area_before.begin());
+  std::array<uint32_t, kVitStateWords> area_before;
+  std::copy(banks_[bank].word + offset, banks_[bank].word + offset + kVitStateWords, area_before.begin());
   auto area_of = [&](int kind) {
-    std::array<uint32_t, 124> area = area_before;
+    std::array<uint32_t, kVitStateWords> area = area_before;
     if (kind == kNoMarker) area[0] &= 0xffffu;
     if (kind == kComplete) std::copy(it->complete.begin(), it->complete.end(), area.begin());
     return area;
@@ -639,7 +639,7 @@ void Model::settle_killed_save(const Job &job, int status, uint32_t r0, uint32_t
   const auto area = area_of(chosen);
   std::copy(area.begin(), area.end(), banks_[bank].word + offset);
   if (chosen != kNoMarker) {
-    for (int w = 0; w < 124; ++w) {
+    for (int w = 0; w < kVitStateWords; ++w) {
       uint8_t &mark = unknown_[bank * kBankWords + offset + w];
       if (mark) unknown_count_--;
       mark = 0;

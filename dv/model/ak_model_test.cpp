@@ -1007,7 +1007,7 @@ void test_wmark_late() {
 // its marker, or complete (ak_vit.rst section 6). The next job that restores
 // the area is accepted with the completion of any of the three.
 void test_vit_killed_save() {
-  constexpr int kIn = 1, kOut = 2, kState = 800;
+  constexpr int kIn = 1, kOut = 2, kState = 700;
   constexpr uint32_t kRate = 0x5b | 0x79 << 8;
   auto vit_job = [](bool first, int in_base, int steps, int out_base) {
     ak::Job job;
@@ -1076,7 +1076,8 @@ void test_vit_killed_save() {
 
   check(b.model.abort_seen(1, ak::kCauseSw) == 0 && b.model.abort_end(1) == 0,
         "killed save: abort of group 1: " + b.model.error());
-  check(!b.model.word_known(0x82000 + 4 * kState) && !b.model.word_known(0x82000 + 4 * (kState + 123)),
+  check(!b.model.word_known(0x82000 + 4 * kState) &&
+            !b.model.word_known(0x82000 + 4 * (kState + ak::kVitStateWords - 1)),
         "killed save: the state area is unknown after the kill");
   check(b.model.word_known(0x82000 + 4 * (kState - 1)), "killed save: a word outside the job stays known");
 

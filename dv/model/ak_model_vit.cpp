@@ -12,9 +12,11 @@ namespace ak {
 namespace {
 
 constexpr int kVitStates    = 64;
-constexpr int kStateWords   = 124;
+constexpr int kStateWords   = kVitStateWords;
 constexpr uint32_t kMarker  = 0x7e11;
-constexpr int kDepth        = 48;
+constexpr int kDepth        = 104;
+constexpr int kSegment      = 16;
+constexpr int kKeptMax      = kDepth - kSegment;
 constexpr int kMaxSpread    = 768;
 constexpr int kFirstSteps   = 6;
 constexpr uint32_t kMetric  = 4096;
@@ -43,7 +45,7 @@ int soft_value(uint32_t word, int index) {
 // Block step of the last decided bit plus one, for a job that is not last
 int64_t decided_end(int64_t tau_end) {
   if (tau_end < kDepth) return 0;
-  return 8 * ((tau_end - 40) / 8);
+  return kSegment * ((tau_end - kKeptMax) / kSegment);
 }
 
 }  // namespace
@@ -113,11 +115,11 @@ JobResult Model::run_vit(const Job &job) {
     // restore
     const uint32_t *area = &out_bank.word[s0];
     const uint32_t header = area[0];
-    const int kept = header & 0x3f;
+    const int kept = header & 0x7f;
     phase = (header >> 8) & 7;
     if ((header >> 16) != kMarker || phase >= period) return error();
     tau = area[1];
-    const int64_t saved_kept = tau < kDepth ? tau : 40 + tau % 8;
+    const int64_t saved_kept = tau - decided_end(tau);
     if (kept != saved_kept) return error();
     u_start = tau - kept;
     carried = area[2];
@@ -222,18 +224,18 @@ JobResult Model::run_vit(const Job &job) {
     std::copy(next, next + kVitStates, pm);
     rows[t] = row;
 
-    // segment decision at tau_k = 8k + 48, when the block goes on past it
+    // segment decision at tau_k = 16k + 104, when the block goes on past it
     const int64_t now = t + 1;
-    if (now >= kDepth && now % 8 == 0 && (!last || now < tau_end)) {
-      traceback(now, best_state(pm), now - kDepth, now - kDepth + 8);
+    if (now >= kDepth && (now - kDepth) % kSegment == 0 && (!last || now < tau_end)) {
+      traceback(now, best_state(pm), now - kDepth, now - kDepth + kSegment);
     }
   }
 
   // final traceback
   const int end_state = last ? (trunc ? best_state(pm) : 0) : best_state(pm);
   if (last) {
-    const int64_t segments = tau_end >= kDepth + 1 ? (tau_end - kDepth - 1) / 8 + 1 : 0;
-    traceback(tau_end, end_state, 8 * segments, tau_end);
+    const int64_t segments = tau_end >= kDepth + 1 ? (tau_end - kDepth - 1) / kSegment + 1 : 0;
+    traceback(tau_end, end_state, kSegment * segments, tau_end);
   }
 
   // word w of the job's output stream, carried bits first

@@ -17,6 +17,8 @@ RATES = {"1/2": (1, 0x01, 0x01), "2/3": (2, 0x03, 0x01), "3/4": (3, 0x03, 0x05),
 G0, G1 = 0x5B, 0x79
 MARKER = 0x7E11
 SENTINEL = 0xA5A55A5A
+DEPTH, SEGMENT = 104, 16
+STATE_WORDS, STATE_BASE = 236, 700
 
 failures = 0
 
@@ -111,11 +113,11 @@ def decode_exact(values, rate, steps, trunc=0, equal=0, g0=G0, g1=G1):
         pm = cand[states, win]
         rows[t] = win
         now = t + 1
-        if now >= 48 and now % 8 == 0 and now < steps:
-            traceback(now, best(pm), now - 48, now - 40)
-    segments = (steps - 49) // 8 + 1 if steps >= 49 else 0
+        if now >= DEPTH and (now - DEPTH) % SEGMENT == 0 and now < steps:
+            traceback(now, best(pm), now - DEPTH, now - DEPTH + SEGMENT)
+    segments = (steps - DEPTH - 1) // SEGMENT + 1 if steps > DEPTH else 0
     end = best(pm) if trunc else 0
-    traceback(steps, end, 8 * segments, steps)
+    traceback(steps, end, SEGMENT * segments, steps)
     return decoded, end
 
 
@@ -124,13 +126,13 @@ def decode_exact(values, rate, steps, trunc=0, equal=0, g0=G0, g1=G1):
 # =============================================================================
 
 
-def params(rate, steps, first, last, trunc=0, equal=0, s0=900, g0=G0, g1=G1):
+def params(rate, steps, first, last, trunc=0, equal=0, s0=STATE_BASE, g0=G0, g1=G1):
     period, keep0, keep1 = RATES[rate]
     word0 = g0 | g1 << 8 | first << 16 | last << 17 | (0 if first else 1) << 18 | trunc << 19 | equal << 20
     return [word0, steps | s0 << 16, keep0 | keep1 << 8 | (period - 1) << 16, 0]
 
 
-def run_block(banks, values, rate, steps, trunc, equal=0, cuts=(), out_base=0, s0=900, in_base=0, noise_jobs=None,
+def run_block(banks, values, rate, steps, trunc, equal=0, cuts=(), out_base=0, s0=STATE_BASE, in_base=0, noise_jobs=None,
               expect_bits=None):
     """Decodes one block as a chain cut at the given steps, each job's output
     base moved on by the previous job's A; returns the block's bits read from
@@ -242,7 +244,7 @@ def check_exact(rng):
     tr = trellis()
     for rate in RATES:
         trunc, equal = int(rng.integers(0, 2)), int(rng.integers(0, 2))
-        info = int(rng.integers(40, 700))
+        info = int(rng.integers(40, 1400))
         bits = list(rng.integers(0, 2, info)) + ([] if trunc else [0] * 6)
         coded, _ = tr.encode(bits)
         received, _ = channel(rng, coded, rate, 2.0)
@@ -327,12 +329,12 @@ def check_chain(rng):
             fail(f"chain rate {rate} cut at {cuts}: output differs from the unbroken block ({results})")
             continue
         # state area of the last job before the end
-        header = int(banks[OUT_BANK, 900])
-        tau = int(banks[OUT_BANK, 901])
-        kept = header & 0x3F
-        if header >> 16 != MARKER or tau != cuts[-1] or not (0 <= kept <= 47):
+        header = int(banks[OUT_BANK, STATE_BASE])
+        tau = int(banks[OUT_BANK, STATE_BASE + 1])
+        kept = header & 0x7F
+        if header >> 16 != MARKER or tau != cuts[-1] or not (0 <= kept < DEPTH):
             fail(f"chain rate {rate}: state header {header:08x} step {tau}, expected step {cuts[-1]}")
-        u_end = 0 if tau < 48 else 8 * ((tau - 40) // 8)
+        u_end = 0 if tau < DEPTH else SEGMENT * ((tau - DEPTH + SEGMENT) // SEGMENT)
         if kept != tau - u_end or ((header >> 8) & 7) != tau % RATES[rate][0]:
             fail(f"chain rate {rate}: U {kept} or phase {(header >> 8) & 7} wrong at step {tau}")
 
@@ -364,11 +366,13 @@ def check_refused():
         "L zero": (1, [good_in, good_out], with_param(1, 0)),
         "FIRST and CONT": (1, [good_in, good_out], with_param(0, base[0] | 1 << 18)),
         "neither FIRST nor CONT": (1, [good_in, good_out], with_param(0, base[0] & ~(1 << 16))),
-        "state area past the bank": (1, [good_in, good_out], params("1/2", 100, 1, 0, s0=901)),
-        "state area over the output": (1, [good_in, ak_job.desc(OUT_BANK, base=850, count=60)],
-                                       params("1/2", 100, 1, 0, s0=900)),
-        "state area outside lo..hi": (1, [good_in, ak_job.desc(OUT_BANK, count=8, hi=1000)],
-                                      params("1/2", 100, 1, 0, s0=900)),
+        "state area past the bank": (1, [good_in, good_out],
+                                     params("1/2", 100, 1, 0, s0=1024 - STATE_WORDS + 1)),
+        "state area over the output": (1, [good_in, ak_job.desc(OUT_BANK, base=STATE_BASE - 50, count=60)],
+                                       params("1/2", 100, 1, 0)),
+        "state area outside lo..hi": (1, [good_in, ak_job.desc(OUT_BANK, count=8,
+                                                                hi=STATE_BASE + STATE_WORDS - 2)],
+                                      params("1/2", 100, 1, 0)),
         "output words above N1": (1, [good_in, ak_job.desc(OUT_BANK, count=3)], base),
         "no state to restore": (1, [good_in, good_out], params("1/2", 100, 0, 1)),
         "input runs out": (1, [ak_job.desc(IN_BANK, count=10), good_out], base),
@@ -389,20 +393,20 @@ def check_refused():
         elif want == 4 and (res != [0, 0] or not np.array_equal(image, banks)):
             fail(f"refused first job of {steps} steps: results {res} or bank image changed")
 
-    # restored U must be the save's value for tau_start: tau below 48, else 40 + tau mod 8
+    # restored U must be the save's value for tau_start, tau_start - u_end (section 4.3)
     out = ak_job.desc(OUT_BANK, count=300)
     long_in = ak_job.desc(IN_BANK, count=256)
-    for steps in (20, 47, 48, 100, 203):
+    for steps in (20, 103, 104, 119, 120, 203, 455):
         image, status, res = ak_job.run("vit", 1, [long_in, out], params("1/2", steps, 1, 0), banks)
-        header = int(image[OUT_BANK, 900])
-        tau = int(image[OUT_BANK, 901])
-        saved = tau if tau < 48 else 40 + tau % 8
-        if status != 0 or header >> 16 != MARKER or header & 0x3F != saved or tau != steps:
+        header = int(image[OUT_BANK, STATE_BASE])
+        tau = int(image[OUT_BANK, STATE_BASE + 1])
+        saved = tau if tau < DEPTH else DEPTH - SEGMENT + (tau - DEPTH + SEGMENT) % SEGMENT
+        if status != 0 or header >> 16 != MARKER or header & 0x7F != saved or tau != steps:
             fail(f"save after {steps} steps: status {status}, header {header:08x}, step {tau}")
             continue
-        for kept in sorted({saved, saved - 8, saved - 1, saved + 1, saved + 8} & set(range(64))):
+        for kept in sorted({saved, saved - 16, saved - 8, saved - 1, saved + 1, saved + 16} & set(range(128))):
             tampered = image.copy()
-            tampered[OUT_BANK, 900] = (header & ~0x3F) | kept
+            tampered[OUT_BANK, STATE_BASE] = (header & ~0x7F) | kept
             after, status, res = ak_job.run("vit", 1, [good_in, out], params("1/2", 40, 0, 0), tampered)
             want = 0 if kept == saved else 4
             if status != want:
@@ -421,7 +425,7 @@ def check_refused():
             packed |= value << (12 * s)
         tampered = image.copy()
         for w in range(24):
-            tampered[OUT_BANK, 920 + w] = (packed >> (32 * w)) & 0xFFFFFFFF
+            tampered[OUT_BANK, STATE_BASE + 20 + w] = (packed >> (32 * w)) & 0xFFFFFFFF
         offsets = [((m - base_pm) % 4096) - (4096 if (m - base_pm) % 4096 >= 2048 else 0) for m in metrics]
         want = 4 if max(offsets) - min(offsets) > 768 else 0
         after, status, res = ak_job.run("vit", 1, [good_in, out], params("1/2", 40, 0, 0), tampered)

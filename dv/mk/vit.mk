@@ -6,10 +6,12 @@ VIT_BUILD := build/vit
 
 .PHONY: vit-ber vit-synth
 
-# Every puncturing rate at three Eb/N0 points, 50 blocks of 1,000 bits each
+# The bit-exact model against a whole-block traceback on the same soft
+# inputs, every rate through BER 1e-4 with 100 errors or more per point
 vit-ber:
 	@mkdir -p $(VIT_BUILD)
-	@python3 dv/unit/vit/ber.py $(VIT_BUILD)/ber_sweep --blocks 50 | tee $(VIT_BUILD)/ber_sweep.txt
+	@dv/model/build.sh
+	@build/model/ak_vit_ber --seed amber --threads 2 | tee $(VIT_BUILD)/ber_sweep.txt
 
 # ak_vit alone at the slow corner, against the core clock
 vit-synth:

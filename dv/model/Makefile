@@ -11,7 +11,7 @@ CXXFLAGS  := -std=c++17 -O2 -Wall -Wextra -Werror -fPIC
 RV_CC     := riscv64-unknown-elf-gcc
 RV_FLAGS  := -march=rv32imc -mabi=ilp32 -nostdlib -nostartfiles -T $(CASES)/link.ld
 
-LIB_SRC   := $(filter-out ak_model_main.cpp ak_model_test.cpp ak_model_replay.cpp,$(wildcard *.cpp))
+LIB_SRC   := $(filter-out ak_model_main.cpp ak_model_test.cpp ak_model_replay.cpp ak_vit_ber.cpp,$(wildcard *.cpp))
 LIB_OBJ   := $(patsubst %.cpp,$(BUILD)/obj/%.o,$(LIB_SRC))
 PROGRAMS  := $(patsubst $(CASES)/%.S,$(BUILD)/%.elf,$(wildcard $(CASES)/*.S)) \
              $(patsubst $(CASES)/%.c,$(BUILD)/%.elf,$(wildcard $(CASES)/*.c))
@@ -20,7 +20,8 @@ PROGRAMS  := $(patsubst $(CASES)/%.S,$(BUILD)/%.elf,$(wildcard $(CASES)/*.S)) \
 # Targets
 # -----------------------------------------------------------------------------
 
-all: $(BUILD)/ak_model_main $(BUILD)/ak_model_test $(BUILD)/ak_model_replay $(BUILD)/libak_model.so $(PROGRAMS)
+all: $(BUILD)/ak_model_main $(BUILD)/ak_model_test $(BUILD)/ak_model_replay $(BUILD)/ak_vit_ber \
+     $(BUILD)/libak_model.so $(PROGRAMS)
 
 $(BUILD)/obj/%.o: %.cpp ak_model.h | $(BUILD)/obj
 	$(CXX) $(CXXFLAGS) -c $< -o $@
@@ -36,6 +37,9 @@ $(BUILD)/ak_model_test: ak_model_test.cpp $(LIB_OBJ)
 
 $(BUILD)/ak_model_replay: ak_model_replay.cpp $(LIB_OBJ)
 	$(CXX) $(CXXFLAGS) -o $@ $^
+
+$(BUILD)/ak_vit_ber: ak_vit_ber.cpp $(LIB_OBJ)
+	$(CXX) $(CXXFLAGS) -pthread -o $@ $^
 
 $(BUILD)/%.elf: $(CASES)/%.S $(CASES)/common.inc $(CASES)/link.ld | $(BUILD)
 	$(RV_CC) $(RV_FLAGS) -I$(CASES) -o $@ $<

@@ -565,9 +565,11 @@ void Model::abort_start(uint32_t groups, const int *causes) {
 
 // A killed job writes nothing in the model, but the design may have written
 // any part of it. Every word that the whole job would have changed is
-// therefore unknown until it is written again. A Viterbi save stopped by the
-// kill leaves its state area as it was, without a marker, or complete, which
-// the next job that restores it tells apart.
+// therefore unknown until it is written again. A DMA move into a bank counts
+// as such a job, because the beats that arrived before the kill are written
+// (ak_dma.rst 6). A Viterbi save stopped by the kill leaves its state area as
+// it was, without a marker, or complete, which the next job that restores it
+// tells apart.
 void Model::note_killed_jobs(uint32_t groups) {
   bool any = false;
   for (const Job &job : jobs_) any |= (groups >> job.group & 1) != 0;
@@ -575,7 +577,7 @@ void Model::note_killed_jobs(uint32_t groups) {
 
   Model whole = *this;
   for (const Job &job : jobs_) {
-    if (!(groups >> job.group & 1) || job.unit == 5) continue;
+    if (!(groups >> job.group & 1)) continue;
     const JobResult result = whole.run_job(job);
     const bool saves = job.unit == 3 && job.desc_mask == 0x3 && !(job.param[0] >> 17 & 1);
     if (!saves || result.status != kCplDone) continue;

@@ -949,7 +949,9 @@ endclass
 // words in the AXI memory and the model alike. Every move completes DONE
 // with N in result word 0, and banks and windows match the model at the
 // end. AXI backpressure and latency come from the +axi_* knobs. With
-// +dma_error a SLVERR on ctx 1's first move aborts group 2 alone.
+// +dma_error a SLVERR on ctx 1's first move aborts group 2 alone. With
+// +dma_kill ctx 1's first move fills bank 2 from system memory and GRP_CMD
+// aborts group 2 once the move has written part of the bank.
 class ak_test_dma extends ak_test_jobs;
 
   localparam bit [31:0] WINDOW_BASE  = 32'h4000_0000;
@@ -991,6 +993,7 @@ class ak_test_dma extends ak_test_jobs;
     bit        reached;
     int        moves = 8;
     bit        error = $test$plusargs("dma_error");
+    bit        kill = $test$plusargs("dma_kill");
     void'($value$plusargs("moves=%d", moves));
     env.sb.set_live(RGN_DTCM, 1);
     env.sb.set_live(RGN_BANK, 1);
@@ -998,7 +1001,14 @@ class ak_test_dma extends ak_test_jobs;
     for (int bank = 0; bank < 4; bank++) fill_random(bank);
     for (int ctx = 0; ctx < 2; ctx++) begin
       fill_window(ctx);
-      for (int n = 0; n < moves; n++) add_move(ctx, 2 * ctx + $urandom_range(1), n % 2 == 0);
+      for (int n = 0; n < moves; n++) begin
+        if (kill && ctx == 1 && n == 0) begin
+          add_job(1, desc0(0, 0, BANK_WORDS), desc1(0, 1023, 2, 0, 1), 32'h0, 32'h0, 32'h0, 32'h0, window(1), 0,
+                  UNIT_DMA);
+        end else begin
+          add_move(ctx, 2 * ctx + $urandom_range(1), n % 2 == 0);
+        end
+      end
       banks[ctx] = 16'h3 << (2 * ctx);
       flags[ctx] = FLAG_YIELD;
       write_table(ctx);
@@ -1016,8 +1026,10 @@ class ak_test_dma extends ak_test_jobs;
 `endif
       ak_tb_log::info($sformatf("dma: SLVERR at 0x%08h in ctx 1 move 0 of %0d words", addr, count));
     end
+    if (kill) env.apb.poke(region(1, W_RESULT), 32'h0);
     for (int ctx = 0; ctx < 2; ctx++) start_ctx(ctx, ctx + 1);
     for (int ctx = 0; ctx < 2; ctx++) go(ctx);
+    if (kill) kill_move();
 
     // The owner alone is aborted, with cause DMA, and its move completes
     // ABORTED; ctx 0 runs on
@@ -1036,7 +1048,7 @@ class ak_test_dma extends ak_test_jobs;
       ak_tb_log::check(data[18:16] == 3'(AC_DMA), $sformatf(
                        "dma: group 2 GRP_STATUS 0x%08h, expected cause DMA", data));
     end
-    for (int ctx = 0; ctx < (error ? 1 : 2); ctx++) begin
+    for (int ctx = 0; ctx < (error || kill ? 1 : 2); ctx++) begin
       wait_ctx(ctx, ST_DONE, 8000, reached);
       if (!reached) return;
       read_results(ctx);
@@ -1061,7 +1073,10 @@ class ak_test_dma extends ak_test_jobs;
     end
 
     // Banks and windows against the model
-    for (int bank = 0; bank < 4; bank++) compare_bank(bank);
+    for (int bank = 0; bank < 4; bank++) begin
+      if (kill && bank == 2) compare_killed_bank(bank);
+      else compare_bank(bank);
+    end
     for (int ctx = 0; ctx < 2; ctx++) begin
       int differ = 0;
       for (int word = 0; word < WINDOW_BYTES / 4; word++) begin
@@ -1076,6 +1091,62 @@ class ak_test_dma extends ak_test_jobs;
       ak_tb_log::check(differ == 0, $sformatf("dma: %0d words of the window of ctx %0d differ from the model",
                                               differ, ctx));
     end
+  endtask
+
+  // Waits until the move has written word 64 of bank 2, then aborts group 2
+  // while later beats are still on their way
+  task kill_move();
+    bit [31:0] data;
+    bit [31:0] fresh;
+    bit        reached = 0;
+`ifdef AK_TB_MODEL
+    fresh = ak_model_sysmem_read(window(1) + 32'd256);
+`else
+    fresh = '0;
+`endif
+    for (int n = 0; n < 4000 && !reached; n++) begin
+      env.apb.peek(ak_tb_regs::bank_word(2, 64), data);
+      reached = data == fresh;
+    end
+    ak_tb_log::check(reached, "dma: the move into bank 2 never reached word 64");
+    env.apb.poke(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_CMD), 32'h4);
+    env.wait_cycles(400);
+    env.apb.peek(ak_tb_regs::grp_reg(2, ak_tb_regs::GRP_ABORTS), data);
+    ak_tb_log::check(data == 1, $sformatf("dma: group 2 aborts %0d, expected 1", data));
+    env.apb.peek(region(1, W_RESULT), data);
+    ak_tb_log::check(data == 32'h0, $sformatf("dma: killed move completed with status word 0x%08h", data));
+  endtask
+
+  // Words of the killed move are unknown in the model and hold either the
+  // old word or the system memory word; every other word must match
+  task compare_killed_bank(int bank);
+    bit [31:0] data;
+    bit [31:0] fresh;
+    int        unknown = 0;
+    int        moved = 0;
+    int        bad = 0;
+    for (int n = 0; n < BANK_WORDS; n++) begin
+      bit [31:0] old = env.model.read_word(ak_tb_regs::bank_word(bank, n));
+      env.apb.peek(ak_tb_regs::bank_word(bank, n), data);
+`ifdef AK_TB_MODEL
+      fresh = ak_model_sysmem_read(window(1) + 32'(4 * n));
+`else
+      fresh = '0;
+`endif
+      if (env.model.word_known(ak_tb_regs::bank_word(bank, n))) begin
+        bad += data != old;
+      end else begin
+        unknown++;
+        moved += data == fresh && fresh != old;
+        bad += data != old && data != fresh;
+      end
+    end
+    ak_tb_log::info($sformatf("dma: bank %0d after the kill, %0d words unknown, %0d of them moved",
+                              bank, unknown, moved));
+    ak_tb_log::check(env.model.active && bad == 0, $sformatf(
+                     "dma: %0d words of bank %0d are neither the model's nor the moved word", bad, bank));
+    ak_tb_log::check(moved > 0 && moved < unknown, $sformatf(
+                     "dma: the kill did not land inside the move (%0d of %0d words moved)", moved, unknown));
   endtask
 
 endclass

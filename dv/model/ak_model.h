@@ -324,6 +324,7 @@ struct Channel {
   bool     triggered    = false;
   uint32_t last_trigger = 0;
   uint32_t hold_since   = 0;
+  uint32_t detect_edge  = 0;
 
   // detector
   uint32_t det_cfg      = 0;
@@ -351,6 +352,22 @@ struct Channel {
 };
 
 enum ChannelState { kChanDisabled = 0, kChanArming = 1, kChanArmed = 2, kChanHanding = 3, kChanTriggered = 4 };
+
+// One edge of the front end as the model handled it: the channels before
+// the edge, the samples presented at it and what the edge changed elsewhere
+struct CaptureEdge {
+  uint32_t                             time = 0;
+  std::array<Channel, kChannels>       before;
+  uint32_t                             gain_before = 0;
+  bool                                 overflow_before = false;
+  bool                                 sampled = false;
+  uint32_t                             valid = 0;
+  int                                  i_value[5] = {};
+  int                                  q_value[5] = {};
+  std::vector<std::array<uint32_t, 3>> words;   // bank, word, old value
+  std::vector<std::pair<int, Owner>>   owners;  // bank, old owner
+  std::vector<std::pair<int, int>>     posts;   // group, event
+};
 
 // One retired instruction as the retire trace shows it
 struct Retire {
@@ -410,6 +427,8 @@ class Model {
   void reset();
   void set_time(uint32_t now) {
     now_ = now;
+    capture_log_edge(now);
+    capture_advance(now);
     capture_due(now);
     timer_due(now);
   }
@@ -452,6 +471,8 @@ class Model {
   int  address_stream(const Descriptor &d, std::vector<int> &addr) const;
   Owner bank_owner(int bank) const { return banks_[bank].owner; }
   void  force_owner(int bank, Owner owner) { banks_[bank].owner = owner; }
+  void  owner_seen(int bank, int code, uint32_t edge);
+  uint32_t detect_edge(int c) const { return chan_[c].detect_edge; }
   Owner owner_final(int bank) const;
 
   // standalone runs without a design
@@ -527,6 +548,15 @@ class Model {
   void capture_trigger(int c, bool held);
   void capture_trigger_request(int c);
   void capture_due(uint32_t now);
+  void capture_advance(uint32_t now);
+  void capture_log_edge(uint32_t now);
+  void capture_foreign();
+  void capture_store(int bank, int word, uint32_t value);
+  void capture_post(int group, int ev);
+  void capture_trig(int c, uint32_t value);
+  void capture_trig_late(int c, uint32_t value);
+  bool ring_seen_since(int c, Owner owner, uint32_t &edge) const;
+  bool capture_leaves(int c, Owner owner) const;
   void detector_sample(int c, int i_value, int q_value);
   bool ring_owned_by(int c, Owner owner) const;
   uint32_t ring_mask(int c) const;
@@ -574,6 +604,21 @@ class Model {
   uint32_t                        aborting_     = 0;
   bool                            ctl_store_    = false;
   bool                            ctl_release_  = false;
+
+  // Edges of the last few cycles, so that a controller store to CAP_TRIG can
+  // act at the edge that took it. A change to capture state from outside the
+  // sample flow in that window stops the replay.
+  std::deque<CaptureEdge>         capture_log_;
+  std::vector<std::pair<int, int>> replay_posts_;
+  bool                            capture_replay_ = false;
+  bool                            foreign_seen_   = false;
+  uint32_t                        foreign_at_     = 0;
+
+  // Bank owners as ak_mem shows them and the edge from which each is shown,
+  // fed by testbenches that see the bank status (ak_dfe.rst 3.2)
+  bool                            owners_seen_  = false;
+  std::array<Owner, kBanks>       seen_owner_{};
+  std::array<uint32_t, kBanks>    seen_edge_{};
 
   // Banks each group owned when its last abort sequence started, and that
   // cycle. Older instructions of the group that retire during the sequence

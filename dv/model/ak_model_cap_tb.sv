@@ -135,12 +135,31 @@ module ak_model_cap_tb;
   int unsigned cycle;
   int          errors = 0;
   int          detects;
+  int unsigned detect_edge;
 
+  // DETECT is on the port in the cycle after the edge that posts it
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "ak_model_cap_tb: watchdog at cycle %0d", cycle);
     if (!rst_n) detects <= 0;
     else if (dfe_ev[EV_DETECT0].valid) detects <= detects + 1;
+    if (rst_n && dfe_ev[EV_DETECT0].valid) detect_edge <= cycle - 1;
+  end
+
+  // Bank owners as ak_mem shows them, told to the model with the edge that
+  // set them. Reported at the falling edge, so the model knows them before
+  // it handles the sample of the next rising edge.
+  int seen_owner[NUM_BANK];
+
+  always @(negedge clk) begin
+    for (int bank = 0; bank < NUM_BANK; bank++) begin
+      if (!rst_n) begin
+        seen_owner[bank] = -1;
+      end else if (int'(bank_stat[bank].owner) != seen_owner[bank]) begin
+        seen_owner[bank] = int'(bank_stat[bank].owner);
+        ak_model_owner_seen(bank, seen_owner[bank], cycle - 1);
+      end
+    end
   end
 
   task automatic fail(input string text);
@@ -285,6 +304,73 @@ module ak_model_cap_tb;
   endtask
 
   // ===========================================================================
+  // Owner-change windows
+  // ===========================================================================
+
+  // Samples on ports 0 and 1 with one register write taken at the edge of
+  // step `write_at`, so samples meet the owner changes that the write starts
+  task automatic stream_with_write(input int steps, input int gap_pct, input int write_at,
+                                   input logic [19:0] addr, input logic [31:0] data);
+    int i_value[NUM_SPORT];
+    int q_value[NUM_SPORT];
+    logic [NUM_SPORT-1:0] mask;
+    for (int n = 0; n < steps; n++) begin
+      mask = ($urandom_range(0, 99) < gap_pct) ? 5'b00000 : 5'b00011;
+      for (int p = 0; p < NUM_SPORT; p++) begin
+        i_value[p] = int'($urandom_range(0, 4095));
+        q_value[p] = int'($urandom_range(0, 4095));
+        sample_i[p] <= ADC_W'(i_value[p]);
+        sample_q[p] <= ADC_W'(q_value[p]);
+      end
+      sample_valid <= mask;
+      reg_req <= '0;
+      ak_model_set_time(cycle + 1);
+      if (n == write_at) begin
+        reg_req.valid  <= 1'b1;
+        reg_req.write  <= 1'b1;
+        reg_req.addr   <= addr;
+        reg_req.strobe <= 4'hf;
+        reg_req.wdata  <= data;
+        void'(ak_model_apb_write(32'(addr), data, 32'hf));
+      end
+      if (mask != '0) ak_model_sample_cycle(int'(mask), i_value, q_value);
+      @(posedge clk);
+      if (n == write_at && !reg_rsp.ready) fail($sformatf("register %05h not taken at its edge", addr));
+    end
+    reg_req      <= '0;
+    sample_valid <= '0;
+    repeat (16) @(posedge clk);
+  endtask
+
+  // Channel 0 enabled and triggered while samples arrive, at full rate and
+  // with gaps. Every round uses two fresh ring banks, because the packet
+  // group keeps the last round's ring.
+  task automatic window_rounds();
+    for (int round = 0; round < 3; round++) begin
+      string where = $sformatf("round %0d", round);
+      logic [3:0] bank0 = 4'(2 * round + 2);
+      logic [3:0] bank1 = 4'(2 * round + 3);
+      reg_write(CAP_CTRL, 0);
+      reg_write(CAP_CFG, 32'(PACKET_GROUP) << 8 | 32'h3);
+      reg_write(CAP_BANKS, 32'(bank1) << 4 | 32'(bank0));
+      reg_write(CAP_PRE, 24);
+      stream_with_write(48, 30 * round, 6, CHAN0 + CAP_CTRL, 1);
+      reg_check(CAP_STAT, {where, " enabled CAP_STAT"});
+      check_counts({where, " enabled"});
+      stream_with_write(48, 30 * round, 6, CHAN0 + CAP_TRIG, 1);
+      reg_check(CAP_STAT, {where, " triggered CAP_STAT"});
+      reg_check(CAP_TRIGIDX, {where, " CAP_TRIGIDX"});
+      check_counts({where, " triggered"});
+      if (detect_edge != ak_model_detect_edge(0)) begin
+        fail($sformatf("%s: DETECT0 posted at edge %0d, model %0d", where, detect_edge, ak_model_detect_edge(0)));
+      end
+      bank_check(bank0);
+      bank_check(bank1);
+    end
+    if (detects != 3) fail($sformatf("%0d DETECT0 posts, expected 3", detects));
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -304,6 +390,14 @@ module ak_model_cap_tb;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    if ($test$plusargs("window")) begin
+      window_rounds();
+      $display("ak_model_cap_tb: %0d errors", errors);
+      if (errors == 0) $display("ak_model_cap_tb: PASS");
+      else $fatal(1, "ak_model_cap_tb: FAIL");
+      $finish;
+    end
 
     // channel 0 on ports 0 and 1, packet group 6, 100 samples of history
     reg_write(CAP_CFG, 32'(PACKET_GROUP) << 8 | 32'h3);

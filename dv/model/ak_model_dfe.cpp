@@ -28,22 +28,71 @@ bool Model::ring_owned_by(int c, Owner owner) const {
   return mask != 0;
 }
 
+// A testbench that sees ak_mem's bank status reports every owner change with
+// the edge X from which it is shown
+void Model::owner_seen(int bank, int code, uint32_t edge) {
+  owners_seen_ = true;
+  seen_owner_[bank & 15] = Owner{(code >> 5) & 3, code & 31};
+  seen_edge_[bank & 15] = edge;
+  capture_advance(now_);
+}
+
+// Whether every ring bank is shown with that owner, and from which edge
+bool Model::ring_seen_since(int c, Owner owner, uint32_t &edge) const {
+  const uint32_t mask = ring_mask(c);
+  bool first = true;
+  for (int bank = 0; bank < kBanks; ++bank) {
+    if (!(mask >> bank & 1)) continue;
+    if (seen_owner_[bank] != owner) return false;
+    if (first || static_cast<int32_t>(seen_edge_[bank] - edge) > 0) edge = seen_edge_[bank];
+    first = false;
+  }
+  return mask != 0;
+}
+
+// ARMING and HANDING end at edge X + 2 of the shown owners. The change is
+// made at that edge even when the model learns of it later.
+void Model::capture_advance(uint32_t now) {
+  if (!owners_seen_) return;
+  for (int c = 0; c < kChannels; ++c) {
+    const Channel &ch = chan_[c];
+    const Owner wanted = ch.state == kChanArming ? Owner{kOwnChan, c} : Owner{kOwnGroup, ch.group};
+    uint32_t edge = 0;
+    if (ch.state != kChanArming && ch.state != kChanHanding) continue;
+    if (!ring_seen_since(c, wanted, edge) || static_cast<int32_t>(now - (edge + 2)) < 0) continue;
+    const uint32_t saved = now_;
+    now_ = static_cast<int32_t>(saved - (edge + 2)) > 0 ? edge + 2 : saved;
+    capture_update(c);
+    now_ = saved;
+  }
+}
+
 // =============================================================================
 // State changes that follow ownership
 // =============================================================================
 
-// Ownership moves at once in the model, so a channel passes through ARMING
-// and HANDING as soon as the banks allow it.
+// Without a testbench that shows the bank status, ownership moves at once
+// in the model and a channel passes through ARMING and HANDING as soon as
+// the banks allow it. With one, the channel stays in either state until edge
+// X + 2 of the owners shown (ak_dfe.rst 3.2).
+bool Model::capture_leaves(int c, Owner owner) const {
+  if (!ring_owned_by(c, owner)) return false;
+  if (!owners_seen_) return true;
+  uint32_t edge = 0;
+  return ring_seen_since(c, owner, edge) && static_cast<int32_t>(now_ - (edge + 2)) >= 0;
+}
+
 void Model::capture_update(int c) {
   Channel &ch = chan_[c];
   const Owner mine{kOwnChan, c};
   const Owner packet{kOwnGroup, ch.group};
 
-  if (ch.state == kChanArming && ring_owned_by(c, mine)) ch.state = kChanArmed;
+  if (ch.state == kChanArming && capture_leaves(c, mine)) ch.state = kChanArmed;
 
-  if (ch.state == kChanHanding && !ch.abort_wait && ring_owned_by(c, packet)) {
+  if (ch.state == kChanHanding && !ch.abort_wait && capture_leaves(c, packet)) {
     ch.state = kChanTriggered;
-    post_group(ch.group, c == 0 ? kEvDetect0 : kEvDetect1);
+    ch.detect_edge = now_;
+    capture_post(ch.group, c == 0 ? kEvDetect0 : kEvDetect1);
   }
 
   if (ch.state == kChanTriggered && !ch.abort_wait && ring_owned_by(c, mine) && ctl_release_) {
@@ -63,7 +112,7 @@ void Model::capture_update(int c) {
   if (ch.wmark == 0) return;
   if (ch.fill < ch.wmark) set_wmark_flag(c, true);
   if (ch.wmark <= 1024 && ch.state == kChanTriggered && !ch.abort_wait && ch.wmark_flag && ch.fill >= ch.wmark) {
-    post_group(ch.group, c == 0 ? kEvWmark0 : kEvWmark1);
+    capture_post(ch.group, c == 0 ? kEvWmark0 : kEvWmark1);
     set_wmark_flag(c, false);
   }
 }
@@ -100,7 +149,7 @@ void Model::capture_wmark_late(int c, uint32_t value) {
       if (fill < level) {
         flag = true;
       } else if (level <= 1024 && flag && ch.state == kChanTriggered && !ch.abort_wait) {
-        post_group(ch.group, c == 0 ? kEvWmark0 : kEvWmark1);
+        capture_post(ch.group, c == 0 ? kEvWmark0 : kEvWmark1);
         flag = false;
       }
     }
@@ -127,7 +176,9 @@ void Model::capture_trigger(int c, bool held) {
 
   // hand-over of every bank the channel owns with no ticket
   for (Bank &bk : banks_) {
-    if (bk.owner == Owner{kOwnChan, c} && bk.queue.empty()) bk.owner = Owner{kOwnGroup, ch.group};
+    if (bk.owner != Owner{kOwnChan, c} || !bk.queue.empty()) continue;
+    if (!capture_log_.empty()) capture_log_.back().owners.emplace_back(static_cast<int>(&bk - banks_.data()), bk.owner);
+    bk.owner = Owner{kOwnGroup, ch.group};
   }
   capture_update(c);
 }
@@ -151,7 +202,7 @@ void Model::capture_trigger_request(int c) {
 
 // A search point drops a held trigger from before the index and mutes the
 // fires that act from the edge of the write on, until the detector sample of
-// the restart sample is decided. A controller write acts at its record.
+// the restart sample is decided.
 void Model::capture_search_point(int c, uint32_t index) {
   Channel &ch = chan_[c];
   auto before = [](uint32_t a, uint32_t b) { return ((a - b) & 0xffff) >= 32768; };
@@ -176,6 +227,118 @@ void Model::capture_due(uint32_t now) {
       now_ = saved;
     }
   }
+}
+
+void Model::capture_trig(int c, uint32_t value) {
+  if ((value & 2) && chan_[c].enable) capture_search_point(c, value >> 16);
+  if (value & 1) capture_trigger_request(c);
+}
+
+// =============================================================================
+// Edge log and late CAP_TRIG
+// =============================================================================
+
+// Every edge with a channel enabled opens a log entry before anything of
+// that edge is handled
+void Model::capture_log_edge(uint32_t now) {
+  if (!chan_[0].enable && !chan_[1].enable) {
+    capture_log_.clear();
+    return;
+  }
+  if (!capture_log_.empty() && capture_log_.back().time == now) return;
+  while (!capture_log_.empty() && now - capture_log_.front().time > kFlowKept) capture_log_.pop_front();
+  CaptureEdge edge;
+  edge.time = now;
+  edge.before = chan_;
+  edge.gain_before = gain_;
+  edge.overflow_before = (irq_status_ & kIrqOverflow) != 0;
+  capture_log_.push_back(std::move(edge));
+}
+
+// A register write, an abort or a ring return changed capture state outside
+// the sample flow
+void Model::capture_foreign() {
+  if (capture_replay_) return;
+  foreign_seen_ = true;
+  foreign_at_ = now_;
+}
+
+void Model::capture_store(int bank, int word, uint32_t value) {
+  uint32_t &slot = banks_[bank].word[word];
+  if (!capture_log_.empty()) {
+    capture_log_.back().words.push_back({static_cast<uint32_t>(bank), static_cast<uint32_t>(word), slot});
+  }
+  slot = value;
+}
+
+// A replayed edge posts again only what its first run did not post
+void Model::capture_post(int group, int ev) {
+  if (capture_replay_) {
+    auto it = std::find(replay_posts_.begin(), replay_posts_.end(), std::make_pair(group, ev));
+    if (it != replay_posts_.end()) {
+      replay_posts_.erase(it);
+      if (!capture_log_.empty()) capture_log_.back().posts.emplace_back(group, ev);
+      return;
+    }
+  }
+  if (!capture_log_.empty()) capture_log_.back().posts.emplace_back(group, ev);
+  post_group(group, ev);
+}
+
+// A controller store to CAP_TRIG reaches the model with its retire record,
+// five cycles after the front end took it at edge e (ak_cfg.rst 3.2). The
+// edges from e on are undone, the write is applied at e, and the edges are
+// handled again with their samples. Events of the first run are kept. When
+// something other than samples changed capture state in those edges, the
+// write acts at the record instead.
+void Model::capture_trig_late(int c, uint32_t value) {
+  const uint32_t taken = now_ - kWindowTaken;
+  size_t first = capture_log_.size();
+  for (size_t k = 0; k < capture_log_.size(); ++k) {
+    if (static_cast<int32_t>(capture_log_[k].time - taken) >= 0) {
+      first = k;
+      break;
+    }
+  }
+  const bool foreign = foreign_seen_ && static_cast<int32_t>(foreign_at_ - taken) >= 0;
+  if (first == capture_log_.size() || foreign || capture_replay_) {
+    capture_trig(c, value);
+    return;
+  }
+
+  // undo, newest first
+  for (size_t k = capture_log_.size(); k-- > first;) {
+    const CaptureEdge &edge = capture_log_[k];
+    for (auto it = edge.words.rbegin(); it != edge.words.rend(); ++it) banks_[(*it)[0]].word[(*it)[1]] = (*it)[2];
+    for (auto it = edge.owners.rbegin(); it != edge.owners.rend(); ++it) banks_[it->first].owner = it->second;
+  }
+  const CaptureEdge &start = capture_log_[first];
+  chan_ = start.before;
+  gain_ = start.gain_before;
+  if (start.overflow_before) irq_status_ |= kIrqOverflow;
+  else irq_status_ &= ~kIrqOverflow;
+  std::vector<CaptureEdge> redo(capture_log_.begin() + static_cast<std::ptrdiff_t>(first), capture_log_.end());
+  capture_log_.erase(capture_log_.begin() + static_cast<std::ptrdiff_t>(first), capture_log_.end());
+  replay_posts_.clear();
+  for (const CaptureEdge &edge : redo) replay_posts_.insert(replay_posts_.end(), edge.posts.begin(), edge.posts.end());
+
+  // the write at edge e, after the changes due before it
+  const uint32_t record = now_;
+  capture_replay_ = true;
+  now_ = taken;
+  capture_advance(taken);
+  capture_due(taken - 1);
+  capture_trig(c, value);
+  for (const CaptureEdge &edge : redo) {
+    now_ = edge.time;
+    capture_log_edge(edge.time);
+    capture_advance(edge.time);
+    capture_due(edge.time);
+    if (edge.sampled) sample_cycle(edge.valid, edge.i_value, edge.q_value);
+  }
+  now_ = record;
+  capture_replay_ = false;
+  replay_posts_.clear();
 }
 
 // =============================================================================
@@ -304,6 +467,7 @@ void Model::detector_sample(int c, int i_raw, int q_raw) {
 }
 
 void Model::capture_rearm(int group) {
+  capture_foreign();
   for (int c = 0; c < kChannels; ++c) {
     Channel &ch = chan_[c];
     if (ch.group != group) continue;
@@ -355,7 +519,7 @@ void Model::capture_release_late(int c, uint32_t value) {
     for (int p = 0; p < 5; ++p) {
       if (!(ch.ports >> p & 1)) continue;
       Bank &bk = banks_[ch.bank[p]];
-      if (bk.home == Owner{kOwnChan, c}) bk.word[ch.wr % 1024] = r.word[p];
+      if (bk.home == Owner{kOwnChan, c}) capture_store(ch.bank[p], ch.wr % 1024, r.word[p]);
     }
     r.dropped = false;
     ch.wr = (ch.wr + 1) & 0xffff;
@@ -388,7 +552,7 @@ void Model::capture_ring_back_late(int c) {
   }
   for (auto it = redo.rbegin(); it != redo.rend(); ++it) {
     for (int p = 0; p < 5; ++p) {
-      if (it->old_bank[p] >= 0) banks_[it->old_bank[p]].word[it->wr_before % 1024] = it->old_word[p];
+      if (it->old_bank[p] >= 0) capture_store(it->old_bank[p], it->wr_before % 1024, it->old_word[p]);
     }
   }
   if (!redo.empty()) {
@@ -447,7 +611,7 @@ void Model::capture_flow(int c, FlowRecord record, int *written) {
     if (bk.home == Owner{kOwnChan, c}) {
       record.old_bank[p] = ch.bank[p];
       record.old_word[p] = bk.word[ch.wr % 1024];
-      bk.word[ch.wr % 1024] = record.word[p];
+      capture_store(ch.bank[p], ch.wr % 1024, record.word[p]);
     }
   }
   if (ch.state != kChanArmed) ch.flow.push_back(record);
@@ -460,6 +624,14 @@ void Model::capture_flow(int c, FlowRecord record, int *written) {
 
 void Model::sample_cycle(uint32_t valid, const int *i_value, const int *q_value) {
   int written[5] = {-1, -1, -1, -1, -1};
+  capture_log_edge(now_);
+  if (!capture_log_.empty() && capture_log_.back().time == now_) {
+    CaptureEdge &edge = capture_log_.back();
+    edge.sampled = true;
+    edge.valid = valid;
+    std::copy(i_value, i_value + 5, edge.i_value);
+    std::copy(q_value, q_value + 5, edge.q_value);
+  }
   capture_due(now_);
 
   // restart sample of a search point: the first lead sample taken from the

@@ -235,6 +235,10 @@ uint32_t ak_model_result(int ctx, int slot, int word) {
 
 int ak_model_bank_owner(int bank) { return model().bank_owner(bank & 15).encode(); }
 
+void ak_model_owner_seen(int bank, int owner, uint32_t edge) { model().owner_seen(bank, owner, edge); }
+
+uint32_t ak_model_detect_edge(int channel) { return model().detect_edge(channel & 1); }
+
 void ak_model_sample_cycle(int valid, const int *i_value, const int *q_value) {
   model().sample_cycle(static_cast<uint32_t>(valid), i_value, q_value);
 }

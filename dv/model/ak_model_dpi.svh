@@ -181,6 +181,16 @@ import "DPI-C" function int unsigned ak_model_result(
 // Bank owner as {kind[6:5], id[4:0]} (own_kind_e, group or channel)
 import "DPI-C" function int ak_model_bank_owner(input int bank);
 
+// Owner of a bank as ak_mem shows it, coded as above, from the given edge
+import "DPI-C" function void ak_model_owner_seen(
+  input int bank,
+  input int owner,
+  input int unsigned edge_number
+);
+
+// Edge of the last DETECT that a capture channel posted
+import "DPI-C" function int unsigned ak_model_detect_edge(input int channel);
+
 // Sample ports in one cycle with any strobe high: strobe mask and every
 // port's 12-bit I and Q as presented, strobed or not
 import "DPI-C" function void ak_model_sample_cycle(

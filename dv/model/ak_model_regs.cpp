@@ -167,6 +167,7 @@ bool Model::reg_write(uint32_t addr, uint32_t value) {
 
   // front end
   if (offset >= kDfeBase && offset <= kDfeEnd) {
+    if (!(ctl_store_ && (offset - kDfeBase) % 0x40 == kCapTrig && offset < kDfeGain)) capture_foreign();
     if (offset == kDfeGain) {
       gain_ = value & 0x3f3f3f3f;
       return true;
@@ -247,8 +248,8 @@ bool Model::reg_write(uint32_t addr, uint32_t value) {
         capture_update(c);
         return true;
       case kCapTrig:
-        if ((value & 2) && ch.enable) capture_search_point(c, value >> 16);
-        if (value & 1) capture_trigger_request(c);
+        if (ctl_store_) capture_trig_late(c, value);
+        else capture_trig(c, value);
         return true;
       case kDetCfg: ch.det_cfg = value & 0x0f1f1f17; return true;
       case kDetThr: ch.det_thr = value; return true;

@@ -302,7 +302,10 @@ void Model::serve_bank(int bank) {
     const Owner next = op_result(bank, t);
     bk.owner = next;
     if (next.kind == kOwnGroup) post_group(next.id, kEvBank);
-    if (bk.home.kind == kOwnChan) capture_update(bk.home.id);
+    if (bk.home.kind == kOwnChan) {
+      capture_foreign();
+      capture_update(bk.home.id);
+    }
   }
 }
 
@@ -538,7 +541,10 @@ void Model::abort_start(uint32_t groups, const int *causes) {
       if (banks_[b].owner == Owner{kOwnGroup, g}) killed_banks_[g] |= 1u << b;
     }
     for (Channel &ch : chan_) {
-      if (ch.group == g && (ch.state == kChanHanding || ch.state == kChanTriggered)) ch.abort_wait = true;
+      if (ch.group == g && (ch.state == kChanHanding || ch.state == kChanTriggered)) {
+        capture_foreign();
+        ch.abort_wait = true;
+      }
     }
   }
 

@@ -941,6 +941,58 @@ void test_capture_release_late() {
   check(ch.base == 114 && ch.fill == 1024 - 100 + 4 - 8, "release late: APB release at once");
 }
 
+// A controller store to CAP_TRIG acts at the edge that took it, five cycles
+// before its record (ak_cfg.rst 3.2): the trigger sample is the one presented
+// at that edge, and a search point takes its restart sample inside the window
+void test_capture_trig_late() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x2090c, 4, 0xf);
+  b.model.apb_write(0x20900, 1, 0xf);
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 1000;
+  auto sample = [&](int value) {
+    b.model.set_time(++now);
+    i_value[0] = value;
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  std::vector<uint32_t> code;
+  li(code, a0, 0x20900);
+  code.push_back(addi(a1, zero, 1));
+  code.push_back(sw(a1, a0, 0x14));
+  li(code, a2, 0x002f0002);
+  code.push_back(sw(a2, a0, 0x14));
+  b.place(0, 3, 0x100, code);
+  const ak::Channel &ch = b.model.channel(0);
+  for (int n = 0; n < 30; ++n) sample(n);
+  check(ch.state == ak::kChanArmed && ch.wr == 30, "trig late: 30 samples overwritten");
+
+  // software trigger taken at the edge of sample 25
+  for (int k = 0; k < 3; ++k) b.retire_next(0);
+  b.model.set_time(now + 1);
+  const int retired = b.retire_next(0);
+  check(retired == 0, "trig late: store retires: " + b.model.error());
+  check(ch.trig == 25 && ch.base == 21 && ch.fill == 9 && ch.wr == 30,
+        "trig late: trig " + std::to_string(ch.trig) + " base " + std::to_string(ch.base) + " fill " +
+            std::to_string(ch.fill) + " wr " + std::to_string(ch.wr));
+  check(ch.state == ak::kChanTriggered && (b.model.context(0).pending >> ak::kEvDetect0 & 1),
+        "trig late: DETECT0 posted");
+  bool words = true;
+  for (int k = 21; k < 30; ++k) words = words && b.model.bank_word(9, k) == static_cast<uint32_t>(k) << 4;
+  check(words, "trig late: ring words kept through the replay");
+
+  // search point at 47, taken where WR is 45: the restart sample is the
+  // third of the window
+  now += 1;
+  for (int n = 30; n < 50; ++n) sample(n);
+  for (size_t k = 0; k < 2; ++k) b.retire_next(0);
+  b.model.set_time(now + 1);
+  check(b.retire_next(0) == 0, "trig late: search point retires: " + b.model.error());
+  check(!ch.search_from && ch.search_index == 47, "trig late: restart sample taken inside the window");
+}
+
 // A controller store to CAP_WMARK holds the new level from four cycles
 // before its record, so a sample that lands in between can post WMARK for a
 // wait right behind the store
@@ -1289,6 +1341,7 @@ int main() {
   test_abort_squash();
   test_breakpoint_skip();
   test_capture_release_late();
+  test_capture_trig_late();
   test_halt_settle();
   test_wmark_late();
   test_vit_killed_save();

@@ -19,12 +19,18 @@ The decoder advances one trellis step per cycle. Sixty-four add-compare-select
 (ACS) units update every state in that cycle from registered branch metrics.
 Path metrics are 12-bit modulo numbers, never renormalized (section 5.3).
 The 64 decision bits of each step are collected eight steps at a time into
-a 512-bit word of the survivor memory, 16 words of single-port RAM behind the
-RAM wrapper, built as two halves of 16 x 256 bits that share one address. A
-traceback engine reads one survivor word per cycle and follows eight steps in
-that cycle, so a segment of eight decoded bits costs six reads against eight
-ACS cycles. The start state of each traceback is the
-best state of the path metrics, found by a pipelined comparator tree.
+a 512-bit word of the survivor memory. The memory holds 32 such words and is
+built from eight single-port RAMs of 128 x 64 bits behind the RAM wrapper,
+side by side on one address, of which the lower 32 rows are used (128 rows is
+the smallest macro depth of the PDK). A traceback engine reads one survivor
+word per cycle through an output register and follows eight steps in that
+cycle. A traceback pass starts 13 words above the oldest undecided word and
+releases the 16 bits of its last two words, so each pass costs 13 reads and
+two survivor writes against 16 ACS cycles. The decision depth is 89 to 104
+steps, about 13 to 15 constraint lengths, which is enough for every
+puncturing rate up to 5/6 (section 5.6). The start state of each traceback
+is the best state of the path metrics, found by a pipelined comparator
+tree.
 
 A code block longer than one job is decoded by a chain of jobs. A job that is
 not the last of its block saves its path metrics and the survivors that are
@@ -150,25 +156,25 @@ ignored. Descriptor 0 is used as issued and must be a linear read.
 A job runs the following phases. A first job skips the restore and a last
 job skips the save.
 
-1. Restore (not first). VIT_OUT reads the 124-word state area (section 6).
+1. Restore (not first). VIT_OUT reads the 236-word state area (section 6).
    Decoding starts once the header, the partial survivor word and the path
    metrics have arrived (beat 10), and the first trellis step waits for the
    spread check of the restored metrics (section 3.4). The remaining survivor words are written
    into the survivor memory while decoding runs, and tracebacks wait until
    they are in.
 2. Decode. One trellis step per cycle while soft inputs are available.
-   Segments of eight bits are traced back as they become decidable and
+   Segments of 16 bits are traced back as they become decidable and
    their bits are written through VIT_OUT, reloaded as a linear write of
    exactly the job's output words.
 3. Flush (last job only). After the last step, the final traceback of
    section 5.6 decodes the remaining bits.
 4. Save (not last). When every output word has reached its bank
    (``wr_last``), VIT_OUT is reloaded as a linear write of the state area
-   and the 31 beats of section 6 are written, beat 0 with its marker field
+   and the 59 beats of section 6 are written, beat 0 with its marker field
    zero. A job that wrote no output word (``Wout`` = 0) can still hold its
    issued write stream open at this point. ak_mem registers the load, so
    the first beat of its save is offered two cycles after the reload rather
-   than one, when the bank no longer answers for the old stream. When the 31
+   than one, when the bank no longer answers for the old stream. When the 59
    beats have all reached the bank, VIT_OUT is reloaded once more
    and beat 0 is written again with the marker (section 6).
 5. End. When the last write of VIT_OUT has reached its bank, ``drop`` is
@@ -190,7 +196,7 @@ descriptor, uses mode 0 (linear) and step 0, and sets ``dir``, ``base`` and
    * - Restore
      - read
      - ``S0``
-     - 124
+     - 236
    * - Output
      - write
      - ``desc[1].base``
@@ -198,7 +204,7 @@ descriptor, uses mode 0 (linear) and step 0, and sets ``dir``, ``base`` and
    * - Save
      - write
      - ``S0``
-     - 124
+     - 236
    * - Save header
      - write
      - ``S0``
@@ -268,7 +274,7 @@ issued. A job that fails any of them is refused.
   ``CONT`` is set. (A job is first, continue or last by the flags of
   section 4.2, and this combination names none of them.)
 * For a job that is not both first and last, the state window
-  ``[S0, S0 + 124)`` leaves the bank (``S0 + 124 > 1024``), is not inside
+  ``[S0, S0 + 236)`` leaves the bank (``S0 + 236 > 1024``), is not inside
   ``[lo, hi]`` of descriptor 1, or overlaps the output window
   ``[base, base + N1)`` of descriptor 1, where ``N1`` is its count with 0
   meaning 1,024.
@@ -286,8 +292,8 @@ header and path metrics (beat 10), and is refused if any fails:
   by a save that was stopped (section 6), finds no marker and is refused
   this way,
 * ``U`` is not the value that a save writes for the step count
-  ``tau_start``, which is ``tau_start`` when ``tau_start`` is below 48 and
-  ``40 + (tau_start mod 8)`` otherwise. ``u_start = tau_start - U`` is then
+  ``tau_start``, which is ``tau_start`` when ``tau_start`` is below 104 and
+  ``88 + (tau_start mod 16)`` otherwise. ``u_start = tau_start - U`` is then
   the ``u_end`` of the job that wrote the area (section 4.3),
 * the path metrics spread more than 768. The spread is taken relative to
   ``PM[0]``: with ``d[s]`` the value of ``(PM[s] - PM[0]) mod 4096`` as a
@@ -482,8 +488,8 @@ job, the restored step count otherwise), ``tau_end = tau_start + L``, and
 block steps ``u_start`` to ``u_end - 1``, where
 
 * ``u_end = T = tau_end`` for a last job,
-* ``u_end = 8 * floor((tau_end - 40) / 8)`` for any other job with
-  ``tau_end >= 48``, and 0 when ``tau_end < 48``.
+* ``u_end = 16 * floor((tau_end - 88) / 16)`` for any other job with
+  ``tau_end >= 104``, and 0 when ``tau_end < 104``.
 
 ``Nout = u_end - u_start`` is the number of bits the job decides. It is
 never negative, because a restore accepts only the ``U`` that the save
@@ -496,8 +502,8 @@ counted from the ``desc[1].base`` of the first job. A job starts in the
 middle of a word when ``u_start`` is not a multiple of 32. The
 ``c = u_start mod 32`` bits of that word that earlier jobs decided are
 restored from the state area (section 6), so every job writes whole words.
-``c`` is 0 for a first job and one of 0, 8, 16 and 24 for any other job,
-because ``u_start`` is then a multiple of 8.
+``c`` is 0 for a first job and 0 or 16 for any other job, because
+``u_start`` is then a multiple of 16.
 
 Word ``j`` of a job's output is word ``desc[1].base + j`` of the bank and
 holds the block bits ``u_start - c + 32j`` to ``u_start - c + 32j + 31``.
@@ -602,14 +608,15 @@ down to ``t0`` the bit of step ``t`` is ``sigma[5]``, and then
 ---------------------------
 
 The block has steps 0 to ``T - 1``, over all the jobs of its chain. Segment
-``k`` is steps ``8k`` to ``8k + 7`` and has the decision point
-``tau_k = 8k + 48``. Its bits are decided as follows.
+``k`` is steps ``16k`` to ``16k + 15`` and has the decision point
+``tau_k = 16k + 104``. Its bits are decided as follows.
 
-* If ``tau_k < T``, the eight bits of segment ``k`` are the last eight of
-  a traceback from ``tau_k`` in state ``best(tau_k)``. The traceback depth
-  is therefore 41 to 48 steps, above the 35 steps of five constraint
-  lengths.
-* Every bit from ``u_f = 8 * #{k : tau_k < T}`` to ``T - 1`` is decoded by
+* If ``tau_k < T``, the 16 bits of segment ``k`` are the last 16 of a
+  traceback from ``tau_k`` in state ``best(tau_k)``. The decision depth is
+  therefore 89 to 104 steps. The depth is fixed for every puncturing
+  pattern, and is set by rate 5/6, where a shorter one loses against a
+  whole-block traceback.
+* Every bit from ``u_f = 16 * #{k : tau_k < T}`` to ``T - 1`` is decoded by
   the final traceback from ``T`` in state ``sigma_T``, which is 0 when
   ``TRUNC`` is 0 and ``best(T)`` when ``TRUNC`` is 1.
 
@@ -623,10 +630,10 @@ which are decoded and written like any other bits.
 6 State area
 ============
 
-The state area is 124 words (31 beats) at word offset ``S0`` of the bank of
-descriptor 1. A job that is not last writes all 31 beats, and a job that is
+The state area is 236 words (59 beats) at word offset ``S0`` of the bank of
+descriptor 1. A job that is not last writes all 59 beats, and a job that is
 not first reads all of them. ``U = tau_end - u_end`` is the number of steps
-whose survivors are kept, at most 47, and ``tau_end mod 8`` of them form the
+whose survivors are kept, at most 103, and ``tau_end mod 8`` of them form the
 partial survivor word. Lane ``m`` of beat ``j`` is word ``S0 + 4j + m``.
 
 .. list-table:: State area beats
@@ -637,7 +644,7 @@ partial survivor word. Lane ``m`` of beat ``j`` is word ``S0 + 4j + m``.
      - Content
    * - 0
      - 0
-     - Header: bits 5:0 ``U``, bits 10:8 the phase ``phi(tau_end)``, bits
+     - Header: bits 6:0 ``U``, bits 10:8 the phase ``phi(tau_end)``, bits
        31:16 the marker 0x7E11, other bits zero
    * - 0
      - 1
@@ -659,7 +666,7 @@ partial survivor word. Lane ``m`` of beat ``j`` is word ``S0 + 4j + m``.
      - Path metrics: beat ``5 + j`` lane ``m`` is bits ``128j + 32m + 31`` to
        ``128j + 32m`` of the vector in which ``PM[s]`` is bits ``12s + 11``
        to ``12s``
-   * - 11 to 30
+   * - 11 to 58
      - 0 to 3
      - Full survivor words, newest first: beat ``11 + 4i + q`` holds rows
        ``2q`` and ``2q + 1`` of word slot ``i``, laid out as for the partial
@@ -671,8 +678,8 @@ second word otherwise. Row ``r`` of the partial word is step
 ``8 floor(tau_end / 8) + r``, and the rows at and above ``tau_end mod 8``
 are zero. Word slot ``i`` holds steps ``8w`` to ``8w + 7`` with
 ``w = floor(tau_end / 8) - 1 - i``, for the ``(U - tau_end mod 8) / 8``
-slots from ``i = 0`` whose steps are not below ``u_end``. The other slots
-are zero.
+slots from ``i = 0`` whose steps are not below ``u_end``, at most 12. The
+other slots are zero.
 
 The path metrics are ``PM_tau_end``, the metrics after the job's last step.
 A restoring job takes ``tau_start``, ``U`` and the phase from the header and
@@ -682,7 +689,7 @@ never been cut. It takes its carried bit count as
 of the carried word. The bits of the carried word at and above ``c`` are
 ignored.
 
-A save writes beat 0 twice. Its first pass writes beats 0 to 30 in order
+A save writes beat 0 twice. Its first pass writes beats 0 to 58 in order
 with bits 31:16 of the header zero, so the area holds no marker from its
 first write on. When every beat of that pass has reached the bank, a second
 pass writes beat 0 again with the marker. A save that a kill or a reset stops
@@ -708,14 +715,23 @@ reports ``CST_ABORTED`` in every case.
 The decoder takes one trellis step per cycle while soft inputs are
 available. A beat of VIT_IN holds 16 values, enough for eight steps at rate
 1/2 and more at higher rates, so the input port is never the limit when it
-delivers a beat per cycle. A job of ``L`` steps that restores and saves
-completes about ``L + 100`` cycles after its start. In the unit testbench,
-whose ports register a load as ak_mem does, answer it six cycles later and
-land a write after three, the first step comes 26 cycles after the start,
-the save reload 18 cycles after the last step and the completion 57 cycles
-after that reload, of which 14 are the second pass of the header (section 6). The target is that a job of 900 steps at rate 3/4 with both
-completes within 1,000 cycles of its start. The measured figure is given in
-section 8.
+delivers a beat per cycle.
+
+A traceback pass takes 13 survivor reads, and the decoder writes two
+survivor words in the 16 steps that each pass releases, so the traceback
+keeps up with the decoder with three cycles to spare per pass. The read data
+is registered before the eight-step traceback logic, so a word is traced two
+cycles after its read. The decoder is held while it is 30 words ahead of
+the oldest undecided word. This happens after a restore, because tracebacks
+wait until every restored survivor word is in the memory, and the spare
+cycles of later passes then make up the lead.
+
+A job of ``L`` steps that restores and saves completes about ``L + 160``
+cycles after its start. The restore reads 59 beats, and decoding starts
+after beat 10 while the rest arrive. The save writes 59 beats and then the
+header beat a second time (section 6). The target is that a job of 900 steps
+at rate 3/4 with both completes within 1,200 cycles of its start. The
+measured figure is given in section 8.
 
 7.2 Where requests meet
 -----------------------
@@ -773,7 +789,7 @@ and run with ``make test TESTS='vit_*'``.
    * - ``vit_errors_*``
      - Every refused configuration of section 3.4, a continue job without
        a first, one whose restored header gives ``tau_start - U`` off a
-       multiple of 8, one whose ``U`` is not the saved one for its step count
+       multiple of 16, one whose ``U`` is not the saved one for its step count
        and one whose metrics spread by 769, each followed at once by a chained job of another
        group, an input run-out and an output window that faults
    * - ``vit_kill_*``
@@ -782,9 +798,9 @@ and run with ``make test TESTS='vit_*'``.
    * - ``vit_false_detect_*``
      - A packet group's job killed while queued behind the narrowband chain
        and while running ahead of it. The narrowband jobs must match the
-       model and finish within ``L + 100`` cycles of their start.
+       model and finish within ``L + 160`` cycles of their start.
    * - ``vit_throughput``
-     - The 900-step continue job at rate 3/4, failing above 1,000 cycles from
+     - The 900-step continue job at rate 3/4, failing above 1,200 cycles from
        its start
    * - ``vit_reset_mid_job_*``
      - Reset while decoding, in the restore and in the save of a continue
@@ -807,7 +823,7 @@ and run with ``make test TESTS='vit_*'``.
        context queues a decode job on it while the narrowband chain of group
        1 holds the decoder and then aborts its group. The narrowband bits must
        match the source and the job model, each narrowband job must finish
-       within its steps plus 100 cycles of its issue, and the packet group
+       within its steps plus 160 cycles of its issue, and the packet group
        must show one abort. The second run compares with the reference model
        as above.
    * - ``make vit-ber``, ``vit_ber_quick``
@@ -816,38 +832,11 @@ and run with ``make test TESTS='vit_*'``.
        with a whole-block traceback. ``vit_ber_quick`` runs the middle point
        of each rate with 25 blocks.
 
-The bit-error rate margin is 0.5 dB: at each Eb/N0 point x the design must
-make no more bit errors than the floating-point decoder makes at x - 0.5 dB
-on the same blocks. Inputs are quantized at 8 per unit amplitude.
-
-The sweep of ``make vit-ber`` gave the following bit-error rates, each over
-50,000 bits. The reference column is the floating-point decoder at 0.5 dB
-less than the design's point. Every point is within the margin, and rate
-5/6 at 4.5 dB is within it by 4 %.
-
-.. list-table:: Bit-error rate, design against the reference 0.5 dB lower
-   :header-rows: 1
-
-   * - Rate
-     - Eb/N0
-     - Design
-     - Reference at Eb/N0 - 0.5 dB
-   * - 1/2
-     - 1.5, 2.0, 2.5 dB
-     - 1.6e-2, 6.3e-3, 4.8e-4
-     - 3.7e-2, 1.6e-2, 3.1e-3
-   * - 2/3
-     - 2.5, 3.0, 3.5 dB
-     - 1.1e-2, 2.8e-3, 1.8e-4
-     - 2.0e-2, 8.0e-3, 1.0e-3
-   * - 3/4
-     - 3.0, 3.5, 4.0 dB
-     - 1.0e-2, 4.5e-3, 4.4e-4
-     - 1.9e-2, 7.2e-3, 9.4e-4
-   * - 5/6
-     - 3.5, 4.0, 4.5 dB
-     - 2.0e-2, 6.0e-3, 1.6e-3
-     - 2.4e-2, 7.4e-3, 1.7e-3
+The bit-error rate criterion is that at every rate from 1/2 to 5/6 the
+decoder is within 0.15 dB of a decoder with a whole-block traceback fed the
+same 6-bit soft inputs, at a bit-error rate of 1e-4 and with at least 100 bit
+errors per point. Inputs are quantized at 8 per unit amplitude. The sweep of
+``make vit-ber`` has not yet been run at the depth of section 5.6.
 
 The following results were measured.
 
@@ -859,27 +848,27 @@ The following results were measured.
      - Target
      - Measured by
    * - 900-step continue job at rate 3/4, start to completion
-     - 1,000 cycles
-     - 1,000
+     - not yet measured
+     - 1,200
      - ``vit_throughput``
    * - The same job at the top level, issue to the return of ``vwait``
-     - 998 cycles
-     - 1,000
+     - not yet measured
+     - 1,200
      - ``vit_top_decode_amber``
    * - Kill to acknowledge
      - 3 cycles, asserted at most 3
      - 3
      - ``vit_kill_*``
-   * - Bit-error rate against a floating-point decoder
-     - within 0.5 dB at all 12 points
-     - 0.5 dB
+   * - Bit-error rate against a whole-block traceback, every rate
+     - not yet measured
+     - 0.15 dB
      - ``make vit-ber``
    * - ak_vit alone at the slow corner, 2.78 ns
-     - met, worst slack 61 ps by the synthesis estimate, 66,672 cells
+     - not yet measured
      - 0 ps
      - ``make vit-synth``
    * - ak_vit alone built for the period less 278 ps, netlist timing with
        ideal clock and wires by fan-out
-     - worst slack 350 ps, no endpoint under 278 ps
+     - not yet measured
      - 278 ps
      - ``make synth-margin-vit``, then ``tools/timing.sh`` on its netlist

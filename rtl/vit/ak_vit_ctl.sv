@@ -202,13 +202,16 @@ module ak_vit_ctl
   assign header = i_strm_rsp[VPORT_OUT].rd_data[0];
   assign tau_head = i_strm_rsp[VPORT_OUT].rd_data[1];
 
-  // A save keeps every step below 48, and 40 to 47 steps after that
-  assign undec_want = (tau_head <= MAX_UNDEC) ? tau_head[UNDEC_W-1:0]
-                    : UNDEC_W'(MAX_UNDEC - 7) + UNDEC_W'(tau_head[2:0]);
+  // A save keeps every step below 104, and 88 to 103 steps after that
+  logic [3:0] undec_extra;
+
+  assign undec_extra = tau_head[3:0] - 4'(MAX_UNDEC - PASS_STEPS + 1);
+  assign undec_want  = (tau_head <= MAX_UNDEC) ? tau_head[UNDEC_W-1:0]
+                     : UNDEC_W'(MAX_UNDEC - PASS_STEPS + 1) + UNDEC_W'(undec_extra);
 
   // Reserved header bits are not checked
   logic unused_header;
-  assign unused_header = ^{header[15:11], header[7:6], tau_end[31:16]};
+  assign unused_header = ^{header[15:11], header[7], tau_end[31:16]};
 
   // Restored metrics
   logic spread_bad;
@@ -249,7 +252,7 @@ module ak_vit_ctl
     end else if (sbeat_r == SBEAT_W'(SB_HEADER)) begin
       save_data = '0;
       save_data[2*CWORD_W+:CWORD_W] = i_save_data[2*CWORD_W+:CWORD_W];
-      save_data[5:0] = i_undec_end;
+      save_data[6:0] = i_undec_end;
       save_data[10:8] = i_phase_end;
       save_data[63:32] = tau_end;
     end else if (sbeat_r >= SBEAT_W'(SB_PM) && sbeat_r < SBEAT_W'(SB_SLOTS)) begin
@@ -544,10 +547,10 @@ module ak_vit_ctl
       if (rd_take) begin
         sbeat_r <= sbeat_r + 1'b1;
         if (sbeat_r == SBEAT_W'(SB_HEADER)) begin
-          undec_r <= header[5:0];
+          undec_r <= header[6:0];
           phase_in_r <= header[10:8];
           tau_start_r <= i_strm_rsp[VPORT_OUT].rd_data[1];
-          header_ok_r <= (header[31:16] == STATE_MARKER) && (header[5:0] == undec_want)
+          header_ok_r <= (header[31:16] == STATE_MARKER) && (header[6:0] == undec_want)
                       && (header[10:8] <= cfg.period_m1);
         end
       end

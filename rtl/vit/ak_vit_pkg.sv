@@ -50,18 +50,27 @@ package ak_vit_pkg;
   // ===========================================================================
 
   localparam int unsigned SEG_STEPS = 8;
-  localparam int unsigned MERGE_WORDS = 5;
-  localparam int unsigned SURV_DEPTH = 16;
-  localparam int unsigned SURV_AW = 4;
+  localparam int unsigned MERGE_WORDS = 11;
+  localparam int unsigned PASS_WORDS = 2;
+  localparam int unsigned PASS_STEPS = PASS_WORDS * SEG_STEPS;
+  localparam int unsigned PASS_READS = MERGE_WORDS + PASS_WORDS;
+  localparam int unsigned POS_W = 4;
+  localparam int unsigned SURV_DEPTH = 32;
+  localparam int unsigned SURV_AW = 5;
   localparam int unsigned SURV_W = SEG_STEPS * NUM_STATE;
-  localparam int unsigned SURV_SPLIT = 2;
   localparam int unsigned REL_W = 13;
   localparam int unsigned RELW_W = REL_W - 3;
   localparam int unsigned OUT_RING = 256;
   localparam int unsigned BEAT_W = NUM_LANE * CWORD_W;
 
+  // Survivor RAMs: 64 bits wide, and 128 rows deep because that is the
+  // smallest macro, so only the lower SURV_DEPTH rows are used
+  localparam int unsigned SURV_SPLIT = 8;
+  localparam int unsigned SURV_RAM_DEPTH = 128;
+  localparam int unsigned SURV_RAM_AW = 7;
+
   // Ring guard: words the decoder may run ahead of the oldest undecoded word
-  localparam int unsigned RING_AHEAD = 14;
+  localparam int unsigned RING_AHEAD = 30;
 
   // ===========================================================================
   // Job parameters
@@ -70,8 +79,8 @@ package ak_vit_pkg;
   localparam logic [OP_W-1:0] VIT_OP_DECODE = 7'h01;
 
   localparam int unsigned LEN_W = 12;
-  localparam int unsigned UNDEC_W = 6;
-  localparam int unsigned MAX_UNDEC = 47;
+  localparam int unsigned UNDEC_W = 7;
+  localparam int unsigned MAX_UNDEC = 103;
 
   typedef struct packed {
     logic [GEN_W-1:0]   g0;
@@ -110,13 +119,13 @@ package ak_vit_pkg;
   // State area
   // ===========================================================================
 
-  localparam int unsigned STATE_WORDS = 124;
-  localparam int unsigned STATE_BEATS = 31;
+  localparam int unsigned STATE_WORDS = 236;
+  localparam int unsigned STATE_BEATS = 59;
   localparam int unsigned SB_HEADER = 0;
   localparam int unsigned SB_PART = 1;
   localparam int unsigned SB_PM = 5;
   localparam int unsigned SB_SLOTS = 11;
-  localparam int unsigned SBEAT_W = 5;
+  localparam int unsigned SBEAT_W = 6;
   localparam logic [15:0] STATE_MARKER = 16'h7E11;
 
   // ===========================================================================
@@ -146,14 +155,16 @@ package ak_vit_pkg;
     return COUNT_W'(total >> 5);
   endfunction
 
-  // Output bits of a job that ends at relative step e
+  // Output bits of a job that ends at relative step e, whole passes only
   function automatic logic [REL_W-1:0] out_bits(input logic [REL_W-1:0] e, input logic last);
     logic [RELW_W-1:0] words;
-    words = e[REL_W-1:3];
+    logic [RELW_W-2:0] passes;
+    words  = e[REL_W-1:3];
+    passes = (RELW_W - 1)'((words - RELW_W'(MERGE_WORDS)) >> 1);
     if (last) begin
       return e;
     end else if (words > RELW_W'(MERGE_WORDS)) begin
-      return {words - RELW_W'(MERGE_WORDS), 3'd0};
+      return {passes, 4'd0};
     end
     return '0;
   endfunction

@@ -84,7 +84,7 @@ module ak_vit_trace
   logic [ REL_W-1:0] end_r;
   logic              last_r;
   logic              trunc_r;
-  logic [       2:0] undec_words_r;
+  logic [UNDEC_W-4:0] undec_words_r;
   logic [RELW_W-1:0] end_word;
   logic [RELW_W-1:0] limit;
 
@@ -130,6 +130,7 @@ module ak_vit_trace
   logic [SURV_AW-1:0] ram_addr;
   logic [ SURV_W-1:0] ram_wdata;
   logic [ SURV_W-1:0] ram_rdata;
+  logic [ SURV_W-1:0] trace_word_r;
   logic               ram_free;
   logic               rd_issue;
   logic [SURV_AW-1:0] rd_addr;
@@ -160,16 +161,16 @@ module ak_vit_trace
     end
   end
 
-  // Two halves of four steps, because the RAM wrapper keeps at most 4,096 bits
+  // Eight RAMs of one step each, side by side on one address
   for (genvar h = 0; h < SURV_SPLIT; h++) begin : g_surv
     ak_ram_sp #(
-        .DEPTH(SURV_DEPTH),
+        .DEPTH(SURV_RAM_DEPTH),
         .WIDTH(SURV_W / SURV_SPLIT)
     ) u_surv (
         .i_clk  (i_clk),
         .i_ce   (ram_ce),
         .i_we   (ram_we),
-        .i_addr (ram_addr),
+        .i_addr (SURV_RAM_AW'(ram_addr)),
         .i_wdata(ram_wdata[h*SURV_W/SURV_SPLIT+:SURV_W/SURV_SPLIT]),
         .o_rdata(ram_rdata[h*SURV_W/SURV_SPLIT+:SURV_W/SURV_SPLIT])
     );
@@ -177,11 +178,11 @@ module ak_vit_trace
 
   // Restored slot beats: slot i holds word (undec / 8) - 1 - i
   logic [SBEAT_W-1:0] rs_index;
-  logic [        2:0] rs_slot;
+  logic [SBEAT_W-3:0] rs_slot;
   logic [        1:0] rs_quarter;
 
   assign rs_index   = i_rs_beat - SBEAT_W'(SB_SLOTS);
-  assign rs_slot    = rs_index[4:2];
+  assign rs_slot    = rs_index[SBEAT_W-1:2];
   assign rs_quarter = rs_index[1:0];
   assign o_rs_stall = rs_pend_r;
 
@@ -272,16 +273,22 @@ module ak_vit_trace
 
   fin_e               fin_r;
   logic               seg_busy_r;
-  logic [        2:0] pos_r;
+  logic [  POS_W-1:0] pos_r;
   logic [        2:0] part_r;
   logic [ RELW_W-1:0] fin_word_r;
   logic [STATE_W-1:0] sigma_r;
 
+  // Read tags, one stage for the RAM and one for the output register
   logic               tag_valid_r;
   logic               tag_out_r;
   logic               tag_seg_end_r;
   logic               tag_fin_last_r;
   logic [        4:0] tag_word_r;
+  logic               trace_valid_r;
+  logic               trace_out_r;
+  logic               trace_seg_end_r;
+  logic               trace_fin_last_r;
+  logic [        4:0] trace_byte_r;
 
   logic [   RELW_W:0] seg_ready_at;
   logic               room;
@@ -291,15 +298,16 @@ module ak_vit_trace
   logic               fin_go;
   logic [    REL_W:0] out_room;
 
-  assign seg_ready_at = (RELW_W + 1)'(k_issue_r) + (RELW_W + 1)'(MERGE_WORDS + 1);
+  assign seg_ready_at = (RELW_W + 1)'(k_issue_r) + (RELW_W + 1)'(PASS_READS);
   assign out_room = (REL_W + 1)'({beats_r, 7'd0}) + (REL_W + 1)'(OUT_RING);
-  assign room = (REL_W + 1)'({k_issue_r, 3'd0}) + (REL_W + 1)'(SEG_STEPS) + (REL_W + 1)'(carry_bits)
+  assign room = (REL_W + 1)'({k_issue_r, 3'd0}) + (REL_W + 1)'(PASS_STEPS) + (REL_W + 1)'(carry_bits)
               <= out_room;
   assign seg_ok       = i_run && i_restore_done && (fin_r == FIN_IDLE)
                      && seg_ready_at <= (RELW_W + 1)'(ram_words_r)
                      && seg_ready_at <= (RELW_W + 1)'(best_words_r)
                      && seg_ready_at <= (RELW_W + 1)'(limit) && room;
-  assign slide_over   = !seg_busy_r && !tag_valid_r && (seg_ready_at > (RELW_W + 1)'(limit))
+  assign slide_over   = !seg_busy_r && !tag_valid_r && !trace_valid_r
+                     && (seg_ready_at > (RELW_W + 1)'(limit))
                      && (rows_r == end_r) && !wr_pend_r && !rs_pend_r && i_restore_done
                      && best_end_valid_r;
   assign fin_go       = i_run && last_r && (fin_r == FIN_IDLE) && slide_over
@@ -313,7 +321,7 @@ module ak_vit_trace
       if (seg_busy_r || seg_ok) begin
         rd_issue = 1'b1;
         rd_addr  = seg_busy_r ? SURV_AW'(k_issue_r + RELW_W'(pos_r))
-                              : SURV_AW'(k_issue_r + RELW_W'(MERGE_WORDS));
+                              : SURV_AW'(k_issue_r + RELW_W'(PASS_READS - 1));
       end else if (fin_r == FIN_WORDS) begin
         rd_issue = 1'b1;
         rd_addr  = SURV_AW'(fin_word_r);
@@ -331,12 +339,18 @@ module ak_vit_trace
 
   assign chain_in = sigma_r;
 
+  always_ff @(posedge i_clk) begin
+    if (tag_valid_r) begin
+      trace_word_r <= ram_rdata;
+    end
+  end
+
   always_comb begin
     logic [STATE_W-1:0] state;
     state = chain_in;
     for (int j = SEG_STEPS - 1; j >= 0; j--) begin
       chain_bits[j] = state[5];
-      state = {state[4:0], row_bit(ram_rdata[NUM_STATE*j+:NUM_STATE], state)};
+      state = {state[4:0], row_bit(trace_word_r[NUM_STATE*j+:NUM_STATE], state)};
     end
     chain_out = state;
   end
@@ -396,6 +410,7 @@ module ak_vit_trace
       seg_busy_r       <= 1'b0;
       pos_r            <= '0;
       tag_valid_r      <= 1'b0;
+      trace_valid_r    <= 1'b0;
     end else if (i_init) begin
       acs_count_r      <= REL_W'(i_undec);
       rows_r           <= REL_W'(i_undec);
@@ -409,6 +424,7 @@ module ak_vit_trace
       seg_busy_r       <= 1'b0;
       pos_r            <= '0;
       tag_valid_r      <= 1'b0;
+      trace_valid_r    <= 1'b0;
     end else begin
       if (i_acs_step) begin
         acs_count_r <= acs_count_r + 1'b1;
@@ -429,27 +445,35 @@ module ak_vit_trace
         beats_r <= beats_r + 1'b1;
       end
 
-      // Sliding segments
+      // Sliding passes: the last PASS_WORDS reads of a pass release bits
       tag_valid_r    <= rd_issue;
       tag_out_r      <= 1'b0;
       tag_seg_end_r  <= 1'b0;
       tag_fin_last_r <= 1'b0;
+      tag_word_r     <= k_issue_r[4:0] + 5'(pos_r) + 5'(i_carry_bytes);
       if (rd_issue && fin_r != FIN_WORDS) begin
         if (!seg_busy_r) begin
           seg_busy_r <= 1'b1;
-          pos_r      <= 3'(MERGE_WORDS - 1);
-        end else if (pos_r == '0) begin
-          tag_out_r     <= 1'b1;
-          tag_seg_end_r <= 1'b1;
-          tag_word_r    <= k_issue_r[4:0] + 5'(i_carry_bytes);
-          seg_busy_r    <= 1'b0;
-          k_issue_r     <= k_issue_r + 1'b1;
+          pos_r      <= POS_W'(PASS_READS - 2);
         end else begin
-          pos_r <= pos_r - 1'b1;
+          tag_out_r <= pos_r < POS_W'(PASS_WORDS);
+          if (pos_r == '0) begin
+            tag_seg_end_r <= 1'b1;
+            seg_busy_r    <= 1'b0;
+            k_issue_r     <= k_issue_r + RELW_W'(PASS_WORDS);
+          end else begin
+            pos_r <= pos_r - 1'b1;
+          end
         end
       end
-      if (tag_seg_end_r) begin
-        k_done_r <= k_done_r + 1'b1;
+
+      trace_valid_r    <= tag_valid_r;
+      trace_out_r      <= tag_out_r;
+      trace_seg_end_r  <= tag_seg_end_r;
+      trace_fin_last_r <= tag_fin_last_r;
+      trace_byte_r     <= tag_word_r;
+      if (trace_seg_end_r) begin
+        k_done_r <= k_done_r + RELW_W'(PASS_WORDS);
       end
 
       // Final traceback
@@ -485,7 +509,7 @@ module ak_vit_trace
           end
         end
         FIN_WAIT: begin
-          if (tag_fin_last_r) begin
+          if (trace_fin_last_r) begin
             fin_r <= FIN_DONE;
           end
         end
@@ -494,12 +518,25 @@ module ak_vit_trace
     end
   end
 
-  // A segment's start state goes into the traceback state when its first
-  // word is read, in place of the previous segment's last result, which no
+  // A pass's start state goes into the traceback state in the cycle after
+  // its first read, in place of the previous pass's last result, which no
   // later word needs. The traceback then starts from a register alone.
-  logic seg_start;
+  logic               seg_start;
+  logic               seg_start_r;
+  logic [STATE_W-1:0] seg_best_r;
 
   assign seg_start = rd_issue && (fin_r != FIN_WORDS) && !seg_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_start_r <= 1'b0;
+    end else begin
+      seg_start_r <= seg_start && !i_init;
+    end
+    if (seg_start) begin
+      seg_best_r <= best_r[SURV_AW'(k_issue_r+RELW_W'(PASS_READS))];
+    end
+  end
 
   // Traceback state and the output ring
   always_ff @(posedge i_clk) begin
@@ -507,9 +544,9 @@ module ak_vit_trace
       sigma_r <= trunc_r ? best_end_r : '0;
     end else if (fin_r == FIN_PART) begin
       sigma_r <= {sigma_r[4:0], part_bit};
-    end else if (seg_start) begin
-      sigma_r <= best_r[SURV_AW'(k_issue_r+RELW_W'(MERGE_WORDS+1))];
-    end else if (tag_valid_r) begin
+    end else if (seg_start_r) begin
+      sigma_r <= seg_best_r;
+    end else if (trace_valid_r) begin
       sigma_r <= chain_out;
     end
 
@@ -519,8 +556,8 @@ module ak_vit_trace
       if (beat_take && beats_r + 1'b1 != out_beats) begin
         out_r[BEAT_W*beats_r[0]+:BEAT_W] <= '0;
       end
-      if (tag_valid_r && tag_out_r) begin
-        out_r[SEG_STEPS*tag_word_r+:SEG_STEPS] <= chain_bits;
+      if (trace_valid_r && trace_out_r) begin
+        out_r[SEG_STEPS*trace_byte_r+:SEG_STEPS] <= chain_bits;
       end
       if (fin_r == FIN_PART) begin
         out_r[part_pos] <= sigma_r[5];
@@ -533,12 +570,12 @@ module ak_vit_trace
   // ===========================================================================
 
   logic [SBEAT_W-1:0] save_index;
-  logic [        2:0] save_slot;
+  logic [SBEAT_W-3:0] save_slot;
   logic [ RELW_W-1:0] full_words;
   logic [ SURV_W-1:0] part_masked;
 
   assign save_index = i_save_beat - SBEAT_W'(SB_SLOTS);
-  assign save_slot  = save_index[4:2];
+  assign save_slot  = save_index[SBEAT_W-1:2];
   assign full_words = end_word - k_done_r;
 
   always_comb begin

@@ -208,7 +208,7 @@ def case_basic(case):
         for trunc in (0, 1):
             steps = int(case.rng.integers(20, 400))
             _, soft = block_soft(case, steps, pattern, noise=0.6)
-            chain = Chain(case, 1, [i % 2], 2 + i % 2, 64 * trunc, 900, pattern, trunc=trunc,
+            chain = Chain(case, 1, [i % 2], 2 + i % 2, 64 * trunc, 780, pattern, trunc=trunc,
                           equal=int(case.rng.integers(0, 2)), soft=soft)
             chain.job(steps, last=True)
 
@@ -220,7 +220,7 @@ def case_chain(case):
     na, nb = int(rng.integers(200, 700)), int(rng.integers(100, 500))
     _, soft_a = block_soft(case, na, pa, noise=0.7)
     _, soft_b = block_soft(case, nb, pb, noise=0.7)
-    a = Chain(case, 3, [0, 1], 2, 0, 880, pa, trunc=int(rng.integers(0, 2)), soft=soft_a)
+    a = Chain(case, 3, [0, 1], 2, 0, 780, pa, trunc=int(rng.integers(0, 2)), soft=soft_a)
     b = Chain(case, 7, [4, 5], 6, 100, 500, pb, gens=random_gens(rng),
               trunc=int(rng.integers(0, 2)), soft=soft_b)
     cuts_a = random_cut(rng, na, int(rng.integers(2, 6)))
@@ -273,10 +273,10 @@ def case_wrap(case):
         pattern = vm.PATTERNS["1/2"]
         steps = 1200
         soft = [value] * (2 * steps)
-        chain = Chain(case, 2, [0, 1], 2, 0, 900, pattern, soft=soft, trunc=1)
+        chain = Chain(case, 2, [0, 1], 2, 0, 780, pattern, soft=soft, trunc=1)
         chain.job(500)
         chain.job(700, last=True)
-        chain = Chain(case, 2, [4], 6, 0, 900, pattern, soft=soft, trunc=0, equal=1)
+        chain = Chain(case, 2, [4], 6, 0, 780, pattern, soft=soft, trunc=0, equal=1)
         chain.job(steps, last=True)
 
 
@@ -285,7 +285,7 @@ def case_errors(case):
     rng = case.rng
     pattern = vm.PATTERNS["3/4"]
     _, soft = block_soft(case, 400, pattern)
-    good = Chain(case, 9, [4, 5], 6, 0, 900, pattern, soft=soft)
+    good = Chain(case, 9, [4, 5], 6, 0, 780, pattern, soft=soft)
     good_cuts = [20] * 18
     g = 0
 
@@ -301,7 +301,7 @@ def case_errors(case):
         good_job()
 
     base = dict(g0=0x5B, g1=0x79, first=1, last=1, cont=0, trunc=0, equal=0, length=20,
-                state_off=900, pattern=pattern)
+                state_off=780, pattern=pattern)
 
     def p(**kw):
         args = dict(base)
@@ -325,7 +325,7 @@ def case_errors(case):
     area[0] = 13 | (vm.MARKER << 16)
     area[1] = 100
     case.add_job(p(first=0, cont=1), vm.Desc(0, 0, 8), vm.Desc(2, 0, 64, dir_write=1), 4,
-                 raw=(2, 900, area), wait=0)
+                 raw=(2, 780, area), wait=0)
     good_job()
     # A first job too short to save its state
     bad(p(last=0, length=5))
@@ -334,7 +334,7 @@ def case_errors(case):
     area[0] = vm.MARKER << 16
     area[1] = 200
     case.add_job(p(first=0, cont=1), vm.Desc(0, 0, 8), vm.Desc(2, 0, 64, dir_write=1), 4,
-                 raw=(2, 900, area), wait=0)
+                 raw=(2, 780, area), wait=0)
     good_job()
     # A valid header over path metrics that spread by 769
     area = [0] * vm.STATE_WORDS
@@ -342,7 +342,7 @@ def case_errors(case):
     area[1] = 20
     area[20] = 769 << 12
     case.add_job(p(first=0, cont=1), vm.Desc(0, 0, 8), vm.Desc(2, 0, 64, dir_write=1), 4,
-                 raw=(2, 900, area), wait=0)
+                 raw=(2, 780, area), wait=0)
     good_job()
     # Input that runs out: two words for 20 steps at rate 3/4
     case.add_job(p(length=40), vm.Desc(0, 0, 2), vm.Desc(2, 0, 64, dir_write=1), 4,
@@ -362,22 +362,22 @@ def case_kill(case):
     pattern = vm.PATTERNS["1/2"]
     _, soft_a = block_soft(case, 1200, pattern)
     _, soft_b = block_soft(case, 700, pattern)
-    a = Chain(case, 5, [0, 1], 2, 0, 800, pattern, soft=soft_a)
-    b = Chain(case, 6, [4, 5], 6, 0, 800, pattern, soft=soft_b)
+    a = Chain(case, 5, [0, 1], 2, 0, 780, pattern, soft=soft_a)
+    b = Chain(case, 6, [4, 5], 6, 0, 780, pattern, soft=soft_b)
     a.job(300)
     b.job(150, wait=0)
     for point in rng.integers(4, 250, 3):
         a.job(300, wait=1, kill=int(point))
         b.job(50, wait=0)
     # A killed queued job
-    victim = Chain(case, 5, [8], 9, 0, 800, pattern, soft=soft_a)
+    victim = Chain(case, 5, [8], 9, 0, 780, pattern, soft=soft_a)
     b.job(100, wait=1)
     victim.job(200, wait=0, kill=2)
     b.job(50, wait=0)
     # Kills in the restore and in the save of a continue job, each with a job
     # of another group queued behind it
-    for n, delay in enumerate(rng.integers(6, 24, 2).tolist() + rng.integers(140, 175, 2).tolist()):
-        chain = Chain(case, 5, [10 + n % 2], 12 + n % 2, 0, 800, pattern, soft=soft_a)
+    for n, delay in enumerate(rng.integers(6, 24, 2).tolist() + rng.integers(160, 220, 2).tolist()):
+        chain = Chain(case, 5, [10 + n % 2], 12 + n % 2, 0, 780, pattern, soft=soft_a)
         chain.job(60, wait=1)
         chain.job(100, wait=1, kill=int(delay))
         b.job(20, wait=0)
@@ -388,26 +388,26 @@ def case_throughput(case):
     """A 900-step continue job at rate 3/4 with restore and save."""
     pattern = vm.PATTERNS["3/4"]
     _, soft = block_soft(case, 2000, pattern)
-    chain = Chain(case, 1, [0, 1], 2, 0, 880, pattern, soft=soft)
+    chain = Chain(case, 1, [0, 1], 2, 0, 780, pattern, soft=soft)
     chain.job(100)
-    chain.job(900, max_cycles=1000)
-    chain.job(900, max_cycles=1000, last=True)
+    chain.job(900, max_cycles=1200)
+    chain.job(900, max_cycles=1200, last=True)
 
 
 def case_reset(case):
     """Reset in mid-job, then a job in the first cycle after reset."""
     pattern = vm.PATTERNS["2/3"]
     _, soft = block_soft(case, 600, pattern)
-    first = Chain(case, 1, [0], 2, 0, 900, pattern, soft=soft)
+    first = Chain(case, 1, [0], 2, 0, 780, pattern, soft=soft)
     first.job(400, last=True, reset=int(case.rng.integers(5, 300)))
-    again = Chain(case, 2, [1], 3, 0, 900, pattern, soft=soft)
+    again = Chain(case, 2, [1], 3, 0, 780, pattern, soft=soft)
     again.job(400, last=True, wait=1)
     # Reset in the restore and in the save of a continue job
-    for n, delay in enumerate((int(case.rng.integers(8, 20)), int(case.rng.integers(140, 170)))):
-        chain = Chain(case, 3, [4 + n], 6 + n, 0, 900, pattern, soft=soft)
+    for n, delay in enumerate((int(case.rng.integers(8, 20)), int(case.rng.integers(160, 220)))):
+        chain = Chain(case, 3, [4 + n], 6 + n, 0, 780, pattern, soft=soft)
         chain.job(60, fast=0)
         chain.job(100, reset=delay, fast=0)
-        after = Chain(case, 4, [8 + n], 10 + n, 0, 900, pattern, soft=soft)
+        after = Chain(case, 4, [8 + n], 10 + n, 0, 780, pattern, soft=soft)
         after.job(150, last=True, wait=1)
 
 
@@ -421,7 +421,7 @@ def case_random(case):
         gens = random_gens(rng)
         steps = int(rng.integers(50, 900))
         _, soft = block_soft(case, steps, pattern, gens=gens, noise=float(rng.uniform(0.2, 0.9)))
-        chain = Chain(case, 10 + c, [4 * c, 4 * c + 1], 4 * c + 2, 0, 880, pattern, gens=gens,
+        chain = Chain(case, 10 + c, [4 * c, 4 * c + 1], 4 * c + 2, 0, 780, pattern, gens=gens,
                       trunc=int(rng.integers(0, 2)), equal=int(rng.integers(0, 2)), soft=soft)
         chains.append((chain, random_cut(rng, steps, int(rng.integers(1, 5)))))
     order = []
@@ -442,31 +442,31 @@ def case_false_detect(case):
     rng = case.rng
     nb_pattern = vm.PATTERNS["1/2"]
     _, nb_soft = block_soft(case, 1600, nb_pattern, noise=0.7)
-    nb = Chain(case, 2, [0, 1], 2, 0, 880, nb_pattern, soft=nb_soft)
+    nb = Chain(case, 2, [0, 1], 2, 0, 780, nb_pattern, soft=nb_soft)
     ofdm_pattern = vm.PATTERNS["3/4"]
     _, noise_soft = block_soft(case, 3000, ofdm_pattern, noise=3.0)
     nb.job(200)
     for n in range(2):
         # Narrowband running, packet job queued behind it and killed there
-        nb.job(300, wait=1, max_cycles=300 + 100)
-        packet = Chain(case, 9, [8 + n], 9 + n, 0, 900, ofdm_pattern, soft=noise_soft)
+        nb.job(300, wait=1, max_cycles=300 + 160)
+        packet = Chain(case, 9, [8 + n], 9 + n, 0, 780, ofdm_pattern, soft=noise_soft)
         packet.job(1500, wait=0, kill=int(rng.integers(20, 200)))
         # Packet job running, narrowband queued behind it
-        packet = Chain(case, 9, [12 + n], 13 + n, 0, 900, ofdm_pattern, soft=noise_soft)
+        packet = Chain(case, 9, [12 + n], 13 + n, 0, 780, ofdm_pattern, soft=noise_soft)
         packet.job(1500, wait=1, kill=int(rng.integers(40, 400)))
-        nb.job(200 if n == 0 else 500, last=n == 1, wait=0, max_cycles=500 + 100)
+        nb.job(200 if n == 0 else 500, last=n == 1, wait=0, max_cycles=500 + 160)
 
 
 def case_short(case):
     """Chains whose first and continue jobs write no output word."""
     pattern = vm.PATTERNS["1/2"]
     _, soft = block_soft(case, 400, pattern)
-    chain = Chain(case, 3, [0, 1], 2, 0, 880, pattern, soft=soft, trunc=1, equal=1)
+    chain = Chain(case, 3, [0, 1], 2, 0, 780, pattern, soft=soft, trunc=1, equal=1)
     chain.job(8, out_words=7)
     chain.job(8, out_words=7)
     chain.job(42, out_words=7)
     chain.job(60, last=True, out_words=7)
-    chain = Chain(case, 4, [4, 5], 6, 0, 880, pattern, soft=soft, trunc=1, equal=1)
+    chain = Chain(case, 4, [4, 5], 6, 0, 780, pattern, soft=soft, trunc=1, equal=1)
     chain.job(58, out_words=7)
     chain.job(10, out_words=7)
     chain.job(100, last=True, out_words=7)
@@ -476,7 +476,7 @@ def case_short(case):
         chain.in_base = 102
         chain.job(8, out_words=7, fast=fast)
         chain.job(50, last=True, out_words=7, fast=fast)
-    chain = Chain(case, 5, [8, 9], 10, 0, 880, vm.PATTERNS["3/4"], soft=soft, trunc=0)
+    chain = Chain(case, 5, [8, 9], 10, 0, 780, vm.PATTERNS["3/4"], soft=soft, trunc=0)
     chain.job(6)
     chain.job(30)
     chain.job(70, last=True)

@@ -15,12 +15,13 @@ PM_MOD = 4096
 PM_HALF = 2048
 PENALTY = 3072
 SEG = 8
-MERGE_WORDS = 5
-STATE_WORDS = 124
+PASS = 16
+DECIDE = 104
+STATE_WORDS = 236
 MARKER = 0x7E11
 RESTORE_SPREAD = 768
 MIN_SAVE_LEN = 6
-MAX_UNDEC = 47
+MAX_UNDEC = 103
 
 CST_DONE, CST_ABORTED, CST_BOUNDS, CST_SATURATED, CST_ERROR = 0, 1, 2, 3, 4
 
@@ -97,8 +98,7 @@ def full(count):
 def out_bits(e, last):
     if last:
         return e
-    words = e >> 3
-    return 8 * (words - MERGE_WORDS) if words > MERGE_WORDS else 0
+    return PASS * ((e - (DECIDE - PASS)) // PASS) if e >= DECIDE else 0
 
 
 class Desc:
@@ -168,11 +168,11 @@ def decode_job(op, desc_valid, d0, d1, param, bank_read):
     else:
         area = [bank_read(d1.bank, p.state_off + i) for i in range(STATE_WORDS)]
         head = area[0]
-        undec = head & 0x3F
+        undec = head & 0x7F
         phase = (head >> 8) & 7
         tau_start = area[1]
         # The header must hold the U that a save writes for its step count
-        want = tau_start if tau_start <= MAX_UNDEC else MAX_UNDEC - 7 + tau_start % 8
+        want = tau_start if tau_start < DECIDE else DECIDE - PASS + (tau_start - DECIDE + PASS) % PASS
         if (head >> 16) != MARKER or undec != want or phase >= p.period:
             return refused()
         carry = (tau_start - undec) % 32
@@ -248,22 +248,22 @@ def decode_job(op, desc_valid, d0, d1, param, bank_read):
     nseg = 0
     while True:
         k = nseg
-        tau_k = 8 * (k + 6)
+        tau_k = PASS * k + DECIDE
         ok = tau_k < e_rel if p.last else tau_k <= e_rel
         if not ok:
             break
         seg_bits = {}
-        trace(tau_k, best[k + 6], 8 * k, seg_bits)
-        for t in range(8 * k, 8 * k + 8):
+        trace(tau_k, best[tau_k // 8], PASS * k, seg_bits)
+        for t in range(PASS * k, PASS * k + PASS):
             bits[t] = seg_bits[t]
         nseg += 1
     if p.last:
         end_state = best_end if p.trunc else 0
-        trace(e_rel, end_state, 8 * nseg, bits)
+        trace(e_rel, end_state, PASS * nseg, bits)
         nout = e_rel
     else:
         end_state = best_end
-        nout = 8 * nseg
+        nout = PASS * nseg
     # Output stream: carried bits, then this job's bits
     stream = [(carried >> i) & 1 for i in range(carry)] + [bits[i] for i in range(nout)]
     writes = []

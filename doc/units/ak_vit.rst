@@ -293,7 +293,7 @@ header and path metrics (beat 10), and is refused if any fails:
   this way,
 * ``U`` is not the value that a save writes for the step count
   ``tau_start``, which is ``tau_start`` when ``tau_start`` is below 104 and
-  ``88 + (tau_start mod 16)`` otherwise. ``u_start = tau_start - U`` is then
+  ``88 + ((tau_start - 88) mod 16)`` otherwise. ``u_start = tau_start - U`` is then
   the ``u_end`` of the job that wrote the area (section 4.3),
 * the path metrics spread more than 768. The spread is taken relative to
   ``PM[0]``: with ``d[s]`` the value of ``(PM[s] - PM[0]) mod 4096`` as a

@@ -19,7 +19,7 @@ import gen_case as gc  # noqa: E402
 import vit_model as vm  # noqa: E402
 
 OUT_BANK = 2
-STATE_OFF = 880
+STATE_OFF = 780
 RATE_HALF = vm.PATTERNS[list(vm.PATTERNS)[0]]
 
 
@@ -51,25 +51,25 @@ def case_carry_high(case):
     steps = 400
     _, soft = gc.block_soft(case, steps, RATE_HALF, noise=0.5)
     chain = gc.Chain(case, 3, [0, 1], OUT_BANK, 0, STATE_OFF, RATE_HALF, soft=soft)
-    first = chain.job(100, wait=1, fast=0)
+    first = chain.job(200, wait=1, fast=0)
     carried = case.read(OUT_BANK, STATE_OFF + 2)
     head = case.read(OUT_BANK, STATE_OFF)
     tau = case.read(OUT_BANK, STATE_OFF + 1)
-    c = (tau - (head & 0x3F)) % 32
-    assert first[14] == 0 and c in (8, 16, 24), (first[14], c)
+    c = (tau - (head & 0x7F)) % 32
+    assert first[14] == 0 and c == 16, (first[14], c)
     mask = (1 << c) - 1
     alter_area(case, 5, {2: (carried & mask) | (0xFFFFFFFF & ~mask)})
     # The expectation is taken on the saved area, because section 6 ignores
     # the bits that were changed
     case.image[(OUT_BANK, STATE_OFF + 2)] = carried
     chain.job(150, wait=1, fast=0)
-    chain.job(steps - 250, last=True, wait=1, fast=0)
+    chain.job(steps - 350, last=True, wait=1, fast=0)
 
 
 def case_short_window(case):
-    """A header with U below 40 and tau_start - U a multiple of 8 passes every
-    restore check of section 3.4. A continue job that is not last and has
-    L = 1 then has u_end = 8 floor((tau_end - 40) / 8) below u_start, so Nout
+    """A header with U below 88 and tau_start - U a multiple of 16 would pass
+    the other restore checks of section 3.4. A continue job that is not last
+    and has L = 1 then has u_end = 16 floor((tau_end - 88) / 16) below u_start, so Nout
     of section 4.3 is negative. The job must end in bounded time and write
     nothing outside its output window; the document does not say whether it
     is refused. The runner accepts CST_ERROR, or CST_DONE with Nout and A
@@ -81,8 +81,8 @@ def case_short_window(case):
     head = case.read(OUT_BANK, STATE_OFF)
     tau = case.read(OUT_BANK, STATE_OFF + 1)
     assert tau == 200
-    # U = 0 with tau_start = 200: tau_start - U = 200, a multiple of 8
-    alter_area(case, 5, {0: head & ~0x3F})
+    # U = 0 with tau_start = 200
+    alter_area(case, 5, {0: head & ~0x7F})
     # Output window of one word, so any write past it is a bounds fault
     n = gc.values_for(RATE_HALF, 0, 1)
     vals = soft[chain.vpos:chain.vpos + n]
@@ -118,7 +118,7 @@ def case_kill_save(case):
     say what a killed save leaves."""
     steps = 400
     _, soft = gc.block_soft(case, steps, RATE_HALF, noise=0.5)
-    for delay in range(150, 180, 3):
+    for delay in range(160, 220, 6):
         chain = gc.Chain(case, 3, [0, 1], OUT_BANK, 0, STATE_OFF, RATE_HALF, soft=soft)
         chain.job(60, wait=1, fast=0)
         mark = (chain.pos, chain.vpos, chain.count, chain.out_base)

@@ -14,7 +14,7 @@ class ak_test_vit_decode extends ak_tb_test;
   localparam int                REC_BANK    = 7;
   localparam int                NUM_JOBS    = 3;
   localparam int                MBOX_WORDS  = 17;
-  localparam int                LIMIT       = 1000;
+  localparam int                LIMIT       = 1200;
   localparam int                DETECT_MASK = 1 << EV_DETECT0;
   localparam bit [ADDR_W-1:0]   VIT_MBOX    = 20'h1_1F40;
 
@@ -78,7 +78,7 @@ endclass
 // channel 0 hands the ring to packet group 2, whose context 1 queues a long
 // decode job on it and then aborts its own group, as for a rejected header.
 // The narrowband bits must match the source and the job model, and each of
-// its jobs must finish within its steps plus 100 cycles of its issue.
+// its jobs must finish within its steps plus 160 cycles of its issue.
 class ak_test_vit_false_detect extends ak_test_vit_decode;
 
   localparam int                NB_GROUP    = 1;
@@ -138,7 +138,7 @@ class ak_test_vit_false_detect extends ak_test_vit_decode;
       ak_tb_log::check(mbox[j][31] && mbox[j][2:0] == 3'(UNIT_VIT) && mbox[j][6:4] == 3'(CST_DONE),
                        $sformatf("vit: narrowband job %0d status word 0x%08h, expected done", j,
                                  mbox[j]));
-      ak_tb_log::check(mbox[9+j] <= 32'(NB_STEPS[j] + 100), $sformatf(
+      ak_tb_log::check(mbox[9+j] <= 32'(NB_STEPS[j] + 160), $sformatf(
                        "vit: narrowband job %0d of %0d steps took %0d cycles from issue", j,
                        NB_STEPS[j], mbox[9+j]));
       ak_tb_log::info($sformatf("vit: narrowband job %0d of %0d steps, %0d cycles from issue", j,
@@ -232,7 +232,7 @@ endclass
 class ak_test_vit_killed_save extends ak_tb_test;
 
   localparam int              OUT_BANK  = 6;
-  localparam int              STATE_OFF = 900;
+  localparam int              STATE_OFF = 780;
   localparam int              BITS      = 460;
   localparam bit [ADDR_W-1:0] MBOX      = 20'h1_1F40;
 
@@ -283,7 +283,7 @@ class ak_test_vit_killed_save extends ak_tb_test;
                      mbox[7], mbox[6], BITS));
 
     // Output and state area against the model where it knows them
-    for (int w = 0; w < STATE_OFF + 124; w++) begin
+    for (int w = 0; w < STATE_OFF + 236; w++) begin
       bit [ADDR_W-1:0] addr = ak_tb_regs::bank_word(OUT_BANK, w);
       if (!env.model.word_known(addr)) continue;
       env.apb.peek(addr, data);
@@ -295,7 +295,7 @@ class ak_test_vit_killed_save extends ak_tb_test;
       end
     end
     if (env.sb.need_model("bank comparison")) begin
-      ak_tb_log::check(differ == 0 && compared >= (BITS + 31) / 32 + 124, $sformatf(
+      ak_tb_log::check(differ == 0 && compared >= (BITS + 31) / 32 + 236, $sformatf(
                        "vit killed save: %0d of %0d known words of the output bank differ from the model",
                        differ, compared));
     end

@@ -18,7 +18,7 @@ import vit_model as vm  # noqa: E402
 # Constants of the programs in dv/tests/cases/fw
 IN_BANKS = (4, 5)
 OUT_BANK = 6
-STATE_OFF = 900
+STATE_OFF = 780
 GENS = (0x5B, 0x79)
 PROGRAMS = {
     "vit_decode": ((100, 900, 300), vm.PATTERNS["3/4"]),

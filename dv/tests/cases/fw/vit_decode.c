@@ -10,7 +10,7 @@
 #define IN_BANK1   5u
 #define OUT_BANK   6u
 #define REC_BANK   7u
-#define STATE_OFF  900u
+#define STATE_OFF  780u
 #define NUM_JOBS   3u
 #define MEASURED   1u
 #define PATTERN    (0x03u | (0x05u << 8) | (2u << 16))

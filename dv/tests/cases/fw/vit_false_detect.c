@@ -11,7 +11,7 @@
 #define NB_IN1      5u
 #define NB_OUT      6u
 #define NB_REC      7u
-#define NB_STATE    900u
+#define NB_STATE    780u
 #define NB_JOBS     3u
 #define NB_PATTERN  (0x01u | (0x01u << 8))
 

@@ -9,7 +9,7 @@
 #define IN_BANK    4u
 #define OUT_BANK   6u
 #define REC_BANK   7u
-#define STATE_OFF  900u
+#define STATE_OFF  780u
 #define NUM_JOBS   3u
 #define GROUP      1u
 #define POLLS      4000u

@@ -22,9 +22,11 @@ export PRE_CTS_TCL     = $(DESIGN_HOME)/syn/reset_delay.tcl
 # -----------------------------------------------------------------------------
 
 export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-                          $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+                          $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+                          $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
 export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
-                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
 export GDS_ALLOW_EMPTY  = fakeram.*
 export MACRO_PLACE_HALO = 2 2
 

@@ -4,7 +4,8 @@
 
 GATE_NETLIST ?= $(BUILD)/infra/synth/$(TOP).v
 GATE_CELLS   := $(filter-out %/dff.v,$(wildcard $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7/verilog/stdcell/*.v))
-GATE_MACROS  := syn/macros/fakeram7_2048x39.sv syn/macros/fakeram7_256x32.sv
+GATE_MACROS  := syn/macros/fakeram7_2048x39.sv syn/macros/fakeram7_256x32.sv \
+                syn/macros/fakeram7_128x64.sv
 GATE_BUILD   := $(BUILD)/gate
 GATE_DESIGN   = $(GATE_NETLIST) $(GATE_CELLS) $(GATE_MACROS) rtl/common/ak_pkg.sv
 

@@ -56,6 +56,18 @@ module ak_ram_sp #(
         .rd_out (o_rdata)
     );
 
+  end else if (DEPTH == 128 && WIDTH == 64) begin : g_128x64
+
+    // Viterbi survivor memory slice
+    fakeram7_128x64 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_ce),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+
   end else if (BITS <= MAX_FLOPS) begin : g_flops
 
     // Small arrays stay in flip-flops

@@ -25,7 +25,7 @@ for tool in gatesyn laypnr eqcheck; do
   command -v "$tool" >/dev/null || { echo "pnr: $tool not found" >&2; exit 2; }
 done
 [[ -f $flow/Makefile ]] || { echo "pnr: flow not found at $flow" >&2; exit 2; }
-for file in "$config" "$sdc" syn/report.tcl syn/ram/ak_ram_sp.sv; do
+for file in "$config" "$sdc" syn/report.tcl syn/ram/ak_ram_sp.sv tools/route_hold.tcl; do
   [[ -f $file ]] || { echo "pnr: $file not found" >&2; exit 2; }
 done
 ((cores <= 4)) || { echo "pnr: PNR_CORES over 4 is not allowed on the shared machine" >&2; exit 2; }
@@ -41,7 +41,7 @@ for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_2111
   [[ -n $lib ]] || { echo "pnr: library $group not found" >&2; exit 2; }
   slow_libs+=("$lib")
 done
-for macro in fakeram7_2048x39 fakeram7_256x32; do
+for macro in fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64; do
   [[ -f $libdir/$macro.lib ]] || { echo "pnr: $macro.lib not found" >&2; exit 2; }
   slow_libs+=("$libdir/$macro.lib")
 done
@@ -53,6 +53,13 @@ unit_filelist() {
     [[ -f $list ]] && { echo "$list"; return 0; }
   done
   return 1
+}
+
+# One variable of the layout config as make sees it for a unit
+config_value() {
+  make --no-print-directory -s -f "$config" -f - UNIT="$1" "ak-print-$2" <<'EOF'
+ak-print-%: ; @echo '$($*)'
+EOF
 }
 
 # Any line that is not "name value" in the summary is a missing figure
@@ -95,6 +102,21 @@ run_unit() {
   else
     cp "$filelist" "$syn/$top.f"
   fi
+
+  # A reduced size comes from the config's VERILOG_TOP_PARAMS, pairs of name
+  # and value, and goes into the file list so that the reference gets it too
+  local params words index
+  params=$(config_value "$unit" VERILOG_TOP_PARAMS) ||
+    { echo "pnr: $config not readable for $unit" >&2; return 2; }
+  read -r -a words <<<"$params"
+  if ((${#words[@]} % 2 != 0)); then
+    echo "pnr: VERILOG_TOP_PARAMS of $unit is not name and value pairs" >&2
+    return 2
+  fi
+  for ((index = 0; index < ${#words[@]}; index += 2)); do
+    echo "-G ${words[index]}=${words[index + 1]}" >>"$syn/$top.f"
+  done
+
   local lib_args=()
   for lib in "${slow_libs[@]}"; do lib_args+=(--lib "$lib"); done
   if ((reuse == 0)); then
@@ -117,7 +139,8 @@ run_unit() {
       return 1
     fi
 
-    # Layout: the stock flow with laypnr in place of openroad
+    # Layout: the stock flow with laypnr in place of openroad, and laypnr's
+    # hold repair on the routed wires after detailed routing
     set +e
     make -f "$flow/Makefile" \
       DESIGN_CONFIG="$root/$config" \
@@ -126,6 +149,7 @@ run_unit() {
       WORK_HOME="$root/$work" \
       OPENROAD_EXE="$(command -v laypnr)" \
       SYNTH_NETLIST_FILES="$root/$syn/$top.v" \
+      POST_DETAIL_ROUTE_TCL="$root/tools/route_hold.tcl" \
       NUM_CORES="$cores" >"$dir/flow.log" 2>&1
     status=$?
     set -e
@@ -238,6 +262,7 @@ EOF
     echo "layout_seconds $layout_seconds"
     echo "equivalence_seconds $eq_seconds"
     echo "golden_x ${dont_care:-none}"
+    echo "parameters ${params:-none}"
   } >"$summary"
   echo "pnr: $unit done in $seconds s"
 }

@@ -51,7 +51,7 @@ for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_2111
   [[ -n $lib ]] || { echo "synth: library $group not found" >&2; exit 2; }
   libs+=(--lib "$lib")
 done
-for macro in fakeram7_2048x39 fakeram7_256x32; do
+for macro in fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64; do
   [[ -f $libdir/$macro.lib ]] || { echo "synth: $macro.lib not found" >&2; exit 2; }
   libs+=(--lib "$libdir/$macro.lib")
 done

@@ -43,7 +43,14 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 # -----------------------------------------------------------------------------
 
+# ak_mem_scalar has 736 ports around 77 um2 of cells, so its die is sized for
+# the pins: 50 % utilization would give a perimeter under the 71 um they need.
+ifeq ($(UNIT),mem_scalar)
+export DIE_AREA         = 0 0 24 24
+export CORE_AREA        = 1 1 23 23
+else
 export CORE_UTILIZATION = 50
+endif
 export PLACE_DENSITY    = 0.60
 
 # -----------------------------------------------------------------------------

@@ -40,6 +40,17 @@ export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # -----------------------------------------------------------------------------
+# Reduced sizes
+# -----------------------------------------------------------------------------
+
+# ak_mem is laid out with four of its 16 banks (16 of the 64 macros), because
+# the full size does not finish layout on the shared machine. The sub-bank
+# map, crossbar ports and address generators stay as they are.
+ifeq ($(UNIT),mem)
+export VERILOG_TOP_PARAMS = BANKS 4
+endif
+
+# -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
 

@@ -30,6 +30,10 @@ if ((margin > 0)); then
 fi
 mkdir -p "$out"
 
+# Four threads at most on the shared build machine
+threads=${SYNTH_THREADS:-4}
+((threads >= 1 && threads <= 4)) || { echo "synth: SYNTH_THREADS must be 1 to 4" >&2; exit 2; }
+
 # -----------------------------------------------------------------------------
 # Sources
 # -----------------------------------------------------------------------------
@@ -67,7 +71,7 @@ gatesyn --top "$top" "${libs[@]}" \
   --dont-use 'SDF*' --dont-use 'ICG*' \
   --same-polarity \
   "${figures[@]}" \
-  --threads "$(nproc)" \
+  --threads "$threads" \
   --stages "$out/stages" \
   --stat "$out/$top.stat" \
   -o "$out/$top.v" \

@@ -235,7 +235,7 @@ measures it.
        passes the 80 seeds run on the design (0 to 79), the other 120 have
        not been run there
    * - Viterbi job of 900 bits at rate 3/4, save and restore included
-     - 1,000 cycles
+     - 1,200 cycles
      - ``vit_throughput``, ``vit_top_decode_amber``
    * - Deinterleave 1,200 LLRs, descramble and CRC 900 bits
      - 450 cycles

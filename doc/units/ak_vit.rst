@@ -24,9 +24,9 @@ built from eight single-port RAMs of 128 x 64 bits behind the RAM wrapper,
 side by side on one address, of which the lower 32 rows are used (128 rows is
 the smallest macro depth of the PDK). A traceback engine reads one survivor
 word per cycle through an output register and follows eight steps in that
-cycle. A traceback pass starts 13 words above the oldest undecided word and
-releases the 16 bits of its last two words, so each pass costs 13 reads and
-two survivor writes against 16 ACS cycles. The decision depth is 89 to 104
+cycle. A traceback pass reads 13 words, from its decision point down to the
+oldest undecided word, and releases the 16 bits of the last two, so each
+pass costs 13 reads and two survivor writes against 16 ACS cycles. The decision depth is 89 to 104
 steps, about 13 to 15 constraint lengths, which is enough for every
 puncturing rate up to 5/6 (section 5.6). The start state of each traceback
 is the best state of the path metrics, found by a pipelined comparator

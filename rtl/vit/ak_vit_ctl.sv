@@ -199,7 +199,7 @@ module ak_vit_ctl
   logic [   XLEN-1:0] tau_head;
   logic [UNDEC_W-1:0] undec_want;
 
-  assign header = i_strm_rsp[VPORT_OUT].rd_data[0];
+  assign header   = i_strm_rsp[VPORT_OUT].rd_data[0];
   assign tau_head = i_strm_rsp[VPORT_OUT].rd_data[1];
 
   // A save keeps every step below 104, and 88 to 103 steps after that

@@ -81,12 +81,12 @@ module ak_vit_trace
   // Job registers
   // ===========================================================================
 
-  logic [ REL_W-1:0] end_r;
-  logic              last_r;
-  logic              trunc_r;
+  logic [  REL_W-1:0] end_r;
+  logic               last_r;
+  logic               trunc_r;
   logic [UNDEC_W-4:0] undec_words_r;
-  logic [RELW_W-1:0] end_word;
-  logic [RELW_W-1:0] limit;
+  logic [ RELW_W-1:0] end_word;
+  logic [ RELW_W-1:0] limit;
 
   assign end_word = end_r[REL_W-1:3];
   assign limit    = last_r ? RELW_W'((end_r - 1'b1) >> 3) : end_word;

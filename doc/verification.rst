@@ -559,7 +559,7 @@ partial one.
   decoder runs at the top level as ``vit_top_false_detect_*`` in
   ``vit.list``, with the Viterbi owner's checker, not in ``tb.list``.
 * Preemption invariance of chained Viterbi blocks is run with every job at
-  least 80 steps long (``+chain_least_steps=80``) and, in
+  least 104 steps long (``+chain_least_steps=104``) and, in
   ``tb_preempt_vit_chain_short_relay``, with first jobs that write no
   output word.
 * The longer variants of the preemption tests (span of 512 words, DEMAP,

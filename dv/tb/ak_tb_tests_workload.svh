@@ -21,6 +21,8 @@ class ak_test_workload extends ak_tb_test;
   localparam bit [31:0]       SYS_SLOT      = 32'h2000;
   localparam int              STAGE_DONE    = 5;
   localparam int              QUIET_CYCLES  = 6000;
+  localparam bit [ADDR_W-1:0] SLACK_BASE    = 20'h1_1F80;
+  localparam int              SLACK_KINDS   = 5;
 
   // Contexts: number, group, stack top, wake events
   localparam int              BOOT_CTX[3]   = '{0, 1, 4};
@@ -217,6 +219,17 @@ class ak_test_workload extends ak_tb_test;
     end
   endtask
 
+  // Smallest slack per deadline kind, kept by the programs
+  task report_slacks();
+    bit [31:0] slack;
+    bit [31:0] count;
+    for (int kind = 0; kind < SLACK_KINDS; kind++) begin
+      env.apb.peek(SLACK_BASE + ADDR_W'(8 * kind), slack);
+      env.apb.peek(SLACK_BASE + ADDR_W'(8 * kind + 4), count);
+      $fdisplay(log_fd, "slack kind %0d min %0d count %0d", kind, $signed(slack), count);
+    end
+  endtask
+
   task report_groups(output int misses);
     bit [31:0] miss_count;
     bit [31:0] abort_count;
@@ -323,6 +336,7 @@ class ak_test_workload extends ak_tb_test;
 
     report_records(delivered);
     report_groups(misses);
+    report_slacks();
     check_samples();
     report_budget();
     for (int n = 0; n < 3; n++) begin

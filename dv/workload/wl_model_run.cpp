@@ -564,6 +564,11 @@ int main(int argc, char **argv) {
     const ak::Channel &chan = model.channel(c);
     std::printf("channel %d state %d drop %u trig %u\n", c, chan.state, chan.drop, chan.trig);
   }
+  // smallest slack per deadline kind, kept by the programs
+  for (uint32_t kind = 0; kind < 5; ++kind) {
+    std::printf("slack kind %u min %d count %u\n", kind, static_cast<int32_t>(model.read_word(0x11F80 + 8 * kind)),
+                model.read_word(0x11F84 + 8 * kind));
+  }
   for (int stream = 0; stream < 2; ++stream) {
     for (uint32_t k = 0; k < 24; ++k) {
       const uint32_t base = 0x11C00 + 0x180 * stream + 16 * k;

@@ -21,6 +21,8 @@ BANK_RE = re.compile(r"bank (\d) (\d+) length (\d+) data ([0-9a-f]*)")
 RECORD_RE = re.compile(r"record (\d) (\d+) trig (\d+) stage (\d+) rate (\d+) crc (\d) length (\d+) cycles (\d+)")
 BUDGET_RE = re.compile(r"budget unit (\w+) cycles (\d+) symbols (\d+)")
 GROUP_RE = re.compile(r"group (\d+) misses (\d+) aborts (\d+) software_aborts (\d+) min_slack (-?\d+)")
+SLACK_RE = re.compile(r"slack kind (\d+) min (-?\d+) count (\d+)")
+KINDS = ("header", "symbol", "packet", "nb_header", "nb_burst")
 STAGE_DONE = 5
 NO_SLACK = 2147483647
 
@@ -41,7 +43,16 @@ def run_seed(case, out, program, engine, timeout):
     (folder / "run.log").write_text(result.stdout + result.stderr)
     misses = 0
     slack = None
+    kinds = {}
     for line in result.stdout.splitlines():
+        match = SLACK_RE.match(line)
+        if match and int(match.group(3)) and int(match.group(1)) < len(KINDS):
+            kinds[KINDS[int(match.group(1))]] = int(match.group(2))
+            # A negative slack is a deadline missed by the program's own
+            # measure, which the watchdog does not see once a detect has
+            # re-armed the group.
+            if int(match.group(2)) < 0:
+                problems.append(f"{KINDS[int(match.group(1))]} deadline missed by {-int(match.group(2))} cycles")
         match = GROUP_RE.match(line)
         if match:
             misses += int(match.group(2))
@@ -100,7 +111,7 @@ def run_seed(case, out, program, engine, timeout):
     for match in map(BUDGET_RE.match, result.stdout.splitlines()):
         if match:
             budget[match.group(1)] = (int(match.group(2)), int(match.group(3)))
-    return case["name"], misses, slack, problems, len(truth.get("ofdm", {}).get("packets", [])), budget
+    return case["name"], misses, slack, problems, len(truth.get("ofdm", {}).get("packets", [])), budget, kinds
 
 
 def main():
@@ -123,10 +134,13 @@ def main():
     total_misses = 0
     budgets = {}
     smallest = None
+    smallest_kind = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_seed, case, args.out, args.program, args.engine, args.timeout) for case in cases]
         for future in futures:
-            name, misses, slack, problems, packets, budget = future.result()
+            name, misses, slack, problems, packets, budget, kinds = future.result()
+            for kind, value in kinds.items():
+                smallest_kind[kind] = min(value, smallest_kind.get(kind, value))
             for unit, (cycles, symbols) in budget.items():
                 total = budgets.setdefault(unit, [0, 0])
                 total[0] += cycles
@@ -137,11 +151,16 @@ def main():
             verdict = "FAIL" if problems else "PASS"
             failed += bool(problems)
             slack_text = "none" if slack is None else str(slack)
+            kind_text = ", ".join(f"{kind} {kinds[kind]}" for kind in KINDS if kind in kinds)
             print(f"{verdict} {name}: {packets} packets, misses {misses}, smallest slack {slack_text}"
+                  + (f" ({kind_text})" if kind_text else "")
                   + (f": {'; '.join(problems)}" if problems else ""))
             sys.stdout.flush()
     print(f"workload: {len(cases) - failed} of {len(cases)} seeds passed, {total_misses} deadline misses, "
           f"smallest slack {'none' if smallest is None else smallest} cycles")
+    if smallest_kind:
+        print("smallest slack by deadline: " + ", ".join(
+            f"{kind} {smallest_kind[kind]}" for kind in KINDS if kind in smallest_kind))
     names = {"0": "CMAC0", "1": "CMAC1", "2": "CALU", "3": "VIT", "4": "BIT", "5": "DMA", "ctl": "CTL"}
     budgets = {unit: value for unit, value in budgets.items() if value[1]}
     if budgets:

@@ -186,11 +186,58 @@ void wl_record(uint32_t stream, uint32_t index, uint32_t trig, uint32_t stage, u
                uint32_t length, uint32_t crc_ok, uint32_t start)
 {
   volatile uint32_t *record = (volatile uint32_t *)(uintptr_t)(WL_RECORDS(stream) + 16u * (index % WL_RECORD_MAX));
-  uint32_t now;
+  uint32_t now = wl_now();
 
-  __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(now)); /* cycle CSR 0xC00 */
   record[0] = trig;
   record[1] = stage | (rate << 8) | (crc_ok << 16);
   record[2] = length;
   record[3] = now - start;
+}
+
+/* ============================================================================
+ * Deadline slack
+ * ============================================================================ */
+
+uint32_t wl_now(void)
+{
+  uint32_t now;
+
+  __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(now)); /* cycle CSR 0xC00 */
+  return now;
+}
+
+void wl_slack_clear(uint32_t first, uint32_t last)
+{
+  volatile uint32_t *table = (volatile uint32_t *)(uintptr_t)WL_SLACKS;
+  uint32_t kind;
+
+  for (kind = first; kind <= last; kind++) {
+    table[2u * kind] = 0x7FFFFFFFu;
+    table[2u * kind + 1u] = 0u;
+  }
+}
+
+void wl_slack(uint32_t kind, uint32_t deadline)
+{
+  volatile uint32_t *table = (volatile uint32_t *)(uintptr_t)WL_SLACKS;
+  int32_t slack = (int32_t)(deadline - wl_now());
+
+  if (kind >= WL_KINDS) {
+    return;
+  }
+  if (slack < (int32_t)table[2u * kind]) {
+    table[2u * kind] = (uint32_t)slack;
+  }
+  table[2u * kind + 1u] += 1u;
+}
+
+/* Re-arms the group's deadline and returns it. The time is read before the
+ * re-arm, so the returned deadline is at most a few cycles early and the
+ * slack measured against it never too large. */
+uint32_t wl_rearm(uint32_t cycles)
+{
+  uint32_t now = wl_now();
+
+  ak_rearm(cycles);
+  return now + cycles;
 }

@@ -154,4 +154,22 @@ uint32_t wl_dma_out(uint32_t bank, uint32_t base, uint32_t bytes, uint32_t addre
 void wl_record(uint32_t stream, uint32_t index, uint32_t trig, uint32_t stage, uint32_t rate,
                uint32_t length, uint32_t crc_ok, uint32_t start);
 
+/* Smallest slack of each kind of deadline, two words a kind: the smallest
+ * slack (signed) and the number of deadlines met. The watchdog checks only
+ * the deadline armed last, so a packet end that a following detect has
+ * replaced is checked here alone. The deadline that a detect arms is not
+ * measured, because its time is not known to the program. */
+#define WL_SLACKS          0x11F80u
+#define WL_KIND_HEADER     0u      /* OFDM header decoded */
+#define WL_KIND_SYMBOL     1u      /* OFDM data symbol demapped */
+#define WL_KIND_PACKET     2u      /* OFDM payload delivered */
+#define WL_KIND_NB_HEADER  3u      /* narrowband header decoded */
+#define WL_KIND_NB_BURST   4u      /* narrowband payload delivered */
+#define WL_KINDS           5u
+
+uint32_t wl_now(void);
+void     wl_slack_clear(uint32_t first, uint32_t last);
+void     wl_slack(uint32_t kind, uint32_t deadline);
+uint32_t wl_rearm(uint32_t cycles);
+
 #endif /* WL_FW_H */

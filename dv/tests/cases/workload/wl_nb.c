@@ -37,6 +37,9 @@ static uint32_t templates_ready __attribute__((section(".data"))) = 0;
 static uint32_t last_end __attribute__((section(".data"))) = 0;
 static uint32_t have_last __attribute__((section(".data"))) = 0;
 
+/* Deadline of the burst's payload, met at done */
+static uint32_t burst_deadline;
+
 /* The sync word and the preamble, one sample a half symbol, I only, Q14 */
 static void build_template(void)
 {
@@ -140,13 +143,13 @@ static uint32_t search(uint32_t first, uint32_t count, uint32_t step, uint32_t *
   return best;
 }
 
-static void rearm_for(uint32_t last_sample)
+static uint32_t rearm_for(uint32_t last_sample)
 {
   uint32_t wr = AK_CAP_WRIDX(WL_CHAN_NB) & 0xFFFFu;
   int32_t ahead = (int16_t)(last_sample - wr);
   int32_t cycles = ahead * (int32_t)CYCLES_PER_SAMPLE + (int32_t)BURST_LATENCY;
 
-  ak_rearm(cycles > 0 ? (uint32_t)cycles : 1u);
+  return wl_rearm(cycles > 0 ? (uint32_t)cycles : 1u);
 }
 
 static void burst(void)
@@ -165,6 +168,7 @@ static void burst(void)
   uint32_t length;
   uint32_t crc_ok;
   uint32_t index;
+  uint32_t header_deadline;
 
   /* A second fire inside a burst already decoded was held while the ring
    * was out, and is dropped here rather than decoding the burst twice. */
@@ -232,7 +236,7 @@ static void burst(void)
   wl_record(WL_CHAN_NB, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
 
   /* header: BPSK, rate 1/2, length and CRC-8 */
-  rearm_for(sync + SYNC_SAMPLES + SPS * HEADER_SYMBOLS);
+  header_deadline = rearm_for(sync + SYNC_SAMPLES + SPS * HEADER_SYMBOLS);
   (void)wl_ring_wait(WL_CHAN_NB, sync + SYNC_SAMPLES, SPS * HEADER_SYMBOLS, AK_EV_WMARK1);
   crc_ok = symbols(sync + SYNC_SAMPLES, HEADER_SYMBOLS, freq, phase + freq * (lag + SYNC_SAMPLES), spacing, 1u,
                    HEADER_SYMBOLS / 2u);
@@ -248,7 +252,8 @@ static void burst(void)
     uint32_t info = 8u * length + 16u + 6u;
     uint32_t first = sync + SYNC_SAMPLES + SPS * HEADER_SYMBOLS;
 
-    rearm_for(first + SPS * info);
+    wl_slack(WL_KIND_NB_HEADER, header_deadline);
+    burst_deadline = rearm_for(first + SPS * info);
     (void)wl_ring_wait(WL_CHAN_NB, first, SPS * info, AK_EV_WMARK1);
     crc_ok = symbols(first, info, freq, phase + freq * (first - from), (spacing * 23170u) >> 15, 2u, info);
     AK_CAP_REL(WL_CHAN_NB) = (first + SPS * info) & 0xFFFFu;
@@ -265,6 +270,9 @@ void wl_nb_task(void)
 {
   ak_claim(WL_B_NB_SYM);
   ak_claim(WL_B_NB_BITS);
+  if (!templates_ready) {
+    wl_slack_clear(WL_KIND_NB_HEADER, WL_KIND_NB_BURST);
+  }
   build_template();
 
   if ((AK_CAP_STAT(WL_CHAN_NB) & 7u) == 0u) {
@@ -282,6 +290,7 @@ void wl_nb_task(void)
     (void)ak_wait(AK_EV_DETECT1);
     burst();
     ak_release(WL_RING_NB);
+    wl_slack(WL_KIND_NB_BURST, burst_deadline);
     ak_done();
   }
 }

@@ -135,6 +135,12 @@ static volatile uint32_t packet_trig;
 static volatile uint32_t packet_start;
 static volatile uint32_t packet_length;
 
+/* Deadline armed last by the front and its kind, and each packet's end
+ * deadline for the back */
+static uint32_t armed_deadline;
+static uint32_t armed_kind;
+static volatile uint32_t end_deadline[4];
+
 /* ============================================================================
  * Tables
  * ============================================================================ */
@@ -565,6 +571,7 @@ static void packet_end(uint32_t position, uint32_t rate, uint32_t length, uint32
     crc_ok = wl_dma_out(WL_B_COMB, C_PLAIN + 1u, length, WL_SYS_OFDM + WL_SYS_SLOT * (index % WL_RECORD_MAX)) == 0u;
   }
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DONE, rate, length, crc_ok, start);
+  wl_slack(WL_KIND_PACKET, end_deadline[index & 3u]);
 }
 
 /* Symbol 0 is the header, decoded by the front itself. The back takes data
@@ -628,13 +635,16 @@ void wl_ofdm_back_task(void)
  * Packet
  * ============================================================================ */
 
-static void rearm_for(uint32_t last_sample, uint32_t latency)
+/* The deadline being replaced has been met, so its slack is taken first */
+static void rearm_for(uint32_t last_sample, uint32_t latency, uint32_t kind)
 {
   uint32_t wr = AK_CAP_WRIDX(WL_CHAN_OFDM) & 0xFFFFu;
   int32_t ahead = (int16_t)(last_sample - wr);
   int32_t cycles = ahead * (int32_t)CYCLES_PER_SAMPLE + (int32_t)latency;
 
-  ak_rearm(cycles > 0 ? (uint32_t)cycles : 1u);
+  wl_slack(armed_kind, armed_deadline);
+  armed_deadline = wl_rearm(cycles > 0 ? (uint32_t)cycles : 1u);
+  armed_kind = kind;
 }
 
 /* A header that fails its check is a false detect, and lost samples leave
@@ -782,6 +792,7 @@ static void packet(void)
     trig = found + SEARCH_TRIG;
   }
   drops = AK_CAP_DROP(WL_CHAN_OFDM);
+  armed_kind = WL_KINDS;
   index = packets++;
   __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(start));
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DETECT, 0u, 0u, 0u, start);
@@ -838,7 +849,7 @@ static void packet(void)
   /* header symbol: BPSK, rate 1/2, decoded here up to the tail after the
    * CRC; the fill bits after it are not decoded */
   first = long_first + 2u * N + CP;
-  rearm_for(first + N, SYMBOL_LATENCY);
+  rearm_for(first + N, SYMBOL_LATENCY, WL_KIND_HEADER);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
   front_issue(first, freq, freq * (first - long_first));
   front_wait();
@@ -884,7 +895,7 @@ static void packet(void)
    * whose exponents are read from slots 0 to 3, so that no later completion
    * overwrites them. */
   first += SYMBOL;
-  rearm_for(first + N, SYMBOL_LATENCY);
+  rearm_for(first + N, SYMBOL_LATENCY, WL_KIND_SYMBOL);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
   front_issue(first, freq, freq * (first - long_first) + phase);
   for (symbol = 1; symbol <= symbols; symbol++) {
@@ -901,15 +912,17 @@ static void packet(void)
       (void)ak_wait(AK_EV_SW);
     }
     demap(rate, spacing, symbol & 1u);
+    if (symbol == symbols) {
+      rearm_for(first + N, PACKET_LATENCY, WL_KIND_PACKET);
+      end_deadline[index & 3u] = armed_deadline;
+    }
     produced = symbol;
     ak_post(WL_CTX_OFDM_BACK);
     if (symbol < symbols) {
       first += SYMBOL;
-      rearm_for(first + N, SYMBOL_LATENCY);
+      rearm_for(first + N, SYMBOL_LATENCY, WL_KIND_SYMBOL);
       (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
       front_issue(first, freq, freq * (first - long_first) + phase);
-    } else {
-      rearm_for(first + N, PACKET_LATENCY);
     }
   }
 
@@ -937,6 +950,9 @@ void wl_ofdm_task(void)
   front_idle = 1;
   for (bank = WL_B_FFT0; bank <= WL_B_TABLE; bank++) {
     ak_claim(bank);
+  }
+  if (!tables_ready) {
+    wl_slack_clear(WL_KIND_HEADER, WL_KIND_PACKET);
   }
   build_tables();
 

@@ -37,6 +37,7 @@
 #define SEARCH_TRIG  64u
 #define SEARCH_SPAN  640u
 #define CAP_HELD     (1u << 4)
+#define CAP_FROM     (1u << 1)
 #define NOT_FOUND    0xFFFFFFFFu
 #define PRE          96u
 #define CYCLES_PER_SAMPLE 9u
@@ -661,6 +662,17 @@ static void reject(uint32_t index, uint32_t trig, uint32_t stage, uint32_t rate,
   ak_abort(WL_GROUP_OFDM);
 }
 
+/* Search point at the end of the packet (ak_dfe section 3.10), written
+ * while its last symbol is received. It discards a fire held from inside
+ * the packet, so that the one held trigger is left for the packet behind.
+ * Without it the stale trigger came back with a full ring and the sample of
+ * the return cycle, inside the next short training, was dropped before the
+ * program could release the ring. */
+static void search_from(uint32_t index)
+{
+  AK_CAP_TRIG(WL_CHAN_OFDM) = CAP_FROM | ((index & 0xFFFFu) << 16);
+}
+
 /* Delayed autocorrelation at the short training period over count samples
  * from first, summed over the antennas. A job may not name one bank twice,
  * so the earlier samples are copied first. With energy set, the power of
@@ -896,6 +908,9 @@ static void packet(void)
    * overwrites them. */
   first += SYMBOL;
   rearm_for(first + N, SYMBOL_LATENCY, WL_KIND_SYMBOL);
+  if (symbols == 1u) {
+    search_from(first + N);
+  }
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
   front_issue(first, freq, freq * (first - long_first) + phase);
   for (symbol = 1; symbol <= symbols; symbol++) {
@@ -921,6 +936,9 @@ static void packet(void)
     if (symbol < symbols) {
       first += SYMBOL;
       rearm_for(first + N, SYMBOL_LATENCY, WL_KIND_SYMBOL);
+      if (symbol + 1u == symbols) {
+        search_from(first + N);
+      }
       (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
       front_issue(first, freq, freq * (first - long_first) + phase);
     }

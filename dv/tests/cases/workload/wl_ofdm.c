@@ -454,25 +454,50 @@ static uint32_t estimate(uint32_t guess, uint32_t freq)
  * Combining and demapping of one symbol
  * ============================================================================ */
 
-/* Sum over antennas of conj(H) Y, each product at the exponent of the long
- * symbols, into T_FULL. The last add reports to slot 0, which is cleared
- * first, so that its completion can be polled while later jobs run. */
+/* VMUL lane sums (ak_cmac unit document, 5.8): products of lanes 0 and 1
+ * and of lanes 2 and 3 summed, and a right shift of the A operand per lane */
+#define CMAC_SUM_PAIR     (1u << 6)
+#define CMAC_ALIGN(r, m)  ((r) << (4u * (m)))
+#define ALIGN_MAX         15u
+
+/* conj(H) Y summed over the antenna pair of one cluster into its work bank
+ * at 0, in natural bin order. Both antennas sit 256 words apart in the FFT
+ * bank and in CHAN, so a bit-reversed read over 512 words puts the two
+ * antennas of one bin in neighbouring lanes, and a bit-reversed write of
+ * 256 words puts the bins back in order. The antenna with the larger shift
+ * has its spectrum shifted right by the difference, so both products are at
+ * the exponent of the long symbols. */
+static void pair_sum(uint32_t pair)
+{
+  uint32_t antenna = 2u * pair;
+  uint32_t shift0 = clamp_shift((int32_t)SHIFT_COMB + exp_long - exp_fft[antenna]);
+  uint32_t shift1 = clamp_shift((int32_t)SHIFT_COMB + exp_long - exp_fft[antenna + 1u]);
+  uint32_t shift = shift0 < shift1 ? shift0 : shift1;
+  uint32_t align0 = shift0 - shift > ALIGN_MAX ? ALIGN_MAX : shift0 - shift;
+  uint32_t align1 = shift1 - shift > ALIGN_MAX ? ALIGN_MAX : shift1 - shift;
+
+  AK_SETDESC(0, wl_w0(0u, 9u, 2u * N), AK_DESC_W1(0u, 1023u, fft_bank(antenna), AK_AM_BITREV, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(2u * N * pair, 9u, 2u * N), AK_DESC_W1(0u, 1023u, WL_B_CHAN, AK_AM_BITREV, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(0u, 8u, N), AK_DESC_W1(0u, 1023u, work_bank(antenna), AK_AM_BITREV, AK_DIR_WRITE));
+  AK_SETPARAM(0, CMAC_SHIFT(shift) | CMAC_CONJ | CMAC_SUM_PAIR);
+  AK_SETPARAM(1, CMAC_ALIGN(align0, 0u) | CMAC_ALIGN(align1, 1u) | CMAC_ALIGN(align0, 2u) | CMAC_ALIGN(align1, 3u));
+  if (pair == 0u) {
+    AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 1, 7);
+  } else {
+    AK_ISSUE(AK_UNIT_CMAC1, CMAC_VMUL, 1, 7);
+  }
+}
+
+/* Sum over antennas of conj(H) Y, at the exponent of the long symbols, into
+ * T_FULL: each cluster sums its pair, and one add joins the two. The add
+ * reports to slot 0, which is cleared first, so that its completion can be
+ * polled while later jobs run. */
 static void combine_issue(void)
 {
-  static const uint8_t order[ANTENNAS] = {0, 2, 1, 3};
-  uint32_t k;
-
-  /* both clusters at once, so the first add can start after two products */
-  for (k = 0; k < ANTENNAS; k++) {
-    uint32_t antenna = order[k];
-    uint32_t shift = clamp_shift((int32_t)SHIFT_COMB + exp_long - exp_fft[antenna]);
-    vmul(cluster(antenna), fft_bank(antenna), N * (antenna & 1u), WL_B_CHAN, N * antenna, work_bank(antenna),
-         N * (antenna & 1u), CMAC_SHIFT(shift) | CMAC_CONJ);
-  }
-  add(WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, 0u, 0u);
-  add(WL_B_WORK0, N, WL_B_WORK1, N, WL_B_FFT1, 0u, 0u);
+  pair_sum(0u);
+  pair_sum(1u);
   (void)AK_VRES(0, 0, 1);
-  add(WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_TABLE, T_FULL, 1u);
+  add(WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_TABLE, T_FULL, 1u);
 }
 
 /* Every completion posts JOB, so the context sleeps between checks */

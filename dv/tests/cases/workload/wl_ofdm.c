@@ -80,6 +80,7 @@
 #define SHIFT_GAIN   13u
 #define SHIFT_COMB   14u
 #define SHIFT_NORM   11u
+#define RANGE_MAX    11u
 #define SHIFT_SLOPE  21u
 #define GAIN_ONE     24u
 
@@ -366,18 +367,41 @@ static void power_issue(void)
   add(WL_B_CHAN, 0u, WL_B_TABLE, T_FULL, WL_B_FFT1, 2u * N, 0u);
   add(WL_B_CHAN, N, WL_B_FFT0, 2u * N, WL_B_TABLE, T_FULL, 0u);
   add(WL_B_FFT1, 2u * N, WL_B_TABLE, T_FULL, WL_B_WORK1, P_SUM, 0u);
+
+  /* largest sum, to slot 3, which the second long symbol's transforms
+   * take only after it has been read */
+  AK_SETDESC(0, wl_w0(P_SUM, 0u, N), wl_lin(WL_B_WORK1, AK_DIR_READ));
+  AK_SETPARAM(0, 1u);
+  AK_ISSUE(AK_UNIT_CALU, CALU_MAX, 3, 1);
 }
 
-/* Reciprocal index per bin, rnd(511 s / 2^15), into CHAN beside the copy of
- * the table. The job reports to slot 1 on CMAC0, so that the second long
- * symbol's transform of antenna 1 completes after it. */
-static void index_issue(void)
+/* Reciprocal index per bin, rnd(511 s 2^range / 2^15), into CHAN beside the
+ * copy of the table. The job reports to slot 1 on CMAC0, so that the second
+ * long symbol's transform of antenna 1 completes after it. */
+static void index_issue(uint32_t range)
 {
   AK_SETDESC(0, wl_w0(P_SUM, 0u, N), wl_lin(WL_B_WORK1, AK_DIR_READ));
   AK_SETDESC(1, wl_w0(L_SCALE, 1u, N), AK_DESC_W1(L_SCALE, L_SCALE + 3u, WL_B_LLR, AK_AM_CIRC, AK_DIR_READ));
   AK_SETDESC(2, wl_w0(C_INDEX, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_WRITE));
-  AK_SETPARAM(0, CMAC_SHIFT(15));
+  AK_SETPARAM(0, CMAC_SHIFT(15u - range));
   AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 1, 7);
+}
+
+/* Scale of the reciprocal index. The power sums of a packet span a small
+ * part of the 16 bits, and at an index below about 20 the table's steps
+ * reach several per cent, which 64-QAM cannot take in a faded bin. The
+ * largest sum is therefore brought just under 2^15 by a shift of range
+ * bits, and the gathered reciprocal is 2^range too small, which the scaling
+ * of the estimate makes up. */
+static uint32_t power_range(void)
+{
+  uint32_t largest;
+  uint32_t range;
+
+  ak_vwait(1u << AK_UNIT_CALU);
+  largest = AK_VRES(3, 1, 0) & 0xFFFFu;
+  range = 14u - wl_log2(largest | 1u);
+  return range > RANGE_MAX ? RANGE_MAX : range;
 }
 
 /* Gather of 2^24 / s per bin through the index (ak_mem section 3.3) into
@@ -405,6 +429,7 @@ static uint32_t estimate(uint32_t guess, uint32_t freq)
   int32_t im;
   int32_t shift;
   uint32_t long_first;
+  uint32_t range;
 
   front_issue(guess, freq, 0u);
   front_wait();
@@ -428,7 +453,8 @@ static uint32_t estimate(uint32_t guess, uint32_t freq)
      * input level, and below 250 for noise. */
     return NOT_FOUND;
   }
-  index_issue();
+  range = power_range();
+  index_issue(range);
   shift = (wl_atan2(im, re) + (1 << 23)) >> 24;
   long_first = guess - (uint32_t)shift - BACKOFF;
 
@@ -445,7 +471,7 @@ static uint32_t estimate(uint32_t guess, uint32_t freq)
   gather_issue();
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     vmul(cluster(antenna), work_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_FULL, WL_B_CHAN, N * antenna,
-         CMAC_SHIFT(SHIFT_NORM));
+         CMAC_SHIFT(SHIFT_NORM - range));
   }
   return long_first;
 }

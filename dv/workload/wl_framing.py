@@ -54,6 +54,9 @@ HEADER_BITS = 100   # rate, length, CRC-16, tail and fill, coded at 1/2 in BPSK
 # the descrambler its seed, so the payload and its CRC start on a word.
 SERVICE_BITS = 32
 TAIL_BITS = 6
+# The 12-bit length field takes 1 to MAX_LENGTH bytes; a header with a larger
+# length is no valid header.
+MAX_LENGTH = 1600
 
 
 def coded_bits_per_symbol(rate):
@@ -149,6 +152,8 @@ def ofdm_data_bits(payload, rate, seed):
 
 def ofdm_packet(payload, rate, seed):
     """Preamble, header symbol and data symbols at unit power."""
+    if not 1 <= len(payload) <= MAX_LENGTH:
+        raise ValueError(f"OFDM payload of {len(payload)} bytes outside 1 to {MAX_LENGTH}")
     header = coding.interleave(coding.conv_encode(ofdm_header_bits(rate, len(payload))))
     parts = [PREAMBLE, _symbol(coding.qam_map(header, 1))]
 
@@ -276,7 +281,7 @@ def ofdm_stream(rng, spec, min_total=0):
             continue
         payload = rng.integers(0, 256, size=packet["length"], dtype=np.uint8)
         seed = int(rng.integers(1, 128))
-        frame = ofdm_packet(payload, packet["rate"], seed)
+        frame = ofdm_packet(payload, packet["rate"], seed) * 10 ** (packet.get("gain_db", 0.0) / 20)
         placed.append((position, frame, packet))
         events.append({
             "start": position,

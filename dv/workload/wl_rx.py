@@ -126,7 +126,8 @@ def ofdm_decode_at(ports, detect, stats):
     info = bits[:fr.HEADER_INFO]
     rate = coding.bits_to_int(info[:4])
     length = coding.bits_to_int(info[4:16])
-    header_ok = (coding.crc_ok(bits[:fr.HEADER_INFO + 16], coding.CRC16) and rate in fr.RATES and length > 0)
+    header_ok = (coding.crc_ok(bits[:fr.HEADER_INFO + 16], coding.CRC16) and rate in fr.RATES
+                 and 0 < length <= fr.MAX_LENGTH)
     result = {"detect": int(detect), "long_start": int(long_start + OFDM_BACKOFF),
               "cfo": float(offset), "header_ok": bool(header_ok)}
     if not header_ok:

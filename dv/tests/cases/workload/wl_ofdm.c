@@ -56,7 +56,8 @@
 #define T_PILOT_IDX  256u    /* TABLE: pilot bins, offsets from T_FULL */
 #define T_DATA_IDX   264u    /* TABLE: data bins, offsets from T_FULL */
 #define T_PAIR       512u    /* TABLE: product of the training values of bins k and k + 1, Q14 */
-#define BITS_WORDS   240u    /* longest packet's decoded bits, in words */
+#define BITS_WORDS   448u    /* longest packet's decoded bits, in words */
+#define MAX_LENGTH   1600u   /* largest length of the framing, bytes */
 #define T_FULL       768u    /* TABLE: reciprocal gain per bin, then each symbol's bins */
 #define W_RECIP      512u    /* WORK0: reciprocal table, kept across packets */
 #define C_INDEX      0u      /* CHAN: reciprocal index per bin, once a packet */
@@ -74,6 +75,11 @@
 #define K_HEADER     192u    /* BACK: decoded bits of the header */
 #define K_STATE      64u     /* BACK: decoder state area */
 #define K_BITS       512u    /* BACK: decoded bits of the packet */
+
+/* The longest packet, rounded up to a whole symbol of the widest rate, fits
+ * the bit arrays of BACK and COMB */
+_Static_assert(32u + 8u * MAX_LENGTH + 32u + 6u + 899u <= 32u * BITS_WORDS, "longest packet's bits");
+_Static_assert(C_PLAIN + BITS_WORDS <= C_DEINT && K_BITS + BITS_WORDS <= 1024u, "bit arrays");
 
 /* Right shifts of the fixed-point chain */
 #define SHIFT_CHAN   14u
@@ -929,14 +935,10 @@ static void packet(void)
   header = AK_BANK_WORD(WL_B_BACK, K_HEADER);
   rate = header & 0xFu;
   length = (header >> 4) & 0xFFFu;
-  if (!crc_ok || rate > 6u || length == 0u) {
+  if (!crc_ok || rate > 6u || length == 0u || length > MAX_LENGTH) {
     reject(index, trig, WL_STAGE_REJECT, rate, length, start);
   }
   symbols = (32u + 8u * length + 32u + 6u + rate_dbps[rate] - 1u) / rate_dbps[rate];
-  if (symbols * rate_dbps[rate] > 32u * BITS_WORDS) {
-    /* longer than this program's bit array */
-    reject(index, trig, WL_STAGE_REJECT, rate, length, start);
-  }
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_HEADER, rate, length, 0u, start);
   while (back_busy) {
     (void)ak_wait(AK_EV_SW);

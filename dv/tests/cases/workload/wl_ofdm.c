@@ -23,12 +23,13 @@
  * where the training repeats, and the timing error is measured from the
  * phase slope of the estimate. */
 #define LONG_GUESS   270u
-#define COHERENT_MIN 2048u
+#define COHERENT_MIN 1024u
 #define COARSE_FROM  64u     /* before the trigger index, inside the history */
 #define COARSE_COUNT 160u
 /* A short training turns by at most 0.032 turn a period at the largest
  * carrier offset; a periodic signal that turns by more is no short training */
 #define SHORT_TURN   (1 << 28)
+#define RETRIES      3u
 #define PROBE_COUNT  64u
 #define PROBE_STEP   64u
 /* A window found by the search lies in the first 64 samples of the short
@@ -455,8 +456,9 @@ static uint32_t estimate(uint32_t guess, uint32_t freq)
     /* Neighbouring bins of a long training agree in phase; a tone or noise
      * that passed the detector does not, and is rejected here rather than
      * at the header. The transforms scale their output to the full 16
-     * bits, so the sum is about 13,000 for a long training whatever the
-     * input level, and below 250 for noise. */
+     * bits, so the sum is about 13,000 for a long training at the seeds'
+     * SNR, about 1,400 at 1 dB, where noise sets the scale, and below 250
+     * for noise alone. */
     return NOT_FOUND;
   }
   range = power_range();
@@ -786,7 +788,7 @@ static uint32_t short_turn(int32_t angle)
 
 /* Windows of PROBE_COUNT samples from first on, in steps of PROBE_STEP, up
  * to last. Returns the first window that holds a short training: periodic
- * (the lag sum at least half the power) and turning slowly. Periodic
+ * (the lag sum at least a quarter of the power) and turning slowly. Periodic
  * windows that turn faster are passed over; a window that is not periodic
  * ends the search when through_noise is clear. A trigger held meanwhile
  * ends it too, because the channel then has the next start. */
@@ -801,7 +803,10 @@ static uint32_t search(uint32_t first, uint32_t last, uint32_t through_noise)
       break;
     }
     power = lag_sum(first, PROBE_COUNT, &re, &im, 1u);
-    if (power == 0u || 2u * wl_magnitude(re, im) < power) {
+    /* Noise alone gives about 1/16 of the power over 64 samples of four
+     * antennas, and a short training at 0 dB about 1/2, so the test takes
+     * a quarter. Half lost short trainings below about 2 dB. */
+    if (power == 0u || 4u * wl_magnitude(re, im) < power) {
       if (!through_noise) {
         break;
       }
@@ -901,17 +906,20 @@ static void packet(void)
       break;
     }
 
-    /* A short training where the long one should be means a second one
-     * right behind the first, for which the detector has not fired again,
-     * so the long training is tried one short training later, once. */
-    if (retried || (AK_CAP_STAT(WL_CHAN_OFDM) & CAP_HELD)) {
+    /* A short training where the long one should be means another one
+     * right behind, for which the detector has not fired again, so the
+     * long training is tried one short training later, up to RETRIES
+     * times. The samples before the new trigger are released, because the
+     * ring holds only four short trainings past the first trigger. */
+    if (retried == RETRIES || (AK_CAP_STAT(WL_CHAN_OFDM) & CAP_HELD)) {
       reject(index, trig, WL_STAGE_REJECT, 0u, 0u, start);
     }
     if (search(trig + LONG_GUESS, trig + LONG_GUESS + 1u, 0u) == NOT_FOUND) {
       reject(index, trig, WL_STAGE_REJECT, 0u, 0u, start);
     }
     trig += 8u * SHORT_PERIOD;
-    retried = 1u;
+    AK_CAP_REL(WL_CHAN_OFDM) = trig & 0xFFFFu;
+    retried++;
   }
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
 

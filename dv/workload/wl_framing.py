@@ -298,8 +298,12 @@ def ofdm_stream(rng, spec, min_total=0):
     ports = []
     for _ in range(ANTENNAS):
         signal = np.zeros(total, complex)
+        taps = None
         for start, frame, packet in placed:
-            taps = multipath_taps(rng, packet.get("taps", spec["taps"]), spec["spread"])
+            # same_channel keeps the channel of the frame before, as for
+            # frames of one transmitter with no gap between them
+            if taps is None or not packet.get("same_channel"):
+                taps = multipath_taps(rng, packet.get("taps", spec["taps"]), spec["spread"])
             faded = np.convolve(frame, taps)[:frame.size]
             signal[start:start + frame.size] += faded
         signal *= np.exp(2j * np.pi * spec["cfo"] * np.arange(total))

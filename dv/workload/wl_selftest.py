@@ -91,9 +91,14 @@ def check_case(path):
         print(f"{case['name']} {stream}: {result}")
         if result["lost"] or result["wrong"] or not result["sent"]:
             errors += fail(f"{case['name']} {stream}: payloads lost or wrong")
+        # Decoys with no gap between them are one periodic stretch to the
+        # detector, so they count once.
         decoys = truth[stream].get("decoys", [])
-        if result["rejected_headers"] < len(decoys):
-            errors += fail(f"{case['name']} {stream}: {len(decoys)} decoys, {result['rejected_headers']} rejected headers")
+        starts = {decoy["start"] for decoy in decoys}
+        stretches = sum(1 for decoy in decoys if decoy["end"] not in starts)
+        if result["rejected_headers"] < stretches:
+            errors += fail(f"{case['name']} {stream}: {stretches} decoy stretches, "
+                           f"{result['rejected_headers']} rejected headers")
     print(f"{case['name']}: {'PASS' if not errors else 'FAIL'}")
     return errors
 

@@ -72,15 +72,21 @@
 #define C_PLAIN      64u     /* COMB: descrambled bits, payload from the next word */
 #define L_BUFFER     320u    /* LLR: two symbol buffers, 320 words apart */
 #define L_HEADER     2u      /* LLR: buffer of the header's LLRs */
-#define K_OUT        0u      /* BACK: decoded bits of one job */
+#define K_OUT        0u      /* BACK: lowest word a decode may write */
+#define OUT_WORDS    64u     /* BACK: words a decode may write, 29 used */
 #define K_HEADER     192u    /* BACK: decoded bits of the header */
-#define K_STATE      64u     /* BACK: decoder state area */
+#define K_STATE      256u    /* BACK: decoder state area */
+#define STATE_WORDS  236u    /* state area of a chained job (ak_vit section 3.4) */
 #define K_BITS       512u    /* BACK: decoded bits of the packet */
 
 /* The longest packet, rounded up to a whole symbol of the widest rate, fits
  * the bit arrays of BACK and COMB */
 _Static_assert(32u + 8u * MAX_LENGTH + 32u + 6u + 899u <= 32u * BITS_WORDS, "longest packet's bits");
 _Static_assert(C_PLAIN + BITS_WORDS <= C_DEINT && K_BITS + BITS_WORDS <= 1024u, "bit arrays");
+
+/* A header decoded while the previous packet's chain is saved between two
+ * jobs must not touch the saved state */
+_Static_assert(K_HEADER + 2u <= K_STATE && K_STATE + STATE_WORDS <= K_BITS, "decoder state area");
 
 /* Right shifts of the fixed-point chain */
 #define SHIFT_CHAN   14u
@@ -591,7 +597,7 @@ static uint32_t decoded_words;
 static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t flags, uint32_t from, uint32_t to)
 {
   AK_SETDESC(0, wl_w0(from, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(to, 0u, K_STATE - K_OUT), AK_DESC_W1(K_OUT, 1023u, WL_B_BACK, AK_AM_LINEAR, AK_DIR_WRITE));
+  AK_SETDESC(1, wl_w0(to, 0u, OUT_WORDS), AK_DESC_W1(K_OUT, 1023u, WL_B_BACK, AK_AM_LINEAR, AK_DIR_WRITE));
   AK_SETPARAM(0, VIT_POLY_133_171 | flags);
   AK_SETPARAM(1, steps | (K_STATE << 16));
   AK_SETPARAM(2, punct);

@@ -220,11 +220,12 @@ void wl_slack_clear(uint32_t first, uint32_t last)
 void wl_slack(uint32_t kind, uint32_t deadline)
 {
   volatile uint32_t *table = (volatile uint32_t *)(uintptr_t)WL_SLACKS;
-  int32_t slack = (int32_t)(deadline - wl_now());
+  int32_t slack;
 
   if (kind >= WL_KINDS) {
     return;
   }
+  slack = (int32_t)(deadline - wl_now());
   if (slack < (int32_t)table[2u * kind]) {
     table[2u * kind] = (uint32_t)slack;
   }

@@ -37,8 +37,10 @@ static uint32_t templates_ready __attribute__((section(".data"))) = 0;
 static uint32_t last_end __attribute__((section(".data"))) = 0;
 static uint32_t have_last __attribute__((section(".data"))) = 0;
 
-/* Deadline of the burst's payload, met at done */
+/* Deadline of the burst's payload, met at done, and whether the burst
+ * armed it */
 static uint32_t burst_deadline;
+static uint32_t burst_armed;
 
 /* The sync word and the preamble, one sample a half symbol, I only, Q14 */
 static void build_template(void)
@@ -254,6 +256,7 @@ static void burst(void)
 
     wl_slack(WL_KIND_NB_HEADER, header_deadline);
     burst_deadline = rearm_for(first + SPS * info);
+    burst_armed = 1u;
     (void)wl_ring_wait(WL_CHAN_NB, first, SPS * info, AK_EV_WMARK1);
     crc_ok = symbols(first, info, freq, phase + freq * (first - from), (spacing * 23170u) >> 15, 2u, info);
     AK_CAP_REL(WL_CHAN_NB) = (first + SPS * info) & 0xFFFFu;
@@ -288,9 +291,12 @@ void wl_nb_task(void)
 
   for (;;) {
     (void)ak_wait(AK_EV_DETECT1);
+    burst_armed = 0u;
     burst();
     ak_release(WL_RING_NB);
-    wl_slack(WL_KIND_NB_BURST, burst_deadline);
+    if (burst_armed) {
+      wl_slack(WL_KIND_NB_BURST, burst_deadline);
+    }
     ak_done();
   }
 }

@@ -152,8 +152,8 @@ static volatile uint32_t packet_length;
 
 /* Deadline armed last by the front and its kind, and each packet's end
  * deadline for the back */
-static uint32_t armed_deadline;
-static uint32_t armed_kind;
+static uint32_t armed_deadline __attribute__((section(".data"))) = 0;
+static uint32_t armed_kind __attribute__((section(".data"))) = WL_KINDS;
 static volatile uint32_t end_deadline[4];
 
 /* ============================================================================

@@ -238,7 +238,7 @@ measures it.
        passes the 80 seeds run on the design (0 to 79), the other 120 have
        not been run there
    * - Viterbi job of 900 bits at rate 3/4, save and restore included
-     - 1,000 cycles
+     - 1,200 cycles
      - ``vit_throughput``, ``vit_top_decode_amber``
    * - Deinterleave 1,200 LLRs, descramble and CRC 900 bits
      - 450 cycles
@@ -562,7 +562,7 @@ partial one.
   decoder runs at the top level as ``vit_top_false_detect_*`` in
   ``vit.list``, with the Viterbi owner's checker, not in ``tb.list``.
 * Preemption invariance of chained Viterbi blocks is run with every job at
-  least 80 steps long (``+chain_least_steps=80``) and, in
+  least 104 steps long (``+chain_least_steps=104``) and, in
   ``tb_preempt_vit_chain_short_relay``, with first jobs that write no
   output word.
 * The longer variants of the preemption tests (span of 512 words, DEMAP,

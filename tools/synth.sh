@@ -30,6 +30,10 @@ if ((margin > 0)); then
 fi
 mkdir -p "$out"
 
+# Four threads at most on the shared build machine
+threads=${SYNTH_THREADS:-4}
+((threads >= 1 && threads <= 4)) || { echo "synth: SYNTH_THREADS must be 1 to 4" >&2; exit 2; }
+
 # -----------------------------------------------------------------------------
 # Sources
 # -----------------------------------------------------------------------------
@@ -51,7 +55,7 @@ for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_2111
   [[ -n $lib ]] || { echo "synth: library $group not found" >&2; exit 2; }
   libs+=(--lib "$lib")
 done
-for macro in fakeram7_2048x39 fakeram7_256x32; do
+for macro in fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64; do
   [[ -f $libdir/$macro.lib ]] || { echo "synth: $macro.lib not found" >&2; exit 2; }
   libs+=(--lib "$libdir/$macro.lib")
 done
@@ -67,7 +71,7 @@ gatesyn --top "$top" "${libs[@]}" \
   --dont-use 'SDF*' --dont-use 'ICG*' \
   --same-polarity \
   "${figures[@]}" \
-  --threads "$(nproc)" \
+  --threads "$threads" \
   --stages "$out/stages" \
   --stat "$out/$top.stat" \
   -o "$out/$top.v" \

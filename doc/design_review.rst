@@ -191,8 +191,8 @@ the reference model's workload failures were traced.
        other stream's job runs in between.
      - high
      - Viterbi jobs are marked first, continue and last. A job that is not
-       last saves its path metrics and unfinished survivors in a 124-word
-       state area of its output bank, and the next job restores them
+       last saves its path metrics and unfinished survivors in a state
+       area of its output bank, and the next job restores them
        (ak_vit.rst section 6).
      - ``vit_chain_seed_*``, ``vit_false_detect_seed_*``,
        ``vit_top_decode_*``, ``vit_top_false_detect_*``

@@ -980,7 +980,7 @@ ak_vit keeps no decoder state between jobs, because jobs of the two streams
 alternate on it. A code block longer than one job is decoded as a chain of
 jobs marked first, continue and last. A job that is not last ends by writing
 its 64 path metrics and the survivors of its unfinished traceback window to a
-124-word state area in its output bank, which its group owns, and a job that
+236-word state area in its output bank, which its group owns, and a job that
 is not first starts by reading them back. The cycles of the save and restore
 count against the job. The decoded output of a chained block is then the same
 whatever runs on the decoder between its jobs.

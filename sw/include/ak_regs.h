@@ -226,7 +226,7 @@
 #define AK_VIT_RATE_5_6         AK_VIT_P2_PATTERN(5u, 0x0Bu, 0x15u)
 
 /* State area of a chained block, in words of the output bank */
-#define AK_VIT_STATE_WORDS      124u
+#define AK_VIT_STATE_WORDS      236u
 #define AK_VIT_STATE_MARKER     0x7E11u
 
 /* Result words */

@@ -629,6 +629,7 @@ class CtlTiming {
   static constexpr uint32_t kRegForwarded   = 3;
   static constexpr uint32_t kDivide         = 34;
   static constexpr uint32_t kSwitch         = 1;
+  static constexpr uint32_t kMulOperand     = 3;
 
   // Cycles from the issue of this step to the next issue, starting at `now`
   uint32_t charge(int ctx, const Step &step, uint32_t now);
@@ -649,6 +650,8 @@ class CtlTiming {
     bool     subword_store = false;
     int      divide_rd = 0;
     uint32_t divide_ready = 0;
+    std::array<bool, 32>     written{};
+    std::array<uint32_t, 32> written_at{};
   };
   std::array<Pending, kContexts> pending_{};
   int last_ctx_ = -1;

@@ -770,6 +770,16 @@ void test_timing() {
   check(run(0, made_step(mul_s0)) == 1, "timing: multiply costs 1");
   check(run(0, made_step(r_type(0x33, 0, 0, s1, s0, zero))) == 2, "timing: multiply use stalls 1 cycle");
 
+  // a multiply waits in ID until the producers of its operands are in WB
+  check(run(0, made_step(addi(a0, a3, 1))) == 1, "timing: ALU before a multiply costs 1");
+  check(run(0, made_step(mul_s0)) == 3, "timing: multiply of the result just before stalls 2 cycles");
+  check(run(0, made_step(addi(a1, a3, 2))) == 1, "timing: ALU two before a multiply costs 1");
+  check(run(0, made_step(addi(a2, a3, 3))) == 1, "timing: independent ALU costs 1");
+  check(run(0, made_step(mul_s0)) == 2, "timing: multiply of the result two before stalls 1 cycle");
+  check(run(0, made_step(mul_s0)) == 1, "timing: multiply of old operands costs 1");
+  check(run(0, made_step(r_type(0x33, 0, 1, s1, s0, a1))) == 3,
+        "timing: multiply of the multiply just before stalls 2 cycles");
+
   // scalar bank read and write, register window local and forwarded
   check(run(0, made_step(lw(t0, a0, 0), 0x83010, true)) == 6, "timing: bank read costs 1 + 5");
   check(run(0, made_step(sw(a3, a0, 0), 0x83010, false, true)) == 4, "timing: bank write costs 1 + 3");
@@ -809,7 +819,7 @@ void test_timing() {
   ak::Step retry = made_step(lw(t0, a0, 0), 0x85000, true);
   retry.kind = ak::Step::kRetry;
   check(run(1, retry) == 5, "timing: bank retry costs 1 + 2 + 1 + switch 1");
-  check(timing.instructions == 20, "timing: retired instructions counted");
+  check(timing.instructions == 27, "timing: retired instructions counted");
 }
 
 // Interface section 8: instructions of the aborted group that were past

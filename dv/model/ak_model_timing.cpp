@@ -2,6 +2,8 @@
 // ak_model_timing.cpp : controller cycle estimate per instruction
 // =============================================================================
 
+#include <algorithm>
+
 #include "ak_model.h"
 
 namespace ak {
@@ -93,10 +95,30 @@ uint32_t CtlTiming::charge(int ctx, const Step &step, uint32_t now) {
     const bool depends = p.divide_rd != 0 && (rs1 == p.divide_rd || rs2 == p.divide_rd || rd == p.divide_rd);
     if (depends || step.is_divide) divide = p.divide_ready - now;
   }
+  // a multiply reads its operands from the register file, so it waits in
+  // ID until their producers of this context are in WB (ak_ctl.rst 3.2)
+  if (is_multiply(insn)) {
+    uint32_t operand = 0;
+    for (const int rs : {rs1, rs2}) {
+      if (rs == 0 || !p.written[rs]) continue;
+      const uint32_t ready = p.written_at[rs] + kMulOperand;
+      if (ready > now) operand = std::max(operand, ready - now);
+    }
+    if (operand > hazard + divide) hazard = operand - divide;
+  }
+
+  const uint32_t issue = now + hazard + divide;
   if (step.is_divide && step.kind == Step::kRetired) {
     p.divide_ready = now + divide + kDivide + 1;
     p.divide_rd = rd;
     divide += 1;
+  }
+
+  // EX cycle of each register's last producer, the quotient's return slot
+  // for a divide
+  if (step.kind == Step::kRetired && rd != 0) {
+    p.written[rd] = true;
+    p.written_at[rd] = step.is_divide ? p.divide_ready - 1 : issue;
   }
 
   // taken branch, jump and loop redirect fetch (ak_ctl.rst 3.3)

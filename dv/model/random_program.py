@@ -8,7 +8,8 @@
 import argparse
 import random
 
-SEEDS = {"amber": 11, "birch": 23, "cedar": 37, "delta": 41}
+SEEDS = {"amber": 11, "birch": 23, "cedar": 37, "delta": 41,
+         "mul_amber": 53, "mul_birch": 59, "mul_cedar": 61}
 
 # s11 holds the data buffer, t6 and t5 are kept for the stop sequence
 REGS = ["ra", "gp", "tp", "t0", "t1", "t2", "s0", "s1", "a0", "a1", "a2", "a3", "a4", "a5", "a6", "a7",
@@ -19,6 +20,7 @@ ALU_R = ["add", "sub", "sll", "slt", "sltu", "xor", "srl", "sra", "or", "and",
 ALU_I = ["addi", "slti", "sltiu", "xori", "ori", "andi"]
 SHIFT_I = ["slli", "srli", "srai"]
 BRANCH = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
+MULTIPLY = ["mul", "mulh", "mulhsu", "mulhu"]
 BUFFER_WORDS = 64
 
 
@@ -64,10 +66,35 @@ def instruction(rng, label_count):
     return [rng.choice(forms)]
 
 
+# A multiply, 0 to 4 other instructions, then a use of its result as either
+# source of an ALU operation or multiply, store data or a branch operand
+def multiply_group(rng, label_count):
+    rd, rs1, rs2 = rng.choice(REGS), rng.choice(REGS), rng.choice(REGS)
+    lines = [f"  {rng.choice(MULTIPLY)} {rd}, {rs1}, {rs2}"]
+    for count in range(rng.randint(0, 4)):
+        lines += instruction(rng, f"{label_count}_{count}")
+    other = rng.choice(REGS)
+    first, second = (rd, other) if rng.random() < 0.5 else (other, rd)
+    use = rng.choice(["alu", "multiply", "store", "branch"])
+    if use == "alu":
+        lines.append(f"  {rng.choice(ALU_R[:10])} {rng.choice(REGS)}, {first}, {second}")
+    elif use == "multiply":
+        lines.append(f"  {rng.choice(MULTIPLY)} {rng.choice(REGS)}, {first}, {second}")
+    elif use == "store":
+        op, size = rng.choice([("sb", 1), ("sh", 2), ("sw", 4)])
+        lines.append(f"  {op} {rd}, {rng.randrange(0, 4 * BUFFER_WORDS, size)}(s11)")
+    else:
+        label = f"use{label_count}"
+        lines += [f"  {rng.choice(BRANCH)} {first}, {second}, {label}",
+                  f"  addi {rng.choice(REGS)}, {rd}, {rng.randint(-50, 50)}", f"{label}:"]
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("seed", choices=sorted(SEEDS))
-    parser.add_argument("--length", type=int, default=1500)
+    parser.add_argument("--length", type=int, default=None,
+                        help="random steps, 1500 by default and 500 for the multiply-heavy seeds")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = random.Random(SEEDS[args.seed])
@@ -77,8 +104,13 @@ def main():
              "  la s11, buffer"]
     for reg in REGS:
         lines.append(f"  li {reg}, {rng.randint(-2**31, 2**31 - 1)}")
-    for count in range(args.length):
-        lines += instruction(rng, count)
+    multiply_heavy = args.seed.startswith("mul_")
+    length = args.length or (500 if multiply_heavy else 1500)
+    for count in range(length):
+        if multiply_heavy and rng.random() < 0.6:
+            lines += multiply_group(rng, count)
+        else:
+            lines += instruction(rng, count)
     lines += ["  STOP", "", "  .section .data", "  .balign 4", "buffer:"]
     lines += [f"  .word {rng.randint(0, 2**32 - 1)}" for _ in range(BUFFER_WORDS)]
     lines += ["  TOHOST", ""]

@@ -68,6 +68,11 @@ constexpr uint32_t kResumeLeave = 8;
 // that group as the final owner (interface section 8)
 constexpr int32_t kKilledViewSlack = 4;
 
+// GRP_ABORTS counts at the restart step, which can fall between the cycle in
+// which the scheduler answers a read and the end of its APB transfer, so a
+// read this soon after a restart may show the count before it
+constexpr uint32_t kCountLag = 8;
+
 // A controller write to a forwarded register is taken this many cycles before
 // its retire record (ak_cfg.rst 3.2); capture samples are kept a little longer
 constexpr uint32_t kWindowTaken = 5;
@@ -202,6 +207,7 @@ struct Group {
   int      epoch        = 0;
   uint32_t misses       = 0;
   uint32_t aborts       = 0;
+  uint32_t aborted_at   = 0;
   int32_t  min_slack    = 0x7fffffff;
   int      last_cause   = 0;
   uint32_t changed_at   = 0;

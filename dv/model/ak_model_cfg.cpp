@@ -200,7 +200,9 @@ uint32_t Model::cfg_read(uint32_t offset, bool &is_volatile) {
         return (g.armed ? 1u : 0u) | static_cast<uint32_t>(g.epoch) << 8 |
                static_cast<uint32_t>(g.last_cause) << 16;
       case kGrpMisses: is_volatile = true; return std::min<uint32_t>(g.misses, 0xffff);
-      case kGrpAborts: return std::min<uint32_t>(g.aborts, 0xffff);
+      case kGrpAborts:
+        if (g.aborts != 0 && now_ - g.aborted_at <= kCountLag) is_volatile = true;
+        return std::min<uint32_t>(g.aborts, 0xffff);
       default:
         // the slack depends on the cycle of the done and of the arming
         is_volatile = true;

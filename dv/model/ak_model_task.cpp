@@ -682,6 +682,7 @@ void Model::abort_restart(int group) {
 
   // counters and interrupt
   grp.aborts++;
+  grp.aborted_at = now_;
   grp.last_cause = abort_cause_[group];
   irq_status_ |= kIrqAbort;
   capture_rearm(group);

@@ -117,7 +117,8 @@ them. Unit documents describe the individual tests.
      - RV32IMC against Spike, compressed instructions, multiply and divide,
        loops, faults, custom instructions, yield latency, divider sharing,
        run control, reset in mid-program, random multi-context programs
-       replayed against the reference model
+       replayed against the reference model, multiply-heavy random programs
+       of the model against Spike (``model_spike_random_mul_*``)
    * - Scheduler
      - ``sched.list``
      - Pick order, wait and events, abort sequence, deadline miss, debug,
@@ -435,6 +436,48 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
      - Inner loop, outer loop and a pair sharing one end address, each
        yield handing over to a context of higher rank and resuming at the
        loop start
+   * - Multiply followed by a use of its product
+     - ``tb_mul_use_*``, ``tb_mul_feed_*``
+     - Each of mul, mulh, mulhsu and mulhu with the use 0 to 4 instructions
+       after it (``mul_use.S``): either ALU source, a compressed move, load
+       address, store data and address, ``beq`` and ``bne`` on either side,
+       ``jalr`` target, a CSR read and an ALU write to the same register,
+       ``instret``, a ``loop`` count, and descriptor words and parameter
+       word 0 of a DOT job whose result the model checks. The same
+       distances with the operands produced by an ALU operation, a
+       compressed move, a load, a CSR read, another multiply and a divide,
+       into either source or both (``mul_feed.S``). The register read
+       before each case holds a value that no case produces, and every
+       record, the case count and the signature are held against the model
+   * - Multiply across a context switch and at hardware loop ends
+     - ``tb_mul_switch_*``
+     - A multiply 0 to 2 instructions before a yield to a context of higher
+       rank whose first instruction (its ``wait``) reads the same register
+       number and ends its turn with a multiply into it, then the product
+       read at once after the resume, for the four multiplies and four
+       kinds of use; a multiply as the last instruction of the inner loop,
+       of the outer loop, alone as a one-instruction body and at an end
+       shared by both levels, read across the back edge; a yield behind a
+       multiply at the end of the inner loop, of the outer loop and of both
+       at once, the product read at the loop start after the resume. Every
+       one of the 60 yields must hand over the controller
+   * - Multiply across an abort
+     - ``tb_mul_abort_*``
+     - Group 1 runs multiplies with uses at distances 0 and 1 and group 2
+       another such stream, passing a token. Group 1 is aborted 40 times by
+       ``GRP_CMD`` at random points, its restarted context woken by
+       ``POST``, and its last run completes. From the retire trace each abort
+       is classed by the record two cycles after the first kill cycle: the
+       test fails unless some abort met a multiply in MEM (retired) and some
+       met one in EX (squashed), and on any record of group 1 younger than
+       the squash point. Group 2 is never aborted and every record of both
+       contexts is held against the model
+   * - Multiply-heavy random programs
+     - ``tb_fw_random_mul_*``
+     - ``fw_random`` with ``--multiply-heavy``: about a third of the random
+       steps are a multiply with a use of its product 0 to 4 instructions
+       later, some across a yield, and every hardware loop body ends with a
+       multiply
    * - Packet during the longest narrowband task, ring nearly full
      - ``tb_dfe_narrowband_full_*``, ``tb_dfe_framing_ofdm_narrowband_*``
      - The front-end checks above while another group runs a correlation of

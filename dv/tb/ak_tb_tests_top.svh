@@ -409,8 +409,10 @@ class ak_test_cmac_ops extends ak_test_jobs;
   // number of pattern periods that fills whole input words, so the input of
   // the next job starts at a word. Its output base is moved on by jobs.c
   // from the A field of the job before, and the state area sits above the
-  // span. +chain_least_steps sets the shortest job, so that every job that
-  // is not last can be made to end at or beyond step 48 and write output.
+  // span, ending at word 1,023 at the latest for the largest area of the
+  // decoder document. +chain_least_steps sets the shortest job, so that every
+  // job that is not last can be made to end at or beyond its first decision
+  // and write output.
   function void add_vit_chain(int jobs);
     bit [31:0] patterns[4]  = '{32'h0000_0101, 32'h0001_0103, 32'h0002_0503, 32'h0004_150B};
     int        quantum[4]   = '{2, 8, 3, 10};
@@ -421,7 +423,7 @@ class ak_test_cmac_ops extends ak_test_jobs;
     int        steps        = 0;
     int        a_base;
     int        d_base;
-    int        state_base   = 600 + $urandom_range(200);
+    int        state_base   = 600 + $urandom_range(188);
     int        bank_in      = first_bank + $urandom_range(1);
     int        bank_out     = first_bank + 2 + $urandom_range(1);
     bit [31:0] p0           = 32'h0000_795B | (32'($urandom_range(1)) << 19) | (32'($urandom_range(1)) << 20);

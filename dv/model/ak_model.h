@@ -68,6 +68,11 @@ constexpr uint32_t kResumeLeave = 8;
 // that group as the final owner (interface section 8)
 constexpr int32_t kKilledViewSlack = 4;
 
+// GRP_ABORTS counts at the restart step, which can fall between the cycle in
+// which the scheduler answers a read and the end of its APB transfer, so a
+// read this soon after a restart may show the count before it
+constexpr uint32_t kCountLag = 8;
+
 // A controller write to a forwarded register is taken this many cycles before
 // its retire record (ak_cfg.rst 3.2); capture samples are kept a little longer
 constexpr uint32_t kWindowTaken = 5;
@@ -205,6 +210,7 @@ struct Group {
   int      epoch        = 0;
   uint32_t misses       = 0;
   uint32_t aborts       = 0;
+  uint32_t aborted_at   = 0;
   int32_t  min_slack    = 0x7fffffff;
   int      last_cause   = 0;
   uint32_t changed_at   = 0;
@@ -677,6 +683,7 @@ class CtlTiming {
   static constexpr uint32_t kRegForwarded   = 3;
   static constexpr uint32_t kDivide         = 34;
   static constexpr uint32_t kSwitch         = 1;
+  static constexpr uint32_t kMulOperand     = 3;
 
   // Cycles from the issue of this step to the next issue, starting at `now`
   uint32_t charge(int ctx, const Step &step, uint32_t now);
@@ -697,6 +704,8 @@ class CtlTiming {
     bool     subword_store = false;
     int      divide_rd = 0;
     uint32_t divide_ready = 0;
+    std::array<bool, 32>     written{};
+    std::array<uint32_t, 32> written_at{};
   };
   std::array<Pending, kContexts> pending_{};
   int last_ctx_ = -1;

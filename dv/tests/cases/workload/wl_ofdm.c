@@ -23,12 +23,13 @@
  * where the training repeats, and the timing error is measured from the
  * phase slope of the estimate. */
 #define LONG_GUESS   270u
-#define COHERENT_MIN 2048u
+#define COHERENT_MIN 1024u
 #define COARSE_FROM  64u     /* before the trigger index, inside the history */
 #define COARSE_COUNT 160u
 /* A short training turns by at most 0.032 turn a period at the largest
  * carrier offset; a periodic signal that turns by more is no short training */
 #define SHORT_TURN   (1 << 28)
+#define RETRIES      3u
 #define PROBE_COUNT  64u
 #define PROBE_STEP   64u
 /* A window found by the search lies in the first 64 samples of the short
@@ -37,6 +38,7 @@
 #define SEARCH_TRIG  64u
 #define SEARCH_SPAN  640u
 #define CAP_HELD     (1u << 4)
+#define CAP_FROM     (1u << 1)
 #define NOT_FOUND    0xFFFFFFFFu
 #define PRE          96u
 #define CYCLES_PER_SAMPLE 9u
@@ -55,7 +57,8 @@
 #define T_PILOT_IDX  256u    /* TABLE: pilot bins, offsets from T_FULL */
 #define T_DATA_IDX   264u    /* TABLE: data bins, offsets from T_FULL */
 #define T_PAIR       512u    /* TABLE: product of the training values of bins k and k + 1, Q14 */
-#define BITS_WORDS   240u    /* longest packet's decoded bits, in words */
+#define BITS_WORDS   448u    /* longest packet's decoded bits, in words */
+#define MAX_LENGTH   1600u   /* largest length of the framing, bytes */
 #define T_FULL       768u    /* TABLE: reciprocal gain per bin, then each symbol's bins */
 #define W_RECIP      512u    /* WORK0: reciprocal table, kept across packets */
 #define C_INDEX      0u      /* CHAN: reciprocal index per bin, once a packet */
@@ -69,16 +72,28 @@
 #define C_PLAIN      64u     /* COMB: descrambled bits, payload from the next word */
 #define L_BUFFER     320u    /* LLR: two symbol buffers, 320 words apart */
 #define L_HEADER     2u      /* LLR: buffer of the header's LLRs */
-#define K_OUT        0u      /* BACK: decoded bits of one job */
+#define K_OUT        0u      /* BACK: lowest word a decode may write */
+#define OUT_WORDS    64u     /* BACK: words a decode may write, 29 used */
 #define K_HEADER     192u    /* BACK: decoded bits of the header */
-#define K_STATE      64u     /* BACK: decoder state area */
+#define K_STATE      256u    /* BACK: decoder state area */
+#define STATE_WORDS  236u    /* state area of a chained job (ak_vit section 3.4) */
 #define K_BITS       512u    /* BACK: decoded bits of the packet */
+
+/* The longest packet, rounded up to a whole symbol of the widest rate, fits
+ * the bit arrays of BACK and COMB */
+_Static_assert(32u + 8u * MAX_LENGTH + 32u + 6u + 899u <= 32u * BITS_WORDS, "longest packet's bits");
+_Static_assert(C_PLAIN + BITS_WORDS <= C_DEINT && K_BITS + BITS_WORDS <= 1024u, "bit arrays");
+
+/* A header decoded while the previous packet's chain is saved between two
+ * jobs must not touch the saved state */
+_Static_assert(K_HEADER + 2u <= K_STATE && K_STATE + STATE_WORDS <= K_BITS, "decoder state area");
 
 /* Right shifts of the fixed-point chain */
 #define SHIFT_CHAN   14u
 #define SHIFT_GAIN   13u
 #define SHIFT_COMB   14u
 #define SHIFT_NORM   11u
+#define RANGE_MAX    11u
 #define SHIFT_SLOPE  21u
 #define GAIN_ONE     24u
 
@@ -134,6 +149,12 @@ static volatile uint32_t packet_index;
 static volatile uint32_t packet_trig;
 static volatile uint32_t packet_start;
 static volatile uint32_t packet_length;
+
+/* Deadline armed last by the front and its kind, and each packet's end
+ * deadline for the back */
+static uint32_t armed_deadline __attribute__((section(".data"))) = 0;
+static uint32_t armed_kind __attribute__((section(".data"))) = WL_KINDS;
+static volatile uint32_t end_deadline[4];
 
 /* ============================================================================
  * Tables
@@ -359,18 +380,41 @@ static void power_issue(void)
   add(WL_B_CHAN, 0u, WL_B_TABLE, T_FULL, WL_B_FFT1, 2u * N, 0u);
   add(WL_B_CHAN, N, WL_B_FFT0, 2u * N, WL_B_TABLE, T_FULL, 0u);
   add(WL_B_FFT1, 2u * N, WL_B_TABLE, T_FULL, WL_B_WORK1, P_SUM, 0u);
+
+  /* largest sum, to slot 3, which the second long symbol's transforms
+   * take only after it has been read */
+  AK_SETDESC(0, wl_w0(P_SUM, 0u, N), wl_lin(WL_B_WORK1, AK_DIR_READ));
+  AK_SETPARAM(0, 1u);
+  AK_ISSUE(AK_UNIT_CALU, CALU_MAX, 3, 1);
 }
 
-/* Reciprocal index per bin, rnd(511 s / 2^15), into CHAN beside the copy of
- * the table. The job reports to slot 1 on CMAC0, so that the second long
- * symbol's transform of antenna 1 completes after it. */
-static void index_issue(void)
+/* Reciprocal index per bin, rnd(511 s 2^range / 2^15), into CHAN beside the
+ * copy of the table. The job reports to slot 1 on CMAC0, so that the second
+ * long symbol's transform of antenna 1 completes after it. */
+static void index_issue(uint32_t range)
 {
   AK_SETDESC(0, wl_w0(P_SUM, 0u, N), wl_lin(WL_B_WORK1, AK_DIR_READ));
   AK_SETDESC(1, wl_w0(L_SCALE, 1u, N), AK_DESC_W1(L_SCALE, L_SCALE + 3u, WL_B_LLR, AK_AM_CIRC, AK_DIR_READ));
   AK_SETDESC(2, wl_w0(C_INDEX, 0u, N), wl_lin(WL_B_CHAN, AK_DIR_WRITE));
-  AK_SETPARAM(0, CMAC_SHIFT(15));
+  AK_SETPARAM(0, CMAC_SHIFT(15u - range));
   AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 1, 7);
+}
+
+/* Scale of the reciprocal index. The power sums of a packet span a small
+ * part of the 16 bits, and at an index below about 20 the table's steps
+ * reach several per cent, which 64-QAM cannot take in a faded bin. The
+ * largest sum is therefore brought just under 2^15 by a shift of range
+ * bits, and the gathered reciprocal is 2^range too small, which the scaling
+ * of the estimate makes up. */
+static uint32_t power_range(void)
+{
+  uint32_t largest;
+  uint32_t range;
+
+  ak_vwait(1u << AK_UNIT_CALU);
+  largest = AK_VRES(3, 1, 0) & 0xFFFFu;
+  range = 14u - wl_log2(largest | 1u);
+  return range > RANGE_MAX ? RANGE_MAX : range;
 }
 
 /* Gather of 2^24 / s per bin through the index (ak_mem section 3.3) into
@@ -398,6 +442,7 @@ static uint32_t estimate(uint32_t guess, uint32_t freq)
   int32_t im;
   int32_t shift;
   uint32_t long_first;
+  uint32_t range;
 
   front_issue(guess, freq, 0u);
   front_wait();
@@ -417,11 +462,13 @@ static uint32_t estimate(uint32_t guess, uint32_t freq)
     /* Neighbouring bins of a long training agree in phase; a tone or noise
      * that passed the detector does not, and is rejected here rather than
      * at the header. The transforms scale their output to the full 16
-     * bits, so the sum is about 13,000 for a long training whatever the
-     * input level, and below 250 for noise. */
+     * bits, so the sum is about 13,000 for a long training at the seeds'
+     * SNR, about 1,400 at 1 dB, where noise sets the scale, and below 250
+     * for noise alone. */
     return NOT_FOUND;
   }
-  index_issue();
+  range = power_range();
+  index_issue(range);
   shift = (wl_atan2(im, re) + (1 << 23)) >> 24;
   long_first = guess - (uint32_t)shift - BACKOFF;
 
@@ -438,7 +485,7 @@ static uint32_t estimate(uint32_t guess, uint32_t freq)
   gather_issue();
   for (antenna = 0; antenna < ANTENNAS; antenna++) {
     vmul(cluster(antenna), work_bank(antenna), N * (antenna & 1u), WL_B_TABLE, T_FULL, WL_B_CHAN, N * antenna,
-         CMAC_SHIFT(SHIFT_NORM));
+         CMAC_SHIFT(SHIFT_NORM - range));
   }
   return long_first;
 }
@@ -447,25 +494,50 @@ static uint32_t estimate(uint32_t guess, uint32_t freq)
  * Combining and demapping of one symbol
  * ============================================================================ */
 
-/* Sum over antennas of conj(H) Y, each product at the exponent of the long
- * symbols, into T_FULL. The last add reports to slot 0, which is cleared
- * first, so that its completion can be polled while later jobs run. */
+/* VMUL lane sums (ak_cmac unit document, 5.8): products of lanes 0 and 1
+ * and of lanes 2 and 3 summed, and a right shift of the A operand per lane */
+#define CMAC_SUM_PAIR     (1u << 6)
+#define CMAC_ALIGN(r, m)  ((r) << (4u * (m)))
+#define ALIGN_MAX         15u
+
+/* conj(H) Y summed over the antenna pair of one cluster into its work bank
+ * at 0, in natural bin order. Both antennas sit 256 words apart in the FFT
+ * bank and in CHAN, so a bit-reversed read over 512 words puts the two
+ * antennas of one bin in neighbouring lanes, and a bit-reversed write of
+ * 256 words puts the bins back in order. The antenna with the larger shift
+ * has its spectrum shifted right by the difference, so both products are at
+ * the exponent of the long symbols. */
+static void pair_sum(uint32_t pair)
+{
+  uint32_t antenna = 2u * pair;
+  uint32_t shift0 = clamp_shift((int32_t)SHIFT_COMB + exp_long - exp_fft[antenna]);
+  uint32_t shift1 = clamp_shift((int32_t)SHIFT_COMB + exp_long - exp_fft[antenna + 1u]);
+  uint32_t shift = shift0 < shift1 ? shift0 : shift1;
+  uint32_t align0 = shift0 - shift > ALIGN_MAX ? ALIGN_MAX : shift0 - shift;
+  uint32_t align1 = shift1 - shift > ALIGN_MAX ? ALIGN_MAX : shift1 - shift;
+
+  AK_SETDESC(0, wl_w0(0u, 9u, 2u * N), AK_DESC_W1(0u, 1023u, fft_bank(antenna), AK_AM_BITREV, AK_DIR_READ));
+  AK_SETDESC(1, wl_w0(2u * N * pair, 9u, 2u * N), AK_DESC_W1(0u, 1023u, WL_B_CHAN, AK_AM_BITREV, AK_DIR_READ));
+  AK_SETDESC(2, wl_w0(0u, 8u, N), AK_DESC_W1(0u, 1023u, work_bank(antenna), AK_AM_BITREV, AK_DIR_WRITE));
+  AK_SETPARAM(0, CMAC_SHIFT(shift) | CMAC_CONJ | CMAC_SUM_PAIR);
+  AK_SETPARAM(1, CMAC_ALIGN(align0, 0u) | CMAC_ALIGN(align1, 1u) | CMAC_ALIGN(align0, 2u) | CMAC_ALIGN(align1, 3u));
+  if (pair == 0u) {
+    AK_ISSUE(AK_UNIT_CMAC0, CMAC_VMUL, 1, 7);
+  } else {
+    AK_ISSUE(AK_UNIT_CMAC1, CMAC_VMUL, 1, 7);
+  }
+}
+
+/* Sum over antennas of conj(H) Y, at the exponent of the long symbols, into
+ * T_FULL: each cluster sums its pair, and one add joins the two. The add
+ * reports to slot 0, which is cleared first, so that its completion can be
+ * polled while later jobs run. */
 static void combine_issue(void)
 {
-  static const uint8_t order[ANTENNAS] = {0, 2, 1, 3};
-  uint32_t k;
-
-  /* both clusters at once, so the first add can start after two products */
-  for (k = 0; k < ANTENNAS; k++) {
-    uint32_t antenna = order[k];
-    uint32_t shift = clamp_shift((int32_t)SHIFT_COMB + exp_long - exp_fft[antenna]);
-    vmul(cluster(antenna), fft_bank(antenna), N * (antenna & 1u), WL_B_CHAN, N * antenna, work_bank(antenna),
-         N * (antenna & 1u), CMAC_SHIFT(shift) | CMAC_CONJ);
-  }
-  add(WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_FFT0, 0u, 0u);
-  add(WL_B_WORK0, N, WL_B_WORK1, N, WL_B_FFT1, 0u, 0u);
+  pair_sum(0u);
+  pair_sum(1u);
   (void)AK_VRES(0, 0, 1);
-  add(WL_B_FFT0, 0u, WL_B_FFT1, 0u, WL_B_TABLE, T_FULL, 1u);
+  add(WL_B_WORK0, 0u, WL_B_WORK1, 0u, WL_B_TABLE, T_FULL, 1u);
 }
 
 /* Every completion posts JOB, so the context sleeps between checks */
@@ -525,7 +597,7 @@ static uint32_t decoded_words;
 static uint32_t decode(uint32_t llrs, uint32_t steps, uint32_t punct, uint32_t flags, uint32_t from, uint32_t to)
 {
   AK_SETDESC(0, wl_w0(from, 0u, (llrs + 3u) / 4u), wl_lin(WL_B_COMB, AK_DIR_READ));
-  AK_SETDESC(1, wl_w0(to, 0u, K_STATE - K_OUT), AK_DESC_W1(K_OUT, 1023u, WL_B_BACK, AK_AM_LINEAR, AK_DIR_WRITE));
+  AK_SETDESC(1, wl_w0(to, 0u, OUT_WORDS), AK_DESC_W1(K_OUT, 1023u, WL_B_BACK, AK_AM_LINEAR, AK_DIR_WRITE));
   AK_SETPARAM(0, VIT_POLY_133_171 | flags);
   AK_SETPARAM(1, steps | (K_STATE << 16));
   AK_SETPARAM(2, punct);
@@ -565,6 +637,7 @@ static void packet_end(uint32_t position, uint32_t rate, uint32_t length, uint32
     crc_ok = wl_dma_out(WL_B_COMB, C_PLAIN + 1u, length, WL_SYS_OFDM + WL_SYS_SLOT * (index % WL_RECORD_MAX)) == 0u;
   }
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DONE, rate, length, crc_ok, start);
+  wl_slack(WL_KIND_PACKET, end_deadline[index & 3u]);
 }
 
 /* Symbol 0 is the header, decoded by the front itself. The back takes data
@@ -628,13 +701,16 @@ void wl_ofdm_back_task(void)
  * Packet
  * ============================================================================ */
 
-static void rearm_for(uint32_t last_sample, uint32_t latency)
+/* The deadline being replaced has been met, so its slack is taken first */
+static void rearm_for(uint32_t last_sample, uint32_t latency, uint32_t kind)
 {
   uint32_t wr = AK_CAP_WRIDX(WL_CHAN_OFDM) & 0xFFFFu;
   int32_t ahead = (int16_t)(last_sample - wr);
   int32_t cycles = ahead * (int32_t)CYCLES_PER_SAMPLE + (int32_t)latency;
 
-  ak_rearm(cycles > 0 ? (uint32_t)cycles : 1u);
+  wl_slack(armed_kind, armed_deadline);
+  armed_deadline = wl_rearm(cycles > 0 ? (uint32_t)cycles : 1u);
+  armed_kind = kind;
 }
 
 /* A header that fails its check is a false detect, and lost samples leave
@@ -649,6 +725,17 @@ static void reject(uint32_t index, uint32_t trig, uint32_t stage, uint32_t rate,
   }
   wl_record(WL_CHAN_OFDM, index, trig, stage, rate, length, 0u, start);
   ak_abort(WL_GROUP_OFDM);
+}
+
+/* Search point at the end of the packet (ak_dfe section 3.10), written
+ * while its last symbol is received. It discards a fire held from inside
+ * the packet, so that the one held trigger is left for the packet behind.
+ * Without it the stale trigger came back with a full ring and the sample of
+ * the return cycle, inside the next short training, was dropped before the
+ * program could release the ring. */
+static void search_from(uint32_t index)
+{
+  AK_CAP_TRIG(WL_CHAN_OFDM) = CAP_FROM | ((index & 0xFFFFu) << 16);
 }
 
 /* Delayed autocorrelation at the short training period over count samples
@@ -707,7 +794,7 @@ static uint32_t short_turn(int32_t angle)
 
 /* Windows of PROBE_COUNT samples from first on, in steps of PROBE_STEP, up
  * to last. Returns the first window that holds a short training: periodic
- * (the lag sum at least half the power) and turning slowly. Periodic
+ * (the lag sum at least a quarter of the power) and turning slowly. Periodic
  * windows that turn faster are passed over; a window that is not periodic
  * ends the search when through_noise is clear. A trigger held meanwhile
  * ends it too, because the channel then has the next start. */
@@ -722,7 +809,10 @@ static uint32_t search(uint32_t first, uint32_t last, uint32_t through_noise)
       break;
     }
     power = lag_sum(first, PROBE_COUNT, &re, &im, 1u);
-    if (power == 0u || 2u * wl_magnitude(re, im) < power) {
+    /* Noise alone gives about 1/16 of the power over 64 samples of four
+     * antennas, and a short training at 0 dB about 1/2, so the test takes
+     * a quarter. Half lost short trainings below about 2 dB. */
+    if (power == 0u || 4u * wl_magnitude(re, im) < power) {
       if (!through_noise) {
         break;
       }
@@ -782,6 +872,7 @@ static void packet(void)
     trig = found + SEARCH_TRIG;
   }
   drops = AK_CAP_DROP(WL_CHAN_OFDM);
+  armed_kind = WL_KINDS;
   index = packets++;
   __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(start));
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_DETECT, 0u, 0u, 0u, start);
@@ -821,24 +912,27 @@ static void packet(void)
       break;
     }
 
-    /* A short training where the long one should be means a second one
-     * right behind the first, for which the detector has not fired again,
-     * so the long training is tried one short training later, once. */
-    if (retried || (AK_CAP_STAT(WL_CHAN_OFDM) & CAP_HELD)) {
+    /* A short training where the long one should be means another one
+     * right behind, for which the detector has not fired again, so the
+     * long training is tried one short training later, up to RETRIES
+     * times. The samples before the new trigger are released, because the
+     * ring holds only four short trainings past the first trigger. */
+    if (retried == RETRIES || (AK_CAP_STAT(WL_CHAN_OFDM) & CAP_HELD)) {
       reject(index, trig, WL_STAGE_REJECT, 0u, 0u, start);
     }
     if (search(trig + LONG_GUESS, trig + LONG_GUESS + 1u, 0u) == NOT_FOUND) {
       reject(index, trig, WL_STAGE_REJECT, 0u, 0u, start);
     }
     trig += 8u * SHORT_PERIOD;
-    retried = 1u;
+    AK_CAP_REL(WL_CHAN_OFDM) = trig & 0xFFFFu;
+    retried++;
   }
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_SYNC, 0u, 0u, 0u, start);
 
   /* header symbol: BPSK, rate 1/2, decoded here up to the tail after the
    * CRC; the fill bits after it are not decoded */
   first = long_first + 2u * N + CP;
-  rearm_for(first + N, SYMBOL_LATENCY);
+  rearm_for(first + N, SYMBOL_LATENCY, WL_KIND_HEADER);
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
   front_issue(first, freq, freq * (first - long_first));
   front_wait();
@@ -855,14 +949,10 @@ static void packet(void)
   header = AK_BANK_WORD(WL_B_BACK, K_HEADER);
   rate = header & 0xFu;
   length = (header >> 4) & 0xFFFu;
-  if (!crc_ok || rate > 6u || length == 0u) {
+  if (!crc_ok || rate > 6u || length == 0u || length > MAX_LENGTH) {
     reject(index, trig, WL_STAGE_REJECT, rate, length, start);
   }
   symbols = (32u + 8u * length + 32u + 6u + rate_dbps[rate] - 1u) / rate_dbps[rate];
-  if (symbols * rate_dbps[rate] > 32u * BITS_WORDS) {
-    /* longer than this program's bit array */
-    reject(index, trig, WL_STAGE_REJECT, rate, length, start);
-  }
   wl_record(WL_CHAN_OFDM, index, trig, WL_STAGE_HEADER, rate, length, 0u, start);
   while (back_busy) {
     (void)ak_wait(AK_EV_SW);
@@ -884,7 +974,10 @@ static void packet(void)
    * whose exponents are read from slots 0 to 3, so that no later completion
    * overwrites them. */
   first += SYMBOL;
-  rearm_for(first + N, SYMBOL_LATENCY);
+  rearm_for(first + N, SYMBOL_LATENCY, WL_KIND_SYMBOL);
+  if (symbols == 1u) {
+    search_from(first + N);
+  }
   (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
   front_issue(first, freq, freq * (first - long_first) + phase);
   for (symbol = 1; symbol <= symbols; symbol++) {
@@ -901,15 +994,20 @@ static void packet(void)
       (void)ak_wait(AK_EV_SW);
     }
     demap(rate, spacing, symbol & 1u);
+    if (symbol == symbols) {
+      rearm_for(first + N, PACKET_LATENCY, WL_KIND_PACKET);
+      end_deadline[index & 3u] = armed_deadline;
+    }
     produced = symbol;
     ak_post(WL_CTX_OFDM_BACK);
     if (symbol < symbols) {
       first += SYMBOL;
-      rearm_for(first + N, SYMBOL_LATENCY);
+      rearm_for(first + N, SYMBOL_LATENCY, WL_KIND_SYMBOL);
+      if (symbol + 1u == symbols) {
+        search_from(first + N);
+      }
       (void)wl_ring_wait(WL_CHAN_OFDM, first, N, AK_EV_WMARK0);
       front_issue(first, freq, freq * (first - long_first) + phase);
-    } else {
-      rearm_for(first + N, PACKET_LATENCY);
     }
   }
 
@@ -937,6 +1035,9 @@ void wl_ofdm_task(void)
   front_idle = 1;
   for (bank = WL_B_FFT0; bank <= WL_B_TABLE; bank++) {
     ak_claim(bank);
+  }
+  if (!tables_ready) {
+    wl_slack_clear(WL_KIND_HEADER, WL_KIND_PACKET);
   }
   build_tables();
 

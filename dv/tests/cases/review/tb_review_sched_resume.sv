@@ -112,9 +112,9 @@ module tb_review_sched_resume;
   endtask
 
   task automatic expect_state(input ctx_state_e state, input string what);
-    if (u_dut.u_ctx.state_r[CTX] != state) begin
+    if (u_dut.u_ctx.state_v[CTX] != state) begin
       $error("[%0d] %s: context %0d is %s, expected %s", cycle, what, CTX,
-             u_dut.u_ctx.state_r[CTX].name(), state.name());
+             u_dut.u_ctx.state_v[CTX].name(), state.name());
       errors++;
     end
   endtask
@@ -171,6 +171,9 @@ module tb_review_sched_resume;
     seen_debug = 1'b0;
     halt_leave_with_resume(1'b0);
     expect_state(CS_HALTED, "step leave in the cycle of RESUME (RESUME ignored, no halt pending)");
+    // The scheduler applies a leave one cycle after it is sent, so its DEBUG
+    // pulse comes a cycle later too
+    tick();
     if (!seen_debug) begin
       $error("[%0d] no DEBUG interrupt for the step halt", cycle);
       errors++;
@@ -183,6 +186,9 @@ module tb_review_sched_resume;
     seen_debug = 1'b0;
     halt_leave_with_resume(1'b1);
     expect_state(CS_HALTED, "breakpoint leave in the cycle of RESUME (RESUME ignored, no halt pending)");
+    // The scheduler applies a leave one cycle after it is sent, so its DEBUG
+    // pulse comes a cycle later too
+    tick();
     if (!seen_debug) begin
       $error("[%0d] no DEBUG interrupt for the breakpoint", cycle);
       errors++;

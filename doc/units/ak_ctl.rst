@@ -713,17 +713,19 @@ tests named, not by a separate review.
 
 * A divide reservation that lapses after 64 cycles (its context halted or
   kept away by the scheduler) gives no further guarantee to that context.
-* The unit alone built with the margin (``make synth-margin-ctl``, then
-  ``tools/timing.sh ak_ctl 278`` on its netlist) meets the period with
-  169.6 ps of slack, but 72 endpoints stay under the 278 ps margin: EX into
-  the multiplier partial products (169.6 ps), paths from the bank status
-  port, taken with 30 % of the period as input delay, through the job checks
-  into the loop counters (206.4 ps), and the registered back edge and undo
-  into the loop counters, whose three increments synthesis merges into one
-  ripple adder (223.2 ps). The whole design built with the margin
-  (``make synth-margin``, ``make timing-margin``) gave 44.4 ps for the
-  multiplier path and a negative path from EX through the fast start into
-  the ak_mem crossbar (-20.4 ps). No layout has been run.
+* Timing has been measured on netlists only. The whole design at the
+  period (``make synth``, then ``make timing``, on the RTL of commit 1613154)
+  has no negative endpoint. Its worst is 13.4 ps, from EX into MEM through
+  the multiplier, and 59 controller endpoints stay under the 278 ps margin
+  (the multiplier, MEM into WB from 178.7 ps, the fetch register into the
+  ITCM macro from 199.4 ps, the retired-count neighbours from 201.1 ps).
+  That build relies on the late derate that the synthesis script gives to
+  register paths. Without it, on the RTL of commit 04f0d27, synthesis built
+  the product sum, the multiplier and the 64-bit incrementers as ripple
+  chains, and MEM into WB missed by 241.1 ps. The unit alone with the margin
+  (``make synth-margin-ctl``, then ``tools/timing.sh ak_ctl 278``) meets with
+  172.4 ps, with 53 endpoints under the margin. No layout of the whole
+  design has been run.
 * A restart while a bank access is outstanding is not exercised by a
   directed test.
 * Line and branch coverage has not been measured. The testbench builds and

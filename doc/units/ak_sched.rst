@@ -536,3 +536,12 @@ with ``make test TESTS='sched_*'``. The table lists what each test checks.
        time
 
 The ``_random_init`` variants start the unit from a random register state.
+
+The controller's paths into the context states, the pending abort set and
+its causes and ``doomed_r`` end at the input registers of sections 3.1 and 6.1.
+The whole design at the period (``make synth``, then ``make timing``, on the
+RTL of commit 1613154) has no scheduler endpoint under the 278 ps margin. The
+unit alone with the margin (``make synth-margin-sched``, then
+``tools/timing.sh ak_sched 278``) meets with 204.3 ps, and its 20 endpoints
+under the margin all run from the register port, taken with 30 % of the
+period as input delay, into the timer counts.

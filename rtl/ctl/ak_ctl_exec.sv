@@ -233,7 +233,7 @@ module ak_ctl_exec
                         i_ex.dec.kind == K_JALR || i_ex.dec.kind == K_LOOP);
 
   // ===========================================================================
-  // Divider and multiplier
+  // Divider
   // ===========================================================================
 
   assign div_start = ex_complete && !i_ex.pseudo && i_ex.dec.kind == K_DIV;
@@ -323,5 +323,14 @@ module ak_ctl_exec
                                  i_from_sched.pick2_ctx, i_from_sched.ready, i_from_sched.park,
                                  i_from_sched.restart, i_from_sched.restart_pc,
                                  i_from_sched.restart_sp, i_from_sched.halt_req, i_from_sched.step};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_no_killed_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_job_valid != '0 || o_own_op.valid) |->
+      !(i_kill.valid && i_kill.groups[i_from_sched.group[i_ex.ctx]]));
 
 endmodule

@@ -302,7 +302,10 @@ void Model::serve_bank(int bank) {
     const Owner next = op_result(bank, t);
     bk.owner = next;
     if (next.kind == kOwnGroup) post_group(next.id, kEvBank);
-    if (bk.home.kind == kOwnChan) capture_update(bk.home.id);
+    if (bk.home.kind == kOwnChan) {
+      capture_foreign();
+      capture_update(bk.home.id);
+    }
   }
 }
 
@@ -538,7 +541,10 @@ void Model::abort_start(uint32_t groups, const int *causes) {
       if (banks_[b].owner == Owner{kOwnGroup, g}) killed_banks_[g] |= 1u << b;
     }
     for (Channel &ch : chan_) {
-      if (ch.group == g && (ch.state == kChanHanding || ch.state == kChanTriggered)) ch.abort_wait = true;
+      if (ch.group == g && (ch.state == kChanHanding || ch.state == kChanTriggered)) {
+        capture_foreign();
+        ch.abort_wait = true;
+      }
     }
   }
 
@@ -565,9 +571,11 @@ void Model::abort_start(uint32_t groups, const int *causes) {
 
 // A killed job writes nothing in the model, but the design may have written
 // any part of it. Every word that the whole job would have changed is
-// therefore unknown until it is written again. A Viterbi save stopped by the
-// kill leaves its state area as it was, without a marker, or complete, which
-// the next job that restores it tells apart.
+// therefore unknown until it is written again. A DMA move into a bank counts
+// as such a job, because the beats that arrived before the kill are written
+// (ak_dma.rst 6). A Viterbi save stopped by the kill leaves its state area as
+// it was, without a marker, or complete, which the next job that restores it
+// tells apart.
 void Model::note_killed_jobs(uint32_t groups) {
   bool any = false;
   for (const Job &job : jobs_) any |= (groups >> job.group & 1) != 0;
@@ -575,7 +583,7 @@ void Model::note_killed_jobs(uint32_t groups) {
 
   Model whole = *this;
   for (const Job &job : jobs_) {
-    if (!(groups >> job.group & 1) || job.unit == 5) continue;
+    if (!(groups >> job.group & 1)) continue;
     const JobResult result = whole.run_job(job);
     const bool saves = job.unit == 3 && job.desc_mask == 0x3 && !(job.param[0] >> 17 & 1);
     if (!saves || result.status != kCplDone) continue;
@@ -682,6 +690,7 @@ void Model::abort_restart(int group) {
 
   // counters and interrupt
   grp.aborts++;
+  grp.aborted_at = now_;
   grp.last_cause = abort_cause_[group];
   irq_status_ |= kIrqAbort;
   capture_rearm(group);

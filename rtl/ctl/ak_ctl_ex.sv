@@ -92,19 +92,12 @@ module ak_ctl_ex
   assign o_rs1 = operand[0];
   assign o_rs2 = operand[1];
 
-  // Same operands for the multiplier, through the selects registered with
-  // the stage
-  logic [XLEN-1:0] mul_operand[2];
+  // The multiplier reads its own stage registers alone. ID holds a multiply
+  // until its operands no longer need forwarding (ak_ctl_fetch).
+  logic [XLEN:0] mul_operand[2];
 
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      for (int h = 0; h < 2; h++) begin
-        mul_operand[k][16*h+:16] = ({16{i_ex.mul_fwd[k][h].mem}} & i_mem.result[16*h+:16]) |
-            ({16{i_ex.mul_fwd[k][h].wb}} & i_wb.value[16*h+:16]) |
-            ({16{i_ex.mul_fwd[k][h].stored}} & operand_stored[k][16*h+:16]);
-      end
-    end
-  end
+  assign mul_operand[0] = i_ex.mul_op[0];
+  assign mul_operand[1] = i_ex.mul_op[1];
 
   logic [XLEN-1:0] addr;
 
@@ -297,11 +290,8 @@ module ak_ctl_ex
   logic signed [16:0] mul_b_lo;
 
   always_comb begin
-    mul_a_hi = {(i_ex.dec.funct3[1:0] != 2'b11) && mul_operand[0][31], mul_operand[0][31:16]};
-    mul_b_hi = {
-      (i_ex.dec.funct3[1:0] == 2'b01 || i_ex.dec.funct3[1:0] == 2'b00) && mul_operand[1][31],
-      mul_operand[1][31:16]
-    };
+    mul_a_hi = mul_operand[0][XLEN:16];
+    mul_b_hi = mul_operand[1][XLEN:16];
     mul_a_lo = {1'b0, mul_operand[0][15:0]};
     mul_b_lo = {1'b0, mul_operand[1][15:0]};
     o_mul_partial[0] = 34'($signed(mul_a_lo) * $signed(mul_b_lo));
@@ -323,6 +313,7 @@ module ak_ctl_ex
   // Case equality, because a register that was never written reads as X
   a_mul_operands :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ex.valid && !i_ex.pseudo |-> mul_operand[0] === operand[0] && mul_operand[1] === operand[1]);
+    i_ex.valid && !i_ex.pseudo && i_ex.dec.kind == K_MUL |->
+      mul_operand[0][XLEN-1:0] === operand[0] && mul_operand[1][XLEN-1:0] === operand[1]);
 
 endmodule

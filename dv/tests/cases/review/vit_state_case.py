@@ -128,11 +128,28 @@ def case_kill_save(case):
         job[14] = gc.NO_CHECK
 
 
+def case_restore_lead(case):
+    """Continue jobs that restore 103 undecided steps (U = 103) and save,
+    at rate 3/4, with lengths from 104 to 900. Each chain is cut after 119
+    steps so that the restored area carries twelve full survivor words, and
+    every continue job is held to its steps plus 160 cycles from its start."""
+    rate = vm.PATTERNS["3/4"]
+    for length in (104, 150, 200, 250, 300, 400, 600, 900):
+        steps = 119 + length + 40
+        _, soft = gc.block_soft(case, steps, rate, noise=0.5)
+        chain = gc.Chain(case, 3, [0, 1], OUT_BANK, 0, STATE_OFF, rate, soft=soft)
+        chain.job(119, wait=1, fast=0)
+        assert case.read(OUT_BANK, STATE_OFF) & 0x7F == 103
+        chain.job(length, wait=1, fast=0, max_cycles=length + 160)
+        chain.job(40, last=True, wait=1, fast=0)
+
+
 CASES = {
     "metrics_random": case_metrics_random,
     "kill_save": case_kill_save,
     "carry_high": case_carry_high,
     "short_window": case_short_window,
+    "restore_lead": case_restore_lead,
 }
 
 

@@ -144,12 +144,29 @@ def case_restore_lead(case):
         chain.job(40, last=True, wait=1, fast=0)
 
 
+def case_area_edge(case):
+    """A chain whose 236-word state area ends on the last word of its bank
+    (S0 = 788), restored at U = 88 and U = 103, and a first job whose area
+    would run one word past the bank (S0 = 789), which is refused."""
+    rate = vm.PATTERNS["1/2"]
+    _, soft = gc.block_soft(case, 400, rate, noise=0.5)
+    chain = gc.Chain(case, 3, [0, 1], OUT_BANK, 0, 788, rate, soft=soft)
+    chain.job(120, wait=1, fast=0)
+    assert case.read(OUT_BANK, 788) & 0x7F == 88
+    chain.job(127, wait=1, fast=0)
+    assert case.read(OUT_BANK, 788) & 0x7F == 103
+    chain.job(153, last=True, wait=1, fast=0)
+    over = gc.Chain(case, 4, [0, 1], OUT_BANK, 0, 789, rate, soft=soft)
+    over.job(120, wait=1, fast=0, expect=vm.CST_ERROR)
+
+
 CASES = {
     "metrics_random": case_metrics_random,
     "kill_save": case_kill_save,
     "carry_high": case_carry_high,
     "short_window": case_short_window,
     "restore_lead": case_restore_lead,
+    "area_edge": case_area_edge,
 }
 
 

@@ -112,6 +112,7 @@ TESTS = {
                       plusargs=["+bank_mask=0001", "+bank_group=1", "+abort_at=300"],
                       no_check=[0], expect=dict(aborts=1)),
     "mul_loop": dict(ctx={0: "mul_loop.S", 1: "mul_switch_b.S"}, mode="stores"),
+    "mul_edges": dict(ctx={0: "mul_edges.S"}, mode="commits", single=True),
     "instret": dict(ctx={0: "instret.S", 1: "mul_switch_b.S"}, mode="none",
                     plusargs=["+bank_mask=0000", "+handover=30"],
                     expect=dict(retries_min=1, result=1)),

@@ -174,7 +174,9 @@ Viterbi output and the capture trace by a member who had no part in them.
 Rows DR-32 to DR-38 come from a review of the MAC cluster's lane sums, the
 front end's shared port, owner-change delays and search point, and the
 pipeline stages added for timing, made the same way. DR-39 was found while
-the reference model's workload failures were traced.
+the reference model's workload failures were traced. Rows DR-40 to DR-42 come
+from a review, made the same way, of the controller and scheduler timing
+changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
 
 .. list-table:: Findings on later changes
    :header-rows: 1
@@ -511,3 +513,62 @@ the reference model's workload failures were traced.
        program finds such a packet by searching the ring from the previous
        packet's end instead.
      - ``dfe_search_*``, ``dfe_detsearch_*``, ``wl_model_seed_036``
+   * - DR-40
+     - A continue job at rate 3/4 restores ``U`` = 103 and saves. Its
+       tracebacks wait until the restored survivor words are in the survivor
+       RAM, which costs about 40 cycles of lead. The RAM is single-port and
+       its writes go first, so a pass of 13 reads beside two word writes
+       has one spare cycle in 16, not the three of ak_vit.rst section 7.1,
+       and the lead is made up at one cycle a pass. Jobs of 104, 150 and 200
+       steps take 275, 320 and 365 cycles, above the steps plus 160 that
+       ``vit_false_detect_*`` allows and the "about L + 130" of section 7.1.
+       Jobs of 250, 400 and 900 steps take L + 156, L + 146 and L + 133.
+     - low
+     - None in the RTL. The 900-step job meets 1,200 cycles (1,033).
+       Section 7.1 should give one spare cycle a pass and the overhead of a
+       short continue job. Listed in the known issues.
+     - ``review_vit_restore_lead_seed_amber`` (fails, known issue)
+   * - DR-41
+     - Review of the multiply from registered operands with its ID
+       interlock, the retired and loop counts stepped from registers, and
+       the scheduler's registered leave, run, breakpoint and abort request.
+       Cases worked without a failure: a multiply on a load, on a multiply
+       and on a returned quotient, a quotient returning inside the interlock
+       of an unrelated chain, a divide whose ``rd`` a waiting multiply
+       writes, a context switched out or aborted with a multiply in ID, a
+       fault in EX or MEM during the interlock, a multiply at a loop end and
+       a yield at a loop end behind it, a breakpoint or step on an
+       interlocked multiply, a loop setup or undo next to a back edge, a
+       retry's ``instret`` decrement, ``HALT``, ``HALT`` with ``STEP`` and
+       ``RESUME`` in the cycle of a run and of a leave, a leave met by the
+       first park cycle, controller and DMA requests in consecutive cycles,
+       an ``abort`` of a group sent in the last cycle of that group's
+       sequence (now taken as a new abort one cycle later, as one sent a
+       cycle later already was), the yield latency, which the registered
+       leave does not lengthen (3 cycles in ``ctl_yield_latency``), and the
+       release bound of 2W + 8 = 56 cycles from the controller's request,
+       which holds. Not worked: the fast
+       start into the crossbar, debug fetch steals beside the interlock, the
+       netlist timing and the mutants.
+     - low
+     - None needed
+     - ``review_ctl_mul_edges``, ``ctl_*``, ``sched_*``, ``review_abort_*``,
+       ``review_sched_resume_step_bp``
+   * - DR-42
+     - Review of the traceback at decision points 16k + 104 with 16-bit
+       passes, the 32-word survivor RAM, the 236-word state area and its
+       ``U`` rule. Cases worked without a failure: a first and last job of
+       fewer than 104 steps, chained saves at 103, 104, 119 and 120 steps
+       (``U`` of 103, 88, 103 and 88, and 12, 11, 12 and 11 full slots), the
+       ``U`` rule at 103 and 104 and at every 16 steps after, a pass whose
+       start state loads in the cycle of the previous pass's last word, the
+       hold at 30 words against the 32-word RAM, a state area ending on
+       word 1,023 and one word past it (refused), and the 1,200-cycle job
+       (1,033 cycles for 900 steps at rate 3/4). Not worked:
+       a kill or backpressure in a given cycle of a pass (only the random
+       points of ``vit_kill_*`` and ``vit_backpressure_*``), renormalization
+       with every input at its maximum, and the bit-error sweep.
+     - low
+     - None needed
+     - ``review_vit_area_edge_seed_amber``, ``vit_*``,
+       ``review_vit_*``

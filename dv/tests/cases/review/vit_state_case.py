@@ -160,6 +160,22 @@ def case_area_edge(case):
     over.job(120, wait=1, fast=0, expect=vm.CST_ERROR)
 
 
+def case_max_inputs(case):
+    """Chains whose soft values all sit at the ends of the 6-bit range: the
+    coded bits of random data, and random signs that fit no code word. The
+    path metrics then spread as far as the inputs allow, and every continue
+    job must pass the restore check of section 3.4 and match the model."""
+    for pattern in (vm.PATTERNS["1/2"], vm.PATTERNS["5/6"]):
+        for coded in (True, False):
+            bits, soft = gc.block_soft(case, 600, pattern, noise=0.0, amp=1000.0)
+            if not coded:
+                soft = [31 if v else -32 for v in case.rng.integers(0, 2, len(soft)).tolist()]
+            chain = gc.Chain(case, 3, [0, 1], OUT_BANK, 0, STATE_OFF, pattern, soft=soft)
+            chain.job(200, wait=1, fast=0)
+            chain.job(200, wait=1, fast=0)
+            chain.job(200, last=True, wait=1, fast=0)
+
+
 CASES = {
     "metrics_random": case_metrics_random,
     "kill_save": case_kill_save,
@@ -167,6 +183,7 @@ CASES = {
     "short_window": case_short_window,
     "restore_lead": case_restore_lead,
     "area_edge": case_area_edge,
+    "max_inputs": case_max_inputs,
 }
 
 

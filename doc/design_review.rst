@@ -524,9 +524,10 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
        ``vit_false_detect_*`` allows and the "about L + 130" of section 7.1.
        Jobs of 250, 400 and 900 steps take L + 156, L + 146 and L + 133.
      - low
-     - None in the RTL. The 900-step job meets 1,200 cycles (1,033).
-       Section 7.1 should give one spare cycle a pass and the overhead of a
-       short continue job. Listed in the known issues.
+     - None in the RTL, because the 900-step job meets 1,200 cycles
+       (1,033). Section 7.1 now gives one spare cycle a pass and the time
+       of a short continue job. The test keeps the limit of steps plus 160
+       and is listed in the known issues.
      - ``review_vit_restore_lead_seed_amber`` (fails, known issue)
    * - DR-41
      - Review of the multiply from registered operands with its ID

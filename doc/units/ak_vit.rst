@@ -718,17 +718,21 @@ available. A beat of VIT_IN holds 16 values, enough for eight steps at rate
 delivers a beat per cycle.
 
 A traceback pass takes 13 survivor reads, and the decoder writes two
-survivor words in the 16 steps that each pass releases, so the traceback
-keeps up with the decoder with three cycles to spare per pass. The read data
+survivor words in the 16 steps that each pass releases. The survivor RAM
+has one port and its writes go first, so the traceback keeps up with the
+decoder with one cycle to spare per pass. The read data
 is registered before the eight-step traceback logic, so a word is traced two
 cycles after its read. The decoder is held while it is 30 words ahead of
 the oldest undecided word, which happens only when output writes are held
 back long enough to fill the output buffer. Tracebacks of a continue job
 wait until every restored survivor word is in the memory, and the spare
-cycles of later passes make up that lead.
+cycle of each later pass makes up that lead of about 40 cycles.
 
-A job of ``L`` steps that restores and saves completes about ``L + 130``
-cycles after its start. The restore reads 59 beats, and decoding starts
+A long job of ``L`` steps that restores and saves completes about
+``L + 130`` cycles after its start. A short one has not yet made up the
+restore lead, so a continue job of 104 steps at rate 3/4 that restores 103
+undecided steps completes 275 cycles after its start
+(``make test TESTS=review_vit_restore_lead_seed_amber``). The restore reads 59 beats, and decoding starts
 after beat 10 while the rest arrive. The save writes 59 beats and then the
 header beat a second time (section 6). The target is that a job of 900 steps
 at rate 3/4 with both completes within 1,200 cycles of its start. The

@@ -518,11 +518,12 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
        tracebacks wait until the restored survivor words are in the survivor
        RAM, which costs about 40 cycles of lead. The RAM is single-port and
        its writes go first, so a pass of 13 reads beside two word writes
-       has one spare cycle in 16, not the three of ak_vit.rst section 7.1,
-       and the lead is made up at one cycle a pass. Jobs of 104, 150 and 200
-       steps take 275, 320 and 365 cycles, above the steps plus 160 that
-       ``vit_false_detect_*`` allows and the "about L + 130" of section 7.1.
-       Jobs of 250, 400 and 900 steps take L + 156, L + 146 and L + 133.
+       has one spare cycle in 16, not the three that ak_vit.rst section 7.1
+       gave, and the lead is made up at one cycle a pass. Jobs of 104, 150
+       and 200 steps take 275, 320 and 365 cycles, above the steps plus 160
+       that ``vit_false_detect_*`` allows and the "about L + 130" that the
+       section gave for every length. Jobs of 250, 400 and 900 steps take
+       L + 156, L + 146 and L + 133.
      - low
      - None in the RTL, because the 900-step job meets 1,200 cycles
        (1,033). Section 7.1 now gives one spare cycle a pass and the time

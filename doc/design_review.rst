@@ -555,8 +555,9 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
        mutants.
      - low
      - None needed
-     - ``review_ctl_mul_edges``, ``review_ctl_mul_edges_debug``, ``ctl_*``,
-       ``sched_*``, ``review_abort_*``, ``review_sched_resume_step_bp``
+     - ``review_ctl_mul_edges``, ``review_ctl_mul_edges_debug``,
+       ``review_ctl_mul_yield_loop``, ``ctl_*``, ``sched_*``,
+       ``review_abort_*``, ``review_sched_resume_step_bp``
    * - DR-42
      - Review of the traceback at decision points 16k + 104 with 16-bit
        passes, the 32-word survivor RAM, the 236-word state area and its

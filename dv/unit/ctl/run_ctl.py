@@ -113,6 +113,7 @@ TESTS = {
                       no_check=[0], expect=dict(aborts=1)),
     "mul_loop": dict(ctx={0: "mul_loop.S", 1: "mul_switch_b.S"}, mode="stores"),
     "mul_edges": dict(ctx={0: "mul_edges.S"}, mode="commits", single=True),
+    "mul_yield_loop": dict(ctx={0: "mul_yield_loop.S", 1: "mul_switch_b.S"}, mode="stores"),
     "mul_edges_debug": dict(ctx={0: "mul_edges.S", 1: "mul_hazard.S", 2: "yield_c.S"},
                             mode="commits", plusargs=["+dbg_traffic=40"], expect=dict(debug=40)),
     "instret": dict(ctx={0: "instret.S", 1: "mul_switch_b.S"}, mode="none",

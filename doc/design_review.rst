@@ -549,10 +549,10 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
        cycle later already was), the yield latency, which the registered
        leave does not lengthen (3 cycles in ``ctl_yield_latency``), and the
        release bound of 2W + 8 = 56 cycles from the controller's request,
-       which a run with every acknowledge at the bound gives exactly. Debug port traffic was run beside the multiply
-       programs, with no check that a fetch steal met an interlock. Not
-       worked: the fast start into the crossbar, the netlist timing and the
-       mutants.
+       which a run with every acknowledge at the bound gives exactly. Debug
+       port traffic was run beside the multiply programs, with no check that
+       a fetch steal met an interlock. Not worked: the fast start into the
+       crossbar, the netlist timing and the mutants.
      - low
      - None needed
      - ``review_ctl_mul_edges``, ``review_ctl_mul_edges_debug``,

@@ -571,11 +571,13 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
        word 1,023 and one word past it (refused), chains at rates 1/2 and
        5/6 with every soft value at an end of its range, coded or of random
        sign (no restore refused, every word as the model gives), and the
-       1,200-cycle job (1,033 cycles for 900 steps at rate 3/4). Not worked:
-       a kill or backpressure in a given cycle of a pass (only the random
-       points of ``vit_kill_*`` and ``vit_backpressure_*``) and the
-       bit-error sweep.
+       1,200-cycle job (1,033 cycles for 900 steps at rate 3/4), and a kill
+       in each of 16 consecutive cycles of a running job, so in every cycle
+       of a pass, with another group's chained job queued behind it. Not
+       worked: backpressure in a given cycle of a pass (only the random
+       stalls of ``vit_backpressure_*``) and the bit-error sweep.
      - low
      - None needed
      - ``review_vit_area_edge_seed_amber``,
-       ``review_vit_max_inputs_seed_amber``, ``vit_*``, ``review_vit_*``
+       ``review_vit_max_inputs_seed_amber``,
+       ``review_vit_kill_pass_seed_amber``, ``vit_*``, ``review_vit_*``

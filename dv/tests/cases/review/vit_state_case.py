@@ -176,6 +176,22 @@ def case_max_inputs(case):
             chain.job(200, last=True, wait=1, fast=0)
 
 
+def case_kill_pass(case):
+    """A running first job is killed at each of 16 consecutive cycles, so
+    the kill meets every cycle of a traceback pass, with a chained job of
+    another group queued behind it that must match the model."""
+    rate = vm.PATTERNS["1/2"]
+    _, soft_a = gc.block_soft(case, 300, rate, noise=0.5)
+    _, soft_b = gc.block_soft(case, 900, rate, noise=0.5)
+    b = gc.Chain(case, 6, [4, 5], 6, 0, STATE_OFF, rate, soft=soft_b)
+    b.job(100, wait=1, fast=0)
+    for delay in range(150, 166):
+        a = gc.Chain(case, 5, [0, 1], OUT_BANK, 0, STATE_OFF, rate, soft=soft_a)
+        a.job(300, wait=1, fast=0, kill=delay)
+        b.job(40, wait=0, fast=0)
+    b.job(50, last=True, wait=1, fast=0)
+
+
 CASES = {
     "metrics_random": case_metrics_random,
     "kill_save": case_kill_save,
@@ -184,6 +200,7 @@ CASES = {
     "restore_lead": case_restore_lead,
     "area_edge": case_area_edge,
     "max_inputs": case_max_inputs,
+    "kill_pass": case_kill_pass,
 }
 
 

@@ -573,11 +573,14 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
        sign (no restore refused, every word as the model gives), and the
        1,200-cycle job (1,033 cycles for 900 steps at rate 3/4), and a kill
        in each of 16 consecutive cycles of a running job, so in every cycle
-       of a pass, with another group's chained job queued behind it. Not
-       worked: backpressure in a given cycle of a pass (only the random
-       stalls of ``vit_backpressure_*``) and the bit-error sweep.
+       of a pass, with another group's chained job queued behind it. Under
+       90 % backpressure across restores and saves the decoder was held at
+       its 30-word limit for 1,068 cycles (counted by a probe that is not
+       kept) and every word matched the model. Not worked: backpressure
+       placed in a given cycle of a pass and the bit-error sweep.
      - low
      - None needed
      - ``review_vit_area_edge_seed_amber``,
        ``review_vit_max_inputs_seed_amber``,
-       ``review_vit_kill_pass_seed_amber``, ``vit_*``, ``review_vit_*``
+       ``review_vit_kill_pass_seed_amber``,
+       ``review_vit_hold_limit_seed_amber``, ``vit_*``, ``review_vit_*``

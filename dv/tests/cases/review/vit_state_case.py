@@ -192,6 +192,20 @@ def case_kill_pass(case):
     b.job(50, last=True, wait=1, fast=0)
 
 
+def case_hold_limit(case):
+    """Chains at rate 3/4 with nine in ten stream and completion cycles
+    refused, so the output buffer fills, passes stop and the decoder is held
+    at its limit of 30 words ahead, across restores of U = 103 and saves."""
+    rate = vm.PATTERNS["3/4"]
+    case.backpressure = 90
+    _, soft = gc.block_soft(case, 1000, rate, noise=0.5)
+    chain = gc.Chain(case, 3, [0, 1], OUT_BANK, 0, STATE_OFF, rate, soft=soft)
+    chain.job(119, wait=1, fast=0)
+    chain.job(400, wait=1, fast=0)
+    chain.job(247, wait=1, fast=0)
+    chain.job(234, last=True, wait=1, fast=0)
+
+
 CASES = {
     "metrics_random": case_metrics_random,
     "kill_save": case_kill_save,
@@ -201,6 +215,7 @@ CASES = {
     "area_edge": case_area_edge,
     "max_inputs": case_max_inputs,
     "kill_pass": case_kill_pass,
+    "hold_limit": case_hold_limit,
 }
 
 

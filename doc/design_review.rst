@@ -556,7 +556,8 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
      - low
      - None needed
      - ``review_ctl_mul_edges``, ``review_ctl_mul_edges_debug``,
-       ``review_ctl_mul_yield_loop``, ``review_sched_worst_release``,
+       ``review_ctl_mul_yield_loop``, ``review_ctl_mul_faults``,
+       ``review_sched_worst_release``,
        ``ctl_*``, ``sched_*``, ``review_abort_*``,
        ``review_sched_resume_step_bp``
    * - DR-42

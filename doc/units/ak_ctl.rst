@@ -512,12 +512,13 @@ Both the decrement and the increment reach the count register one cycle
 after the cycle in which they are decided. The step of each count (down one,
 up one or up two) is decoded in the cycle of the decision and registered
 beside the count, and the three stepped values of every count are kept in
-registers, so the count register only selects between registers. The back-edge test of the next
-instruction allows for a decrement still pending on its level, so a body of
-one instruction takes its back edge in every cycle. A loop setup or restart
-in the cycle of a back edge overwrites that decrement, as it would have
-before. An increment always belongs to a context that leaves the controller
-in that cycle, so no instruction reads the count in between.
+registers, so the count register only selects between registers. The back-
+edge test of the next instruction allows for a decrement still pending on
+its level, so a body of one instruction takes its back edge in every cycle.
+A loop setup or restart in the cycle of a back edge overwrites that
+decrement, as it would have before. An increment always belongs to a context
+that leaves the controller in that cycle, so no instruction reads the count
+in between.
 
 8 Divider
 =========
@@ -578,8 +579,9 @@ context leaves EX and decremented again when a bank access retries in MEM,
 so a read sees every older instruction and not itself. The counter register
 takes each change one cycle after its event, and a read in that cycle is
 given the changed value. The values one above and one below each count are
-kept in registers, so neither the change nor such a read waits for an adder. A divide counts at its
-own place in program order. Every ``restart`` pulse clears the count.
+kept in registers, so neither the change nor such a read waits for an adder.
+A divide counts at its own place in program order. Every ``restart`` pulse
+clears the count.
 
 12 Reset
 ========

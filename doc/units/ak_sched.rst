@@ -143,15 +143,16 @@ shows (``o_sched.ready``, ``halt_req`` and ``step``, the choices, the status
 registers) is formed from the state with the registered leave and run
 already applied, so it is the same as if the record had been taken at the
 edge that ended its cycle. Commands and wakes of the cycle after the record
-act after it. The event clear, post, ``done``, ``rearm`` and issue fields are
-taken in their own cycle, as sections 3.3 and 3.4 describe. The rules below
-are stated in terms of the cycle in which the controller sends a record. A run (``run_valid``, ``run_ctx``) names the context that the
+act after it. The event clear, post, ``done``, ``rearm`` and issue fields
+are taken in their own cycle, as sections 3.3 and 3.4 describe. The rules
+below are stated in terms of the cycle in which the controller sends a
+record. A run (``run_valid``, ``run_ctx``) names the context that the
 controller starts issuing from, which must be READY in ``o_sched.ready`` of
 that cycle, and it becomes RUNNING. A leave (``leave_valid``, ``leave_ctx``,
 ``leave_kind``) names the RUNNING context that stops. A yield that switches
 sends the leave of the old context and the run of the new one in the same
-cycle. A yield that finds ``run_first`` set sends neither. The table gives the
-state after a leave.
+cycle. A yield that finds ``run_first`` set sends neither. The table gives
+the state after a leave.
 
 .. list-table:: Leave kinds
    :header-rows: 1
@@ -179,18 +180,19 @@ state after a leave.
      - HALTED
      - by ``RESUME`` or ``STEP``
 
-A leave of any kind other than ``LV_FAULT`` makes the context HALTED while its
-``halt_req`` or ``step`` bit is set. A ``RESUME`` written in the cycle of such
-a leave withdraws the halt request first, so the leave is taken as it would be
-without the request (``LV_HALT`` without ``bp_hit`` as ``LV_YIELD``) and DEBUG
-is not raised. A ``RESUME`` or ``STEP`` in the cycle of a leave that halts the
-context for a step, a breakpoint or an ``ebreak`` is ignored, because the
-context was RUNNING without a halt pending when the command arrived. A
-``HALT`` written in the cycle in which the controller starts a READY context
-finds it RUNNING, so it sets ``HALT_PENDING``. The FAULT and DEBUG interrupt
-pulses of a leave, and the DEBUG pulse of a ``HALT`` that stops a READY
-context, come one cycle after that cycle. A leave for a context that is not RUNNING,
-and any leave or run for a parked context, is ignored. Wake conditions are
+A leave of any kind other than ``LV_FAULT`` makes the context HALTED while
+its ``halt_req`` or ``step`` bit is set. A ``RESUME`` written in the cycle
+of such a leave withdraws the halt request first, so the leave is taken as
+it would be without the request (``LV_HALT`` without ``bp_hit`` as
+``LV_YIELD``) and DEBUG is not raised. A ``RESUME`` or ``STEP`` in the cycle
+of a leave that halts the context for a step, a breakpoint or an ``ebreak``
+is ignored, because the context was RUNNING without a halt pending when the
+command arrived. A ``HALT`` written in the cycle in which the controller
+starts a READY context finds it RUNNING, so it sets ``HALT_PENDING``.
+``o_irq_set`` shows the FAULT and DEBUG pulses of a leave, and the DEBUG
+pulse of a ``HALT`` that stops a READY context, two cycles after the cycle
+of the leave or the write. A leave for a context that is not RUNNING, and
+any leave or run for a parked context, is ignored. Wake conditions are
 levels taken from the registered pending bits and counts, so an event that
 arrives before the leave wakes the context one cycle after it.
 

@@ -726,8 +726,11 @@ tests named, not by a separate review.
   the product sum, the multiplier and the 64-bit incrementers as ripple
   chains, and MEM into WB missed by 241.1 ps. The unit alone with the margin
   (``make synth-margin-ctl``, then ``tools/timing.sh ak_ctl 278``) meets with
-  172.4 ps, with 53 endpoints under the margin. No layout of the whole
-  design has been run.
+  172.4 ps, with 53 endpoints under the margin. The whole design built
+  for the period less the margin (``make synth-margin``, then
+  ``make timing-margin``, same RTL) finds the multiplier 5.9 ps short of
+  the period, the controller's least margin in every build. No layout of
+  the whole design has been run.
 * A restart while a bank access is outstanding is not exercised by a
   directed test.
 * Line and branch coverage has not been measured. The testbench builds and

@@ -312,11 +312,11 @@ struct Channel {
   bool     search_mute  = false;
   bool     abort_wait = false;
   bool     wmark_flag = false;
-  std::deque<std::pair<uint32_t, bool>> wmark_log;  // (time, flag before the change)
+  std::vector<std::pair<uint32_t, bool>> wmark_log;  // (time, flag before the change)
   uint32_t stat_flags = 0;
   uint32_t cfg_raw    = 0;
   uint32_t banks_raw  = 0;
-  std::deque<FlowRecord> flow;
+  std::vector<FlowRecord> flow;
 
   // trigger bookkeeping
   bool     trigger_due  = false;
@@ -427,7 +427,6 @@ class Model {
   void reset();
   void set_time(uint32_t now) {
     now_ = now;
-    capture_log_edge(now);
     capture_advance(now);
     capture_due(now);
     timer_due(now);

@@ -62,6 +62,7 @@ void Model::capture_advance(uint32_t now) {
     if (!ring_seen_since(c, wanted, edge) || static_cast<int32_t>(now - (edge + 2)) < 0) continue;
     const uint32_t saved = now_;
     now_ = static_cast<int32_t>(saved - (edge + 2)) > 0 ? edge + 2 : saved;
+    capture_log_edge(now_);
     capture_update(c);
     now_ = saved;
   }
@@ -120,7 +121,9 @@ void Model::capture_update(int c) {
 void Model::set_wmark_flag(int c, bool flag) {
   Channel &ch = chan_[c];
   if (ch.wmark_flag == flag) return;
-  while (!ch.wmark_log.empty() && now_ - ch.wmark_log.front().first > 2 * kFlowKept) ch.wmark_log.pop_front();
+  while (!ch.wmark_log.empty() && now_ - ch.wmark_log.front().first > 2 * kFlowKept) {
+    ch.wmark_log.erase(ch.wmark_log.begin());
+  }
   ch.wmark_log.emplace_back(now_, ch.wmark_flag);
   ch.wmark_flag = flag;
 }
@@ -223,6 +226,7 @@ void Model::capture_due(uint32_t now) {
       ch.trigger_due = false;
       const uint32_t saved = now_;
       now_ = ch.trigger_time;
+      capture_log_edge(now_);
       capture_trigger_request(c);
       now_ = saved;
     }
@@ -238,21 +242,20 @@ void Model::capture_trig(int c, uint32_t value) {
 // Edge log and late CAP_TRIG
 // =============================================================================
 
-// Every edge with a channel enabled opens a log entry before anything of
-// that edge is handled
+// An edge that takes a sample, a fire or an owner change opens a log entry
+// before any of it is handled. Edges with none of them need no entry.
 void Model::capture_log_edge(uint32_t now) {
   if (!chan_[0].enable && !chan_[1].enable) {
     capture_log_.clear();
     return;
   }
-  if (!capture_log_.empty() && capture_log_.back().time == now) return;
+  if (!capture_log_.empty() && static_cast<int32_t>(now - capture_log_.back().time) <= 0) return;
   while (!capture_log_.empty() && now - capture_log_.front().time > kFlowKept) capture_log_.pop_front();
-  CaptureEdge edge;
+  CaptureEdge &edge = capture_log_.emplace_back();
   edge.time = now;
   edge.before = chan_;
   edge.gain_before = gain_;
   edge.overflow_before = (irq_status_ & kIrqOverflow) != 0;
-  capture_log_.push_back(std::move(edge));
 }
 
 // A register write, an abort or a ring return changed capture state outside
@@ -331,12 +334,13 @@ void Model::capture_trig_late(int c, uint32_t value) {
   capture_trig(c, value);
   for (const CaptureEdge &edge : redo) {
     now_ = edge.time;
-    capture_log_edge(edge.time);
     capture_advance(edge.time);
     capture_due(edge.time);
     if (edge.sampled) sample_cycle(edge.valid, edge.i_value, edge.q_value);
   }
   now_ = record;
+  capture_advance(record);
+  capture_due(record);
   capture_replay_ = false;
   replay_posts_.clear();
 }
@@ -594,7 +598,7 @@ void Model::capture_flow(int c, FlowRecord record, int *written) {
   record.ovf_before = (ch.stat_flags >> 8) & 1;
   record.irq_before = (irq_status_ & kIrqOverflow) != 0;
   if (ch.state != kChanArmed) {
-    while (!ch.flow.empty() && now_ - ch.flow.front().time > kFlowKept) ch.flow.pop_front();
+    while (!ch.flow.empty() && now_ - ch.flow.front().time > kFlowKept) ch.flow.erase(ch.flow.begin());
   }
   if (ch.state != kChanArmed && ch.fill >= 1024) {
     record.dropped = true;
@@ -624,6 +628,7 @@ void Model::capture_flow(int c, FlowRecord record, int *written) {
 
 void Model::sample_cycle(uint32_t valid, const int *i_value, const int *q_value) {
   int written[5] = {-1, -1, -1, -1, -1};
+  capture_due(now_);
   capture_log_edge(now_);
   if (!capture_log_.empty() && capture_log_.back().time == now_) {
     CaptureEdge &edge = capture_log_.back();
@@ -632,7 +637,6 @@ void Model::sample_cycle(uint32_t valid, const int *i_value, const int *q_value)
     std::copy(i_value, i_value + 5, edge.i_value);
     std::copy(q_value, q_value + 5, edge.q_value);
   }
-  capture_due(now_);
 
   // restart sample of a search point: the first lead sample taken from the
   // edge after the write on with WR at or past the index

@@ -278,6 +278,7 @@ bool Model::reg_write(uint32_t addr, uint32_t value) {
 
   // bank home binding
   if (offset >= kBankRegs && offset <= kBankEnd) {
+    capture_foreign();
     const int bank = ((offset - kBankRegs) / 8) & 15;
     Bank &bk = banks_[bank];
     if (value & (1u << 8)) {

@@ -38,6 +38,9 @@ class ak_capture_monitor;
   bit [NUM_SPORT-1:0][ADC_W-1:0] past_i[$];
   bit [NUM_SPORT-1:0][ADC_W-1:0] past_q[$];
 
+  // Bank owners last told to the model
+  int                  shown_owner[NUM_BANK];
+
   // Totals for the summary
   longint              total_written;
   longint              total_dropped;
@@ -48,6 +51,7 @@ class ak_capture_monitor;
     this.trc   = trc;
     this.smp   = smp;
     this.model = model;
+    for (int bank = 0; bank < NUM_BANK; bank++) shown_owner[bank] = -1;
     clear();
   endfunction
 
@@ -223,7 +227,16 @@ class ak_capture_monitor;
       edge_count++;
       if (!trc.cb.rst_n) begin
         clear();
+        for (int bank = 0; bank < NUM_BANK; bank++) shown_owner[bank] = -1;
         continue;
+      end
+
+      // The model ends ARMING and HANDING two edges after these
+      // (ak_dfe.rst 3.2)
+      for (int bank = 0; bank < NUM_BANK; bank++) begin
+        if (int'(trc.cb.bank_stat[bank].owner) == shown_owner[bank]) continue;
+        shown_owner[bank] = int'(trc.cb.bank_stat[bank].owner);
+        model.owner_seen(bank, shown_owner[bank]);
       end
       past_valid.push_back(smp.mon.valid);
       past_i.push_back(smp.mon.sample_i);

@@ -50,6 +50,17 @@ class ak_tb_model;
 `endif
   endfunction
 
+  // A bank owner that the bank status shows from the edge before the
+  // caller's, as a clocking block samples it
+  function void owner_seen(int bank, int owner);
+`ifdef AK_TB_MODEL
+    if (active) begin
+      sync();
+      ak_model_owner_seen(bank, owner, 32'(last_time - 1));
+    end
+`endif
+  endfunction
+
   function void set_time(int unsigned now);
 `ifdef AK_TB_MODEL
     if (active) ak_model_set_time(now);

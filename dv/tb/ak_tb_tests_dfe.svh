@@ -487,3 +487,79 @@ class ak_test_dfe_framing extends ak_tb_test;
   endtask
 
 endclass
+
+// ===========================================================================
+// Controller stores to CAP_TRIG
+// ===========================================================================
+
+// dv/tests/cases/fw/cap_trig.c on context 0 (group 1) triggers channel 0 and
+// sets search points with stores to CAP_TRIG, while port 0 presents a sample
+// at every edge, and gives the ring back after each round. The model checks
+// the trigger index and history base that the program loads, so every store
+// must act at the edge that took it, five cycles before its retire record
+// (ak_cfg.rst 3.2). The host holds the logged indexes to CAP_PRE.
+class ak_test_cap_trig extends ak_tb_test;
+
+  localparam int              PORT   = 0;
+  localparam int              BANK   = 0;
+  localparam int              PRE    = 40;
+  localparam int              ROUNDS = 6;
+  localparam bit [ADDR_W-1:0] LOG    = 20'h1_1F40;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  task cap_write(bit [7:0] offset, bit [31:0] value);
+    env.samples.pause();
+    env.apb.poke(ak_tb_regs::cap_reg(0, offset), value);
+    env.wait_cycles(16);
+    env.samples.resume();
+  endtask
+
+  virtual task body();
+    bit        ok;
+    bit [31:0] trig;
+    bit [31:0] base;
+    bit [31:0] previous = 0;
+
+    env.samples.group_of[PORT] = PORT;
+    env.samples.period[PORT]   = 1;
+    env.samples.enabled        = 0;
+    env.sb.set_live(RGN_DTCM, 1);
+    env.sb.set_live(RGN_BANK, 1);
+    env.reset(4);
+    env.samples.port[PORT].clear();
+    env.samples.port[PORT].gen_random(100_000);
+
+    env.apb.load_image(env.cfg.path(env.cfg.fw_dir, "cap_trig.itcm.hex"),
+                       env.cfg.path(env.cfg.fw_dir, "cap_trig.dtcm.hex"), ok);
+    if (!ok) return;
+    for (int n = 0; n < 3 * ROUNDS; n++) env.apb.poke(LOG + ADDR_W'(4 * n), 32'h0);
+    env.apb.poke(MBOX_STATE, ST_BOOT);
+    env.apb.poke(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_DEADLINE), PACKET_DEADLINE);
+    cap_write(ak_tb_regs::CAP_CFG, 32'h0000_0100 | 32'h1 << PORT);
+    cap_write(ak_tb_regs::CAP_BANKS, 32'(BANK) << (4 * PORT));
+    cap_write(ak_tb_regs::CAP_PRE, 32'(PRE));
+    env.apb.poke(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_CTRL), 32'h1);
+    env.apb.poll(ak_tb_regs::cap_reg(0, ak_tb_regs::CAP_STAT), 32'h7, 32'h2, 200, ok);
+    ak_tb_log::check(ok, "cap_trig: channel 0 not ARMED");
+    if (!ok) return;
+    env.wait_cycles(16);
+    env.samples.enabled = 1;
+    env.apb.boot_ctx(0, 32'(ITCM_BASE), FW_STACK, 1);
+    wait_state(ST_DONE, 4000, ok);
+    if (!ok) return;
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      env.apb.peek(LOG + ADDR_W'(12 * round), trig);
+      env.apb.peek(LOG + ADDR_W'(12 * round + 4), base);
+      ak_tb_log::check(base == ((trig - PRE) & 32'hFFFF) && (round == 0 || trig > previous), $sformatf(
+                       "cap_trig: round %0d trigger index %0d, base %0d, previous trigger %0d", round, trig,
+                       base, previous));
+      previous = trig;
+    end
+    ak_tb_log::info($sformatf("cap_trig: %0d rounds, last trigger index %0d", ROUNDS, previous));
+  endtask
+
+endclass

@@ -583,6 +583,7 @@ class ak_tb_test_list;
     ak_test_dfe_framing       dfe_framing;
     ak_test_vit_allmax        vit_allmax;
     ak_test_vit_killed_save   vit_killed_save;
+    ak_test_cap_trig          cap_trig;
 
     case (name)
       "reset_outputs":     begin reset_outputs = new(env); return reset_outputs; end
@@ -611,6 +612,7 @@ class ak_tb_test_list;
       "dfe_framing":       begin dfe_framing = new(env); return dfe_framing; end
       "vit_allmax":        begin vit_allmax = new(env); return vit_allmax; end
       "vit_killed_save":   begin vit_killed_save = new(env); return vit_killed_save; end
+      "cap_trig":          begin cap_trig = new(env); return cap_trig; end
       default:             return ak_tb_top_tests::create(name, env);
     endcase
   endfunction

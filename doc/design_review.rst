@@ -410,7 +410,8 @@ the reference model's workload failures were traced.
        if ``i_chan_home`` rises later. Section 3.8 ties a saturated held
        trigger's index to that sample.
      - ``dfe_owner_delay_calm``, ``dfe_owner_delay_gusty`` (2, 2 and 1
-       edges measured in every full-rate round)
+       edges measured in every full-rate round), ``model_capture_window_*``
+       (ARMING and HANDING against the reference model)
    * - DR-31
      - Review of the abort squash point, the DMA kill acknowledge within 8
        cycles, the contiguous chained Viterbi output and the capture trace,

@@ -359,7 +359,7 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
        DEMAP, bit and chain tables completed DONE or SATURATED, and every
        bank word against the model
    * - DMA through the testbench
-     - ``tb_dma_moves_*``, ``tb_dma_error_*``
+     - ``tb_dma_moves_*``, ``tb_dma_error_*``, ``tb_dma_kill_*``
      - Two contexts in groups of their own each move 1 to 1,024 words
        between their own banks and their own system memory window of random
        words, in both directions, under AXI backpressure and latency; every
@@ -367,7 +367,11 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
        match the model. With ``+dma_error`` the first beat of one context's
        move answers SLVERR: its group alone is aborted with cause DMA, the
        move completes ABORTED or not at all, the other context completes
-       every move, and banks and windows match the model
+       every move, and banks and windows match the model. With
+       ``+dma_kill`` a 1,024-word move into a bank is aborted by
+       ``GRP_CMD`` once it has written part of the bank: it never completes,
+       and every word that the model marks unknown holds the old word or the
+       moved one, with both kinds present
    * - Scheduler counters
      - ``tb_sched_counters_*``
      - The scheduler checks below with ``+exact_counts``: ``GRP_MIN_SLACK``
@@ -407,6 +411,14 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
        first packet and every fire against a replica of the detector,
        another group running throughout, and with ``+nf_hold`` the
        estimate unchanged while a packet holds the ring
+   * - Controller stores to ``CAP_TRIG``
+     - ``tb_cap_trig_store_*``
+     - Six rounds of a software trigger and a search point stored by the
+       controller while port 0 presents a sample at every edge, with the
+       ring given back after each round. The trigger index and history base
+       that the program loads match the model, which applies each store at
+       the edge that took it, and each base is the trigger index less
+       ``CAP_PRE``
    * - Detection on the workload framings
      - ``tb_dfe_framing_*``
      - The OFDM framing on channel 0 (four antennas, detector on port 0)
@@ -534,7 +546,9 @@ The invariants of the requirements are checked in every top-level test.
        ``bank_stat`` and be owned, by the reference model, by the channel or
        by a group. ``tb_capture_rings*``, ``tb_dfe_detect_*`` and
        ``tb_dfe_framing_*`` also match the ring to the samples taken and
-       written plus dropped samples to the samples taken.
+       written plus dropped samples to the samples taken. The monitor also
+       reports every owner change in ``bank_stat`` to the model, which ends
+       ARMING and HANDING two edges after it (ak_dfe.rst 3.2).
 
 The capture monitor is built when ``rtl/top/ak_top.sv`` carries
 ``capture_trace`` (``TB_CAPTURE``). On a design without it the run says so

@@ -10,6 +10,7 @@ rtl/ctl/ak_ctl_tcm.sv
 rtl/ctl/ak_ctl_ctx.sv
 rtl/ctl/ak_ctl_issue.sv
 rtl/ctl/ak_ctl_ex.sv
+rtl/ctl/ak_ctl_exec.sv
 rtl/ctl/ak_ctl_mem.sv
 rtl/ctl/ak_ctl_leave.sv
 rtl/ctl/ak_ctl_stages.sv
@@ -28,6 +29,7 @@ rtl/cfg/ak_cfg.sv
 rtl/mem/ak_mem_pkg.sv
 rtl/mem/ak_mem_agen.sv
 rtl/mem/ak_mem_bank.sv
+rtl/mem/ak_mem_own_bank.sv
 rtl/mem/ak_mem_own.sv
 rtl/mem/ak_mem_scalar.sv
 rtl/mem/ak_mem_xbar.sv
@@ -37,8 +39,10 @@ rtl/cmac/ak_cmac_twiddle.sv
 rtl/common/ak_job_queue.sv
 rtl/cmac/ak_cmac_acc.sv
 rtl/cmac/ak_cmac_result.sv
+rtl/cmac/ak_cmac_mul.sv
 rtl/cmac/ak_cmac_dp.sv
 rtl/cmac/ak_cmac_check.sv
+rtl/cmac/ak_cmac_strm.sv
 rtl/cmac/ak_cmac_ctl.sv
 rtl/cmac/ak_cmac.sv
 rtl/calu/ak_calu_pkg.sv

@@ -135,28 +135,21 @@ package ak_ctl_pkg;
     M_MUL   = 3'd5
   } mem_kind_e;
 
-  // One-hot operand select of the multiplier, per operand and 16-bit half
   typedef struct packed {
-    logic mem;
-    logic wb;
-    logic stored;
-  } mul_fwd_t;
-
-  typedef struct packed {
-    logic                valid;
-    logic [CTX_W-1:0]    ctx;
-    logic [XLEN-1:0]     pc;
-    logic [XLEN-1:0]     insn;
-    logic                compressed;
-    logic                fetch_fault;
-    dec_t                dec;
-    logic [XLEN-1:0]     rs1_val;
-    logic [XLEN-1:0]     rs2_val;
-    logic                fast;
-    logic                loop_dec;
-    logic                loop_level;
-    logic                pseudo;
-    mul_fwd_t [1:0][1:0] mul_fwd;
+    logic               valid;
+    logic [CTX_W-1:0]   ctx;
+    logic [XLEN-1:0]    pc;
+    logic [XLEN-1:0]    insn;
+    logic               compressed;
+    logic               fetch_fault;
+    dec_t               dec;
+    logic [XLEN-1:0]    rs1_val;
+    logic [XLEN-1:0]    rs2_val;
+    logic               fast;
+    logic               loop_dec;
+    logic               loop_level;
+    logic               pseudo;
+    logic [1:0][XLEN:0] mul_op;
   } ex_t;
 
   typedef struct packed {

@@ -422,7 +422,9 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
        ring given back after each round. The trigger index and history base
        that the program loads match the model, which applies each store at
        the edge that took it, and each base is the trigger index less
-       ``CAP_PRE``
+       ``CAP_PRE``. Run on a copy whose model applies the store at its
+       record, the test fails on the first loaded trigger index, six samples
+       late
    * - Detection on the workload framings
      - ``tb_dfe_framing_*``
      - The OFDM framing on channel 0 (four antennas, detector on port 0)

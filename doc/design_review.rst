@@ -412,7 +412,8 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
        if ``i_chan_home`` rises later. Section 3.8 ties a saturated held
        trigger's index to that sample.
      - ``dfe_owner_delay_calm``, ``dfe_owner_delay_gusty`` (2, 2 and 1
-       edges measured in every full-rate round)
+       edges measured in every full-rate round), ``model_capture_window_*``
+       (ARMING and HANDING against the reference model)
    * - DR-31
      - Review of the abort squash point, the DMA kill acknowledge within 8
        cycles, the contiguous chained Viterbi output and the capture trace,

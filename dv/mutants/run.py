@@ -90,11 +90,11 @@ def apply_row(copy, row):
     return None
 
 
-def run_command(command, cwd, log, timeout):
+def run_command(command, cwd, log, timeout, env=None):
     with open(log, "a") as out:
         out.write(f"# {command}\n")
         out.flush()
-        proc = subprocess.Popen(["bash", "-c", command], cwd=cwd,
+        proc = subprocess.Popen(["bash", "-c", command], cwd=cwd, env=env,
                                 stdin=subprocess.DEVNULL, stdout=out,
                                 stderr=subprocess.STDOUT, start_new_session=True)
         try:
@@ -126,9 +126,21 @@ def run_row(row, files, timeout):
         return name, "NO-VERDICT", f"test {row['test']} not in the lists"
     if not build_check(copy, log):
         return name, "NO-VERDICT", "does not build"
-    status = run_command(tests[row["test"]], copy, log, timeout)
+    # The simulator wrapper records each run. Only a test that fails with
+    # every simulation built and run to its end is a kill: a design the
+    # simulator refuses, a simulator stopped without a status and a
+    # wall-clock time-out leave the row without a verdict.
+    record = OUT / f"{name}.record"
+    record.write_text("")
+    env = dict(os.environ, AK_SIM_RECORD=str(record))
+    status = run_command(tests[row["test"]], copy, log, timeout, env)
+    runs = record.read_text().split()
     if status is None:
         return name, "NO-VERDICT", f"wall-clock time-out after {timeout} s"
+    if "build-failed" in runs:
+        return name, "NO-VERDICT", "the simulator refused the mutated design"
+    if "no-status" in runs:
+        return name, "NO-VERDICT", "a simulation ended without a status"
     if status == 0:
         return name, "SURVIVED", row["test"]
     return name, "KILLED", f"{row['test']} exit {status}"

@@ -203,7 +203,7 @@ module tb_bit;
   always @(posedge clk) begin
     if (rst_n && cpl_valid && cpl_ready) begin
       automatic int unsigned tag = {cpl.slot, cpl.ctx};
-      if (cpl.unit != UNIT_BIT) begin
+      if (cpl.unit !== UNIT_BIT) begin
         $error("completion with unit %0d", cpl.unit);
         errors++;
       end
@@ -492,9 +492,9 @@ module tb_bit;
           $error("job %0d: completion %0d, expected none", i, records[i].status);
           errors++;
         end
-      end else if (records[i].status != cpl_status_e'(job_word(i, W_STATUS) [2:0])
-                   || records[i].result0 != job_word(i, W_RESULT)
-                   || records[i].result1 != job_word(i, W_RESULT + 1)) begin
+      end else if (records[i].status !== cpl_status_e'(job_word(i, W_STATUS) [2:0])
+                   || records[i].result0 !== job_word(i, W_RESULT)
+                   || records[i].result1 !== job_word(i, W_RESULT + 1)) begin
         $error("job %0d (op %0d): completion %0d %08x %08x, expected %0d %08x %08x", i,
                job_word(i, W_OP), records[i].status, records[i].result0, records[i].result1,
                job_word(i, W_STATUS), job_word(i, W_RESULT), job_word(i, W_RESULT + 1));

@@ -242,7 +242,7 @@ module tb_cfg;
     logic [31:0] rdata;
     logic err;
     apb(1'b1, addr, data, 4'hF, rdata, err);
-    if (err) fail($sformatf("APB write 0x%05h: PSLVERR", addr));
+    if (err !== 1'b0) fail($sformatf("APB write 0x%05h: PSLVERR", addr));
   endtask
 
   task automatic apb_expect(input logic [ADDR_W-1:0] addr, input logic [31:0] value,
@@ -250,8 +250,8 @@ module tb_cfg;
     logic [31:0] rdata;
     logic err;
     apb(1'b0, addr, '0, 4'hF, rdata, err);
-    if (err) fail($sformatf("%s: read 0x%05h PSLVERR", what, addr));
-    else if (rdata != value)
+    if (err !== 1'b0) fail($sformatf("%s: read 0x%05h PSLVERR", what, addr));
+    else if (rdata !== value)
       fail($sformatf("%s: read 0x%05h = 0x%08h, expected 0x%08h", what, addr, rdata, value));
   endtask
 
@@ -260,8 +260,8 @@ module tb_cfg;
     logic [31:0] rdata;
     logic err;
     apb(write, addr, 32'hA5A5_A5A5, strobe, rdata, err);
-    if (!err) fail($sformatf("%s: 0x%05h completed without PSLVERR", what, addr));
-    if (rdata != '0) fail($sformatf("%s: error read returned 0x%08h", what, rdata));
+    if (err !== 1'b1) fail($sformatf("%s: 0x%05h completed without PSLVERR", what, addr));
+    if (rdata !== '0) fail($sformatf("%s: error read returned 0x%08h", what, rdata));
   endtask
 
   // APB signals held stable through the access phase
@@ -418,7 +418,7 @@ module tb_cfg;
       end else begin
         apb(1'b0, addr, '0, 4'hF, rdata, err);
         if (err) fail($sformatf("window read 0x%05h: PSLVERR", addr));
-        if (rdata != (model.exists(addr) ? model[addr] : 32'h0)) begin
+        if (rdata !== (model.exists(addr) ? model[addr] : 32'h0)) begin
           fail($sformatf(
                "window read 0x%05h = 0x%08h, expected 0x%08h",
                addr,
@@ -486,7 +486,7 @@ module tb_cfg;
     if (dma_stop) fail("DMA stop not cleared");
     apb_write(REG_BASE + 'h320, 32'h0000_1234);
     apb_write(REG_BASE + 'h324, 32'h0000_0053);
-    if (!(bp.enable[2] && bp.ctx_match[2] && bp.ctx[2] == 3'd5 && bp.pc[2] == 32'h1234))
+    if ({bp.enable[2], bp.ctx_match[2]} !== 2'b11 || bp.ctx[2] !== 3'd5 || bp.pc[2] !== 32'h1234)
       fail("breakpoint 2 export");
     apb_expect(REG_BASE + 'h324, 32'h53, "BP_CTRL read back");
     fork
@@ -494,8 +494,8 @@ module tb_cfg;
       begin
         repeat (12) begin
           @(posedge clk);
-          if (post_mask == 8'hA5) seen_post = 1'b1;
-          else if (post_mask != 0) fail("POST pulse with a wrong mask");
+          if (post_mask === 8'hA5) seen_post = 1'b1;
+          else if (post_mask !== '0) fail("POST pulse with a wrong mask");
         end
       end
     join
@@ -523,10 +523,10 @@ module tb_cfg;
         ctl_access(1'b1, addr, 32'hC000_0000 + 32'(r), rdata, err);
         if (err) fail("controller write error");
         ctl_access(1'b0, addr, '0, rdata, err);
-        if (err || rdata != 32'hC000_0000 + 32'(r))
+        if (err !== 1'b0 || rdata !== 32'hC000_0000 + 32'(r))
           fail($sformatf("controller read back 0x%08h", rdata));
         ctl_access(1'b0, REG_BASE + 'h000, '0, rdata, err);
-        if (err || rdata != 32'h414B_0100) fail("controller reads ID");
+        if (err !== 1'b0 || rdata !== 32'h414B_0100) fail("controller reads ID");
         ctl_access(1'b0, REG_BASE + 'hC00, '0, rdata, err);
         if (!err) fail("controller unmapped access without error");
         ctl_done++;
@@ -538,7 +538,7 @@ module tb_cfg;
         apb(1'b1, addr, 32'hA000_0000 + 32'(r), 4'hF, rdata, err);
         if (apb_waits > apb_worst) apb_worst = apb_waits;
         apb(1'b0, addr, '0, 4'hF, rdata, err);
-        if (err || rdata != 32'hA000_0000 + 32'(r)) fail($sformatf("APB read back 0x%08h", rdata));
+        if (err !== 1'b0 || rdata !== 32'hA000_0000 + 32'(r)) fail($sformatf("APB read back 0x%08h", rdata));
         apb_done++;
       end
     join
@@ -615,7 +615,7 @@ module tb_cfg;
     rst_n   = 1'b1;
     // first cycle after reset: a new transfer starts at once
     apb(1'b0, REG_BASE + 'h320, '0, 4'hF, rdata, err);
-    if (err || rdata != 32'h0)
+    if (err !== 1'b0 || rdata !== 32'h0)
       fail($sformatf("first access after reset: err %0d data 0x%08h", err, rdata));
     apb_expect(REG_BASE + 'h014, 32'h0, "enable cleared by reset");
     max_delay = 3;
@@ -638,7 +638,7 @@ module tb_cfg;
     end while (!pready);
     rst_n = 1'b0;
     #1;
-    if (pready || pslverr || prdata != '0)
+    if (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== '0)
       fail("PREADY, PSLVERR or PRDATA up in the cycle reset is sampled");
     if (irq) fail("o_irq high in the cycle reset is sampled");
     @(negedge clk);
@@ -666,7 +666,7 @@ module tb_cfg;
     penable = 1'b1;
     do @(posedge clk); while (!pready);
     rdata = prdata;
-    if (pslverr || rdata != 32'h414B_0100) fail($sformatf("first-cycle access read 0x%08h", rdata));
+    if (pslverr !== 1'b0 || rdata !== 32'h414B_0100) fail($sformatf("first-cycle access read 0x%08h", rdata));
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;

@@ -730,7 +730,7 @@ module tb_ctl;
       repeat ($urandom_range(3, 17)) @(posedge clk);
       do k = $urandom_range(0, image_addr.size() - 1); while (image_addr[k] >= 20'h04000);
       dbg_access(1'b0, image_addr[k], '0, 4'hF, rdata, err);
-      if (err || rdata != image_data[k]) begin
+      if (err !== 1'b0 || rdata !== image_data[k]) begin
         $error("debug read of %h gave %h, expected %h", image_addr[k], rdata, image_data[k]);
       end
       w = $urandom_range(0, 3);
@@ -739,11 +739,11 @@ module tb_ctl;
       dbg_access(1'b1, 20'h11F00 + 20'(4 * w), data, strobe, rdata, err);
       for (int b = 0; b < 4; b++) if (strobe[b]) expect_word[w][8*b+:8] = data[8*b+:8];
       dbg_access(1'b0, 20'h11F00 + 20'(4 * w), '0, 4'hF, rdata, err);
-      if (err || rdata != expect_word[w]) begin
+      if (err !== 1'b0 || rdata !== expect_word[w]) begin
         $error("debug DTCM word %0d is %h, expected %h", w, rdata, expect_word[w]);
       end
       dbg_access(1'b0, 20'h30000, '0, 4'hF, rdata, err);
-      if (!err) $error("debug access to an unmapped address was not refused");
+      if (err !== 1'b1) $error("debug access to an unmapped address was not refused");
       dbg_checked++;
     end
   endtask

@@ -185,7 +185,7 @@ module tb;
         if (cap_wr[p].valid) begin
           exp_wr_t e;
           writes_seen++;
-          if (home[cap_wr[p].bank] != mk_owner(OWN_CHAN, cap_chan[p])) begin
+          if (home[cap_wr[p].bank] !== mk_owner(OWN_CHAN, cap_chan[p])) begin
             fail($sformatf(
                  "port %0d writes bank %0d whose home is not channel %0d",
                  p,
@@ -197,7 +197,7 @@ module tb;
             fail($sformatf("port %0d: unexpected write word %0d", p, cap_wr[p].word));
           end else begin
             e = expq[p].pop_front();
-            if (e.bank != cap_wr[p].bank || e.word != cap_wr[p].word || e.data != cap_wr[p].data) begin
+            if (e.bank !== cap_wr[p].bank || e.word !== cap_wr[p].word || e.data !== cap_wr[p].data) begin
               fail($sformatf(
                    "port %0d: write bank %0d word %0d data %h, expected %0d %0d %h",
                    p,
@@ -219,8 +219,8 @@ module tb;
         if (ev_post[s].valid) begin
           int c;
           c = s % NUM_CHAN;
-          if (ev_post[s].ev != event_e'(s)) fail("event in the wrong slot");
-          if (ev_post[s].group != GROUP_W'(model[c].group)) fail("event to the wrong group");
+          if (ev_post[s].ev !== event_e'(s)) fail("event in the wrong slot");
+          if (ev_post[s].group !== GROUP_W'(model[c].group)) fail("event to the wrong group");
           if (s < NUM_CHAN) detects[c]++;
           else wmarks[c]++;
         end
@@ -279,8 +279,8 @@ module tb;
                last_wr[p].valid
                ));
         end else if (last_wr[p].valid &&
-                     (cap_trace.wr[p].chan != last_chan[p] || cap_trace.wr[p].bank != last_wr[p].bank ||
-                      cap_trace.wr[p].word != last_wr[p].word || cap_trace.wr[p].data != last_wr[p].data)) begin
+                     (cap_trace.wr[p].chan !== last_chan[p] || cap_trace.wr[p].bank !== last_wr[p].bank ||
+                      cap_trace.wr[p].word !== last_wr[p].word || cap_trace.wr[p].data !== last_wr[p].data)) begin
           fail($sformatf("trace: port %0d write differs from the capture output", p));
         end
         if (cap_trace.wr[p].valid && !cap_trace.live[cap_trace.wr[p].chan]) begin
@@ -293,7 +293,7 @@ module tb;
         fail("trace: drop bits do not follow the overflow pulse");
       end
       for (int c = 0; c < NUM_CHAN; c++) begin
-        if (cap_trace.drop[c] != '0 && (cap_trace.drop[c] != model[c].ports || !cap_trace.live[c])) begin
+        if (cap_trace.drop[c] !== '0 && (cap_trace.drop[c] !== model[c].ports || !cap_trace.live[c])) begin
           fail(
               $sformatf(
               "trace: channel %0d drops ports %b, captures %b", c, cap_trace.drop[c], model[c].ports
@@ -706,14 +706,14 @@ module tb;
     logic [31:0] rdata;
     bit          err;
     bus(1, addr, data, rdata, err);
-    if (err != expect_err)
+    if (err !== expect_err)
       fail($sformatf("write %h: error %0d, expected %0d", addr, err, expect_err));
   endtask
 
   task automatic rd(logic [19:0] addr, output logic [31:0] rdata, input bit expect_err = 0);
     bit err;
     bus(0, addr, 0, rdata, err);
-    if (err != expect_err)
+    if (err !== expect_err)
       fail($sformatf("read %h: error %0d, expected %0d", addr, err, expect_err));
   endtask
 
@@ -820,10 +820,10 @@ module tb;
     other_density = 0;
     ticks(14);
     rd(CH_BASE[c] + 20'h38, v);
-    if (v != det[c].nf)
+    if (v !== det[c].nf)
       fail($sformatf("%s ch%0d DET_NF %0d, expected %0d", where, c, v, det[c].nf));
     rd(CH_BASE[c] + 20'h3C, v);
-    if (v[1:0] != det[c].state || v[15:8] != det[c].count || v[31:16] != det[c].fires)
+    if (v[1:0] !== det[c].state || v[15:8] !== det[c].count || v[31:16] !== det[c].fires)
       fail($sformatf(
            "%s ch%0d DET_STAT %h, expected state %0d count %0d fires %0d",
            where,
@@ -834,34 +834,34 @@ module tb;
            det[c].fires
            ));
     for (int k = 0; k < 4; k++) begin
-      if (gain_word[k] != gain[k])
+      if (gain_word[k] !== gain[k])
         fail($sformatf("%s gain word %0d is %0d, expected %0d", where, k, gain_word[k], gain[k]));
     end
     rd(CH_BASE[c] + 20'h1C, v);
-    if (v[15:0] != model[c].wr[15:0])
+    if (v[15:0] !== model[c].wr[15:0])
       fail($sformatf("%s ch%0d WRIDX %0d, expected %0d", where, c, v, model[c].wr));
     rd(CH_BASE[c] + 20'h24, v);
-    if (v != model[c].fill)
+    if (v !== model[c].fill)
       fail($sformatf("%s ch%0d FILL %0d, expected %0d", where, c, v, model[c].fill));
     rd(CH_BASE[c] + 20'h28, v);
-    if (v != model[c].drop)
+    if (v !== model[c].drop)
       fail($sformatf("%s ch%0d DROP %0d, expected %0d", where, c, v, model[c].drop));
     rd(CH_BASE[c] + 20'h2C, v);
-    if (v[2:0] != state_code(c))
+    if (v[2:0] !== state_code(c))
       fail($sformatf("%s ch%0d STATE %0d, expected %0d", where, c, v[2:0], state_code(c)));
-    if (v[4] != model[c].held)
+    if (v[4] !== model[c].held)
       fail($sformatf("%s ch%0d HELD %0d, expected %0d", where, c, v[4], model[c].held));
-    if (v[6] != model[c].from_wait)
+    if (v[6] !== model[c].from_wait)
       fail($sformatf("%s ch%0d FROM %0d, expected %0d", where, c, v[6], model[c].from_wait));
-    if (v[9] != model[c].relerr)
+    if (v[9] !== model[c].relerr)
       fail($sformatf("%s ch%0d RELERR %0d, expected %0d", where, c, v[9], model[c].relerr));
-    if (v[8] != (model[c].drop != 0)) fail($sformatf("%s ch%0d OVF %0d", where, c, v[8]));
+    if (v[8] !== (model[c].drop != 0)) fail($sformatf("%s ch%0d OVF %0d", where, c, v[8]));
     if (model[c].mode == dfe_chan_model::M_FLOW) begin
       rd(CH_BASE[c] + 20'h18, v);
-      if (v[15:0] != model[c].base[15:0])
+      if (v[15:0] !== model[c].base[15:0])
         fail($sformatf("%s ch%0d BASE %0d, expected %0d", where, c, v, model[c].base));
       rd(CH_BASE[c] + 20'h20, v);
-      if (v[15:0] != model[c].trig[15:0])
+      if (v[15:0] !== model[c].trig[15:0])
         fail($sformatf("%s ch%0d TRIGIDX %0d, expected %0d", where, c, v, model[c].trig));
     end
     check_ring(c, where);
@@ -1224,11 +1224,11 @@ module tb;
     other_density = 50;
     if (writes_seen == 0) fail("no writes before reset");
     rd(CH_BASE[0] + 20'h0C, v);
-    if (v != 5) fail("first write after reset lost");
+    if (v !== 5) fail("first write after reset lost");
     rd(CH_BASE[0] + 20'h2C, v);
-    if (v != 0) fail("status not cleared by reset");
+    if (v !== 0) fail("status not cleared by reset");
     rd(CH_BASE[0] + 20'h1C, v);
-    if (v != 0) fail("write index not cleared by reset");
+    if (v !== 0) fail("write index not cleared by reset");
     setup_chan(0, 5'b00011, 3, banks_a, 10, 0);
     density = '{100, 0};
     enable_chan(0);
@@ -1299,9 +1299,9 @@ module tb;
     // Gain words
     wr(A_GAIN, 32'h0102_0304);
     ticks(2);
-    if (gain_word != {6'd1, 6'd2, 6'd3, 6'd4}) fail("gain words not driven");
+    if (gain_word !== {6'd1, 6'd2, 6'd3, 6'd4}) fail("gain words not driven");
     rd(A_GAIN, v);
-    if (v != 32'h0102_0304) fail("gain read-back");
+    if (v !== 32'h0102_0304) fail("gain read-back");
     check_regs(0, "regs");
   endtask
 

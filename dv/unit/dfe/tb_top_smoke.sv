@@ -144,13 +144,13 @@ module tb_top_smoke;
           traced++;
           chan.kind = OWN_CHAN;
           chan.id   = GROUP_W'(dut.capture_trace.wr[p].chan);
-          if (dut.capture_trace.wr[p].bank != dut.u_mem.cap_r[p].bank ||
-              dut.capture_trace.wr[p].word != dut.u_mem.cap_r[p].word ||
-              dut.capture_trace.wr[p].data != dut.u_mem.cap_r[p].data ||
-              dut.capture_trace.wr[p].chan != dut.u_mem.cap_chan_r[p]) begin
+          if (dut.capture_trace.wr[p].bank !== dut.u_mem.cap_r[p].bank ||
+              dut.capture_trace.wr[p].word !== dut.u_mem.cap_r[p].word ||
+              dut.capture_trace.wr[p].data !== dut.u_mem.cap_r[p].data ||
+              dut.capture_trace.wr[p].chan !== dut.u_mem.cap_chan_r[p]) begin
             fail($sformatf("capture trace port %0d differs from the bank write", p));
           end
-          if (dut.u_mem.o_bank_stat[dut.capture_trace.wr[p].bank].home != chan) begin
+          if (dut.u_mem.o_bank_stat[dut.capture_trace.wr[p].bank].home !== chan) begin
             fail($sformatf("capture trace port %0d writes a bank not bound to its channel", p));
           end
         end
@@ -167,7 +167,7 @@ module tb_top_smoke;
   always @(posedge clk) begin
     if (rst_n && dut.retire_trace.valid) begin
       retired++;
-      if (dut.retire_trace.ctx != 0) fail("retire from a context that was not started");
+      if (dut.retire_trace.ctx !== 0) fail("retire from a context that was not started");
     end
     if (rst_n && (awvalid || wvalid || arvalid || !bready || !rready)) fail("AXI not idle");
   end
@@ -282,7 +282,7 @@ module tb_top_smoke;
     for (int k = 0; k < prog_words; k++) apb_write(20'(4 * k), prog[k]);
     for (int k = 0; k < prog_words; k++) begin
       apb_read(20'(4 * k), v);
-      if (v != prog[k]) fail($sformatf("ITCM word %0d reads %h, wrote %h", k, v, prog[k]));
+      if (v !== prog[k]) fail($sformatf("ITCM word %0d reads %h, wrote %h", k, v, prog[k]));
     end
 
     // Boot context 0 in group 1
@@ -296,14 +296,14 @@ module tb_top_smoke;
       repeat (20) @(posedge clk);
       apb_read(A_DTCM + 20'h4, v);
       n++;
-    end while (v != 32'h5a17_c0df && n < 100);
-    if (v != 32'h5a17_c0df) fail($sformatf("DTCM word 1 reads %h, program did not run", v));
+    end while (v !== 32'h5a17_c0df && n < 100);
+    if (v !== 32'h5a17_c0df) fail($sformatf("DTCM word 1 reads %h, program did not run", v));
     apb_read(A_DTCM, v);
-    if (v != 32'h5a17_c0de) fail($sformatf("DTCM word 0 reads %h", v));
+    if (v !== 32'h5a17_c0de) fail($sformatf("DTCM word 0 reads %h", v));
     apb_read(A_DTCM + 20'h8, v);
-    if (v != 32'd0) fail($sformatf("mhartid stored as %h", v));
+    if (v !== 32'd0) fail($sformatf("mhartid stored as %h", v));
     apb_read(A_CTX0 + 20'h04, v);
-    if (v[2:0] != 3'd2) fail($sformatf("context 0 state %0d, expected RUNNING", v[2:0]));
+    if (v[2:0] !== 3'd2) fail($sformatf("context 0 state %0d, expected RUNNING", v[2:0]));
     if (retired < 8) fail($sformatf("only %0d instructions in the retire trace", retired));
 
     // Capture on port 0 into bank 2 for group 1, software trigger. The detect
@@ -315,7 +315,7 @@ module tb_top_smoke;
     apb_write(A_CAP0 + 20'h00, 32'd1);
     repeat (10) @(posedge clk);
     apb_read(A_CAP0 + 20'h2C, v);
-    if (v[2:0] != 3'd2) fail($sformatf("capture state %0d after enable, expected ARMED", v[2:0]));
+    if (v[2:0] !== 3'd2) fail($sformatf("capture state %0d after enable, expected ARMED", v[2:0]));
     sampling = 1'b1;
     repeat (300) @(posedge clk);
     apb_write(A_CAP0 + 20'h14, 32'd1);
@@ -323,19 +323,19 @@ module tb_top_smoke;
     sampling = 1'b0;
     repeat (10) @(posedge clk);
     apb_read(A_CAP0 + 20'h2C, v);
-    if (v[2:0] != 3'd4)
+    if (v[2:0] !== 3'd4)
       fail($sformatf("capture state %0d after trigger, expected TRIGGERED", v[2:0]));
     apb_read(A_CAP0 + 20'h20, trig);
     apb_read(A_CAP0 + 20'h1C, wr_index);
     apb_read(A_CAP0 + 20'h18, base);
-    if (wr_index != sample_count)
+    if (wr_index !== sample_count)
       fail($sformatf("write index %0d after %0d samples", wr_index, sample_count));
-    if (trig - base != PRE) fail($sformatf("history %0d samples, expected %0d", trig - base, PRE));
+    if (trig - base !== PRE) fail($sformatf("history %0d samples, expected %0d", trig - base, PRE));
 
     // Captured words read through the bank window
     for (int unsigned k = base; k < wr_index; k++) begin
       apb_read(A_BANK + 20'(RING_BANK * 4096) + 20'(4 * (k % 1024)), v);
-      if (v != sample_word(k)) begin
+      if (v !== sample_word(k)) begin
         fail($sformatf(
              "bank %0d word %0d reads %h, expected %h", RING_BANK, k % 1024, v, sample_word(k)));
         break;

@@ -139,7 +139,7 @@ module tb_axi_sub (
       rlast   <= 1'b0;
     end else begin
       if (awvalid && awready) begin
-        if (awburst != 2'b01 || awsize != 3'd4) protocol_error("write burst not INCR of 16 bytes");
+        if (awburst !== 2'b01 || awsize !== 3'd4) protocol_error("write burst not INCR of 16 bytes");
         if (int'(awaddr[11:4]) + int'(awlen) > 255) protocol_error("write burst crosses 4 KB");
         b.id   = awid;
         b.addr = awaddr;
@@ -157,7 +157,7 @@ module tb_axi_sub (
         for (int n = 0; n < 16; n++) if (wstrb[n]) v[8*n+:8] = wdata[8*n+:8];
         if (aw_q[0].resp == 2'b00) mem[aw_q[0].addr[31:4]+28'(aw_q[0].beat)] = v;
         aw_q[0].beat++;
-        if (wlast != (aw_q[0].beat == aw_q[0].len)) protocol_error("WLAST on the wrong beat");
+        if (wlast !== (aw_q[0].beat == aw_q[0].len)) protocol_error("WLAST on the wrong beat");
         if (wlast) begin
           b = aw_q.pop_front();
           b.due = now + longint'($urandom_range(lat_max, lat_min));
@@ -171,7 +171,7 @@ module tb_axi_sub (
         b_pick = -1;
       end
       if (arvalid && arready) begin
-        if (arburst != 2'b01 || arsize != 3'd4) protocol_error("read burst not INCR of 16 bytes");
+        if (arburst !== 2'b01 || arsize !== 3'd4) protocol_error("read burst not INCR of 16 bytes");
         if (int'(araddr[11:4]) + int'(arlen) > 255) protocol_error("read burst crosses 4 KB");
         b.id   = arid;
         b.addr = araddr;

@@ -410,8 +410,8 @@ module tb_dma;
 
   function automatic void handle_cpl(cpl_t r);
     int id;
-    check(r.unit == UNIT_DMA, "completion names another unit");
-    if (int'(r.epoch) != epoch[r.group] || aborting[r.group]) begin
+    check(r.unit === UNIT_DMA, "completion names another unit");
+    if (32'(r.epoch) !== epoch[r.group] || aborting[r.group]) begin
       stale_cpl++;
       return;
     end
@@ -421,14 +421,14 @@ module tb_dma;
     end
     id = pending[r.ctx].pop_front();
     if (verbose) ak_tb_log::info($sformatf("complete %0d %s", id, r.status.name()));
-    check(int'(r.slot) == descs[id].slot, $sformatf(
+    check(32'(r.slot) === descs[id].slot, $sformatf(
           "descriptor %0d completed into slot %0d", id, r.slot));
     descs[id].state   = D_DONE;
     descs[id].status  = r.status;
     descs[id].result0 = r.result[0];
-    check(r.result[1] == '0, "result word 1 not zero");
+    check(r.result[1] === '0, "result word 1 not zero");
     ->resolved;
-    if (r.status == CST_BOUNDS)
+    if (r.status === CST_BOUNDS)
       fork
         kill_groups(32'd1 << r.group);
       join_none
@@ -436,8 +436,8 @@ module tb_dma;
 
   function automatic void handle_abort(abort_req_t a);
     aborts_seen++;
-    check(a.cause == AC_DMA, "abort request cause is not DMA");
-    if (int'(a.epoch) == epoch[a.group] && !aborting[a.group]) begin
+    check(a.cause === AC_DMA, "abort request cause is not DMA");
+    if (32'(a.epoch) === epoch[a.group] && !aborting[a.group]) begin
       fork
         kill_groups(32'd1 << a.group);
       join_none
@@ -616,7 +616,7 @@ module tb_dma;
     for (int e = 0; e < d.words; e++) begin
       block = {block, $sformatf(" %08h", d.to_bank ? mem_word(d.addr + 32'(4 * e)) : d.data[e])};
     end
-    if (d.status == CST_DONE) begin
+    if (d.status === CST_DONE) begin
       block = {block, "\nR"};
       if (d.to_bank) begin
         for (int e = 0; e < d.words; e++) begin
@@ -637,23 +637,23 @@ module tb_dma;
     if (d.state != D_DONE) return;
     dump_desc(id);
     if (d.refused) begin
-      check(d.status == CST_ERROR, $sformatf(
+      check(d.status === CST_ERROR, $sformatf(
             "refused descriptor %0d completed with %s", id, d.status.name()));
       return;
     end
-    if (d.status == CST_ABORTED) begin
+    if (d.status === CST_ABORTED) begin
       check(err_pct > 0 || injected || d.fault, $sformatf(
             "descriptor %0d aborted with no error injected", id));
       return;
     end
     if (d.fault) begin
-      check(d.status == CST_BOUNDS, $sformatf(
+      check(d.status === CST_BOUNDS, $sformatf(
             "descriptor %0d past its window completed with %s", id, d.status.name()));
       return;
     end
-    check(d.status == CST_DONE, $sformatf("descriptor %0d completed with %s", id, d.status.name()));
-    if (d.status != CST_DONE) return;
-    check(d.result0 == 32'(d.words), $sformatf(
+    check(d.status === CST_DONE, $sformatf("descriptor %0d completed with %s", id, d.status.name()));
+    if (d.status !== CST_DONE) return;
+    check(d.result0 === 32'(d.words), $sformatf(
           "descriptor %0d result %0d, expected %0d", id, d.result0, d.words));
     for (int e = 0; e < d.words; e++) begin
       if (d.to_bank) begin
@@ -702,7 +702,7 @@ module tb_dma;
         int left;
         bit full;
         if (d.ctx != c || d.to_bank != reads || d.refused) continue;
-        full = (d.state == D_DONE) && (d.status == CST_DONE);
+        full = (d.state == D_DONE) && (d.status === CST_DONE);
         a    = d.addr;
         left = (d.words + 3) / 4;
         while (left > 0) begin
@@ -962,7 +962,7 @@ module tb_dma;
     issue(a, 1'b0, DMA_OP_MOVE, 4'b0001);
     wait_front(0, 0);
     check_desc(a);
-    check(descs[a].status == CST_DONE, "restarted context's read did not complete");
+    check(descs[a].status === CST_DONE, "restarted context's read did not complete");
   endtask
 
   // A write response owed to an aborted burst, with an error, arrives after
@@ -994,7 +994,7 @@ module tb_dma;
     sub.hold_ids = '0;
     wait_front(2, 0);
     check_desc(a);
-    check(descs[a].status == CST_DONE, "new write did not complete");
+    check(descs[a].status === CST_DONE, "new write did not complete");
     check(aborts_seen == n, "an owed error response requested an abort");
   endtask
 
@@ -1017,17 +1017,17 @@ module tb_dma;
     wait_front(4, 0);
     wait (kills_done > 0);
     check(aborts_seen == 1, $sformatf("%0d abort requests, expected 1", aborts_seen));
-    check(descs[a].state == D_KILLED || descs[a].status == CST_ABORTED,
+    check(descs[a].state == D_KILLED || descs[a].status === CST_ABORTED,
           "descriptor with the error response was not aborted");
     check_desc(b);
-    check(descs[b].status == CST_DONE, "other context's transfer did not complete");
+    check(descs[b].status === CST_DONE, "other context's transfer did not complete");
     ensure_banks(3);
     a = new_desc(3, 6, 1'b1, 512);
     prepare(a);
     issue(a, 1'b0, DMA_OP_MOVE, 4'b0001);
     wait_front(3, 0);
     check_desc(a);
-    check(descs[a].status == CST_DONE, "restarted transfer did not complete");
+    check(descs[a].status === CST_DONE, "restarted transfer did not complete");
   endtask
 
   // Random kills while every context moves data
@@ -1212,7 +1212,7 @@ module tb_dma;
         issue(id, 1'b0, DMA_OP_MOVE, 4'b0001);
         wait_front(2, 0);
         check_desc(id);
-        check(descs[id].state == D_DONE && descs[id].status == CST_DONE, $sformatf(
+        check(descs[id].state == D_DONE && descs[id].status === CST_DONE, $sformatf(
               "descriptor after a kill at cycle %0d did not complete", d));
       end
     end
@@ -1278,7 +1278,7 @@ module tb_dma;
       for (int c = 0; c < NUM_CTX; c++) begin
         wait_front(c, 0);
         check_desc(ids[c]);
-        check(descs[ids[c]].status == CST_DONE, $sformatf(
+        check(descs[ids[c]].status === CST_DONE, $sformatf(
               "context %0d did not complete after the kill", c));
       end
     end

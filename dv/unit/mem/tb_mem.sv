@@ -368,7 +368,7 @@ module tb_mem;
   task automatic claim(int b, int g);
     own_issue(BOP_CLAIM, b, g, g);
     wait_quiet(b);
-    check(bank_stat[b].owner.kind == OWN_GROUP && bank_stat[b].owner.id == GROUP_W'(g), $sformatf(
+    check(bank_stat[b].owner.kind === OWN_GROUP && bank_stat[b].owner.id === GROUP_W'(g), $sformatf(
           "claim of bank %0d by %0d not taken", b, g));
   endtask
 
@@ -406,7 +406,7 @@ module tb_mem;
       @(negedge clk);
       n++;
     end
-    check(bank_stat[b].ticket_serve == t, $sformatf("bank %0d ticket %0d never served", b, t));
+    check(bank_stat[b].ticket_serve === t, $sformatf("bank %0d ticket %0d never served", b, t));
   endtask
 
   task automatic port_load(int p, sdesc_t d);
@@ -464,7 +464,7 @@ module tb_mem;
         for (int l = 0; l < 4; l++) begin
           int e;
           e = got * 4 + l;
-          check(strm_rsp[p].rd_mask[l] == (e < n), $sformatf(
+          check(strm_rsp[p].rd_mask[l] === (e < n), $sformatf(
                 "port %0d beat %0d lane %0d mask wrong", p, got, l));
           if (strm_rsp[p].rd_mask[l]) begin
             if (f >= 0 && e >= f) begin
@@ -483,7 +483,7 @@ module tb_mem;
             end
           end
         end
-        check(strm_rsp[p].rd_last == (got == beats - 1), $sformatf(
+        check(strm_rsp[p].rd_last === (got === beats - 1), $sformatf(
               "port %0d rd_last wrong at beat %0d", p, got));
         if (got == 0) res.first_cycle = int'(cycle);
         res.last_cycle = int'(cycle);
@@ -501,7 +501,7 @@ module tb_mem;
     end
     strm_req[p].rd_ready = 1'b0;
     res.beats = got;
-    check(res.fault == (f >= 0), $sformatf(
+    check(res.fault === (f >= 0), $sformatf(
           "port %0d mode %0d fault %0d, model fault at %0d", p, d.mode, res.fault, f));
   endtask
 
@@ -554,7 +554,7 @@ module tb_mem;
     end
     check(strm_rsp[p].idle, $sformatf("port %0d write stream never idle", p));
     res.fault = strm_rsp[p].fault;
-    check(res.fault == (f >= 0), $sformatf(
+    check(res.fault === (f >= 0), $sformatf(
           "port %0d write fault %0d, model fault at %0d, descriptor %p", p, res.fault, f, d));
     if (f < 0) begin
       check(res.wr_last_seen, $sformatf("port %0d write stream without wr_last", p));
@@ -792,7 +792,7 @@ module tb_mem;
         d.base  = WORD_AW'(100 + r);
         d.count = COUNT_W'(256);
         run_stream(UNIT_CMAC0, 0, int'(PORT_CMAC0_A), 5, d, 1'b0, 100, 1'b0, res);
-        check(res.last_cycle - res.first_cycle == 63, $sformatf(
+        check(res.last_cycle - res.first_cycle === 63, $sformatf(
               "linear dir %0d base %0d took %0d cycles for 64 beats",
               dir,
               100 + r,
@@ -814,7 +814,7 @@ module tb_mem;
           d.base  = '0;
           beats   = pow4(sz) / 4;
           run_stream(UNIT_CMAC0, 1, int'(PORT_CMAC0_B), 5, d, 1'b0, 100, 1'b0, res);
-          check(res.last_cycle - res.first_cycle == beats - 1, $sformatf(
+          check(res.last_cycle - res.first_cycle === beats - 1, $sformatf(
                 "FFT S %0d p %0d r %0d took %0d cycles for %0d beats",
                 sz,
                 p,
@@ -841,7 +841,7 @@ module tb_mem;
       else d.base = WORD_AW'(pow4(k + 1) * $urandom_range((1024 - n * pow4(k)) / pow4(k + 1)));
       run_stream(UNIT_CMAC0, 0, int'(PORT_CMAC0_A), 5, d, 1'b0, 100, 1'b0, res);
       cycles = res.last_cycle - res.first_cycle + 1;
-      check(cycles == n / 4, $sformatf(
+      check(cycles === n / 4, $sformatf(
             "strided step %0d took %0d cycles for %0d beats", d.step, cycles, n / 4));
     end
 
@@ -956,7 +956,7 @@ module tb_mem;
     cap_bind(0, 16'h0200);
     for (int a = 0; a < BANK_WORDS; a++) if (a < 160 || a > 890) dbg_write(9, a, $urandom());
     cap_bind(1, 16'h0400);
-    check(bank_stat[9].owner.kind == OWN_CHAN && bank_stat[10].home.kind == OWN_CHAN,
+    check(bank_stat[9].owner.kind === OWN_CHAN && bank_stat[10].home.kind === OWN_CHAN,
           "capture bind not taken");
     cap_writes = 0;
     for (int r = 0; r < rounds; r++) begin
@@ -971,9 +971,9 @@ module tb_mem;
       // Capture bank 9 is handed to group 7 for a read stream while capture goes on
       if (r == 0) begin
         cap_op(0, COP_HAND, 7);
-        check(bank_stat[9].owner.kind == OWN_GROUP && bank_stat[9].owner.id == 5'd7,
+        check(bank_stat[9].owner.kind === OWN_GROUP && bank_stat[9].owner.id === 5'd7,
               "hand-over not taken");
-        check(ev_post[9].valid && ev_post[9].group == 5'd7 && ev_post[9].ev == EV_BANK,
+        check(ev_post[9].valid && ev_post[9].group === 5'd7 && ev_post[9].ev === EV_BANK,
               "no BANK event on hand-over");
       end
       // The ring read wraps at the bank edge while capture writes words 300 to 700
@@ -1014,13 +1014,13 @@ module tb_mem;
     for (int i = 0; i < 32; i++) dbg_check(9, $urandom_range(300, 700));
     check(cap_writes > 0, "no capture writes");
     release_bank(9, 7);
-    check(bank_stat[9].owner.kind == OWN_CHAN && bank_stat[9].owner.id == 5'd0,
+    check(bank_stat[9].owner.kind === OWN_CHAN && bank_stat[9].owner.id === 5'd0,
           "ring bank not back home");
     repeat (2) @(negedge clk);
-    check(chan_home == 2'b11, "channel home status not set");
+    check(chan_home === 2'b11, "channel home status not set");
     cap_op(0, COP_UNBIND, 0);
     cap_op(1, COP_UNBIND, 0);
-    check(bank_stat[9].owner.kind == OWN_FREE && bank_stat[10].home.kind == OWN_FREE,
+    check(bank_stat[9].owner.kind === OWN_FREE && bank_stat[10].home.kind === OWN_FREE,
           "unbind not taken");
     release_bank(6, 7);
     release_bank(7, 7);
@@ -1042,14 +1042,14 @@ module tb_mem;
     claim(11, 2);
     dbg_write(11, 5, 32'h1234_5678);
     ctl_access(2, 11, 5, 1'b0, '0, res, v);
-    check(res == SC_OK && v == 32'h1234_5678, "owner read failed");
+    check(res === SC_OK && v === 32'h1234_5678, "owner read failed");
     ctl_access(2, 11, 6, 1'b1, 32'hCAFE_0001, res, v);
-    check(res == SC_OK, "owner write failed");
+    check(res === SC_OK, "owner write failed");
     dbg_check(11, 6);
     ctl_access(3, 11, 5, 1'b0, '0, res, v);
-    check(res == SC_DENY, "non-owner read not denied");
+    check(res === SC_DENY, "non-owner read not denied");
     ctl_access(3, 11, 5, 1'b1, 32'hDEAD_BEEF, res, v);
-    check(res == SC_DENY, "non-owner write not denied");
+    check(res === SC_DENY, "non-owner write not denied");
     dbg_check(11, 5);
 
     // Pending hand-over, a job of 2 holds the bank while 2 gives it to 3
@@ -1062,9 +1062,9 @@ module tb_mem;
     issue_job(UNIT_CALU, 2, ds, 4'b0001, 1'b0, tk);
     own_issue(BOP_GIVE, 11, 2, 3);
     ctl_access(3, 11, 5, 1'b0, '0, res, v);
-    check(res == SC_WAIT, "pending receiver not told to wait");
+    check(res === SC_WAIT, "pending receiver not told to wait");
     ctl_access(4, 11, 5, 1'b0, '0, res, v);
-    check(res == SC_DENY, "third group not denied");
+    check(res === SC_DENY, "third group not denied");
     wait_served(11, tk[0]);
     port_load(int'(PORT_CALU_A), d);
     begin
@@ -1073,9 +1073,9 @@ module tb_mem;
     end
     port_drop(int'(PORT_CALU_A), 11);
     wait_quiet(11);
-    check(bank_stat[11].owner.id == 5'd3, "give not served");
+    check(bank_stat[11].owner.id === 5'd3, "give not served");
     ctl_access(3, 11, 5, 1'b0, '0, res, v);
-    check(res == SC_OK && v == 32'h1234_5678, "receiver read after hand-over failed");
+    check(res === SC_OK && v === 32'h1234_5678, "receiver read after hand-over failed");
 
     // Partial strobes through the debug port
     old = mem_m[11][5];
@@ -1111,7 +1111,7 @@ module tb_mem;
 
   task automatic check_owner(int b, own_kind_e kind, int id, string what);
     check(
-        bank_stat[b].owner.kind == kind && (kind == OWN_FREE || bank_stat[b].owner.id == GROUP_W'(id)),
+        bank_stat[b].owner.kind === kind && (kind === OWN_FREE || bank_stat[b].owner.id === GROUP_W'(id)),
         $sformatf(
         "%s: bank %0d owner %0d/%0d, expected %0d/%0d",
         what,
@@ -1167,7 +1167,7 @@ module tb_mem;
     // Give, event and release
     bank_events[12] = '0;
     own_issue(BOP_GIVE, 12, 1, 2);
-    check(bank_stat[12].owner_final.id == 5'd2, "final owner not updated at the issue edge");
+    check(bank_stat[12].owner_final.id === 5'd2, "final owner not updated at the issue edge");
     wait_quiet(12);
     @(negedge clk);
     check_owner(12, OWN_GROUP, 2, "give");
@@ -1187,12 +1187,12 @@ module tb_mem;
     own_issue(BOP_RELEASE, 13, 1, 1);
     own_issue(BOP_CLAIM, 13, 2, 2);
     issue_job(UNIT_CALU, 2, ds, 4'b0001, 1'b0, tk_g);
-    check(bank_stat[13].ticket_next == TICKET_W'(tk_n[0] + 4), "tickets not taken in issue order");
+    check(bank_stat[13].ticket_next === TICKET_W'(tk_n[0] + 4), "tickets not taken in issue order");
     check_owner(13, OWN_GROUP, 1, "before abort");
     kill_group(2, ack);
     $display("tb_mem own: kill acknowledged after %0d cycles", ack);
-    check(bank_stat[13].owner_final.kind == OWN_FREE, "final owner not home after the abort");
-    check(bank_stat[13].ticket_serve == tk_n[0], "n's running job lost its ticket");
+    check(bank_stat[13].owner_final.kind === OWN_FREE, "final owner not home after the abort");
+    check(bank_stat[13].ticket_serve === tk_n[0], "n's running job lost its ticket");
     stream_read(int'(PORT_CMAC0_A), d, 50, sr);
     port_drop(int'(PORT_CMAC0_A), 13);
     wait_quiet(13);
@@ -1216,7 +1216,7 @@ module tb_mem;
     for (int i = 0; i < 4; i++) ds[i] = d;
     issue_job(UNIT_CALU, 4, ds, 4'b0001, 1'b0, tk_h);
     ctl_access(4, 5, 0, 1'b0, '0, res, v);
-    check(res == SC_WAIT, "h not told to wait for the pending give");
+    check(res === SC_WAIT, "h not told to wait for the pending give");
     check(!strm_rsp[PORT_CMAC1_A].idle, "J1 not running at the abort");
     // The unit drops the port it loaded for the aborted job a few cycles in
     fork
@@ -1233,10 +1233,10 @@ module tb_mem;
     check(bank_events[5][4], "h got no BANK event");
     port_load(int'(PORT_CALU_A), d);
     stream_read(int'(PORT_CALU_A), d, 100, sr);
-    check(!sr.fault && sr.beats == 4, "J2 did not run");
+    check(!sr.fault && sr.beats === 4, "J2 did not run");
     port_drop(int'(PORT_CALU_A), 5);
     ctl_access(4, 5, 0, 1'b0, '0, res, v);
-    check(res == SC_OK, "h's scalar access did not succeed");
+    check(res === SC_OK, "h's scalar access did not succeed");
     wait_quiet(5);
     check_owner(5, OWN_GROUP, 4, "end");
     release_bank(5, 4);
@@ -1315,7 +1315,7 @@ module tb_mem;
       end
       @(negedge clk);
       strm_req[PORT_DMA_TO] = '0;
-      check(k == 4, "DMA to-bank beats not taken");
+      check(k === 4, "DMA to-bank beats not taken");
       repeat (8) @(negedge clk);
       for (int b = 1; b <= 2; b++) begin
         dma_wr_bank = BANK_W'(b);
@@ -1347,7 +1347,7 @@ module tb_mem;
     d.step = STEP_W'(3 | (2 << 3) | (1 << 6));
     port_load(int'(PORT_CMAC1_B), d);
     stream_read(int'(PORT_CMAC1_B), d, 100, sr);
-    check(!sr.fault && sr.beats == 16, "read pass after the reload did not run");
+    check(!sr.fault && sr.beats === 16, "read pass after the reload did not run");
     port_drop(int'(PORT_CMAC1_B), 15);
     wait_quiet(15);
     release_bank(15, 6);
@@ -1452,7 +1452,7 @@ module tb_mem;
           continue;
         end
         check(n < STREAM_TIMEOUT, $sformatf("unit %0d job on bank %0d never served", u, j.b));
-        check(bank_stat[j.b].owner.kind == OWN_GROUP && bank_stat[j.b].owner.id == GROUP_W'(j.g),
+        check(bank_stat[j.b].owner.kind === OWN_GROUP && bank_stat[j.b].owner.id === GROUP_W'(j.g),
               $sformatf(
               "job of group %0d starts on bank %0d owned by %0d/%0d",
               j.g,
@@ -1478,7 +1478,7 @@ module tb_mem;
         end
         @(negedge clk);
         strm_req[p].rd_ready = 1'b0;
-        check(got == beats || rq[u][0].killed, $sformatf(
+        check(got === beats || rq[u][0].killed, $sformatf(
               "unit %0d stream stopped at beat %0d", u, got));
         if (!rq[u][0].killed) begin
           n = 0;
@@ -1540,9 +1540,9 @@ module tb_mem;
           @(negedge clk);
           for (int k = 0; k < NUM_RBANK; k++) begin
             check(
-                (m_final[k] == 0) ? (bank_stat[k].owner_final.kind == OWN_FREE) :
-                  (m_final[k] == CHAN0) ? (bank_stat[k].owner_final.kind == OWN_CHAN) :
-                  (bank_stat[k].owner_final.kind == OWN_GROUP && bank_stat[k].owner_final.id == GROUP_W'(m_final[k])),
+                (m_final[k] === 0) ? (bank_stat[k].owner_final.kind === OWN_FREE) :
+                  (m_final[k] === CHAN0) ? (bank_stat[k].owner_final.kind === OWN_CHAN) :
+                  (bank_stat[k].owner_final.kind === OWN_GROUP && bank_stat[k].owner_final.id === GROUP_W'(m_final[k])),
                 $sformatf(
                 "bank %0d final owner %0d/%0d, model %0d",
                 k,
@@ -1609,9 +1609,9 @@ module tb_mem;
       wait_quiet(b);
       repeat (2) @(negedge clk);
       check(
-          (m_final[b] == 0) ? (bank_stat[b].owner.kind == OWN_FREE) :
-            (m_final[b] == CHAN0) ? (bank_stat[b].owner.kind == OWN_CHAN) :
-            (bank_stat[b].owner.kind == OWN_GROUP && bank_stat[b].owner.id == GROUP_W'(m_final[b])),
+          (m_final[b] === 0) ? (bank_stat[b].owner.kind === OWN_FREE) :
+            (m_final[b] === CHAN0) ? (bank_stat[b].owner.kind === OWN_CHAN) :
+            (bank_stat[b].owner.kind === OWN_GROUP && bank_stat[b].owner.id === GROUP_W'(m_final[b])),
           $sformatf(
           "bank %0d owner at the end %0d/%0d, model %0d",
           b,
@@ -1638,7 +1638,7 @@ module tb_mem;
     bit err;
     claim(3, 9);
     reg_access(12'hA00 + 8 * 3, 1'b0, '0, v, err);
-    check(!err && v[6:5] == 2'd1 && v[4:0] == 5'd9 && v[14:13] == 2'd1 && v[12:8] == 5'd9,
+    check(!err && v[6:5] === 2'd1 && v[4:0] === 5'd9 && v[14:13] === 2'd1 && v[12:8] === 5'd9,
           $sformatf("BANK_STAT read %08h", v));
     reg_access(12'hA00 + 8 * 3, 1'b1, '0, v, err);
     check(err, "write to BANK_STAT not refused");
@@ -1646,15 +1646,15 @@ module tb_mem;
     check(err, "bind of an owned bank not refused");
     release_bank(3, 9);
     reg_access(12'hA04 + 8 * 3, 1'b1, 32'h101, v, err);
-    check(!err && bank_stat[3].home.kind == OWN_CHAN && bank_stat[3].owner.id == 5'd1,
+    check(!err && bank_stat[3].home.kind === OWN_CHAN && bank_stat[3].owner.id === 5'd1,
           "bind refused");
     reg_access(12'hA04 + 8 * 3, 1'b0, '0, v, err);
-    check(!err && v == 32'h101, $sformatf("BANK_CTRL read %08h", v));
+    check(!err && v === 32'h101, $sformatf("BANK_CTRL read %08h", v));
     @(negedge clk);
     reg_access(12'hA80, 1'b0, '0, v, err);
-    check(!err && v[1] == 1'b1, $sformatf("CHAN_HOME read %08h", v));
+    check(!err && v[1] === 1'b1, $sformatf("CHAN_HOME read %08h", v));
     reg_access(12'hA04 + 8 * 3, 1'b1, 32'h000, v, err);
-    check(!err && bank_stat[3].home.kind == OWN_FREE && bank_stat[3].owner.kind == OWN_FREE,
+    check(!err && bank_stat[3].home.kind === OWN_FREE && bank_stat[3].owner.kind === OWN_FREE,
           "unbind refused");
     reg_access(12'hA84, 1'b0, '0, v, err);
     check(err, "unmapped offset not refused");
@@ -1701,10 +1701,10 @@ module tb_mem;
     end
     check(dbg_rsp.rvalid && dbg_rsp.rdata === mem_m[0][17], "first read after reset wrong");
     reg_access(12'hA00, 1'b0, '0, v, err);
-    check(!err && v == 32'h0, $sformatf("bank 0 status after reset %08h", v));
+    check(!err && v === 32'h0, $sformatf("bank 0 status after reset %08h", v));
     for (int b = 0; b < NUM_BANK; b++) begin
       check(
-          bank_stat[b].owner.kind == OWN_FREE && bank_stat[b].home.kind == OWN_FREE && bank_stat[b].quiet,
+          bank_stat[b].owner.kind === OWN_FREE && bank_stat[b].home.kind === OWN_FREE && bank_stat[b].quiet,
           $sformatf("bank %0d not FREE after reset", b));
     end
     for (int p = 0; p < NUM_PORT; p++)

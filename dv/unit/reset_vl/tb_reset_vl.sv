@@ -238,13 +238,13 @@ module tb_reset_vl
       if (awvalid || wvalid || arvalid) fail("AXI valid high while i_rst_n is low");
       if (rready || bready) fail("o_axi_rready or o_axi_bready high while i_rst_n is low");
       if (gain_strobe) fail("o_gain_strobe high while i_rst_n is low");
-      if (gain_word != '0) fail($sformatf("o_gain_word %h while i_rst_n is low", gain_word));
+      if (gain_word !== '0) fail($sformatf("o_gain_word %h while i_rst_n is low", gain_word));
       if (irq) fail("o_irq high while i_rst_n is low");
     end else if (edges_out_of_reset != 0) begin
       // Interface section 2.4: bready high in every cycle out of reset
       if (!bready) fail("o_axi_bready low out of reset");
       if (awvalid || arvalid || wvalid) fail("AXI burst without a DMA job");
-      if (!gain_allowed && (gain_strobe || gain_word != '0)) begin
+      if (!gain_allowed && (gain_strobe || gain_word !== '0)) begin
         fail($sformatf("gain word %h strobe %b without a GAIN write", gain_word, gain_strobe));
       end
       if (!irq_allowed && irq) fail("o_irq high with IRQ_ENABLE clear");

@@ -215,7 +215,7 @@ module tb_sched;
                             input logic [31:0] value, input string what);
     logic [31:0] data;
     reg_read(addr, data);
-    if ((data & mask) != (value & mask)) begin
+    if ((data & mask) !== (value & mask)) begin
       fail($sformatf(
            "%s: 0x%05h reads 0x%08h, expected 0x%08h under mask 0x%08h",
            what,
@@ -318,7 +318,7 @@ module tb_sched;
   endfunction
 
   task automatic expect_state(int c, ctx_state_e st, string what);
-    if (state_of(c) != st)
+    if (state_of(c) !== st)
       fail($sformatf("%s: context %0d is %s, expected %s", what, c, state_of(c).name(), st.name()));
   endtask
 
@@ -357,7 +357,7 @@ module tb_sched;
       tick();
       n++;
     end
-    if (state_of(c) != st) fail($sformatf("%s: context %0d never became %s", what, c, st.name()));
+    if (state_of(c) !== st) fail($sformatf("%s: context %0d never became %s", what, c, st.name()));
   endtask
 
   // Time moved close to the 2^32 wrap through the time register
@@ -423,10 +423,10 @@ module tb_sched;
       end
       tick(4);
 
-      if (dut.miss_set != '0 || kill.valid)
+      if (dut.miss_set !== '0 || kill.valid)
         fail($sformatf("round %0d: watchdog or abort during the pick test", r));
       model_picks(sched.ready, now, first, second);
-      if (sched.pick1_valid != (first >= 0) || (first >= 0 && sched.pick1_ctx != CTX_W'(first))) begin
+      if (sched.pick1_valid !== (first >= 0) || (first >= 0 && sched.pick1_ctx !== CTX_W'(first))) begin
         fail($sformatf(
              "round %0d pick1 %0d/%0d, reference %0d (ready %b)",
              r,
@@ -436,7 +436,7 @@ module tb_sched;
              sched.ready
              ));
       end
-      if (sched.pick2_valid != (second >= 0) || (second >= 0 && sched.pick2_ctx != CTX_W'(second))) begin
+      if (sched.pick2_valid !== (second >= 0) || (second >= 0 && sched.pick2_ctx !== CTX_W'(second))) begin
         fail($sformatf(
              "round %0d pick2 %0d/%0d, reference %0d (ready %b)",
              r,
@@ -462,7 +462,7 @@ module tb_sched;
         for (int c = 0; c < NUM_CTX; c++) begin
           if (sched.ready[c] && !model_ahead(running_ctx, c, now)) expect_first = 1'b0;
         end
-        if (sched.run_first != expect_first) begin
+        if (sched.run_first !== expect_first) begin
           fail($sformatf(
                "round %0d run_first %0d with context %0d running, reference %0d",
                r,
@@ -556,9 +556,9 @@ module tb_sched;
       ctl.issue_unit  = (k == 2) ? UNIT_CALU : UNIT_CMAC0;
       tick();
     end
-    if (sched.busy[2] != 6'b000101) fail($sformatf("busy %b after three issues", sched.busy[2]));
+    if (sched.busy[2] !== 6'b000101) fail($sformatf("busy %b after three issues", sched.busy[2]));
     reg_read(ctx_reg(2, 'h2C), data);
-    if (data[3:0] != 4'd2 || data[11:8] != 4'd1) fail($sformatf("CTX_JOBS 0x%08h", data));
+    if (data[3:0] !== 4'd2 || data[11:8] !== 4'd1) fail($sformatf("CTX_JOBS 0x%08h", data));
     ctl_leave(2, LV_VWAIT, '0, 6'b000101);
     tick(2);
     expect_state(2, CS_WAITING, "vwait");
@@ -567,7 +567,7 @@ module tb_sched;
     cpl_queue[1].push_back(make_cpl(1, 2, 9, 5, CST_DONE));
     tick(6);
     if (fwd_valid) fail("unexpected forwarded record");
-    if (sched.busy[2] != 6'b000001) fail($sformatf("busy %b after two completions", sched.busy[2]));
+    if (sched.busy[2] !== 6'b000001) fail($sformatf("busy %b after two completions", sched.busy[2]));
     expect_state(2, CS_WAITING, "vwait with one job left");
     cpl_queue[0].push_back(make_cpl(0, 2, 9, 0, CST_DONE));
     tick(4);
@@ -771,17 +771,17 @@ module tb_sched;
     wait_release(5, t_req, 80);
     expect_state(0, CS_WAITING, "abort restart");
     check_release(5, t_req, "abort");
-    if (sched.busy[0] != '0) fail("outstanding count kept over the abort");
+    if (sched.busy[0] !== '0) fail("outstanding count kept over the abort");
     expect_reg(grp_reg(5, 'h0C), 32'h0007_0F03, 32'h0000_0100, "status after abort");
     expect_reg(grp_reg(5, 'h14), 32'hFFFF, 32'd1, "abort count");
     expect_reg(ctx_reg(0, 'h1C), 32'hFFFF_0000, 32'h0001_0000, "wake mask after restart");
-    if (sched.restart_pc[0] != 32'h200 || sched.restart_sp[0] != 32'h11000)
+    if (sched.restart_pc[0] !== 32'h200 || sched.restart_sp[0] !== 32'h11000)
       fail("restart PC or SP");
 
     // the old job completes late and is discarded
     cpl_queue[3].push_back(make_cpl(3, 0, 5, 0, CST_DONE));
     tick(4);
-    if (sched.busy[0] != '0) fail("stale completion changed the count");
+    if (sched.busy[0] !== '0) fail("stale completion changed the count");
 
     // stale epoch and duplicates are ignored
     kills = kill_count;
@@ -894,14 +894,14 @@ module tb_sched;
     // the table takes a rearm one cycle after its record
     tick();
     for (int g = 0; g < 24; g++) begin
-      if (dut.grp_abs[g] != target) fail($sformatf("all: group %0d deadline %0d", g, dut.grp_abs[g]));
+      if (dut.grp_abs[g] !== target) fail($sformatf("all: group %0d deadline %0d", g, dut.grp_abs[g]));
     end
 
     // controller and DMA aborts in the cycle in which the misses are presented
     kills = kill_count;
     do @(negedge clk); while (dut.u_group.missed == '0);
     @(negedge clk);
-    if (dut.miss_set[23:0] != 24'hFF_FFFF) fail($sformatf("all: miss set %08h", dut.miss_set));
+    if (dut.miss_set[23:0] !== 24'hFF_FFFF) fail($sformatf("all: miss set %08h", dut.miss_set));
     request_abort(abort_ctl, 24, AC_SW, 0);
     request_abort(abort_dma, 25, AC_DMA, 0);
     tick();
@@ -947,7 +947,7 @@ module tb_sched;
     ctx_cmd(3, 4'b0001);
     ctl_rearm(6, 32'd5000);
     tick(4);
-    if (!(sched.pick1_valid && sched.pick1_ctx == 3'd2))
+    if (sched.pick1_valid !== 1'b1 || sched.pick1_ctx !== 3'd2)
       fail("doomed: context 2 should rank first");
     ctl_run(3);
     tick(3);
@@ -1177,7 +1177,7 @@ module tb_sched;
     if (!kill.valid) fail("abort did not start before the reset");
     rst_n = 1'b0;
     #1;
-    if (fwd_valid || kill.valid || sched.restart != '0)
+    if (fwd_valid || kill.valid || sched.restart !== '0)
       fail("handshake output up in the cycle reset is sampled");
 
     // reset while kill, a completion and an armed deadline are live
@@ -1187,7 +1187,7 @@ module tb_sched;
     repeat (3) begin
       @(posedge clk);
       #1;
-      if (cpl_ready != '0) fail("completion taken in reset");
+      if (cpl_ready !== '0) fail("completion taken in reset");
       if (reg_rsp.ready) fail("register port ready in reset");
     end
     @(negedge clk);
@@ -1196,9 +1196,9 @@ module tb_sched;
 
     // first cycle after reset: register access is taken
     reg_access(1'b0, ctx_reg(0, 'h04), '0, 4'hF, data, err);
-    if (err || data[2:0] != CS_IDLE)
+    if (err || data[2:0] !== CS_IDLE)
       fail($sformatf("first access after reset: err %0d data 0x%08h", err, data));
-    if (kill.valid || sched.ready != '0 || sched.park != '0) fail("state kept over reset");
+    if (kill.valid || sched.ready !== '0 || sched.park !== '0) fail("state kept over reset");
     expect_reg(grp_reg(1, 'h0C), 32'hFFFF_FFFF, 32'h0, "group status after reset");
     expect_reg(grp_reg(1, 'h18), 32'hFFFF_FFFF, 32'h7FFF_FFFF, "min slack after reset");
     cpl_queue[2].delete();
@@ -1207,7 +1207,7 @@ module tb_sched;
     bind_ctx(0, 4);
     ctx_cmd(0, 4'b0001);
     tick(3);
-    if (!(sched.pick1_valid && sched.pick1_ctx == 3'd0)) fail("pick after reset");
+    if (sched.pick1_valid !== 1'b1 || sched.pick1_ctx !== 3'd0) fail("pick after reset");
   endtask
 
   // ===========================================================================
@@ -1351,14 +1351,14 @@ module tb_sched;
       if (fwd_expect.size() == 0) fail("forwarded completion not expected");
       else begin
         automatic cpl_t want = fwd_expect.pop_front();
-        if (fwd != want) fail($sformatf("forwarded completion %p, expected %p", fwd, want));
+        if (fwd !== want) fail($sformatf("forwarded completion %p, expected %p", fwd, want));
       end
     end
   end
 
   task automatic model_compare(string when);
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (dut.u_ctx.state_r[c] != r_state[c])
+      if (dut.u_ctx.state_r[c] !== r_state[c])
         fail($sformatf(
              "%s: context %0d state %s, reference %s",
              when,
@@ -1366,13 +1366,13 @@ module tb_sched;
              dut.u_ctx.state_r[c].name(),
              r_state[c].name()
              ));
-      if (dut.u_ctx.pending_r[c] != r_pending[c])
+      if (dut.u_ctx.pending_r[c] !== r_pending[c])
         fail($sformatf(
              "%s: context %0d pending %h, reference %h", when, c, dut.u_ctx.pending_r[c], r_pending[c]));
-      if (dut.halt_pend_r[c] != r_halt[c] || dut.step_r[c] != r_step[c])
+      if (dut.halt_pend_r[c] !== r_halt[c] || dut.step_r[c] !== r_step[c])
         fail($sformatf("%s: context %0d halt/step", when, c));
       for (int u = 0; u < NUM_UNIT; u++) begin
-        if (int'(dut.u_ctx.jobs_r[c][u]) != r_jobs[c][u])
+        if (32'(dut.u_ctx.jobs_r[c][u]) !== r_jobs[c][u])
           fail($sformatf(
                "%s: context %0d unit %0d jobs %0d, reference %0d",
                when,
@@ -1382,7 +1382,7 @@ module tb_sched;
                r_jobs[c][u]
                ));
       end
-      if (sched.ready[c] != (r_state[c] == CS_READY)) fail($sformatf("%s: ready[%0d]", when, c));
+      if (sched.ready[c] !== (r_state[c] == CS_READY)) fail($sformatf("%s: ready[%0d]", when, c));
     end
   endtask
 
@@ -1600,7 +1600,7 @@ module tb_sched;
       // checks of the cycle just ended
       for (int c = 0; c < NUM_CTX; c++) begin
         for (int u = 0; u < NUM_UNIT; u++) begin
-          if (int'(dut.u_ctx.jobs_r[c][u]) != c_jobs[c][u]) begin
+          if (32'(dut.u_ctx.jobs_r[c][u]) !== c_jobs[c][u]) begin
             fail($sformatf(
                  "chaos cycle %0d: context %0d unit %0d jobs %0d, expected %0d",
                  n,
@@ -1617,7 +1617,7 @@ module tb_sched;
           fail($sformatf("chaos cycle %0d: parked context %0d is %s", n, c, dut.u_ctx.state_r[c].name()));
         end
         if (sched.restart[c] && dut.u_ctx.state_r[c] == CS_WAITING) begin
-          if (dut.u_ctx.wait_mask_r[c] != 16'h0080 || dut.u_ctx.pending_r[c] != '0 || sched.busy[c] != '0) begin
+          if (dut.u_ctx.wait_mask_r[c] !== 16'h0080 || dut.u_ctx.pending_r[c] !== '0 || sched.busy[c] !== '0) begin
             fail($sformatf(
                  "chaos cycle %0d: context %0d restarted with mask %h pending %h busy %b",
                  n,
@@ -1631,7 +1631,7 @@ module tb_sched;
       end
 
       // a record taken in the first cycle of its group's abort counts as old
-      if (fwd_valid && fwd.epoch != EPOCH_W'(c_epoch[fwd.group]) &&
+      if (fwd_valid && fwd.epoch !== EPOCH_W'(c_epoch[fwd.group]) &&
           int'(cycle) - chaos_first[fwd.group] > 2) begin
         fail($sformatf("chaos cycle %0d: forwarded completion of an old epoch", n));
       end
@@ -1715,7 +1715,7 @@ module tb_sched;
       reg_access(case_write[i], REG_BASE + ADDR_W'(case_off[i]), 32'hFFFF_FFFF, case_strobe[i],
                  data, err);
       if (!err) fail($sformatf("offset 0x%03h accepted without error", case_off[i]));
-      if (data != '0) fail($sformatf("offset 0x%03h error read not zero", case_off[i]));
+      if (data !== '0) fail($sformatf("offset 0x%03h error read not zero", case_off[i]));
     end
     reg_access(1'b0, grp_reg(3, 'h01), '0, 4'hF, data, err);
     if (!err) fail("misaligned group offset accepted");

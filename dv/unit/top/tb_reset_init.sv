@@ -145,7 +145,7 @@ module tb_reset_init
     access(1'b0, REG_BASE + 20'h000, '0);
     access(1'b1, DTCM_BASE + 20'h010, 32'h1234_5678);
     access(1'b0, DTCM_BASE + 20'h010, '0);
-    if (prdata != 32'h1234_5678) begin
+    if (prdata !== 32'h1234_5678) begin
       $display("ERROR: DTCM word reads %08h after the write", prdata);
       errors++;
     end

@@ -530,12 +530,12 @@ module tb_top;
         fail($sformatf("completion of group %0d with the epoch before its abort", dut.cpl_trace.rec.group));
       end
       // The abort trace marks the first cycle of the kill and the restart
-      if (dut.abort_trace.first_valid != (dut.kill.valid && !kill_was) ||
-          (dut.abort_trace.first_valid && dut.kill.groups != dut.abort_trace.first_groups)) begin
+      if (dut.abort_trace.first_valid !== (dut.kill.valid && !kill_was) ||
+          (dut.abort_trace.first_valid && dut.kill.groups !== dut.abort_trace.first_groups)) begin
         fail("abort_trace.first_valid does not mark the first kill cycle with its groups");
       end
       if (dut.abort_trace.restart_valid) begin
-        if (!dut.kill.valid || dut.kill.groups != dut.abort_trace.restart_groups) fail("abort_trace.restart_valid outside the kill of its groups");
+        if (!dut.kill.valid || dut.kill.groups !== dut.abort_trace.restart_groups) fail("abort_trace.restart_valid outside the kill of its groups");
         trace_restart_cycle = cycle;
       end
       if (kill_was && |dut.sched_to_ctl.restart && cycle - trace_restart_cycle > 1) begin
@@ -560,7 +560,7 @@ module tb_top;
       // A connected bank belongs to a task group
       if (!dut.kill.valid) begin
         for (int p = 0; p < NUM_PORT; p++) begin
-          if (dut.u_mem.port_conn[p] && dut.bank_stat[dut.u_mem.port_bank[p]].owner.kind != OWN_GROUP) begin
+          if (dut.u_mem.port_conn[p] && dut.bank_stat[dut.u_mem.port_bank[p]].owner.kind !== OWN_GROUP) begin
             fail($sformatf("port %0d connected to bank %0d owned by %s", p, dut.u_mem.port_bank[p],
                            owner_text(dut.bank_stat[dut.u_mem.port_bank[p]].owner)));
           end
@@ -570,7 +570,7 @@ module tb_top;
       // After a restart the context's first record is at its restart PC
       if (dut.retire_trace.valid && restarted[dut.retire_trace.ctx]) begin
         restarted[dut.retire_trace.ctx] = 1'b0;
-        if (dut.retire_trace.pc != restart_pc[dut.retire_trace.ctx]) begin
+        if (dut.retire_trace.pc !== restart_pc[dut.retire_trace.ctx]) begin
           fail($sformatf("context %0d first retired %h after restart, expected %h", dut.retire_trace.ctx,
                          dut.retire_trace.pc, restart_pc[dut.retire_trace.ctx]));
         end
@@ -707,7 +707,7 @@ module tb_top;
     end else begin
       if (dut.cpl_trace.valid && same_order.size() != 0
           && int'(dut.cpl_trace.rec.ctx) == same_order[0]) begin
-        if (int'(dut.cpl_trace.rec.unit) != same_order[1]) begin
+        if (32'(dut.cpl_trace.rec.unit) !== same_order[1]) begin
           fail($sformatf("same-cycle completions written with unit %0d before unit %0d",
                          dut.cpl_trace.rec.unit, same_order[1]));
         end
@@ -1100,10 +1100,10 @@ module tb_top;
 
   task automatic expect_owner(int bank, own_kind_e kind, int id, string what);
     owner_t owner = dut.bank_stat[bank].owner;
-    if (owner.kind != kind || (kind == OWN_GROUP && int'(owner.id) != id)) begin
+    if (owner.kind !== kind || (kind == OWN_GROUP && 32'(owner.id) !== id)) begin
       fail($sformatf("%s: bank %0d owned by %s", what, bank, owner_text(owner)));
     end
-    if (dut.bank_stat[bank].owner_final != owner || dut.bank_stat[bank].ticket_next != dut.bank_stat[bank].ticket_serve) begin
+    if (dut.bank_stat[bank].owner_final !== owner || dut.bank_stat[bank].ticket_next !== dut.bank_stat[bank].ticket_serve) begin
       fail($sformatf("%s: bank %0d has operations pending", what, bank));
     end
   endtask
@@ -1114,7 +1114,7 @@ module tb_top;
   string  watch_log[$];
 
   always @(posedge clk) begin
-    if (rst_n && watch_bank >= 0 && dut.bank_stat[watch_bank].owner != watch_owner) begin
+    if (rst_n && watch_bank >= 0 && dut.bank_stat[watch_bank].owner !== watch_owner) begin
       watch_owner = dut.bank_stat[watch_bank].owner;
       watch_log.push_back(owner_text(watch_owner));
       $display("cycle %0d: bank %0d owner %s, tickets next %0d serve %0d", cycle, watch_bank,
@@ -1192,7 +1192,7 @@ module tb_top;
     wait_cycles(3000);
     for (int b = 0; b < NUM_BANK; b++) begin
       automatic int owner_group = b < 12 ? b / 3 + 1 : b - 7;
-      if (bank_owner(b) != '{kind: OWN_GROUP, id: GROUP_W'(owner_group)})
+      if (bank_owner(b) !== owner_t'{kind: OWN_GROUP, id: GROUP_W'(owner_group)})
         fail($sformatf("bank %0d before the abort owned by %s", b, owner_text(bank_owner(b))));
     end
 
@@ -1340,11 +1340,11 @@ module tb_top;
       $display("round %0d (%s): other stream's VMUL %0d cycles (alone %0d), issued %0d cycles after the refused job, which took %0d cycles, status word %08h",
                r, name[r], good_time, reference, int'(good_issue_cycle - bad_issue_cycle),
                (kind[r] != 0 && kind[r] != 6) ? int'(bad_cpl_cycle - bad_issue_cycle) : 0, mbox[0]);
-      if (mbox[1][6:4] != 3'd0) fail($sformatf("round %0d: other stream's job status %0d", r, mbox[1][6:4]));
+      if (mbox[1][6:4] !== 3'd0) fail($sformatf("round %0d: other stream's job status %0d", r, mbox[1][6:4]));
       if (good_time > reference + 8) fail($sformatf("round %0d (%s): other stream's job took %0d cycles, alone %0d", r,
                                                      name[r], good_time, reference));
       if (kind[r] != 0 && kind[r] != 6) begin
-        if (mbox[0][6:4] != 3'd4 || !mbox[0][31]) fail($sformatf("round %0d (%s): status word %08h, expected refused", r,
+        if (mbox[0][6:4] !== 3'd4 || !mbox[0][31]) fail($sformatf("round %0d (%s): status word %08h, expected refused", r,
                                                                   name[r], mbox[0]));
         if (bad_cpl_cycle - bad_issue_cycle > 8) fail($sformatf("round %0d (%s): refused job took %0d cycles", r, name[r],
                                                                  bad_cpl_cycle - bad_issue_cycle));
@@ -1395,9 +1395,9 @@ module tb_top;
     apb_write(cap_reg(0, CAP_TRIG), 32'h1);
     wait_mbox(3, 1);
     wait_mbox(1, 1);
-    if (dut.bank_stat[RING_BANK].owner != '{kind: OWN_GROUP, id: 5'd2})
+    if (dut.bank_stat[RING_BANK].owner !== owner_t'{kind: OWN_GROUP, id: 5'd2})
       fail($sformatf("ring owned by %s while the VMUL runs", owner_text(dut.bank_stat[RING_BANK].owner)));
-    if (dut.bank_stat[RING_BANK].owner_final != '{kind: OWN_GROUP, id: 5'd1})
+    if (dut.bank_stat[RING_BANK].owner_final !== owner_t'{kind: OWN_GROUP, id: 5'd1})
       fail("ring not given back behind the VMUL");
 
     abort_group(1);
@@ -1417,12 +1417,12 @@ module tb_top;
     wait_mbox(2, 1);
     for (int n = 0; n < 300; n++) begin
       @(posedge clk);
-      if (dut.bank_stat[RING_BANK].owner != fresh_owner) begin
+      if (dut.bank_stat[RING_BANK].owner !== fresh_owner) begin
         fail($sformatf("ring taken from the fresh packet group by %s", owner_text(dut.bank_stat[RING_BANK].owner)));
         break;
       end
     end
-    if (dut.bank_stat[RING_BANK].ticket_next != dut.bank_stat[RING_BANK].ticket_serve)
+    if (dut.bank_stat[RING_BANK].ticket_next !== dut.bank_stat[RING_BANK].ticket_serve)
       fail("ring tickets outstanding after the hand-over");
     expect_reg(grp_reg(1, GRP_ABORTS), 32'hFFFF, 32'h1, "aborts of the packet group");
     expect_reg(grp_reg(2, GRP_ABORTS), 32'hFFFF, 32'h0, "aborts of the other group");
@@ -1460,7 +1460,7 @@ module tb_top;
     abort_group(2);
     while (!dut.kill.valid) @(posedge clk);
     kill_cycle = cycle;
-    if (dut.bank_stat[9].ticket_next - dut.bank_stat[9].ticket_serve != 4) begin
+    if (dut.bank_stat[9].ticket_next - dut.bank_stat[9].ticket_serve !== 4) begin
       fail($sformatf("bank 9 at the kill: %0d tickets outstanding, expected job, release, claim and job of g",
                      3'(dut.bank_stat[9].ticket_next - dut.bank_stat[9].ticket_serve)));
     end
@@ -1469,7 +1469,7 @@ module tb_top;
       logic [TICKET_W-1:0] serve = dut.bank_stat[9].ticket_serve;
       while (cpl_count[0] == 0) begin
         @(posedge clk);
-        if (dut.bank_stat[9].ticket_serve != serve && cpl_count[0] == 0 && !dut.cpl_trace.valid) begin
+        if (dut.bank_stat[9].ticket_serve !== serve && cpl_count[0] == 0 && !dut.cpl_trace.valid) begin
           fail("bank 9 served past the running job of n");
           break;
         end
@@ -1538,7 +1538,7 @@ module tb_top;
     fork
       begin : owner_at_connect
         while (!(dut.u_mem.port_conn[PORT_CMAC0_D] && dut.u_mem.port_bank[PORT_CMAC0_D] == 4'd5)) @(posedge clk);
-        if (dut.bank_stat[5].owner != owner_t'{kind: OWN_GROUP, id: 5'd2}) begin
+        if (dut.bank_stat[5].owner !== owner_t'{kind: OWN_GROUP, id: 5'd2}) begin
           fail($sformatf("J2 connected to bank 5 owned by %s", owner_text(dut.bank_stat[5].owner)));
         end
       end
@@ -1962,7 +1962,7 @@ module tb_top;
         bounds_cpl  = cpl_log[i];
       end
     end
-    if (!bounds_seen || bounds_cpl.status != CST_BOUNDS) fail("no BOUNDS completion for the FFT of group 1");
+    if (!bounds_seen || bounds_cpl.status !== CST_BOUNDS) fail("no BOUNDS completion for the FFT of group 1");
     if (mbox[1] !== 32'h8000_0000) fail($sformatf("second job of group 2: status word %08h", mbox[1]));
     check_bank(5, 1024, 3, "first job of group 2");
     check_bank(6, 1024, 3, "second job of group 2");
@@ -2386,12 +2386,12 @@ module tb_top;
       end
 
       if (squash_open && squash_owner_moved == 0 &&
-          (dut.bank_stat[13].owner.kind != OWN_GROUP || dut.bank_stat[13].owner.id != 5'd1)) begin
+          (dut.bank_stat[13].owner.kind !== OWN_GROUP || dut.bank_stat[13].owner.id !== 5'd1)) begin
         squash_owner_moved = cycle - squash_first;
       end
 
       if (squash_open && squash_final_moved == 0 &&
-          (dut.bank_stat[13].owner_final.kind != OWN_GROUP || dut.bank_stat[13].owner_final.id != 5'd1)) begin
+          (dut.bank_stat[13].owner_final.kind !== OWN_GROUP || dut.bank_stat[13].owner_final.id !== 5'd1)) begin
         squash_final_moved = cycle - squash_first;
       end
 

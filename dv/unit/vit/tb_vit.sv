@@ -422,14 +422,14 @@ module tb;
     $display("[%0d] job %0d complete: status %0d result %08x %08x, %0d cycles from start", cycle,
              i, cpl.status, cpl.result[0], cpl.result[1], took);
     if (job_word(i, 14) == NO_CHECK) begin
-      if (cpl.status != CST_ABORTED) begin
+      if (cpl.status !== CST_ABORTED) begin
         $display("job %0d: unchecked job completed with status %0d", i, cpl.status);
       end
       return;
     end
-    if (cpl.status != cpl_status_e'(job_word(
+    if (cpl.status !== cpl_status_e'(job_word(
             i, 14
-        ) [2:0]) || cpl.unit != UNIT_VIT || cpl.group != job_word(
+        ) [2:0]) || cpl.unit !== UNIT_VIT || cpl.group !== job_word(
             i, 10
         ) [GROUP_W-1:0]) begin
       $error("job %0d: status %0d, expected %0d", i, cpl.status, job_word(i, 14));
@@ -438,9 +438,9 @@ module tb;
     end
     if (job_word(
             i, 14
-        ) == 32'(CST_DONE) && (cpl.result[0] != job_word(
+        ) == 32'(CST_DONE) && (cpl.result[0] !== job_word(
             i, 15
-        ) || cpl.result[1] != job_word(
+        ) || cpl.result[1] !== job_word(
             i, 16
         ))) begin
       $error("job %0d: result %08x %08x, expected %08x %08x", i, cpl.result[0], cpl.result[1],

@@ -140,11 +140,14 @@ module tb_cfg;
       rsp.rdata  = '0;
       @(negedge clk);
       if (!rst_n || !req.valid) continue;
-      // a request may only be withdrawn by a reset
+      // A request may only be withdrawn by a reset. The wait gives up at the
+      // first edge seen in reset, because the test can release reset at the
+      // same edge as this check, which would then see the cleared request.
       wait_ready = $urandom_range(max_delay, 0);
       repeat (wait_ready) begin
         @(negedge clk);
-        if (rst_n && !req.valid) fail($sformatf("%s request withdrawn before ready", name));
+        if (!rst_n) break;
+        if (!req.valid) fail($sformatf("%s request withdrawn before ready", name));
       end
       if (!rst_n) continue;
       addr = req.addr;
@@ -156,7 +159,12 @@ module tb_cfg;
       rsp.ready = 1'b0;
       seen++;
       wait_answer = $urandom_range(max_delay, 0);
-      repeat (wait_answer) @(negedge clk);
+      repeat (wait_answer) begin
+        @(negedge clk);
+        if (!rst_n) break;
+      end
+      // the window's owner is reset with ak_cfg and owes no answer after it
+      if (!rst_n) continue;
       rsp.rvalid = 1'b1;
       if (bad_fc && addr[7:0] == 8'hFC) begin
         rsp.err = 1'b1;

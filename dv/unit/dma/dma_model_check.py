@@ -78,13 +78,18 @@ def check(record):
     if record["status"] == 0 and status == 0:
         if record["to_bank"]:
             model = image[bank, record["base"]:record["base"] + n].tolist()
-            if model != record["result"]:
+            if len(model) != len(record["result"]):
+                problems.append(f"{len(record['result'])} bank words read back, {len(model)} written")
+            elif model != record["result"]:
                 bad = next(k for k in range(n) if model[k] != record["result"][k])
                 problems.append(f"bank word {record['base'] + bad}: RTL {record['result'][bad]:08x}, "
                                 f"model {model[bad]:08x}")
         else:
             model = system.view("<u4")[first_word - 4:first_word + n + 4].tolist()
-            if model != record["result"]:
+            if len(model) != len(record["result"]):
+                problems.append(f"{len(record['result'])} memory words read back, {len(model)} "
+                                "in the model")
+            elif model != record["result"]:
                 bad = next(k for k in range(len(model)) if model[k] != record["result"][k])
                 problems.append(f"memory word {bad - 4}: RTL {record['result'][bad]:08x}, "
                                 f"model {model[bad]:08x}")

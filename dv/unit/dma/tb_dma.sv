@@ -227,6 +227,7 @@ module tb_dma;
   semaphore        issue_sem;
   semaphore        dbg_sem;
   semaphore        kill_sem;
+  semaphore        dump_sem;
 
   function automatic int group_of(int c);
     return c + 1;
@@ -635,7 +636,13 @@ module tb_dma;
     desc_t d = descs[id];
     logic [31:0] v;
     if (d.state != D_DONE) return;
+    // One record at a time, taken before the call. Verilator keeps the
+    // string of dump_desc in storage that every calling thread shares, and
+    // clears it on entry, so two contexts dumping at once overwrote each
+    // other's record.
+    dump_sem.get();
     dump_desc(id);
+    dump_sem.put();
     if (d.refused) begin
       check(d.status === CST_ERROR, $sformatf(
             "refused descriptor %0d completed with %s", id, d.status.name()));
@@ -853,6 +860,7 @@ module tb_dma;
     issue_sem = new(1);
     dbg_sem   = new(1);
     kill_sem  = new(1);
+    dump_sem  = new(1);
     rst_n     = 1'b1;
   endtask
 

@@ -4,11 +4,16 @@
 
 COVERAGE_DIR      := $(BUILD)/coverage
 COVERAGE_LISTS    ?= bit,calu,cfg,cmac,ctl,dfe,dma,mem,sched,top,top_smoke,tb,vit
-COVERAGE_CI_LISTS ?= bit,calu,cfg,cmac,ctl,dfe,dma,mem,sched,vit
+COVERAGE_CI_TESTS ?= dv/tests/coverage_ci.txt
 COVERAGE_GOAL     ?= 90
 COVERAGE_POINTS   := dv/tests/cover_points.txt
 
-.PHONY: coverage coverage-ci
+# Figures the CI run set must reach on the run it is chosen from, above the
+# goal so that later RTL changes leave a margin
+COVERAGE_SELECT_LINES    ?= 97
+COVERAGE_SELECT_BRANCHES ?= 95
+
+.PHONY: coverage coverage-ci coverage-select
 
 # Runs that fail on the coverage build are listed in runs.txt and their
 # counts are still taken. The report fails on a missed goal or cover point,
@@ -28,24 +33,26 @@ coverage:
 	  --logs $(COVERAGE_DIR)/logs | tee $(COVERAGE_DIR)/runs.txt || true
 	$(coverage_report)
 
-# CI subset: the unit lists whole, and of each cover point pattern of the
-# plan the first test, unless a unit list holds one already. A missed goal or
-# cover point is reported as known, and passes, while known_issues.txt lists
-# coverage_ci, as for a listed test in make test. Missing or unparsed counts
-# always fail.
+# CI subset: the runs of coverage_ci.txt, chosen by coverage-select, and of
+# each cover point pattern of the plan the first test, unless the file holds
+# one already. A run that fails on the coverage build, unless known_issues.txt
+# lists it, a missed goal or cover point, a stale exclusion and missing or
+# unparsed counts fail the target.
 coverage-ci:
 	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs $(COVERAGE_DIR)/runs.txt
 	@mkdir -p $(COVERAGE_DIR)
-	@AK_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) python3 dv/scripts/coverage_runs.py \
-	  --jobs $(JOBS) --lists '$(COVERAGE_CI_LISTS)' --cover-points $(COVERAGE_POINTS) --first \
-	  --logs $(COVERAGE_DIR)/logs | tee $(COVERAGE_DIR)/runs.txt || true
 	@status=0; \
+	AK_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) python3 dv/scripts/coverage_runs.py \
+	  --jobs $(JOBS) --tests $(COVERAGE_CI_TESTS) --cover-points $(COVERAGE_POINTS) --first \
+	  --logs $(COVERAGE_DIR)/logs | tee $(COVERAGE_DIR)/runs.txt || status=1; \
 	python3 dv/scripts/coverage_report.py $(COVERAGE_DIR)/data --goal $(COVERAGE_GOAL) \
 	  --runs $(COVERAGE_DIR)/runs.txt --cover-points $(COVERAGE_POINTS) \
-	  --missed $(COVERAGE_DIR)/missed.txt > $(COVERAGE_DIR)/report.txt 2>&1 || status=$$?; \
-	cat $(COVERAGE_DIR)/report.txt; \
-	if [[ $$status -eq 1 ]] && grep -q '^coverage_ci:' dv/tests/known_issues.txt; then \
-	  echo "KNOWN coverage_ci: $$(grep '^coverage_ci:' dv/tests/known_issues.txt | cut -d: -f2-)"; \
-	  status=0; \
-	fi; \
+	  --missed $(COVERAGE_DIR)/missed.txt | tee $(COVERAGE_DIR)/report.txt || status=1; \
 	exit $$status
+
+# New CI run set from the per-test counts of the last make coverage, the
+# cheapest runs that reach the figures below with every cover point test
+coverage-select:
+	@python3 dv/scripts/coverage_select.py $(COVERAGE_DIR)/data --runs $(COVERAGE_DIR)/runs.txt \
+	  --cover-points $(COVERAGE_POINTS) --lines $(COVERAGE_SELECT_LINES) \
+	  --branches $(COVERAGE_SELECT_BRANCHES) --output $(COVERAGE_CI_TESTS)

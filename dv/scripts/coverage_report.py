@@ -22,12 +22,16 @@ def fail(message):
 
 def read_points(folder):
     """Counts summed over runs and instances, keyed by source point."""
-    points = defaultdict(int)
-    spans = {}
-    users = {}
     files = sorted(Path(folder).glob("*.dat"))
     if not files:
         fail(f"coverage_report: no count files in {folder}")
+    return read_points_of(files)
+
+
+def read_points_of(files):
+    points = defaultdict(int)
+    spans = {}
+    users = {}
     for path in files:
         for number, raw in enumerate(path.read_text(errors="replace").splitlines(), 1):
             if not raw.startswith("C '"):

@@ -7,6 +7,7 @@ import argparse
 import concurrent.futures
 import fnmatch
 import sys
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -31,9 +32,14 @@ def cover_patterns(path):
     return patterns
 
 
+def list_of(test):
+    return Path(test[2].split(":")[0]).stem
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--lists", required=True, help="comma-separated lists run whole")
+    parser.add_argument("--lists", default="", help="comma-separated lists run whole")
+    parser.add_argument("--tests", help="file naming the tests to run, one a line")
     parser.add_argument("--cover-points", help="also run the tests this table names")
     parser.add_argument("--first", action="store_true",
                         help="of the tests a cover point pattern names, run only the first")
@@ -46,9 +52,23 @@ def main():
     tests, errors = run_tests.read_lists()
     for origin, message in errors:
         print(f"FAIL {origin}: {message}")
-    wanted = set(args.lists.split(","))
-    chosen = [test for test in tests if Path(test[2].split(":")[0]).stem in wanted]
+    wanted = set(filter(None, args.lists.split(",")))
+    chosen = [test for test in tests if list_of(test) in wanted]
     names = {test[0] for test in chosen}
+
+    # Tests named one a line
+    if args.tests:
+        by_name = {test[0]: test for test in tests}
+        for number, raw in enumerate(Path(args.tests).read_text().splitlines(), 1):
+            name = raw.split("#")[0].strip()
+            if not name or name in names:
+                continue
+            if name not in by_name:
+                print(f"FAIL {args.tests}:{number}: test {name} not in the lists")
+                errors.append((name, "no test"))
+                continue
+            chosen.append(by_name[name])
+            names.add(name)
 
     # Tests of the cover points outside those lists
     if args.cover_points:
@@ -65,6 +85,15 @@ def main():
                     chosen.append(test)
                     names.add(test[0])
 
+    # Runs are taken list by list in turn, so that the first run of every
+    # list, which waits for its testbench build, starts early
+    by_list = {}
+    for test in chosen:
+        by_list.setdefault(list_of(test), []).append(test)
+    queues = list(by_list.values())
+    chosen = [queue[k] for k in range(max(map(len, queues), default=0))
+              for queue in queues if k < len(queue)]
+
     if args.dry_run:
         print("\n".join(test[0] for test in chosen))
         return 1 if errors else 0
@@ -73,19 +102,60 @@ def main():
     logs.mkdir(parents=True, exist_ok=True)
     print(f"coverage runs: {len(chosen)} tests")
     sys.stdout.flush()
+    known, _ = run_tests.read_known()
     passed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_tests.run_one, name, command, args.timeout, logs)
-                   for name, command, _ in chosen]
-        for future in concurrent.futures.as_completed(futures):
-            name, verdict, detail, seconds = future.result()
-            passed += verdict == "PASS"
-            failed += verdict != "PASS"
-            tail = "" if verdict == "PASS" else f"  {detail}, log {logs / name}.log"
+
+    # A list's further runs wait until its first run has ended, so that no
+    # job sits on the build lock of a testbench while runs of built ones wait
+    pending = list(chosen)
+    started, built = set(), set()
+    ready = threading.Condition()
+
+    def take():
+        with ready:
+            while pending:
+                for index, test in enumerate(pending):
+                    stem = list_of(test)
+                    if stem in built or stem not in started:
+                        started.add(stem)
+                        return pending.pop(index)
+                ready.wait()
+            return None
+
+    def work():
+        results = []
+        while (test := take()) is not None:
+            name, command, _ = test
+            results.append(run_tests.run_one(name, f"export AK_COVERAGE_TEST={name}; {command}",
+                                             args.timeout, logs))
+            with ready:
+                built.add(list_of(test))
+                ready.notify_all()
+            report(results[-1])
+        return results
+
+    lock = threading.Lock()
+
+    def report(result):
+        nonlocal passed, failed
+        name, verdict, detail, seconds = result
+        tail = "" if verdict == "PASS" else f"  {detail}, log {logs / name}.log"
+        with lock:
+            if verdict == "PASS":
+                passed += 1
+            elif name in known:
+                verdict = "KNOWN"
+                tail += f": {known[name]}"
+            else:
+                failed += 1
             print(f"{verdict} {name:40s} {seconds:6.1f} s{tail}")
             sys.stdout.flush()
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for future in [pool.submit(work) for _ in range(max(1, args.jobs))]:
+            future.result()
     print(f"{passed} passed, {failed} failed")
-    return 1 if errors else 0
+    return 1 if errors or failed else 0
 
 
 if __name__ == "__main__":

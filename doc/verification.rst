@@ -62,10 +62,10 @@ The following table lists the make targets that run checks.
        ``formal.list``, so ``make test`` runs them
      - yes (through ``make test``)
    * - ``make coverage-ci``
-     - The unit lists and the tests that the cover points of section 4 name
-       on a Verilator build, with the line and branch coverage of the RTL
-       against 90 % and every cover point, as described in section 4.1
-     - not yet (section 6, coverage_ci_time)
+     - The runs of ``dv/tests/coverage_ci.txt`` on a Verilator build, with
+       the line and branch coverage of the RTL against 90 % and every cover
+       point, as described in section 4.1
+     - yes
    * - ``make coverage``
      - The same over every unit and top-level list
      - no
@@ -74,7 +74,7 @@ The following table lists the make targets that run checks.
      - no
    * - ``make mutants``
      - The mutant table of section 5
-     - no
+     - yes (each row through ``mutants.list`` in ``make test``)
    * - ``make synth``
      - Synthesis of the whole design at the slow corner
      - no
@@ -716,9 +716,13 @@ design, so that rows that do not build or whose line is gone are found before
 any test runs. Without it, ``dv/mutants/run.py`` applies each row to a copy of
 the RTL under
 ``build/mutants/<id>``, runs the row's test with its file list pointing at the
-copy, and reports the mutant killed or survived. A build error or a
-wall-clock time-out is no kill. A stop by the testbench's cycle watchdog is a
-kill. A survivor gets a new test or is shown equivalent, and at most two may
+copy, and reports the mutant killed or survived. The simulation wrapper
+records for every run whether the simulator built the design and ran it to
+an end. A row is killed only when its test fails with every simulation built
+and ended, so a failing check or the testbench's cycle watchdog kills it. A
+design that the simulator refuses, a simulation that ends without a status
+and a wall-clock time-out leave the row without a verdict, which fails its
+line in ``mutants.list``. A survivor gets a new test or is shown equivalent, and at most two may
 be waived with a reason. A unit's rows join CI as lines of a test list in
 the form ``mutant_m01: python3 dv/mutants/run.py --id m01``, which passes
 only if that mutant is killed.
@@ -743,9 +747,10 @@ m41 (ak_vit) are killed, m42 is proved equivalent by eqy
 (``dv/mutants/equiv/m42.eqy``), and m39 survives every ak_vit test because
 both arms of its multiplexer hold the same value wherever it is read. It is
 waived without a proof, the first of the two waivers allowed. Rows m43 to m46
-(ak_dma) are killed by ``dma_kills_seed_birch``. Rows m05 and m11 had their
-lines rewritten by design fixes and were restored in place, so every row of
-the table applies.
+(ak_dma) are killed by ``dma_kills_seed_birch``. Rows m05 and m44 left the
+table because their lines are gone (the noise-floor update moved to another
+detector stage, and the DMA read pop was rewritten). A row whose line has
+moved is applied at the one line that still holds its old text.
 
 6 Known issues
 ==============

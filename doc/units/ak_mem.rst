@@ -108,6 +108,24 @@ No port accepts a transfer in a cycle in which ``i_rst_n`` is sampled low.
 Reset clears every owner, home and ticket, every connection and every queue
 of the unit. The bank contents are kept.
 
+The unit has one parameter, shown in the following table.
+
+.. list-table:: ak_mem parameter
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Description
+   * - ``BANKS``
+     - 16 (``NUM_BANK``)
+     - Number of banks built
+
+A build with ``BANKS`` = 4 is made for layout only. It keeps the sub-bank
+map, the 16 stream ports, the crossbar and one address generator per bank,
+and ``o_bank_stat`` and ``o_ev_post`` have ``BANKS`` entries. Jobs, accesses
+and register writes in such a build must name banks below ``BANKS``. The top
+level, the tests and the proofs use the default.
+
 3 Address generation
 ====================
 
@@ -666,6 +684,23 @@ The following results were measured by these tests.
    * - Kill to acknowledge, with a job to drop
      - 8 cycles, against 64
      - ``mem_own_seed_amber``
+
+The unit was also built alone for the period less 278 ps with
+``make synth-margin-mem`` and timed at the 2.78 ns period on its data paths
+with ``tools/timing.sh ak_mem 278``. The result is shown below against the
+target of no endpoint under 278 ps.
+
+.. list-table:: Timing of the unit alone
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Worst slack
+     - Endpoints under 278 ps
+   * - ``BANKS`` = 16
+     - 283,675
+     - 377.3 ps (``u_scalar.req_r`` into the generator's ``cur_r``)
+     - none
 
 A capture write to a bank that is not bound to the writing channel, and two
 capture writes to one sub-bank in one cycle, stop the simulation by

@@ -141,9 +141,18 @@ def run_row(row, files, timeout):
         return name, "NO-VERDICT", "the simulator refused the mutated design"
     if "no-status" in runs:
         return name, "NO-VERDICT", "a simulation ended without a status"
-    if status == 0:
-        return name, "SURVIVED", row["test"]
-    return name, "KILLED", f"{row['test']} exit {status}"
+    if status != 0:
+        return name, "KILLED", f"{row['test']} exit {status}"
+
+    # A survivor with an equivalence proof of its own is no waiver
+    proof = f"mutant_{name}_equivalent"
+    if row["test"] == proof:
+        return name, "EQUIVALENT", proof
+    if proof in tests:
+        if run_command(tests[proof], copy, log, timeout) == 0:
+            return name, "EQUIVALENT", proof
+        return name, "SURVIVED", f"{row['test']}, and {proof} fails"
+    return name, "SURVIVED", row["test"]
 
 
 def run_baseline(test, files, timeout):
@@ -174,7 +183,7 @@ def main():
 
     if not args.table.exists():
         print(f"mutants: {args.table} not found")
-        print("0 killed, 0 survived")
+        print("0 killed, 0 proved equivalent, 0 survived")
         return 1
     rows = read_table(args.table)
     if args.id:
@@ -182,7 +191,7 @@ def main():
         rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         print("mutants: no rows to run")
-        print("0 killed, 0 survived")
+        print("0 killed, 0 proved equivalent, 0 survived")
         return 1
 
     OUT.mkdir(parents=True, exist_ok=True)
@@ -231,13 +240,15 @@ def main():
             name, verdict, detail = future.result()
             results[name] = (verdict, detail)
 
-    killed = survived = unresolved = waived = 0
+    killed = equivalent = survived = unresolved = waived = 0
     with open(OUT / "results.tsv", "w") as out:
         for row in rows:
             verdict, detail = results[row["id"]]
             note = ""
             if verdict == "KILLED":
                 killed += 1
+            elif verdict == "EQUIVALENT":
+                equivalent += 1
             elif verdict == "SURVIVED":
                 survived += 1
                 if row.get("waiver"):
@@ -253,7 +264,7 @@ def main():
         print(f"mutants: {waived} survivors waived, at most 2 may be")
     if unresolved:
         print(f"{unresolved} mutants without a verdict")
-    print(f"{killed} killed, {survived} survived")
+    print(f"{killed} killed, {equivalent} proved equivalent, {survived} survived")
     failed = (survived - min(waived, 2)) > 0 or unresolved > 0 or waived > 2
     return 1 if failed else 0
 

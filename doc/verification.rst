@@ -796,7 +796,28 @@ waived without a proof, the first of the two waivers allowed. Rows m43 to m46
 (ak_dma) are killed by ``dma_kills_seed_birch``. Rows m05 and m44 left the
 table because their lines are gone (the noise-floor update moved to another
 detector stage, and the DMA read pop was rewritten). A row whose line has
-moved is applied at the one line that still holds its old text.
+moved is applied at the one line that still holds its old text. Rows m09 and
+m22 follow their lines into ``ak_cmac_mul.sv`` and ``ak_ctl_exec.sv``, where
+the same fault reads a renamed signal.
+
+The following table gives the last run of the whole table, after the
+controller, scheduler, memory, MAC cluster and Viterbi changes of this
+release were merged (``python3 dv/mutants/run.py --jobs 2``, with each
+row's test first run unchanged).
+
+.. list-table:: Mutant run
+   :header-rows: 1
+
+   * - Verdict
+     - Rows
+   * - Killed by the drawn test
+     - 40
+   * - Proved equivalent by eqy
+     - 3 (m18, m38, m42)
+   * - Survived, waived
+     - 1 (m39, the first of the two waivers allowed)
+   * - Without a verdict
+     - 0
 
 6 Known issues
 ==============

@@ -722,27 +722,70 @@ that a request of an old epoch and a duplicate start no sequence.
 The coverage build is Verilator with line, branch and user coverage
 (``tools/sim_coverage``, called by ``tools/sim`` when ``AK_COVERAGE_DIR`` is
 set). Each testbench is built once per set of sources and their contents and
-shared by its runs. Every run's counts are kept, including those of a run
-that fails on the coverage build, whose failure ``runs.txt`` lists. The
-report sums the counts over runs and instances per source line of ``rtl/``,
-leaves out the lines of ``dv/tests/coverage_exclude.txt``, each entered with
-the designer's reason, and fails on a goal or cover point missed, on an
-exclusion that matches no point, and on a missing or unparsed count file.
+serves all its runs. Every run's counts are kept in a file named after the
+test. The report sums the counts over runs and instances per source line of
+``rtl/``, leaves out the lines of ``dv/tests/coverage_exclude.txt``, each
+entered with the designer's reason, and fails on a goal or cover point
+missed, on an exclusion that matches no point, and on a missing or unparsed
+count file. The exclusion file holds no line at present.
 
-CI is to run ``make coverage-ci`` rather than every list a second time, because
-the whole set on the coverage build takes far longer than the half hour of
-CI. It runs the unit lists whole (``bit``, ``calu``, ``cfg``, ``cmac``,
-``ctl``, ``dfe``, ``dma``, ``mem``, ``sched``, ``vit``), whose testbenches
-build small and reach nearly every unit's lines, and of each test pattern
-that the cover point table names the first test, which adds the top-level
-tests of ``top.list`` and ``tb.list`` that the cover points need. On the design
-of this release before its last merge, ``make coverage-ci`` measured 98.6 %
-of the RTL's lines and 97.2 % of its branches, and 98.6 % and 97.0 % when
-236 of its runs, nearly all from the unit lists, had finished. The cover point of a reset during an APB access
-was counted only once ``tb_reset_mid_traffic_basalt`` joined the subset,
-whose run on the same build was added to the counts. The selection is
-printed by ``python3 dv/scripts/coverage_runs.py --lists LISTS --cover-points
-dv/tests/cover_points.txt --first --logs build/coverage/logs --dry-run``.
+``make coverage-ci`` is the CI step and runs after lint, test and elab in
+``.ci/run``. It runs the tests named in ``dv/tests/coverage_ci.txt``
+rather than every list a second time. That set holds the unit lists whole,
+apart from runs that exercise no RTL, runs through the top-level
+testbenches and second seeds of a DMA or memory mode, and of each pattern
+of the cover point table the first test, which adds 31 top-level tests.
+It has 256 runs, against 289 for the unit lists and cover point tests
+whole. The runs are started list by list in
+turn, and a list's further runs wait until its first run has ended, so the
+testbench builds proceed together instead of holding every job on one build
+lock. The target fails on a run that fails on the coverage build, unless
+the known issues list it, on lines or branches under 90 %, and on a missed
+cover point. ``make coverage-select`` writes the set again from the
+per-test counts of a ``make coverage`` run, choosing the cover point tests
+and then the runs with the most new lines and branches per second until
+97 % of lines and 95 % of branches of that run are reached. It has not yet
+been run, because no ``make coverage`` run has finished on this machine.
+
+A random start state in the coverage build (``+verilator+rand+reset+2``)
+randomizes every variable of the build, the testbench's included, while the
+simulator randomizes only the module that the test names.
+
+The following table gives the coverage runs measured so far, both on the
+shared eight-core machine and neither on an idle one. ``make coverage-ci``
+ran with three jobs on the RTL before the controller, scheduler, memory,
+MAC cluster and Viterbi changes of this release were merged, and was stopped
+after 145 of its 256 runs. Its testbench builds had been made by an earlier
+run, apart from that of the DMA testbench, and its figures are lower bounds
+of the whole set. The build of the class-based testbench was timed alone on
+the merged RTL, with ``tb_reg_reset`` run on it (``AK_COVERAGE_DIR`` set).
+
+.. list-table:: Coverage runs measured
+   :header-rows: 1
+
+   * - Run
+     - Load
+     - Wall clock
+     - CPU time
+     - Result
+   * - ``make coverage-ci``, 145 of 256 runs, then stopped
+     - 52 to 80
+     - 47.5 min
+     - 60.6 min
+     - 97.1 % of lines, 95.4 % of branches (``ak_ctl`` lowest at 90.5 % and
+       88.7 %), 19 of 31 cover points hit, the tests of the other 12 not yet
+       run or, for ``tb_agen_mosaic``, stopped at the 1,200 s limit
+   * - Class-based testbench build and ``tb_reg_reset``
+     - 60 to 70
+     - 10.9 min (build 10.3 min)
+     - 5.9 min
+     - passes
+
+The unit runs take 1 to 30 s each at that load, and the runs of the
+class-based testbench 25 to 1,185 s, so the 19 runs of that testbench and
+its build set the length of the step. Whether ``.ci/run`` as a whole stays
+within its half hour is not yet shown, because the step has not been timed
+on an idle machine.
 
 5 Mutants
 =========

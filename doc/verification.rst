@@ -24,7 +24,9 @@ core, and passes on exit status zero. Random tests run on fixed seeds with
 readable names, which the command maps to numbers. Every testbench must have
 a cycle watchdog and run with assertions on in the simulator. Tests from a random
 initial state start the simulator with every register of the named module
-random (``tools/sim --random-init``).
+random (``tools/sim --random-init``). Testbenches compare results and
+responses with case equality (``===``, ``!==``), so an unknown value fails
+the compare in the simulator.
 
 2 Running
 =========

@@ -24,7 +24,9 @@ core, and passes on exit status zero. Random tests run on fixed seeds with
 readable names, which the command maps to numbers. Every testbench must have
 a cycle watchdog and run with assertions on in the simulator. Tests from a random
 initial state start the simulator with every register of the named module
-random (``tools/sim --random-init``).
+random (``tools/sim --random-init``). Testbenches compare results and
+responses with case equality (``===``, ``!==``), so an unknown value fails
+the compare in the simulator.
 
 2 Running
 =========
@@ -62,10 +64,10 @@ The following table lists the make targets that run checks.
        ``formal.list``, so ``make test`` runs them
      - yes (through ``make test``)
    * - ``make coverage-ci``
-     - The unit lists and the tests that the cover points of section 4 name
-       on a Verilator build, with the line and branch coverage of the RTL
-       against 90 % and every cover point, as described in section 4.1
-     - not yet (section 6, coverage_ci_time)
+     - The runs of ``dv/tests/coverage_ci.txt`` on a Verilator build, with
+       the line and branch coverage of the RTL against 90 % and every cover
+       point, as described in section 4.1
+     - yes
    * - ``make coverage``
      - The same over every unit and top-level list
      - no
@@ -74,7 +76,7 @@ The following table lists the make targets that run checks.
      - no
    * - ``make mutants``
      - The mutant table of section 5
-     - no
+     - yes (each row through ``mutants.list`` in ``make test``)
    * - ``make synth``
      - Synthesis of the whole design at the slow corner
      - no
@@ -738,27 +740,70 @@ that a request of an old epoch and a duplicate start no sequence.
 The coverage build is Verilator with line, branch and user coverage
 (``tools/sim_coverage``, called by ``tools/sim`` when ``AK_COVERAGE_DIR`` is
 set). Each testbench is built once per set of sources and their contents and
-shared by its runs. Every run's counts are kept, including those of a run
-that fails on the coverage build, whose failure ``runs.txt`` lists. The
-report sums the counts over runs and instances per source line of ``rtl/``,
-leaves out the lines of ``dv/tests/coverage_exclude.txt``, each entered with
-the designer's reason, and fails on a goal or cover point missed, on an
-exclusion that matches no point, and on a missing or unparsed count file.
+serves all its runs. Every run's counts are kept in a file named after the
+test. The report sums the counts over runs and instances per source line of
+``rtl/``, leaves out the lines of ``dv/tests/coverage_exclude.txt``, each
+entered with the designer's reason, and fails on a goal or cover point
+missed, on an exclusion that matches no point, and on a missing or unparsed
+count file. The exclusion file holds no line at present.
 
-CI is to run ``make coverage-ci`` rather than every list a second time, because
-the whole set on the coverage build takes far longer than the half hour of
-CI. It runs the unit lists whole (``bit``, ``calu``, ``cfg``, ``cmac``,
-``ctl``, ``dfe``, ``dma``, ``mem``, ``sched``, ``vit``), whose testbenches
-build small and reach nearly every unit's lines, and of each test pattern
-that the cover point table names the first test, which adds the top-level
-tests of ``top.list`` and ``tb.list`` that the cover points need. On the design
-of this release before its last merge, ``make coverage-ci`` measured 98.6 %
-of the RTL's lines and 97.2 % of its branches, and 98.6 % and 97.0 % when
-236 of its runs, nearly all from the unit lists, had finished. The cover point of a reset during an APB access
-was counted only once ``tb_reset_mid_traffic_basalt`` joined the subset,
-whose run on the same build was added to the counts. The selection is
-printed by ``python3 dv/scripts/coverage_runs.py --lists LISTS --cover-points
-dv/tests/cover_points.txt --first --logs build/coverage/logs --dry-run``.
+``make coverage-ci`` is the CI step and runs after lint, test and elab in
+``.ci/run``. It runs the tests named in ``dv/tests/coverage_ci.txt``
+rather than every list a second time. That set holds the unit lists whole,
+apart from runs that exercise no RTL, runs through the top-level
+testbenches and second seeds of a DMA or memory mode, and of each pattern
+of the cover point table the first test, which adds 31 top-level tests.
+It has 256 runs, against 289 for the unit lists and cover point tests
+whole. The runs are started list by list in
+turn, and a list's further runs wait until its first run has ended, so the
+testbench builds proceed together instead of holding every job on one build
+lock. The target fails on a run that fails on the coverage build, unless
+the known issues list it, on lines or branches under 90 %, and on a missed
+cover point. ``make coverage-select`` writes the set again from the
+per-test counts of a ``make coverage`` run, choosing the cover point tests
+and then the runs with the most new lines and branches per second until
+97 % of lines and 95 % of branches of that run are reached. It has not yet
+been run, because no ``make coverage`` run has finished on this machine.
+
+A random start state in the coverage build (``+verilator+rand+reset+2``)
+randomizes every variable of the build, the testbench's included, while the
+simulator randomizes only the module that the test names.
+
+The following table gives the coverage runs measured so far, both on the
+shared eight-core machine and neither on an idle one. ``make coverage-ci``
+ran with three jobs on the RTL before the controller, scheduler, memory,
+MAC cluster and Viterbi changes of this release were merged, and was stopped
+after 145 of its 256 runs. Its testbench builds had been made by an earlier
+run, apart from that of the DMA testbench, and its figures are lower bounds
+of the whole set. The build of the class-based testbench was timed alone on
+the merged RTL, with ``tb_reg_reset`` run on it (``AK_COVERAGE_DIR`` set).
+
+.. list-table:: Coverage runs measured
+   :header-rows: 1
+
+   * - Run
+     - Load
+     - Wall clock
+     - CPU time
+     - Result
+   * - ``make coverage-ci``, 145 of 256 runs, then stopped
+     - 52 to 80
+     - 47.5 min
+     - 60.6 min
+     - 97.1 % of lines, 95.4 % of branches (``ak_ctl`` lowest at 90.5 % and
+       88.7 %), 19 of 31 cover points hit, the tests of the other 12 not yet
+       run or, for ``tb_agen_mosaic``, stopped at the 1,200 s limit
+   * - Class-based testbench build and ``tb_reg_reset``
+     - 60 to 70
+     - 10.9 min (build 10.3 min)
+     - 5.9 min
+     - passes
+
+The unit runs take 1 to 30 s each at that load, and the runs of the
+class-based testbench 25 to 1,185 s, so the 19 runs of that testbench and
+its build set the length of the step. Whether ``.ci/run`` as a whole stays
+within its half hour is not yet shown, because the step has not been timed
+on an idle machine.
 
 5 Mutants
 =========
@@ -778,9 +823,13 @@ design, so that rows that do not build or whose line is gone are found before
 any test runs. Without it, ``dv/mutants/run.py`` applies each row to a copy of
 the RTL under
 ``build/mutants/<id>``, runs the row's test with its file list pointing at the
-copy, and reports the mutant killed or survived. A build error or a
-wall-clock time-out is no kill. A stop by the testbench's cycle watchdog is a
-kill. A survivor gets a new test or is shown equivalent, and at most two may
+copy, and reports the mutant killed or survived. The simulation wrapper
+records for every run whether the simulator built the design and ran it to
+an end. A row is killed only when its test fails with every simulation built
+and ended, so a failing check or the testbench's cycle watchdog kills it. A
+design that the simulator refuses, a simulation that ends without a status
+and a wall-clock time-out leave the row without a verdict, which fails its
+line in ``mutants.list``. A survivor gets a new test or is shown equivalent, and at most two may
 be waived with a reason. A unit's rows join CI as lines of a test list in
 the form ``mutant_m01: python3 dv/mutants/run.py --id m01``, which passes
 only if that mutant is killed.
@@ -805,9 +854,31 @@ m41 (ak_vit) are killed, m42 is proved equivalent by eqy
 (``dv/mutants/equiv/m42.eqy``), and m39 survives every ak_vit test because
 both arms of its multiplexer hold the same value wherever it is read. It is
 waived without a proof, the first of the two waivers allowed. Rows m43 to m46
-(ak_dma) are killed by ``dma_kills_seed_birch``. Rows m05 and m11 had their
-lines rewritten by design fixes and were restored in place, so every row of
-the table applies.
+(ak_dma) are killed by ``dma_kills_seed_birch``. Rows m05 and m44 left the
+table because their lines are gone (the noise-floor update moved to another
+detector stage, and the DMA read pop was rewritten). A row whose line has
+moved is applied at the one line that still holds its old text. Rows m09 and
+m22 follow their lines into ``ak_cmac_mul.sv`` and ``ak_ctl_exec.sv``, where
+the same fault reads a renamed signal.
+
+The following table gives the last run of the whole table, after the
+controller, scheduler, memory, MAC cluster and Viterbi changes of this
+release were merged (``python3 dv/mutants/run.py --jobs 2``, with each
+row's test first run unchanged).
+
+.. list-table:: Mutant run
+   :header-rows: 1
+
+   * - Verdict
+     - Rows
+   * - Killed by the drawn test
+     - 40
+   * - Proved equivalent by eqy
+     - 3 (m18, m38, m42)
+   * - Survived, waived
+     - 1 (m39, the first of the two waivers allowed)
+   * - Without a verdict
+     - 0
 
 6 Known issues
 ==============

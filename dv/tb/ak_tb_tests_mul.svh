@@ -6,6 +6,7 @@ localparam bit [ADDR_W-1:0] MUL_COUNT     = 20'h1_1F40;
 localparam bit [ADDR_W-1:0] MUL_SIGNATURE = 20'h1_1F44;
 localparam bit [ADDR_W-1:0] MUL_PEER      = 20'h1_1F48;
 localparam bit [ADDR_W-1:0] MUL_PEER_SIG  = 20'h1_1F4C;
+localparam bit [ADDR_W-1:0] MUL_SELECT    = 20'h1_1F50;
 
 // addi zero, zero, 0x7A: the instruction right before a multiply in
 // dv/tests/cases/fw/mul_abort.S
@@ -57,9 +58,10 @@ endclass
 // ===========================================================================
 
 // One context runs +program (mul_use or mul_feed), whose cases each put a
-// multiply and another instruction at a distance of 0 to 4. Every record is
-// compared with the model, and the firmware's case count and signature are
-// checked at the end.
+// multiply and another instruction at a distance of 0 to 4, for the
+// multiplies selected by +ops (bit 0 mul, 1 mulh, 2 mulhsu, 3 mulhu). Every
+// record is compared with the model, and the firmware's case count and
+// signature are checked at the end.
 class ak_test_mul_distance extends ak_test_mul_base;
 
   function new(ak_tb_env env);
@@ -69,13 +71,16 @@ class ak_test_mul_distance extends ak_test_mul_base;
   virtual task body();
     string     image = "mul_use";
     int        cases = 320;
+    int        ops = 15;
     bit        ok;
     bit [31:0] data;
 
     void'($value$plusargs("program=%s", image));
     void'($value$plusargs("cases=%d", cases));
+    void'($value$plusargs("ops=%d", ops));
     load_program(image, ok);
     if (!ok) return;
+    env.apb.poke(MUL_SELECT, 32'(ops));
     env.apb.boot_ctx(0, 32'(ITCM_BASE), FW_STACK, 1);
     wait_state(ST_DONE, 2000, ok);
     if (!ok) return;

@@ -8,6 +8,7 @@
 #define CASES       0x11F40
 #define SIGNATURE   0x11F44
 #define FINISHED    0x11F00
+#define SELECT      0x11F50
 
 /* ============================================================================
  * Producers of t3, each from registers set before the case
@@ -76,6 +77,19 @@
   every_distance \op, mul, both
 .endm
 
+/* Runs the cases of one multiply when its bit of SELECT is set, so that
+ * the testbench can split the program over several runs */
+.macro selected op, bit
+  li    t0, SELECT
+  lw    t0, 0(t0)
+  andi  t0, t0, \bit
+  bnez  t0, run_\op
+  j     skip_\op
+run_\op:
+  every_producer \op
+skip_\op:
+.endm
+
   .text
   .globl main
 main:
@@ -91,10 +105,10 @@ main:
   li    s10, 0
   li    s11, 0
 
-  every_producer mul
-  every_producer mulh
-  every_producer mulhsu
-  every_producer mulhu
+  selected mul, 1
+  selected mulh, 2
+  selected mulhsu, 4
+  selected mulhu, 8
 
   /* A chain of multiplies, each reading the one before */
   li    a0, 3

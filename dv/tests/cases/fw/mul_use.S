@@ -11,6 +11,7 @@
 #define CASES       0x11F40
 #define SIGNATURE   0x11F44
 #define FINISHED    0x11F00
+#define SELECT      0x11F50
 
 /* DOT job on CMAC0: A is bank 0, B is bank 1, eight words each */
 #define DESC_A_W0   AK_DESC_W0(0, 1, 8)
@@ -227,6 +228,19 @@
   .endr
 .endm
 
+/* Runs the cases of one multiply when its bit of SELECT is set, so that
+ * the testbench can split the program over several runs */
+.macro selected op, bit
+  li    t0, SELECT
+  lw    t0, 0(t0)
+  andi  t0, t0, \bit
+  bnez  t0, run_\op
+  j     skip_\op
+run_\op:
+  every_use \op
+skip_\op:
+.endm
+
   .text
   .globl main
 main:
@@ -271,10 +285,10 @@ main:
   li    s10, 0
   li    s11, 0
 
-  every_use mul
-  every_use mulh
-  every_use mulhsu
-  every_use mulhu
+  selected mul, 1
+  selected mulh, 2
+  selected mulhsu, 4
+  selected mulhu, 8
 
   li    t0, CASES
   sw    s11, 0(t0)

@@ -128,11 +128,94 @@ def case_kill_save(case):
         job[14] = gc.NO_CHECK
 
 
+def case_restore_lead(case):
+    """Continue jobs that restore 103 undecided steps (U = 103) and save,
+    at rate 3/4, with lengths from 104 to 900. Each chain is cut after 119
+    steps so that the restored area carries twelve full survivor words, and
+    every continue job is held to its steps plus 160 cycles from its start."""
+    rate = vm.PATTERNS["3/4"]
+    for length in (104, 150, 200, 250, 300, 400, 600, 900):
+        steps = 119 + length + 40
+        _, soft = gc.block_soft(case, steps, rate, noise=0.5)
+        chain = gc.Chain(case, 3, [0, 1], OUT_BANK, 0, STATE_OFF, rate, soft=soft)
+        chain.job(119, wait=1, fast=0)
+        assert case.read(OUT_BANK, STATE_OFF) & 0x7F == 103
+        chain.job(length, wait=1, fast=0, max_cycles=length + 160)
+        chain.job(40, last=True, wait=1, fast=0)
+
+
+def case_area_edge(case):
+    """A chain whose 236-word state area ends on the last word of its bank
+    (S0 = 788), restored at U = 88 and U = 103, and a first job whose area
+    would run one word past the bank (S0 = 789), which is refused."""
+    rate = vm.PATTERNS["1/2"]
+    _, soft = gc.block_soft(case, 400, rate, noise=0.5)
+    chain = gc.Chain(case, 3, [0, 1], OUT_BANK, 0, 788, rate, soft=soft)
+    chain.job(120, wait=1, fast=0)
+    assert case.read(OUT_BANK, 788) & 0x7F == 88
+    chain.job(127, wait=1, fast=0)
+    assert case.read(OUT_BANK, 788) & 0x7F == 103
+    chain.job(153, last=True, wait=1, fast=0)
+    over = gc.Chain(case, 4, [0, 1], OUT_BANK, 0, 789, rate, soft=soft)
+    over.job(120, wait=1, fast=0, expect=vm.CST_ERROR)
+
+
+def case_max_inputs(case):
+    """Chains whose soft values all sit at the ends of the 6-bit range: the
+    coded bits of random data, and random signs that fit no code word. The
+    path metrics then spread as far as the inputs allow, and every continue
+    job must pass the restore check of section 3.4 and match the model."""
+    for pattern in (vm.PATTERNS["1/2"], vm.PATTERNS["5/6"]):
+        for coded in (True, False):
+            bits, soft = gc.block_soft(case, 600, pattern, noise=0.0, amp=1000.0)
+            if not coded:
+                soft = [31 if v else -32 for v in case.rng.integers(0, 2, len(soft)).tolist()]
+            chain = gc.Chain(case, 3, [0, 1], OUT_BANK, 0, STATE_OFF, pattern, soft=soft)
+            chain.job(200, wait=1, fast=0)
+            chain.job(200, wait=1, fast=0)
+            chain.job(200, last=True, wait=1, fast=0)
+
+
+def case_kill_pass(case):
+    """A running first job is killed at each of 16 consecutive cycles, so
+    the kill meets every cycle of a traceback pass, with a chained job of
+    another group queued behind it that must match the model."""
+    rate = vm.PATTERNS["1/2"]
+    _, soft_a = gc.block_soft(case, 300, rate, noise=0.5)
+    _, soft_b = gc.block_soft(case, 900, rate, noise=0.5)
+    b = gc.Chain(case, 6, [4, 5], 6, 0, STATE_OFF, rate, soft=soft_b)
+    b.job(100, wait=1, fast=0)
+    for delay in range(150, 166):
+        a = gc.Chain(case, 5, [0, 1], OUT_BANK, 0, STATE_OFF, rate, soft=soft_a)
+        a.job(300, wait=1, fast=0, kill=delay)
+        b.job(40, wait=0, fast=0)
+    b.job(50, last=True, wait=1, fast=0)
+
+
+def case_hold_limit(case):
+    """Chains at rate 3/4 with nine in ten stream and completion cycles
+    refused, so the output buffer fills, passes stop and the decoder is held
+    at its limit of 30 words ahead, across restores of U = 103 and saves."""
+    rate = vm.PATTERNS["3/4"]
+    case.backpressure = 90
+    _, soft = gc.block_soft(case, 1000, rate, noise=0.5)
+    chain = gc.Chain(case, 3, [0, 1], OUT_BANK, 0, STATE_OFF, rate, soft=soft)
+    chain.job(119, wait=1, fast=0)
+    chain.job(400, wait=1, fast=0)
+    chain.job(247, wait=1, fast=0)
+    chain.job(234, last=True, wait=1, fast=0)
+
+
 CASES = {
     "metrics_random": case_metrics_random,
     "kill_save": case_kill_save,
     "carry_high": case_carry_high,
     "short_window": case_short_window,
+    "restore_lead": case_restore_lead,
+    "area_edge": case_area_edge,
+    "max_inputs": case_max_inputs,
+    "kill_pass": case_kill_pass,
+    "hold_limit": case_hold_limit,
 }
 
 

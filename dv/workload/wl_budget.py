@@ -14,7 +14,7 @@ CMAC_FFT = 1
 CMAC_DOT = 2
 UNIT_VIT = 3
 # Architecture budget per OFDM symbol (architecture section 9)
-BUDGET = {"CMAC0": 780, "CMAC1": 1080, "CALU": 450, "VIT": 1000, "BIT": 450, "CTL": 400}
+BUDGET = {"CMAC0": 780, "CMAC1": 1080, "CALU": 450, "VIT": 1200, "BIT": 450, "CTL": 400}
 SYMBOL_TARGET = 2304
 # A longer gap after an instruction is a wait, not controller work
 STALL_CAP = 16

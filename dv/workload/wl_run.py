@@ -119,16 +119,19 @@ def main():
     parser.add_argument("--program", required=True, help="receive program ELF")
     parser.add_argument("--engine", required=True, help="run command taking PROGRAM and a stimulus folder")
     parser.add_argument("--out", default="build/workload/run")
-    parser.add_argument("--seeds", default="0:200", help="FIRST:END, or a case file")
+    parser.add_argument("--seeds", default="0:200", help="FIRST:END, a seed or a case file, or several of them "
+                        "separated by commas")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900, help="seconds a run may take")
     args = parser.parse_args()
 
-    if ":" in args.seeds:
-        first, end = (int(v) for v in args.seeds.split(":"))
-        cases = [fr.seed_case(n) for n in range(first, end)]
-    else:
-        cases = [fr.load_case(args.seeds)]
+    cases = []
+    for part in args.seeds.split(","):
+        if ":" in part:
+            first, end = (int(v) for v in part.split(":"))
+            cases += [fr.seed_case(n) for n in range(first, end)]
+        else:
+            cases.append(fr.load_case(part))
 
     failed = 0
     total_misses = 0

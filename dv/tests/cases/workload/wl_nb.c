@@ -293,10 +293,13 @@ void wl_nb_task(void)
     (void)ak_wait(AK_EV_DETECT1);
     burst_armed = 0u;
     burst();
-    ak_release(WL_RING_NB);
+    /* Done comes before the ring goes back, because a trigger held from
+     * inside the burst is applied at the return, and its detect arms the
+     * group again, which done would then disarm and measure. */
     if (burst_armed) {
       wl_slack(WL_KIND_NB_BURST, burst_deadline);
     }
     ak_done();
+    ak_release(WL_RING_NB);
   }
 }

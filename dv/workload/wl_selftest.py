@@ -24,6 +24,8 @@ BUILD = Path("build/workload/selftest")
 BER_POINTS_DB = (12.0, 15.0)
 BER_LOSS_DB = 2.0
 BER_MIN_ERRORS = 50
+# packets of the longest length, 54,000 coded bits a point
+BER_PACKETS = 3
 
 
 def fail(text):
@@ -126,7 +128,7 @@ def check_ber():
             "name": f"ber_{int(snr)}db", "seed": 400 + int(snr),
             "ofdm": {"lead": 500, "tail": 400, "snr": snr, "cfo": 0.0, "taps": 1, "spread": 1.0,
                      "clip": None, "rms_dbfs": -15.0,
-                     "packets": [{"rate": 6, "length": 2000}, {"rate": 6, "length": 2000}]},
+                     "packets": [{"rate": 6, "length": fr.MAX_LENGTH} for _ in range(BER_PACKETS)]},
         }
         folder = BUILD / case["name"]
         truth = fr.build(case, folder)
@@ -140,7 +142,7 @@ def check_ber():
             per = fr.coded_bits_per_symbol(6)
             sent += [coding.interleave(coded[k * per:(k + 1) * per]) for k in range(coded.size // per)]
         decided = [(llr < 0).astype(np.uint8) for llr in stats.get("raw_llr", [])]
-        if len(decided) != len(sent) or sum(1 for f in found if f.get("header_ok")) != 2:
+        if len(decided) != len(sent) or sum(1 for f in found if f.get("header_ok")) != BER_PACKETS:
             errors += fail(f"BER {snr} dB: {len(decided)} symbols demapped, {len(sent)} sent")
             continue
         bit_errors = int(sum(np.sum(a != b) for a, b in zip(decided, sent)))

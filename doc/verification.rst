@@ -185,7 +185,8 @@ them. Unit documents describe the individual tests.
    * - Workload
      - ``workload.list``
      - Framings and reference receivers, receive programs built and run on
-       the reference model for short seeds
+       the reference model for short seeds, the directed decoy, weak-packet
+       and longest-packet cases, and two short cases on the design
    * - Formal proofs and repeats
      - ``formal.list``
      - One line per proof task, and the proof properties and the ownership

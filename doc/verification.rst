@@ -235,10 +235,10 @@ measures it.
      - ``cmac_fft_sqnr``, ``make sqnr``
    * - Combined workload with zero deadline misses on 200 fixed seeds
      - 0 misses
-     - ``make workload`` (reference model with estimated job timing, 199 of
-       200 seeds pass, see the known issues); ``make workload-design-seed``
-       passes the 80 seeds run on the design (0 to 79), the other 120 have
-       not been run there
+     - ``make workload`` (reference model with estimated job timing, all
+       200 seeds pass); ``make workload-design`` passes every seed run on
+       the design, which with this program are only part of the 200 (see
+       the known issues and ``dv/workload/README.rst`` section 7.3)
    * - Viterbi job of 900 bits at rate 3/4, save and restore included
      - 1,200 cycles
      - ``vit_throughput``, ``vit_top_decode_amber``

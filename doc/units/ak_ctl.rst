@@ -512,12 +512,13 @@ Both the decrement and the increment reach the count register one cycle
 after the cycle in which they are decided. The step of each count (down one,
 up one or up two) is decoded in the cycle of the decision and registered
 beside the count, and the three stepped values of every count are kept in
-registers, so the count register only selects between registers. The back-edge test of the next
-instruction allows for a decrement still pending on its level, so a body of
-one instruction takes its back edge in every cycle. A loop setup or restart
-in the cycle of a back edge overwrites that decrement, as it would have
-before. An increment always belongs to a context that leaves the controller
-in that cycle, so no instruction reads the count in between.
+registers, so the count register only selects between registers. The back-
+edge test of the next instruction allows for a decrement still pending on
+its level, so a body of one instruction takes its back edge in every cycle.
+A loop setup or restart in the cycle of a back edge overwrites that
+decrement, as it would have before. An increment always belongs to a context
+that leaves the controller in that cycle, so no instruction reads the count
+in between.
 
 8 Divider
 =========
@@ -578,8 +579,9 @@ context leaves EX and decremented again when a bank access retries in MEM,
 so a read sees every older instruction and not itself. The counter register
 takes each change one cycle after its event, and a read in that cycle is
 given the changed value. The values one above and one below each count are
-kept in registers, so neither the change nor such a read waits for an adder. A divide counts at its
-own place in program order. Every ``restart`` pulse clears the count.
+kept in registers, so neither the change nor such a read waits for an adder.
+A divide counts at its own place in program order. Every ``restart`` pulse
+clears the count.
 
 12 Reset
 ========
@@ -713,17 +715,22 @@ tests named, not by a separate review.
 
 * A divide reservation that lapses after 64 cycles (its context halted or
   kept away by the scheduler) gives no further guarantee to that context.
-* The unit alone built with the margin (``make synth-margin-ctl``, then
-  ``tools/timing.sh ak_ctl 278`` on its netlist) meets the period with
-  169.6 ps of slack, but 72 endpoints stay under the 278 ps margin: EX into
-  the multiplier partial products (169.6 ps), paths from the bank status
-  port, taken with 30 % of the period as input delay, through the job checks
-  into the loop counters (206.4 ps), and the registered back edge and undo
-  into the loop counters, whose three increments synthesis merges into one
-  ripple adder (223.2 ps). The whole design built with the margin
-  (``make synth-margin``, ``make timing-margin``) gave 44.4 ps for the
-  multiplier path and a negative path from EX through the fast start into
-  the ak_mem crossbar (-20.4 ps). No layout has been run.
+* Timing has been measured on netlists only. The whole design at the
+  period (``make synth``, then ``make timing``, on the RTL of commit 1613154)
+  has no negative endpoint. Its worst is 13.4 ps, from EX into MEM through
+  the multiplier, and 59 controller endpoints stay under the 278 ps margin
+  (the multiplier, MEM into WB from 178.7 ps, the fetch register into the
+  ITCM macro from 199.4 ps, the retired-count neighbours from 201.1 ps).
+  That build relies on the late derate that the synthesis script gives to
+  register paths. Without it, on the RTL of commit 04f0d27, synthesis built
+  the product sum, the multiplier and the 64-bit incrementers as ripple
+  chains, and MEM into WB missed by 241.1 ps. The unit alone with the margin
+  (``make synth-margin-ctl``, then ``tools/timing.sh ak_ctl 278``) meets with
+  172.4 ps, with 53 endpoints under the margin. The whole design built
+  for the period less the margin (``make synth-margin``, then
+  ``make timing-margin``, same RTL) finds the multiplier 5.9 ps short of
+  the period, the controller's least margin in every build. No layout of
+  the whole design has been run.
 * A restart while a bank access is outstanding is not exercised by a
   directed test.
 * Line and branch coverage has not been measured. The testbench builds and

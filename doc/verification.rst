@@ -187,7 +187,8 @@ them. Unit documents describe the individual tests.
    * - Workload
      - ``workload.list``
      - Framings and reference receivers, receive programs built and run on
-       the reference model for short seeds
+       the reference model for short seeds, the directed decoy, weak-packet
+       and longest-packet cases, and two short cases on the design
    * - Formal proofs and repeats
      - ``formal.list``
      - One line per proof task, and the proof properties and the ownership
@@ -236,10 +237,10 @@ measures it.
      - ``cmac_fft_sqnr``, ``make sqnr``
    * - Combined workload with zero deadline misses on 200 fixed seeds
      - 0 misses
-     - ``make workload`` (reference model with estimated job timing, 199 of
-       200 seeds pass, see the known issues); ``make workload-design-seed``
-       passes the 80 seeds run on the design (0 to 79), the other 120 have
-       not been run there
+     - ``make workload`` (reference model with estimated job timing, all
+       200 seeds pass); ``make workload-design`` passes every seed run on
+       the design, which with this program are only part of the 200 (see
+       the known issues and ``dv/workload/README.rst`` section 7.3)
    * - Viterbi job of 900 bits at rate 3/4, save and restore included
      - 1,200 cycles
      - ``vit_throughput``, ``vit_top_decode_amber``

@@ -79,8 +79,10 @@ The following table lists the make targets that run checks.
      - Synthesis of the whole design at the slow corner
      - no
    * - ``make pnr``
-     - Synthesis, layout at both corners and equivalence of each routed
-       netlist, unit by unit
+     - Synthesis, layout at both corners, hold repair on the routed wires
+       and equivalence of each routed netlist, unit by unit. ak_mem is laid
+       out with ``BANKS = 4`` (four of its 16 banks), and its scalar path
+       also alone (``make pnr-mem_scalar``)
      - no
    * - ``make gate-reset``, ``make gate-fft``
      - The synthesized netlist of the whole design in the simulator

@@ -24,7 +24,9 @@ core, and passes on exit status zero. Random tests run on fixed seeds with
 readable names, which the command maps to numbers. Every testbench must have
 a cycle watchdog and run with assertions on in the simulator. Tests from a random
 initial state start the simulator with every register of the named module
-random (``tools/sim --random-init``).
+random (``tools/sim --random-init``). Testbenches compare results and
+responses with case equality (``===``, ``!==``), so an unknown value fails
+the compare in the simulator.
 
 2 Running
 =========
@@ -62,10 +64,10 @@ The following table lists the make targets that run checks.
        ``formal.list``, so ``make test`` runs them
      - yes (through ``make test``)
    * - ``make coverage-ci``
-     - The unit lists and the tests that the cover points of section 4 name
-       on a Verilator build, with the line and branch coverage of the RTL
-       against 90 % and every cover point, as described in section 4.1
-     - not yet (section 6, coverage_ci_time)
+     - The runs of ``dv/tests/coverage_ci.txt`` on a Verilator build, with
+       the line and branch coverage of the RTL against 90 % and every cover
+       point, as described in section 4.1
+     - yes
    * - ``make coverage``
      - The same over every unit and top-level list
      - no
@@ -74,7 +76,7 @@ The following table lists the make targets that run checks.
      - no
    * - ``make mutants``
      - The mutant table of section 5
-     - no
+     - yes (each row through ``mutants.list`` in ``make test``)
    * - ``make synth``
      - Synthesis of the whole design at the slow corner
      - no
@@ -121,7 +123,8 @@ them. Unit documents describe the individual tests.
        aborts and loop ends, loops, faults, custom instructions, yield
        latency, divider sharing, ``instret`` reads, run control, reset in
        mid-program, random multi-context programs replayed against the
-       reference model
+       reference model, multiply-heavy random programs of the model against
+       Spike (``model_spike_random_mul_*``)
    * - Scheduler
      - ``sched.list``
      - Pick order, wait and events, abort sequence, deadline miss, debug,
@@ -364,7 +367,7 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
        DEMAP, bit and chain tables completed DONE or SATURATED, and every
        bank word against the model
    * - DMA through the testbench
-     - ``tb_dma_moves_*``, ``tb_dma_error_*``
+     - ``tb_dma_moves_*``, ``tb_dma_error_*``, ``tb_dma_kill_*``
      - Two contexts in groups of their own each move 1 to 1,024 words
        between their own banks and their own system memory window of random
        words, in both directions, under AXI backpressure and latency; every
@@ -372,7 +375,11 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
        match the model. With ``+dma_error`` the first beat of one context's
        move answers SLVERR: its group alone is aborted with cause DMA, the
        move completes ABORTED or not at all, the other context completes
-       every move, and banks and windows match the model
+       every move, and banks and windows match the model. With
+       ``+dma_kill`` a 1,024-word move into a bank is aborted by
+       ``GRP_CMD`` once it has written part of the bank: it never completes,
+       and every word that the model marks unknown holds the old word or the
+       moved one, with both kinds present
    * - Scheduler counters
      - ``tb_sched_counters_*``
      - The scheduler checks below with ``+exact_counts``: ``GRP_MIN_SLACK``
@@ -412,6 +419,16 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
        first packet and every fire against a replica of the detector,
        another group running throughout, and with ``+nf_hold`` the
        estimate unchanged while a packet holds the ring
+   * - Controller stores to ``CAP_TRIG``
+     - ``tb_cap_trig_store_*``
+     - Six rounds of a software trigger and a search point stored by the
+       controller while port 0 presents a sample at every edge, with the
+       ring given back after each round. The trigger index and history base
+       that the program loads match the model, which applies each store at
+       the edge that took it, and each base is the trigger index less
+       ``CAP_PRE``. Run on a copy whose model applies the store at its
+       record, the test fails on the first loaded trigger index, six samples
+       late
    * - Detection on the workload framings
      - ``tb_dfe_framing_*``
      - The OFDM framing on channel 0 (four antennas, detector on port 0)
@@ -440,6 +457,48 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
      - Inner loop, outer loop and a pair sharing one end address, each
        yield handing over to a context of higher rank and resuming at the
        loop start
+   * - Multiply followed by a use of its product
+     - ``tb_mul_use_*``, ``tb_mul_feed_*``
+     - Each of mul, mulh, mulhsu and mulhu with the use 0 to 4 instructions
+       after it (``mul_use.S``): either ALU source, a compressed move, load
+       address, store data and address, ``beq`` and ``bne`` on either side,
+       ``jalr`` target, a CSR read and an ALU write to the same register,
+       ``instret``, a ``loop`` count, and descriptor words and parameter
+       word 0 of a DOT job whose result the model checks. The same
+       distances with the operands produced by an ALU operation, a
+       compressed move, a load, a CSR read, another multiply and a divide,
+       into either source or both (``mul_feed.S``). The register read
+       before each case holds a value that no case produces, and every
+       record, the case count and the signature are held against the model
+   * - Multiply across a context switch and at hardware loop ends
+     - ``tb_mul_switch_*``
+     - A multiply 0 to 2 instructions before a yield to a context of higher
+       rank whose first instruction (its ``wait``) reads the same register
+       number and ends its turn with a multiply into it, then the product
+       read at once after the resume, for the four multiplies and four
+       kinds of use; a multiply as the last instruction of the inner loop,
+       of the outer loop, alone as a one-instruction body and at an end
+       shared by both levels, read across the back edge; a yield behind a
+       multiply at the end of the inner loop, of the outer loop and of both
+       at once, the product read at the loop start after the resume. Every
+       one of the 60 yields must hand over the controller
+   * - Multiply across an abort
+     - ``tb_mul_abort_*``
+     - Group 1 runs multiplies with uses at distances 0 and 1 and group 2
+       another such stream, passing a token. Group 1 is aborted 40 times by
+       ``GRP_CMD`` at random points, its restarted context woken by
+       ``POST``, and its last run completes. From the retire trace each abort
+       is classed by the record two cycles after the first kill cycle: the
+       test fails unless some abort met a multiply in MEM (retired) and some
+       met one in EX (squashed), and on any record of group 1 younger than
+       the squash point. Group 2 is never aborted and every record of both
+       contexts is held against the model
+   * - Multiply-heavy random programs
+     - ``tb_fw_random_mul_*``
+     - ``fw_random`` with ``--multiply-heavy``: about a third of the random
+       steps are a multiply with a use of its product 0 to 4 instructions
+       later, some across a yield, and every hardware loop body ends with a
+       multiply
    * - Packet during the longest narrowband task, ring nearly full
      - ``tb_dfe_narrowband_full_*``, ``tb_dfe_framing_ofdm_narrowband_*``
      - The front-end checks above while another group runs a correlation of
@@ -539,7 +598,9 @@ The invariants of the requirements are checked in every top-level test.
        ``bank_stat`` and be owned, by the reference model, by the channel or
        by a group. ``tb_capture_rings*``, ``tb_dfe_detect_*`` and
        ``tb_dfe_framing_*`` also match the ring to the samples taken and
-       written plus dropped samples to the samples taken.
+       written plus dropped samples to the samples taken. The monitor also
+       reports every owner change in ``bank_stat`` to the model, which ends
+       ARMING and HANDING two edges after it (ak_dfe.rst 3.2).
 
 The capture monitor is built when ``rtl/top/ak_top.sv`` carries
 ``capture_trace`` (``TB_CAPTURE``). On a design without it the run says so
@@ -681,27 +742,70 @@ that a request of an old epoch and a duplicate start no sequence.
 The coverage build is Verilator with line, branch and user coverage
 (``tools/sim_coverage``, called by ``tools/sim`` when ``AK_COVERAGE_DIR`` is
 set). Each testbench is built once per set of sources and their contents and
-shared by its runs. Every run's counts are kept, including those of a run
-that fails on the coverage build, whose failure ``runs.txt`` lists. The
-report sums the counts over runs and instances per source line of ``rtl/``,
-leaves out the lines of ``dv/tests/coverage_exclude.txt``, each entered with
-the designer's reason, and fails on a goal or cover point missed, on an
-exclusion that matches no point, and on a missing or unparsed count file.
+serves all its runs. Every run's counts are kept in a file named after the
+test. The report sums the counts over runs and instances per source line of
+``rtl/``, leaves out the lines of ``dv/tests/coverage_exclude.txt``, each
+entered with the designer's reason, and fails on a goal or cover point
+missed, on an exclusion that matches no point, and on a missing or unparsed
+count file. The exclusion file holds no line at present.
 
-CI is to run ``make coverage-ci`` rather than every list a second time, because
-the whole set on the coverage build takes far longer than the half hour of
-CI. It runs the unit lists whole (``bit``, ``calu``, ``cfg``, ``cmac``,
-``ctl``, ``dfe``, ``dma``, ``mem``, ``sched``, ``vit``), whose testbenches
-build small and reach nearly every unit's lines, and of each test pattern
-that the cover point table names the first test, which adds the top-level
-tests of ``top.list`` and ``tb.list`` that the cover points need. On the design
-of this release before its last merge, ``make coverage-ci`` measured 98.6 %
-of the RTL's lines and 97.2 % of its branches, and 98.6 % and 97.0 % when
-236 of its runs, nearly all from the unit lists, had finished. The cover point of a reset during an APB access
-was counted only once ``tb_reset_mid_traffic_basalt`` joined the subset,
-whose run on the same build was added to the counts. The selection is
-printed by ``python3 dv/scripts/coverage_runs.py --lists LISTS --cover-points
-dv/tests/cover_points.txt --first --logs build/coverage/logs --dry-run``.
+``make coverage-ci`` is the CI step and runs after lint, test and elab in
+``.ci/run``. It runs the tests named in ``dv/tests/coverage_ci.txt``
+rather than every list a second time. That set holds the unit lists whole,
+apart from runs that exercise no RTL, runs through the top-level
+testbenches and second seeds of a DMA or memory mode, and of each pattern
+of the cover point table the first test, which adds 31 top-level tests.
+It has 256 runs, against 289 for the unit lists and cover point tests
+whole. The runs are started list by list in
+turn, and a list's further runs wait until its first run has ended, so the
+testbench builds proceed together instead of holding every job on one build
+lock. The target fails on a run that fails on the coverage build, unless
+the known issues list it, on lines or branches under 90 %, and on a missed
+cover point. ``make coverage-select`` writes the set again from the
+per-test counts of a ``make coverage`` run, choosing the cover point tests
+and then the runs with the most new lines and branches per second until
+97 % of lines and 95 % of branches of that run are reached. It has not yet
+been run, because no ``make coverage`` run has finished on this machine.
+
+A random start state in the coverage build (``+verilator+rand+reset+2``)
+randomizes every variable of the build, the testbench's included, while the
+simulator randomizes only the module that the test names.
+
+The following table gives the coverage runs measured so far, both on the
+shared eight-core machine and neither on an idle one. ``make coverage-ci``
+ran with three jobs on the RTL before the controller, scheduler, memory,
+MAC cluster and Viterbi changes of this release were merged, and was stopped
+after 145 of its 256 runs. Its testbench builds had been made by an earlier
+run, apart from that of the DMA testbench, and its figures are lower bounds
+of the whole set. The build of the class-based testbench was timed alone on
+the merged RTL, with ``tb_reg_reset`` run on it (``AK_COVERAGE_DIR`` set).
+
+.. list-table:: Coverage runs measured
+   :header-rows: 1
+
+   * - Run
+     - Load
+     - Wall clock
+     - CPU time
+     - Result
+   * - ``make coverage-ci``, 145 of 256 runs, then stopped
+     - 52 to 80
+     - 47.5 min
+     - 60.6 min
+     - 97.1 % of lines, 95.4 % of branches (``ak_ctl`` lowest at 90.5 % and
+       88.7 %), 19 of 31 cover points hit, the tests of the other 12 not yet
+       run or, for ``tb_agen_mosaic``, stopped at the 1,200 s limit
+   * - Class-based testbench build and ``tb_reg_reset``
+     - 60 to 70
+     - 10.9 min (build 10.3 min)
+     - 5.9 min
+     - passes
+
+The unit runs take 1 to 30 s each at that load, and the runs of the
+class-based testbench 25 to 1,185 s, so the 19 runs of that testbench and
+its build set the length of the step. Whether ``.ci/run`` as a whole stays
+within its half hour is not yet shown, because the step has not been timed
+on an idle machine.
 
 5 Mutants
 =========
@@ -721,9 +825,13 @@ design, so that rows that do not build or whose line is gone are found before
 any test runs. Without it, ``dv/mutants/run.py`` applies each row to a copy of
 the RTL under
 ``build/mutants/<id>``, runs the row's test with its file list pointing at the
-copy, and reports the mutant killed or survived. A build error or a
-wall-clock time-out is no kill. A stop by the testbench's cycle watchdog is a
-kill. A survivor gets a new test or is shown equivalent, and at most two may
+copy, and reports the mutant killed or survived. The simulation wrapper
+records for every run whether the simulator built the design and ran it to
+an end. A row is killed only when its test fails with every simulation built
+and ended, so a failing check or the testbench's cycle watchdog kills it. A
+design that the simulator refuses, a simulation that ends without a status
+and a wall-clock time-out leave the row without a verdict, which fails its
+line in ``mutants.list``. A survivor gets a new test or is shown equivalent, and at most two may
 be waived with a reason. A unit's rows join CI as lines of a test list in
 the form ``mutant_m01: python3 dv/mutants/run.py --id m01``, which passes
 only if that mutant is killed.
@@ -748,9 +856,31 @@ m41 (ak_vit) are killed, m42 is proved equivalent by eqy
 (``dv/mutants/equiv/m42.eqy``), and m39 survives every ak_vit test because
 both arms of its multiplexer hold the same value wherever it is read. It is
 waived without a proof, the first of the two waivers allowed. Rows m43 to m46
-(ak_dma) are killed by ``dma_kills_seed_birch``. Rows m05 and m11 had their
-lines rewritten by design fixes and were restored in place, so every row of
-the table applies.
+(ak_dma) are killed by ``dma_kills_seed_birch``. Rows m05 and m44 left the
+table because their lines are gone (the noise-floor update moved to another
+detector stage, and the DMA read pop was rewritten). A row whose line has
+moved is applied at the one line that still holds its old text. Rows m09 and
+m22 follow their lines into ``ak_cmac_mul.sv`` and ``ak_ctl_exec.sv``, where
+the same fault reads a renamed signal.
+
+The following table gives the last run of the whole table, after the
+controller, scheduler, memory, MAC cluster and Viterbi changes of this
+release were merged (``python3 dv/mutants/run.py --jobs 2``, with each
+row's test first run unchanged).
+
+.. list-table:: Mutant run
+   :header-rows: 1
+
+   * - Verdict
+     - Rows
+   * - Killed by the drawn test
+     - 40
+   * - Proved equivalent by eqy
+     - 3 (m18, m38, m42)
+   * - Survived, waived
+     - 1 (m39, the first of the two waivers allowed)
+   * - Without a verdict
+     - 0
 
 6 Known issues
 ==============

@@ -90,11 +90,11 @@ def apply_row(copy, row):
     return None
 
 
-def run_command(command, cwd, log, timeout):
+def run_command(command, cwd, log, timeout, env=None):
     with open(log, "a") as out:
         out.write(f"# {command}\n")
         out.flush()
-        proc = subprocess.Popen(["bash", "-c", command], cwd=cwd,
+        proc = subprocess.Popen(["bash", "-c", command], cwd=cwd, env=env,
                                 stdin=subprocess.DEVNULL, stdout=out,
                                 stderr=subprocess.STDOUT, start_new_session=True)
         try:
@@ -126,12 +126,33 @@ def run_row(row, files, timeout):
         return name, "NO-VERDICT", f"test {row['test']} not in the lists"
     if not build_check(copy, log):
         return name, "NO-VERDICT", "does not build"
-    status = run_command(tests[row["test"]], copy, log, timeout)
+    # The simulator wrapper records each run. Only a test that fails with
+    # every simulation built and run to its end is a kill: a design the
+    # simulator refuses, a simulator stopped without a status and a
+    # wall-clock time-out leave the row without a verdict.
+    record = OUT / f"{name}.record"
+    record.write_text("")
+    env = dict(os.environ, AK_SIM_RECORD=str(record))
+    status = run_command(tests[row["test"]], copy, log, timeout, env)
+    runs = record.read_text().split()
     if status is None:
         return name, "NO-VERDICT", f"wall-clock time-out after {timeout} s"
-    if status == 0:
-        return name, "SURVIVED", row["test"]
-    return name, "KILLED", f"{row['test']} exit {status}"
+    if "build-failed" in runs:
+        return name, "NO-VERDICT", "the simulator refused the mutated design"
+    if "no-status" in runs:
+        return name, "NO-VERDICT", "a simulation ended without a status"
+    if status != 0:
+        return name, "KILLED", f"{row['test']} exit {status}"
+
+    # A survivor with an equivalence proof of its own is no waiver
+    proof = f"mutant_{name}_equivalent"
+    if row["test"] == proof:
+        return name, "EQUIVALENT", proof
+    if proof in tests:
+        if run_command(tests[proof], copy, log, timeout) == 0:
+            return name, "EQUIVALENT", proof
+        return name, "SURVIVED", f"{row['test']}, and {proof} fails"
+    return name, "SURVIVED", row["test"]
 
 
 def run_baseline(test, files, timeout):
@@ -162,7 +183,7 @@ def main():
 
     if not args.table.exists():
         print(f"mutants: {args.table} not found")
-        print("0 killed, 0 survived")
+        print("0 killed, 0 proved equivalent, 0 survived")
         return 1
     rows = read_table(args.table)
     if args.id:
@@ -170,7 +191,7 @@ def main():
         rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         print("mutants: no rows to run")
-        print("0 killed, 0 survived")
+        print("0 killed, 0 proved equivalent, 0 survived")
         return 1
 
     OUT.mkdir(parents=True, exist_ok=True)
@@ -219,13 +240,15 @@ def main():
             name, verdict, detail = future.result()
             results[name] = (verdict, detail)
 
-    killed = survived = unresolved = waived = 0
+    killed = equivalent = survived = unresolved = waived = 0
     with open(OUT / "results.tsv", "w") as out:
         for row in rows:
             verdict, detail = results[row["id"]]
             note = ""
             if verdict == "KILLED":
                 killed += 1
+            elif verdict == "EQUIVALENT":
+                equivalent += 1
             elif verdict == "SURVIVED":
                 survived += 1
                 if row.get("waiver"):
@@ -241,7 +264,7 @@ def main():
         print(f"mutants: {waived} survivors waived, at most 2 may be")
     if unresolved:
         print(f"{unresolved} mutants without a verdict")
-    print(f"{killed} killed, {survived} survived")
+    print(f"{killed} killed, {equivalent} proved equivalent, {survived} survived")
     failed = (survived - min(waived, 2)) > 0 or unresolved > 0 or waived > 2
     return 1 if failed else 0
 

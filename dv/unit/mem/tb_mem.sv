@@ -88,9 +88,17 @@ module tb_mem;
   // Reporting
   // ===========================================================================
 
+  // A broken stream repeats its error on every beat until the watchdog, so
+  // the test stops at this count
+  localparam int unsigned ERROR_LIMIT = 100;
+
   function automatic void fail(string text);
     errors++;
     $error("[%0d] %s: %s", cycle, test_name, text);
+    if (errors >= ERROR_LIMIT) begin
+      $error("tb_mem %s: stopped after %0d errors", test_name, errors);
+      $finish;
+    end
   endfunction
 
   function automatic void check(bit cond, string text);

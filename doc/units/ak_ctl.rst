@@ -27,7 +27,7 @@ The controller contains the following blocks.
      - Contents
    * - Pipeline
      - ``ak_ctl.sv``
-     - Connection of the blocks, stall and squash, kill of jobs in EX
+     - Connection of the blocks, stall and squash
    * - Fetch and decode stage
      - ``ak_ctl_fetch.sv``
      - Running context, fetch address and redirect, ID register, register
@@ -36,6 +36,10 @@ The controller contains the following blocks.
    * - Stage registers
      - ``ak_ctl_stages.sv``
      - EX, MEM and WB registers, retire trace, kill acknowledge
+   * - Execute stage
+     - ``ak_ctl_exec.sv``
+     - EX outcome, issue of jobs and ownership operations, divider
+       connection
    * - Execute
      - ``ak_ctl_ex.sv``
      - Forwarding, ALU, branches, addresses, EX checks, CSRs, results,
@@ -200,6 +204,13 @@ register file writes in WB and a read in the same cycle sees the written
 value. An instruction held in EX keeps the forwarded values of its operands,
 because their producer can retire while it waits.
 
+A multiply takes no forwarded operand. It reads its operands in ID, from the
+register file with the write of WB passed through, and enters EX only when no
+older instruction of its context that writes one of them is left in EX or
+MEM. A multiply that reads the result of the instruction just before it
+therefore waits two cycles in ID, and one that reads the result of the
+instruction two before it waits one cycle.
+
 ID stalls in the following cases. Each compares context and register.
 
 .. list-table:: ID stalls
@@ -209,6 +220,10 @@ ID stalls in the following cases. Each compares context and register.
      - Length
    * - A load or multiply in EX writes a register that ID reads
      - 1 cycle
+   * - ID is a multiply, and EX or MEM holds an instruction of the same
+       context, a returned quotient included, that writes a register the
+       multiply reads
+     - until that instruction is in WB (2 cycles from EX, 1 from MEM)
    * - A divide in EX writes a register that ID reads or writes
      - until the divider holds it (1 cycle)
    * - The divider holds a divide of this context whose ``rd`` ID reads or
@@ -237,10 +252,10 @@ register window accesses are sent from MEM, one at a time, and MEM waits for
 their response.
 
 Multiply forms four 17 x 17 partial products in EX and adds them in MEM.
-The multiplier takes its operands through its own forwarding mux, whose
-selects are compared one cycle ahead from the contents that EX, MEM and WB
-will hold, so the compare does not sit in front of the multiply. Its
-operands equal those of the ALU, which an assertion checks.
+The partial products are formed straight from the operand registers of the
+EX stage, with no forwarding mux in front of them, which the ID stall of
+section 3.2 makes possible. An assertion checks that the operands of a
+multiply in EX equal those that forwarding would give.
 
 3.4 Checks in EX
 ----------------
@@ -494,7 +509,10 @@ count is incremented again. A taken branch or jump at a loop end goes to
 its target, and the count is still decremented.
 
 Both the decrement and the increment reach the count register one cycle
-after the cycle in which they are decided. The back-edge test of the next
+after the cycle in which they are decided. The step of each count (down one,
+up one or up two) is decoded in the cycle of the decision and registered
+beside the count, and the three stepped values of every count are kept in
+registers, so the count register only selects between registers. The back-edge test of the next
 instruction allows for a decrement still pending on its level, so a body of
 one instruction takes its back edge in every cycle. A loop setup or restart
 in the cycle of a back edge overwrites that decrement, as it would have
@@ -559,7 +577,8 @@ return zero. The ``instret`` count is incremented as each instruction of the
 context leaves EX and decremented again when a bank access retries in MEM,
 so a read sees every older instruction and not itself. The counter register
 takes each change one cycle after its event, and a read in that cycle is
-given the changed value. A divide counts at its
+given the changed value. The values one above and one below each count are
+kept in registers, so neither the change nor such a read waits for an adder. A divide counts at its
 own place in program order. Every ``restart`` pulse clears the count.
 
 12 Reset
@@ -664,6 +683,23 @@ The tests of ``dv/tests/lists/ctl.list`` are the following.
        rerun against Spike
    * - ``ctl_random_init_*``
      - Multi-context and directed programs from a random initial state
+   * - ``ctl_mul_hazard``
+     - ALU, load and divide results read by a multiply, and multiply
+       results read by ALU instructions and multiplies, with 0 to 4
+       instructions between them, against Spike
+   * - ``ctl_mul_switch``
+     - Producer and consumer on the two sides of a yield at 0 to 4
+       instructions, two contexts writing the same registers, against Spike
+   * - ``ctl_mul_abort``
+     - Dependent multiplies of a context aborted from outside, beside a
+       context with multiplies across yields that is compared against Spike
+   * - ``ctl_instret``
+     - ``instret`` read back to back, across a divide, a multiply, yields, a
+       bank store retried until its claim is served and within loop
+       iterations, checked by the program
+   * - ``ctl_mul_loop``
+     - Multiplies as the last instruction of hardware loops, read at the loop
+       start, after the inner loop and behind a yield, stores against Spike
 
 The yield latency is 3 cycles at both alignments
 (``make test TESTS=ctl_yield_latency``). With debug traffic stealing fetch

@@ -302,7 +302,10 @@ void Model::serve_bank(int bank) {
     const Owner next = op_result(bank, t);
     bk.owner = next;
     if (next.kind == kOwnGroup) post_group(next.id, kEvBank);
-    if (bk.home.kind == kOwnChan) capture_update(bk.home.id);
+    if (bk.home.kind == kOwnChan) {
+      capture_foreign();
+      capture_update(bk.home.id);
+    }
   }
 }
 
@@ -538,7 +541,10 @@ void Model::abort_start(uint32_t groups, const int *causes) {
       if (banks_[b].owner == Owner{kOwnGroup, g}) killed_banks_[g] |= 1u << b;
     }
     for (Channel &ch : chan_) {
-      if (ch.group == g && (ch.state == kChanHanding || ch.state == kChanTriggered)) ch.abort_wait = true;
+      if (ch.group == g && (ch.state == kChanHanding || ch.state == kChanTriggered)) {
+        capture_foreign();
+        ch.abort_wait = true;
+      }
     }
   }
 
@@ -565,9 +571,11 @@ void Model::abort_start(uint32_t groups, const int *causes) {
 
 // A killed job writes nothing in the model, but the design may have written
 // any part of it. Every word that the whole job would have changed is
-// therefore unknown until it is written again. A Viterbi save stopped by the
-// kill leaves its state area as it was, without a marker, or complete, which
-// the next job that restores it tells apart.
+// therefore unknown until it is written again. A DMA move into a bank counts
+// as such a job, because the beats that arrived before the kill are written
+// (ak_dma.rst 6). A Viterbi save stopped by the kill leaves its state area as
+// it was, without a marker, or complete, which the next job that restores it
+// tells apart.
 void Model::note_killed_jobs(uint32_t groups) {
   bool any = false;
   for (const Job &job : jobs_) any |= (groups >> job.group & 1) != 0;
@@ -575,7 +583,7 @@ void Model::note_killed_jobs(uint32_t groups) {
 
   Model whole = *this;
   for (const Job &job : jobs_) {
-    if (!(groups >> job.group & 1) || job.unit == 5) continue;
+    if (!(groups >> job.group & 1)) continue;
     const JobResult result = whole.run_job(job);
     const bool saves = job.unit == 3 && job.desc_mask == 0x3 && !(job.param[0] >> 17 & 1);
     if (!saves || result.status != kCplDone) continue;
@@ -583,14 +591,14 @@ void Model::note_killed_jobs(uint32_t groups) {
     save.bank = field(job.desc[1][1], 23, 20);
     save.offset = static_cast<int>((job.param[1] >> 16) & 0x3ff);
     const Bank &after = whole.banks_[save.bank];
-    save.complete.assign(after.word + save.offset, after.word + save.offset + 124);
+    save.complete.assign(after.word + save.offset, after.word + save.offset + kVitStateWords);
     killed_saves_.erase(std::remove_if(killed_saves_.begin(), killed_saves_.end(),
                                        [&](const KilledSave &k) {
                                          return k.bank == save.bank && k.offset == save.offset;
                                        }),
                         killed_saves_.end());
     killed_saves_.push_back(save);
-    for (int w = 0; w < 124; ++w) {
+    for (int w = 0; w < kVitStateWords; ++w) {
       const int index = save.bank * kBankWords + save.offset + w;
       if (!unknown_[index]) unknown_count_++;
       unknown_[index] = 1;
@@ -617,10 +625,10 @@ void Model::settle_killed_save(const Job &job, int status, uint32_t r0, uint32_t
   if (it == killed_saves_.end()) return;
 
   enum { kAsBefore, kNoMarker, kComplete };
-  std::array<uint32_t, 124> area_before;
-  std::copy(banks_[bank].word + offset, banks_[bank].word + offset + 124, area_before.begin());
+  std::array<uint32_t, kVitStateWords> area_before;
+  std::copy(banks_[bank].word + offset, banks_[bank].word + offset + kVitStateWords, area_before.begin());
   auto area_of = [&](int kind) {
-    std::array<uint32_t, 124> area = area_before;
+    std::array<uint32_t, kVitStateWords> area = area_before;
     if (kind == kNoMarker) area[0] &= 0xffffu;
     if (kind == kComplete) std::copy(it->complete.begin(), it->complete.end(), area.begin());
     return area;
@@ -639,7 +647,7 @@ void Model::settle_killed_save(const Job &job, int status, uint32_t r0, uint32_t
   const auto area = area_of(chosen);
   std::copy(area.begin(), area.end(), banks_[bank].word + offset);
   if (chosen != kNoMarker) {
-    for (int w = 0; w < 124; ++w) {
+    for (int w = 0; w < kVitStateWords; ++w) {
       uint8_t &mark = unknown_[bank * kBankWords + offset + w];
       if (mark) unknown_count_--;
       mark = 0;
@@ -682,6 +690,7 @@ void Model::abort_restart(int group) {
 
   // counters and interrupt
   grp.aborts++;
+  grp.aborted_at = now_;
   grp.last_cause = abort_cause_[group];
   irq_status_ |= kIrqAbort;
   capture_rearm(group);

@@ -770,6 +770,16 @@ void test_timing() {
   check(run(0, made_step(mul_s0)) == 1, "timing: multiply costs 1");
   check(run(0, made_step(r_type(0x33, 0, 0, s1, s0, zero))) == 2, "timing: multiply use stalls 1 cycle");
 
+  // a multiply waits in ID until the producers of its operands are in WB
+  check(run(0, made_step(addi(a0, a3, 1))) == 1, "timing: ALU before a multiply costs 1");
+  check(run(0, made_step(mul_s0)) == 3, "timing: multiply of the result just before stalls 2 cycles");
+  check(run(0, made_step(addi(a1, a3, 2))) == 1, "timing: ALU two before a multiply costs 1");
+  check(run(0, made_step(addi(a2, a3, 3))) == 1, "timing: independent ALU costs 1");
+  check(run(0, made_step(mul_s0)) == 2, "timing: multiply of the result two before stalls 1 cycle");
+  check(run(0, made_step(mul_s0)) == 1, "timing: multiply of old operands costs 1");
+  check(run(0, made_step(r_type(0x33, 0, 1, s1, s0, a1))) == 3,
+        "timing: multiply of the multiply just before stalls 2 cycles");
+
   // scalar bank read and write, register window local and forwarded
   check(run(0, made_step(lw(t0, a0, 0), 0x83010, true)) == 6, "timing: bank read costs 1 + 5");
   check(run(0, made_step(sw(a3, a0, 0), 0x83010, false, true)) == 4, "timing: bank write costs 1 + 3");
@@ -809,7 +819,7 @@ void test_timing() {
   ak::Step retry = made_step(lw(t0, a0, 0), 0x85000, true);
   retry.kind = ak::Step::kRetry;
   check(run(1, retry) == 5, "timing: bank retry costs 1 + 2 + 1 + switch 1");
-  check(timing.instructions == 20, "timing: retired instructions counted");
+  check(timing.instructions == 27, "timing: retired instructions counted");
 }
 
 // Interface section 8: instructions of the aborted group that were past
@@ -941,6 +951,58 @@ void test_capture_release_late() {
   check(ch.base == 114 && ch.fill == 1024 - 100 + 4 - 8, "release late: APB release at once");
 }
 
+// A controller store to CAP_TRIG acts at the edge that took it, five cycles
+// before its record (ak_cfg.rst 3.2): the trigger sample is the one presented
+// at that edge, and a search point takes its restart sample inside the window
+void test_capture_trig_late() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x2090c, 4, 0xf);
+  b.model.apb_write(0x20900, 1, 0xf);
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 1000;
+  auto sample = [&](int value) {
+    b.model.set_time(++now);
+    i_value[0] = value;
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  std::vector<uint32_t> code;
+  li(code, a0, 0x20900);
+  code.push_back(addi(a1, zero, 1));
+  code.push_back(sw(a1, a0, 0x14));
+  li(code, a2, 0x002f0002);
+  code.push_back(sw(a2, a0, 0x14));
+  b.place(0, 3, 0x100, code);
+  const ak::Channel &ch = b.model.channel(0);
+  for (int n = 0; n < 30; ++n) sample(n);
+  check(ch.state == ak::kChanArmed && ch.wr == 30, "trig late: 30 samples overwritten");
+
+  // software trigger taken at the edge of sample 25
+  for (int k = 0; k < 3; ++k) b.retire_next(0);
+  b.model.set_time(now + 1);
+  const int retired = b.retire_next(0);
+  check(retired == 0, "trig late: store retires: " + b.model.error());
+  check(ch.trig == 25 && ch.base == 21 && ch.fill == 9 && ch.wr == 30,
+        "trig late: trig " + std::to_string(ch.trig) + " base " + std::to_string(ch.base) + " fill " +
+            std::to_string(ch.fill) + " wr " + std::to_string(ch.wr));
+  check(ch.state == ak::kChanTriggered && (b.model.context(0).pending >> ak::kEvDetect0 & 1),
+        "trig late: DETECT0 posted");
+  bool words = true;
+  for (int k = 21; k < 30; ++k) words = words && b.model.bank_word(9, k) == static_cast<uint32_t>(k) << 4;
+  check(words, "trig late: ring words kept through the replay");
+
+  // search point at 47, taken where WR is 45: the restart sample is the
+  // third of the window
+  now += 1;
+  for (int n = 30; n < 50; ++n) sample(n);
+  for (size_t k = 0; k < 2; ++k) b.retire_next(0);
+  b.model.set_time(now + 1);
+  check(b.retire_next(0) == 0, "trig late: search point retires: " + b.model.error());
+  check(!ch.search_from && ch.search_index == 47, "trig late: restart sample taken inside the window");
+}
+
 // A controller store to CAP_WMARK holds the new level from four cycles
 // before its record, so a sample that lands in between can post WMARK for a
 // wait right behind the store
@@ -1007,7 +1069,7 @@ void test_wmark_late() {
 // its marker, or complete (ak_vit.rst section 6). The next job that restores
 // the area is accepted with the completion of any of the three.
 void test_vit_killed_save() {
-  constexpr int kIn = 1, kOut = 2, kState = 800;
+  constexpr int kIn = 1, kOut = 2, kState = 700;
   constexpr uint32_t kRate = 0x5b | 0x79 << 8;
   auto vit_job = [](bool first, int in_base, int steps, int out_base) {
     ak::Job job;
@@ -1076,7 +1138,8 @@ void test_vit_killed_save() {
 
   check(b.model.abort_seen(1, ak::kCauseSw) == 0 && b.model.abort_end(1) == 0,
         "killed save: abort of group 1: " + b.model.error());
-  check(!b.model.word_known(0x82000 + 4 * kState) && !b.model.word_known(0x82000 + 4 * (kState + 123)),
+  check(!b.model.word_known(0x82000 + 4 * kState) &&
+            !b.model.word_known(0x82000 + 4 * (kState + ak::kVitStateWords - 1)),
         "killed save: the state area is unknown after the kill");
   check(b.model.word_known(0x82000 + 4 * (kState - 1)), "killed save: a word outside the job stays known");
 
@@ -1288,6 +1351,7 @@ int main() {
   test_abort_squash();
   test_breakpoint_skip();
   test_capture_release_late();
+  test_capture_trig_late();
   test_halt_settle();
   test_wmark_late();
   test_vit_killed_save();

@@ -69,14 +69,20 @@ module ak_ctl_stages
     output wb_t  o_wb
 );
 
-  ex_t     ex_r;
-  mem_t    mem_r;
-  wb_t     wb_r;
-  retire_t retire_r;
-  ex_t     ex_nxt;
-  ex_t     ex_load;
-  mem_t    mem_nxt;
-  wb_t     wb_nxt;
+  ex_t           ex_r;
+  mem_t          mem_r;
+  wb_t           wb_r;
+  retire_t       retire_r;
+  ex_t           ex_nxt;
+  mem_t          mem_nxt;
+  wb_t           wb_nxt;
+
+  // The multiplier gets its own copies of the operands with their sign bits,
+  // so that the partial products start from lightly loaded registers
+  logic    [1:0] mul_sign;
+
+  assign mul_sign[0] = i_id_dec.funct3[1:0] != 2'b11 && i_id_rs1_val[XLEN-1];
+  assign mul_sign[1] = !i_id_dec.funct3[1] && i_id_rs2_val[XLEN-1];
 
   always_comb begin
     ex_nxt = ex_r;
@@ -116,6 +122,8 @@ module ak_ctl_stages
       ex_nxt.fast        = i_id_fast;
       ex_nxt.loop_dec    = i_id_take1 || i_id_take0;
       ex_nxt.loop_level  = i_id_take1;
+      ex_nxt.mul_op[0]   = {mul_sign[0], i_id_rs1_val};
+      ex_nxt.mul_op[1]   = {mul_sign[1], i_id_rs2_val};
     end
   end
 
@@ -177,40 +185,13 @@ module ak_ctl_stages
     wb_nxt.wdata  = mem_r.wdata & i_mem_strobe_mask;
   end
 
-  // Multiplier operand selects of the next EX contents, from the next MEM and
-  // WB contents. The register compare, the operand mux and a 17 x 17 multiply
-  // do not fit one stage, so the compare is done a cycle early. Each 16-bit
-  // half gets its own copy to keep the select fanout low. x0 reads as zero
-  // from the register file, so it needs no select of its own.
-  logic [1:0][4:0] next_reg;
-  logic [1:0]      next_mem;
-  logic [1:0]      next_wb;
-
-  assign next_reg[0] = ex_nxt.dec.rs1;
-  assign next_reg[1] = ex_nxt.dec.rs2;
-
-  always_comb begin
-    ex_load = ex_nxt;
-    for (int k = 0; k < 2; k++) begin
-      next_mem[k] = next_reg[k] != 5'd0 && mem_nxt.valid && mem_nxt.rd_we &&
-          mem_nxt.ctx == ex_nxt.ctx && mem_nxt.rd == next_reg[k] && mem_nxt.kind == M_ALU;
-      next_wb[k] = next_reg[k] != 5'd0 && wb_nxt.valid && wb_nxt.rd_we &&
-          wb_nxt.ctx == ex_nxt.ctx && wb_nxt.rd == next_reg[k];
-      for (int h = 0; h < 2; h++) begin
-        ex_load.mul_fwd[k][h].mem    = next_mem[k];
-        ex_load.mul_fwd[k][h].wb     = next_wb[k] && !next_mem[k];
-        ex_load.mul_fwd[k][h].stored = !next_wb[k] && !next_mem[k];
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ex_r.valid  <= 1'b0;
       mem_r.valid <= 1'b0;
       wb_r.valid  <= 1'b0;
     end else begin
-      ex_r  <= ex_load;
+      ex_r  <= ex_nxt;
       mem_r <= mem_nxt;
       wb_r  <= wb_nxt;
     end

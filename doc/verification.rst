@@ -203,10 +203,19 @@ them. Unit documents describe the individual tests.
        write and read-back, and three resets during traffic
    * - Design review cases
      - ``review.list``
-     - The cases of the review of this landing's changes (doc/design_review.rst
-       DR-25 to DR-31): aborts met by arm stores, a divide in flight, a
+     - The cases of the reviews of later changes (doc/design_review.rst
+       DR-25 to DR-42): aborts met by arm stores, a divide in flight, a
        claim, store and release, two sequences in a row and a switching
-       yield, and Viterbi continue jobs on altered state areas
+       yield, Viterbi continue jobs on altered state areas, RESUME and STEP
+       beside a breakpoint, the ALU kill acknowledge, multiply interlocks met
+       by a returning quotient, faults, debug traffic and a loop-ending
+       yield, the worst abort release of a controller request, and the
+       deeper Viterbi traceback's restore lead, state area edge, extreme
+       inputs, kills in a pass and held output
+   * - Mutants
+     - ``mutants.list``
+     - Each row of ``dv/mutants/mutants.tsv`` (deliberate test bugs) applied
+       to a copy of the RTL and run against its drawn test (section 5)
 
 The reference model runs every unit's jobs bit-exact from the unit
 documents. Each accelerator model is also checked against a separate NumPy
@@ -801,12 +810,19 @@ the merged RTL, with ``tb_reg_reset`` run on it (``AK_COVERAGE_DIR`` set).
      - 10.9 min (build 10.3 min)
      - 5.9 min
      - passes
+   * - ``.ci/run`` in a clean clone with an empty HOME, release RTL
+     - 8 to 60, other work at the lowest priority
+     - 52.3 min in all, ``make coverage-ci`` about 21 min of it
+     - not measured
+     - lint, 587 tests and elab pass; coverage 98.7 % of lines and 97.2 % of
+       branches, every cover point hit; two runs of ``sched_traffic`` failed
+       on the coverage build (known issues ``sched_traffic_seed_*``)
 
 The unit runs take 1 to 30 s each at that load, and the runs of the
 class-based testbench 25 to 1,185 s, so the 19 runs of that testbench and
-its build set the length of the step. Whether ``.ci/run`` as a whole stays
-within its half hour is not yet shown, because the step has not been timed
-on an idle machine.
+its build set the length of the step. ``.ci/run`` as a whole took 52
+minutes in the last row, beyond its aim of half an hour, and has not been
+timed on an idle machine.
 
 5 Mutants
 =========

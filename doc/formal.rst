@@ -489,8 +489,9 @@ well. The whole target is inside the aim of about 6 minutes, but on a machine
 loaded this far not every task keeps within the limit.
 
 The ownership proof rejects a known fault. With the owner
-check of the abort return removed from a copy of ak_mem_own (the earlier rule
-that ``RETURN_CHECK`` restores in the protocol model), ``mem_own.bank0``
+check of the abort return removed from a copy of ak_mem_own, before its
+per-bank logic moved to ak_mem_own_bank (the earlier rule that
+``RETURN_CHECK`` restores in the protocol model), ``mem_own.bank0``
 fails: its induction step fails on ``p_inv_final`` and ``p_quiet_final``, and
 the task ends undecided, which ``make formal`` counts as a failure.
 

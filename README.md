@@ -154,8 +154,8 @@ generators) and by its parts (`make pnr-mem_bank`, `make pnr-mem_scalar`).
 | Mutants, one-line faults planted on a copy of the RTL (deliberate test bugs, `dv/mutants/mutants.tsv`) | each killed by its test, at most two waived | 44 rows on this landing's RTL: 40 killed, 3 proved equivalent (m18, m38, m42), m39 waived with its reason | `make test TESTS='mutant_*'`, `make mutants` |
 | Protocol models | each under 5 minutes | ownership 249,825 states in 18 to 37 s, issue pipeline 235,838 states in 103 to 177 s, 285 s for the whole target under load; the models are independent of the RTL and were not run again for this landing | `make model` |
 | Line and branch coverage of the RTL, Verilator's points, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 97.2 % of branches over the CI set of 256 runs on this landing's RTL, every unit at 93.8 % or more, all 31 cover points hit, no exclusions; the step ran in about 21 minutes inside a `.ci/run` of 52 minutes in a clean clone with background work at the lowest priority, against the aim of half an hour for the whole of `.ci/run` | `make coverage-ci`, `.ci/run` |
-| Layout, units alone at the WC and BC corners | every net routed, no router violation, no negative setup or hold slack at 2.78 ns | on this landing's RTL ak_cfg, ak_dma, ak_calu (BC hold 7.1 ps, closed by hold repair on the routed wires), ak_sched and ak_mem_scalar pass every check; ak_mem with BANKS = 4 routes with no violation and no negative slack (WC setup 433.0 ps, BC hold 11.0 ps) on RTL before the address generator change; ak_ctl did not finish; ak_cmac, ak_vit, ak_dfe and ak_bit were not laid out again; the 16-bank ak_mem is not laid out | `make pnr-<unit>` |
-| Routed netlist against its RTL | proved equal | proved for ak_cfg, ak_dma, ak_calu, ak_sched and ak_mem_scalar; not run for ak_mem with four banks | `make pnr-<unit>` |
+| Layout, units alone at the WC and BC corners | every net routed, no router violation, no negative setup or hold slack at 2.78 ns | met by every unit on this landing's RTL: ak_ctl (WC setup 106.6 ps, BC hold 10.4 ps), ak_sched, ak_mem with BANKS = 4 (WC setup 503.0 ps), ak_cmac, ak_calu (BC hold 7.1 ps), ak_dfe, ak_vit, ak_bit, ak_dma, ak_cfg and ak_mem_scalar; hold is repaired again on the routed wires; the 16-bank ak_mem is not laid out | `make pnr-<unit>` |
+| Routed netlist against its RTL | proved equal | proved for all ten units (ak_mem with BANKS = 4) and ak_mem_scalar | `make pnr-<unit>` |
 | Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL, on the netlist of commit c665c8f built with the committed SDC (before the address generator change and the synthesis derate) | `make synth`, `make gate-fft` |
 | Synthesized netlist started from X, control outputs after reset | known | known from the second edge in reset, at all 242 edges checked, on the same netlist | `make gate-reset` |
 | Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +13.4 ps, 795,546 cells (commit 1613154); endpoints under 278 ps in ak_ctl (59), ak_dfe (2) and ak_calu (1); synthesis at the period has a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |

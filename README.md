@@ -148,7 +148,7 @@ generators) and by its parts (`make pnr-mem_bank`, `make pnr-mem_scalar`).
 | Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 284 cycles, first issue to last completion | `make test TESTS=bit_budget` |
 | DMA, 1,024 words, subordinate always ready | one 128-bit beat per cycle | 256 beats in 255 cycles each way | `make test TESTS=dma_rate_seed_amber` |
 | NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB | `make calu-bounds` |
-| Combined workload, 200 seeds | 0 deadline misses | not shown over 200 seeds on the design: with this landing's programs, the cases tb_ofdm_single and tb_nb_single and seeds 80 to 94 and 130 pass with no miss and every payload delivered (smallest slack: OFDM header 2,288, data symbol 2,684, packet end 3,261, narrowband header 1,854 and burst 19,065 cycles), the other 184 seeds were not run with them (WL_RUNS); on the reference model all 200 seeds pass with no miss (smallest slack: header 2,829, data symbol 3,115, packet end 3,370 cycles) | `make workload-design`, `make workload` |
+| Combined workload, 200 seeds | 0 deadline misses | not shown over 200 seeds on the design: with this landing's programs and RTL, 95 seeds (0 to 23, 80 to 129 and 131 to 150 with 130) and the cases tb_ofdm_single and tb_nb_single pass with no miss and every payload delivered (smallest slack: OFDM header 1,747 cycles, seed 18; data symbol 2,019, seed 150; packet end 3,110, seed 6; narrowband header 1,006, seed 121; narrowband burst 18,746, seed 122); seeds 24 to 79 and 151 to 199 were not run with them; on the reference model all 200 seeds pass with no miss | `make workload-design`, `make workload` |
 | OFDM cycles per symbol, unit by unit | 2,304 cycles | median (largest) per data symbol over the 177 windows of the design seeds above, ticket waits included: CMAC0 1,070 (1,137), CMAC1 1,112 (1,190), CALU 1,248 (1,317), VIT 770 (1,596), BIT 276 (595), controller 1,269 (1,365; 985 instructions); combining by VMUL lane sums on both MAC clusters; symbols processed within the 2,592-cycle symbol time | `make workload-budget` |
 | Formal proofs at two contexts and four banks | every proof decided | all 11 tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress) as lines of `make test` on this landing's RTL, in the `.ci/run` above | `make formal`, `make test TESTS='formal_*'` |
 | Mutants, one-line faults planted on a copy of the RTL (deliberate test bugs, `dv/mutants/mutants.tsv`) | each killed by its test, at most two waived | 44 rows on this landing's RTL: 40 killed, 3 proved equivalent (m18, m38, m42), m39 waived with its reason | `make test TESTS='mutant_*'`, `make mutants` |
@@ -156,8 +156,8 @@ generators) and by its parts (`make pnr-mem_bank`, `make pnr-mem_scalar`).
 | Line and branch coverage of the RTL, Verilator's points, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 97.2 % of branches over the CI set of 256 runs on this landing's RTL, every unit at 93.8 % or more, all 31 cover points hit, no exclusions; the step ran in about 21 minutes inside a `.ci/run` of 52 minutes in a clean clone with background work at the lowest priority, against the aim of half an hour for the whole of `.ci/run` | `make coverage-ci`, `.ci/run` |
 | Layout, units alone at the WC and BC corners | every net routed, no router violation, no negative setup or hold slack at 2.78 ns | met by every unit on this landing's RTL: ak_ctl (WC setup 106.6 ps, BC hold 10.4 ps), ak_sched, ak_mem with BANKS = 4 (WC setup 503.0 ps), ak_cmac, ak_calu (BC hold 7.1 ps), ak_dfe, ak_vit, ak_bit, ak_dma, ak_cfg and ak_mem_scalar; hold is repaired again on the routed wires; the 16-bank ak_mem is not laid out | `make pnr-<unit>` |
 | Routed netlist against its RTL | proved equal | proved for all ten units (ak_mem with BANKS = 4) and ak_mem_scalar | `make pnr-<unit>` |
-| Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL, on the netlist of commit c665c8f built with the committed SDC (before the address generator change and the synthesis derate) | `make synth`, `make gate-fft` |
-| Synthesized netlist started from X, control outputs after reset | known | known from the second edge in reset, at all 242 edges checked, on the same netlist | `make gate-reset` |
+| Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL, on the netlist of this landing's RTL built with the committed SDC | `make synth`, `make gate-fft` |
+| Synthesized netlist started from X, control outputs after reset | known | known, on the same netlist | `make gate-reset` |
 | Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +13.4 ps, 795,546 cells (commit 1613154); endpoints under 278 ps in ak_ctl (59), ak_dfe (2) and ak_calu (1); synthesis at the period has a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps (10 %) below the period | 2.78 ns with 278 ps to spare | worst -5.9 ps in the netlist timing of data paths, in the controller's multiplier (16 endpoints) | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 14 ps (38,763 cells, with the deeper traceback), ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |

@@ -85,6 +85,10 @@ module ak_sched_ctx
 
   // Commands of the previous cycle that a registered record may meet
   logic [NUM_CTX-1:0] withdrawn_r, withdrawn_nxt;
+  logic [NUM_CTX-1:0] halt_before_r, halt_before_nxt;
+  logic [NUM_CTX-1:0] cmd_halt_r, cmd_halt_nxt;
+  logic [NUM_CTX-1:0] cmd_release_r, cmd_release_nxt;
+  logic [NUM_CTX-1:0] cmd_step_r, cmd_step_nxt;
   logic [NUM_CTX-1:0] held_r, held_nxt;
   logic [NUM_CTX-1:0] held_step_r, held_step_nxt;
   logic [NUM_CTX-1:0] held_pend_r, held_pend_nxt;
@@ -153,21 +157,29 @@ module ak_sched_ctx
   // taking them at their own edge would have given.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      leave_r     <= 1'b0;
-      bp_hit_r    <= 1'b0;
-      run_r       <= 1'b0;
-      withdrawn_r <= '0;
-      held_r      <= '0;
-      held_step_r <= '0;
-      held_pend_r <= '0;
+      leave_r       <= 1'b0;
+      bp_hit_r      <= 1'b0;
+      run_r         <= 1'b0;
+      withdrawn_r   <= '0;
+      halt_before_r <= '0;
+      cmd_halt_r    <= '0;
+      cmd_release_r <= '0;
+      cmd_step_r    <= '0;
+      held_r        <= '0;
+      held_step_r   <= '0;
+      held_pend_r   <= '0;
     end else begin
-      leave_r     <= i_ctl.leave_valid;
-      bp_hit_r    <= i_ctl.bp_hit;
-      run_r       <= i_ctl.run_valid;
-      withdrawn_r <= withdrawn_nxt;
-      held_r      <= held_nxt;
-      held_step_r <= held_step_nxt;
-      held_pend_r <= held_pend_nxt;
+      leave_r       <= i_ctl.leave_valid;
+      bp_hit_r      <= i_ctl.bp_hit;
+      run_r         <= i_ctl.run_valid;
+      withdrawn_r   <= withdrawn_nxt;
+      halt_before_r <= halt_before_nxt;
+      cmd_halt_r    <= cmd_halt_nxt;
+      cmd_release_r <= cmd_release_nxt;
+      cmd_step_r    <= cmd_step_nxt;
+      held_r        <= held_nxt;
+      held_step_r   <= held_step_nxt;
+      held_pend_r   <= held_pend_nxt;
     end
   end
 
@@ -198,7 +210,7 @@ module ak_sched_ctx
           on_units_v[c]  = 1'b0;
           irq_fault      = 1'b1;
         end else if (step_r[c] || (leave_kind_r == LV_HALT && bp_hit_r) ||
-                     (!withdrawn_r[c] && (halt_pend_r[c] || leave_kind_r == LV_HALT))) begin
+                     (!withdrawn_r[c] && (halt_before_r[c] || leave_kind_r == LV_HALT))) begin
           state_v[c]     = CS_HALTED;
           halt_pend_v[c] = 1'b0;
           step_v[c]      = 1'b0;
@@ -218,6 +230,17 @@ module ak_sched_ctx
               on_units_v[c]  = 1'b0;
             end
           endcase
+        end
+
+        // A CTX_CTRL write in the cycle of the leave met the context RUNNING,
+        // so its HALT only set the pending bit. The leave takes the request as
+        // it stood before the write, and the write is applied again after the
+        // leave unless the leave itself halted the context.
+        if (state_v[c] != CS_HALTED && cmd_halt_r[c]) begin
+          state_v[c]     = cmd_release_r[c] ? CS_READY : CS_HALTED;
+          halt_pend_v[c] = 1'b0;
+          step_v[c]      = cmd_step_r[c];
+          irq_debug      = 1'b1;
         end
       end
 
@@ -247,24 +270,32 @@ module ak_sched_ctx
   end
 
   always_comb begin
-    state_nxt      = state_v;
-    wait_mask_nxt  = wait_mask_v;
-    wait_units_nxt = wait_units_v;
-    on_units_nxt   = on_units_v;
-    halt_pend_nxt  = halt_pend_v;
-    step_nxt       = step_v;
-    restart_nxt    = '0;
-    withdrawn_nxt  = '0;
-    held_nxt       = '0;
-    held_step_nxt  = '0;
-    held_pend_nxt  = '0;
-    irq_halt       = 1'b0;
+    state_nxt       = state_v;
+    wait_mask_nxt   = wait_mask_v;
+    wait_units_nxt  = wait_units_v;
+    on_units_nxt    = on_units_v;
+    halt_pend_nxt   = halt_pend_v;
+    step_nxt        = step_v;
+    restart_nxt     = '0;
+    withdrawn_nxt   = '0;
+    halt_before_nxt = halt_pend_v;
+    cmd_halt_nxt    = '0;
+    cmd_release_nxt = '0;
+    cmd_step_nxt    = '0;
+    held_nxt        = '0;
+    held_step_nxt   = '0;
+    held_pend_nxt   = '0;
+    irq_halt        = 1'b0;
 
     for (int c = 0; c < NUM_CTX; c++) begin
       logic [3:0] ctrl;
       logic       to_halt;
       ctrl    = (ctrl_wr && reg_ctx == CTX_W'(c)) ? acc.wdata[3:0] : 4'd0;
       to_halt = 1'b0;
+
+      cmd_halt_nxt[c]    = ctrl[CTRL_HALT];
+      cmd_release_nxt[c] = ctrl[CTRL_RESUME] || ctrl[CTRL_STEP];
+      cmd_step_nxt[c]    = ctrl[CTRL_STEP];
 
       if (i_restart.valid && i_restart.groups[group_r[c]]) begin
         // abort restart of a started context
@@ -306,7 +337,8 @@ module ak_sched_ctx
 
         // RESUME and STEP act on a context halted before this cycle or by
         // this write's HALT. A leave of this cycle is applied in the next,
-        // so RESUME withdraws the halt that it may carry.
+        // so RESUME withdraws the halt that it may carry, and the view takes
+        // the whole write again after the leave.
         if ((ctrl[CTRL_RESUME] || ctrl[CTRL_STEP]) && state_nxt[c] == CS_HALTED) begin
           state_nxt[c] = CS_READY;
           step_nxt[c]  = ctrl[CTRL_STEP];

@@ -1273,7 +1273,13 @@ module tb_sched;
       // RESUME withdraws a halt request that is still pending
       withdraw = ctrl[2] && r_halt[c];
       leave_halt = 1'b0;
-      if (ctl.leave_valid && ctl.leave_ctx == CTX_W'(c) && st == CS_RUNNING) begin
+      if (ctl.leave_valid && ctl.leave_ctx == CTX_W'(c) && st == CS_RUNNING &&
+          ctl.leave_kind == LV_FAULT) begin
+        // a fault is never halted and is woken only by the abort restart
+        st            = CS_WAITING;
+        r_mask[c]     = '0;
+        r_on_units[c] = 1'b0;
+      end else if (ctl.leave_valid && ctl.leave_ctx == CTX_W'(c) && st == CS_RUNNING) begin
         if (r_step[c] || (ctl.leave_kind == LV_HALT && ctl.bp_hit)) leave_halt = 1'b1;
         else if (!withdraw && (r_halt[c] || ctl.leave_kind == LV_HALT)) leave_halt = 1'b1;
         if (leave_halt) to_halt = 1'b1;
@@ -1814,6 +1820,150 @@ module tb_sched;
   endtask
 
   // ===========================================================================
+  // Test: run control around a leave, at fixed offsets
+  // ===========================================================================
+
+  localparam int unsigned CORNER_LEAVER = 3;
+  localparam int unsigned CORNER_NEXT = 6;
+
+  // Bring a started context to READY with no halt pending and no step
+  task automatic corner_settle(int c);
+    if (r_state[c] == CS_RUNNING) begin
+      @(negedge clk);
+      idle_inputs();
+      model_compare("corner: settle");
+      ctl.leave_valid = 1'b1;
+      ctl.leave_ctx   = CTX_W'(c);
+      ctl.leave_kind  = LV_YIELD;
+    end
+    @(negedge clk);
+    idle_inputs();
+    model_compare("corner: settle");
+    reg_req.valid  = 1'b1;
+    reg_req.write  = 1'b1;
+    reg_req.strobe = 4'hF;
+    reg_req.addr   = ctx_reg(c, 'h00);
+    reg_req.wdata  = 32'h6;
+  endtask
+
+  // One leave of the leaving context in cycle 0 and one CTX_CTRL write in
+  // cycle offset. The setup runs the leaving context with a halt pending
+  // (prior 1) or with its step bit set (prior 2). With switch set, the leave
+  // comes with a run of the next context, and with to_next set the write
+  // goes to that context instead.
+  task automatic corner_case(leave_e kind, bit bp, logic [3:0] bits, int offset, int prior,
+                             bit switch_ctx, bit to_next, ref int met);
+    int target;
+    target = to_next ? CORNER_NEXT : CORNER_LEAVER;
+    corner_settle(CORNER_LEAVER);
+    corner_settle(CORNER_NEXT);
+    if (prior == 2) begin
+      @(negedge clk);
+      idle_inputs();
+      model_compare("corner: setup");
+      reg_req.valid  = 1'b1;
+      reg_req.write  = 1'b1;
+      reg_req.strobe = 4'hF;
+      reg_req.addr   = ctx_reg(CORNER_LEAVER, 'h00);
+      reg_req.wdata  = 32'hA;
+    end
+    repeat (2) begin
+      @(negedge clk);
+      idle_inputs();
+      model_compare("corner: setup");
+    end
+    if (r_state[CORNER_LEAVER] != CS_READY || r_state[CORNER_NEXT] != CS_READY)
+      fail("corner: contexts not READY at the start of a case");
+    ctl.run_valid = 1'b1;
+    ctl.run_ctx   = CTX_W'(CORNER_LEAVER);
+    if (prior == 1) begin
+      @(negedge clk);
+      idle_inputs();
+      model_compare("corner: setup");
+      reg_req.valid  = 1'b1;
+      reg_req.write  = 1'b1;
+      reg_req.strobe = 4'hF;
+      reg_req.addr   = ctx_reg(CORNER_LEAVER, 'h00);
+      reg_req.wdata  = 32'h2;
+    end
+
+    for (int k = -3; k <= 3; k++) begin
+      @(negedge clk);
+      idle_inputs();
+      model_compare($sformatf("corner %s bp %0d write 0x%h at %0d prior %0d switch %0d to %0d, cycle %0d",
+                              kind.name(), bp, bits, offset, prior, switch_ctx, target, k));
+      if (k == 0) begin
+        if (r_state[CORNER_LEAVER] != CS_RUNNING) fail("corner: leaving context not RUNNING");
+        ctl.leave_valid = 1'b1;
+        ctl.leave_ctx   = CTX_W'(CORNER_LEAVER);
+        ctl.leave_kind  = kind;
+        ctl.leave_mask  = 16'h0100;
+        ctl.leave_units = 6'b000001;
+        ctl.bp_hit      = bp;
+        ctl.bp_ctx      = CTX_W'(CORNER_LEAVER);
+        if (switch_ctx && r_state[CORNER_NEXT] == CS_READY) begin
+          ctl.run_valid = 1'b1;
+          ctl.run_ctx   = CTX_W'(CORNER_NEXT);
+        end
+      end
+      if (k == offset) begin
+        reg_req.valid  = 1'b1;
+        reg_req.write  = 1'b1;
+        reg_req.strobe = 4'hF;
+        reg_req.addr   = ctx_reg(target, 'h00);
+        reg_req.wdata  = 32'(bits);
+        if (k == 0) met++;
+      end
+    end
+    @(negedge clk);
+    idle_inputs();
+    model_compare("corner: end");
+    corner_settle(CORNER_NEXT);
+    @(negedge clk);
+    idle_inputs();
+    model_compare("corner: end");
+  endtask
+
+  task automatic test_corner();
+    leave_e      kinds    [7] = '{LV_YIELD, LV_WAIT, LV_VWAIT, LV_RETRY, LV_HALT, LV_HALT, LV_FAULT};
+    bit          kind_bp  [7] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
+    logic  [3:0] commands [5] = '{4'hA, 4'h6, 4'h2, 4'h8, 4'h4};
+    int          cases = 0;
+    int          met = 0;
+    bind_ctx(CORNER_LEAVER, 12);
+    bind_ctx(CORNER_NEXT, 13);
+    ctx_cmd(CORNER_LEAVER, 4'b0001);
+    ctx_cmd(CORNER_NEXT, 4'b0001);
+    tick(2);
+    model_clear();
+    r_state[CORNER_LEAVER] = CS_READY;
+    r_state[CORNER_NEXT]   = CS_READY;
+    for (int c = 0; c < NUM_CTX; c++) r_pending[c] = dut.u_ctx.pending_r[c];
+    model_on = 1'b1;
+
+    // the leaving context alone, then a switch with the write to either side
+    for (int shape = 0; shape < 3; shape++) begin
+      for (int i = 0; i < 7; i++) begin
+        for (int j = 0; j < 5; j++) begin
+          for (int offset = -2; offset <= 2; offset++) begin
+            for (int prior = 0; prior < 3; prior++) begin
+              corner_case(kinds[i], kind_bp[i], commands[j], offset, prior, shape != 0,
+                          shape == 2, met);
+              cases++;
+              if (errors > 20) return;
+            end
+          end
+        end
+      end
+    end
+
+    @(negedge clk);
+    idle_inputs();
+    model_on = 1'b0;
+    $display("corner: %0d cases, %0d with the write in the cycle of the leave", cases, met);
+  endtask
+
+  // ===========================================================================
   // Test: register errors
   // ===========================================================================
 
@@ -1873,6 +2023,7 @@ module tb_sched;
       "debug": test_debug();
       "resume": test_resume();
       "boundary": test_boundary();
+      "corner": test_corner();
       "reset": test_reset();
       "regs": test_regs();
       "traffic": test_traffic(rounds * 50);

@@ -177,6 +177,8 @@ pipeline stages added for timing, made the same way. DR-39 was found while
 the reference model's workload failures were traced. Rows DR-40 to DR-42 come
 from a review, made the same way, of the controller and scheduler timing
 changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
+DR-43 was found by the scheduler testbench's random traffic after the
+scheduler's input register change.
 
 .. list-table:: Findings on later changes
    :header-rows: 1
@@ -586,3 +588,23 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
        ``review_vit_max_inputs_seed_amber``,
        ``review_vit_kill_pass_seed_amber``,
        ``review_vit_hold_limit_seed_amber``, ``vit_*``, ``review_vit_*``
+   * - DR-43
+     - A ``CTX_CTRL`` write of HALT with STEP, or HALT with RESUME, reaches a
+       RUNNING context in the cycle of its yield or wait. With the leave
+       registered at the scheduler's input, the write found the context still
+       RUNNING, so HALT only set ``HALT_PENDING``. The leave then took that
+       request one cycle later, and the context was HALTED with the STEP
+       lost, or the RESUME withdrew it and the context was WAITING. By
+       ak_sched.rst 3.1 and the register map the leave acts first, HALT then
+       halts the context and STEP or RESUME makes it READY (context 7 with
+       0xB at an ``LV_WAIT``, traffic seed 5).
+     - medium
+     - The write's HALT, RESUME and STEP and the halt request as it stood
+       before the write are registered beside the leave. The view takes the
+       leave with that earlier request and then applies the write again,
+       unless the leave itself halts the context. The leave stays
+       registered, and the unit alone meets the 278 ps margin.
+     - ``sched_corner_seed_amber`` (every leave kind and a breakpoint,
+       writes from two cycles before to two after),
+       ``sched_traffic_seed_ember``, ``sched_traffic_seed_flint``, and
+       ``sched_traffic_seed_amber`` and ``_birch`` on the coverage build

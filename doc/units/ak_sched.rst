@@ -184,15 +184,15 @@ A leave of any kind other than ``LV_FAULT`` makes the context HALTED while
 its ``halt_req`` or ``step`` bit is set. A ``RESUME`` written in the cycle
 of such a leave withdraws the halt request first, so the leave is taken as
 it would be without the request (``LV_HALT`` without ``bp_hit`` as
-``LV_YIELD``) and DEBUG is not raised. A ``RESUME`` or ``STEP`` in the cycle
-of a leave that halts the context for a step, a breakpoint or an ``ebreak``
-is ignored, because the context was RUNNING without a halt pending when the
-command arrived. Any other ``CTX_CTRL`` write in the cycle of a leave acts on
-the state that the leave gives. A ``HALT`` with ``STEP`` or ``RESUME`` in the
-cycle of a yield or a wait therefore halts the context and makes it READY
-again, with ``step`` set for ``STEP``. A ``HALT`` written in the cycle in
-which the controller starts a READY context finds it RUNNING, so it sets
-``HALT_PENDING``.
+``LV_YIELD``) and DEBUG is not raised. Apart from that withdrawal, a
+``CTX_CTRL`` write in the cycle of a leave that halts the context (for a halt
+request, a step, a breakpoint or an ``ebreak``) has no effect, because the
+context was still RUNNING when the write arrived. Any other ``CTX_CTRL`` write
+in the cycle of a leave acts on the state that the leave gives. A ``HALT``
+with ``STEP`` or ``RESUME`` in the cycle of a yield or a wait therefore halts
+the context and makes it READY again, with ``step`` set when ``STEP`` comes
+without ``RESUME``. A ``HALT`` written in the cycle in which the controller
+starts a READY context finds it RUNNING, so it sets ``HALT_PENDING``.
 ``o_irq_set`` shows the FAULT and DEBUG pulses of a leave, and the DEBUG
 pulse of a ``HALT`` that stops a READY context, two cycles after the cycle
 of the leave or the write. A leave for a context that is not RUNNING, and
@@ -526,8 +526,9 @@ with ``make test TESTS='sched_*'``. The table lists what each test checks.
        fault leave, first kill cycle 3 cycles after a controller request and
        2 after a DMA request
    * - ``corner``
-     - ``CTX_CTRL`` written with HALT and STEP, HALT and RESUME, HALT, STEP
-       or RESUME from two cycles before to two cycles after a leave of every
+     - ``CTX_CTRL`` written with HALT and STEP, HALT and RESUME, HALT, STEP,
+       RESUME, START, START with HALT and STEP, and HALT with RESUME and STEP,
+       from two cycles before to two cycles after a leave of every
        kind and a breakpoint, with a halt pending or the step bit set before,
        alone and beside the run of another context, to either context,
        against the cycle-by-cycle reference of ``traffic``

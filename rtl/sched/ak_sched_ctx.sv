@@ -295,7 +295,7 @@ module ak_sched_ctx
 
       cmd_halt_nxt[c]    = ctrl[CTRL_HALT];
       cmd_release_nxt[c] = ctrl[CTRL_RESUME] || ctrl[CTRL_STEP];
-      cmd_step_nxt[c]    = ctrl[CTRL_STEP];
+      cmd_step_nxt[c]    = ctrl[CTRL_STEP] && !ctrl[CTRL_RESUME];
 
       if (i_restart.valid && i_restart.groups[group_r[c]]) begin
         // abort restart of a started context
@@ -338,10 +338,11 @@ module ak_sched_ctx
         // RESUME and STEP act on a context halted before this cycle or by
         // this write's HALT. A leave of this cycle is applied in the next,
         // so RESUME withdraws the halt that it may carry, and the view takes
-        // the whole write again after the leave.
+        // the whole write again after the leave. STEP after RESUME finds the
+        // context READY and is ignored.
         if ((ctrl[CTRL_RESUME] || ctrl[CTRL_STEP]) && state_nxt[c] == CS_HALTED) begin
           state_nxt[c] = CS_READY;
-          step_nxt[c]  = ctrl[CTRL_STEP];
+          step_nxt[c]  = ctrl[CTRL_STEP] && !ctrl[CTRL_RESUME];
         end else if (ctrl[CTRL_RESUME]) begin
           withdrawn_nxt[c] = halt_pend_v[c];
           halt_pend_nxt[c] = 1'b0;

@@ -1309,9 +1309,10 @@ module tb_sched;
         r_halt[c] = 1'b0;
         r_step[c] = 1'b0;
       end
+      // the bits act in register-map order, so STEP after RESUME finds READY
       if ((ctrl[2] || ctrl[3]) && st == CS_HALTED && !leave_halt) begin
         st        = CS_READY;
-        r_step[c] = ctrl[3];
+        r_step[c] = ctrl[3] && !ctrl[2];
       end else if (ctrl[2]) begin
         r_halt[c] = 1'b0;
       end
@@ -1927,7 +1928,7 @@ module tb_sched;
   task automatic test_corner();
     leave_e      kinds    [7] = '{LV_YIELD, LV_WAIT, LV_VWAIT, LV_RETRY, LV_HALT, LV_HALT, LV_FAULT};
     bit          kind_bp  [7] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
-    logic  [3:0] commands [5] = '{4'hA, 4'h6, 4'h2, 4'h8, 4'h4};
+    logic  [3:0] commands [8] = '{4'hA, 4'h6, 4'h2, 4'h8, 4'h4, 4'h1, 4'hB, 4'hE};
     int          cases = 0;
     int          met = 0;
     bind_ctx(CORNER_LEAVER, 12);
@@ -1944,7 +1945,7 @@ module tb_sched;
     // the leaving context alone, then a switch with the write to either side
     for (int shape = 0; shape < 3; shape++) begin
       for (int i = 0; i < 7; i++) begin
-        for (int j = 0; j < 5; j++) begin
+        for (int j = 0; j < 8; j++) begin
           for (int offset = -2; offset <= 2; offset++) begin
             for (int prior = 0; prior < 3; prior++) begin
               corner_case(kinds[i], kind_bp[i], commands[j], offset, prior, shape != 0,

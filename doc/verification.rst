@@ -816,7 +816,8 @@ the merged RTL, with ``tb_reg_reset`` run on it (``AK_COVERAGE_DIR`` set).
      - not measured
      - lint, 587 tests and elab pass; coverage 98.7 % of lines and 97.2 % of
        branches, every cover point hit; two runs of ``sched_traffic`` failed
-       on the coverage build (known issues ``sched_traffic_seed_*``)
+       on the coverage build, and both pass there since a ``CTX_CTRL`` write
+       in the cycle of a leave is taken after the leave
 
 The unit runs take 1 to 30 s each at that load, and the runs of the
 class-based testbench 25 to 1,185 s, so the 19 runs of that testbench and

@@ -603,8 +603,16 @@ scheduler's input register change.
        before the write are registered beside the leave. The view takes the
        leave with that earlier request and then applies the write again,
        unless the leave itself halts the context. The leave stays
-       registered, and the unit alone meets the 278 ps margin.
+       registered, and the unit alone meets the 278 ps margin. A review of
+       the fix against the document found that STEP written with RESUME
+       stepped a HALTED context, where the register map's order leaves STEP
+       ignored, and the RTL now ignores it. The first wording of the rule in
+       ak_sched.rst 3.1 gave START and STEP an effect at a leave that halts
+       the context, which neither the RTL nor the testbench's reference had,
+       and the section now states that such a write has no effect.
      - ``sched_corner_seed_amber`` (every leave kind and a breakpoint,
        writes from two cycles before to two after),
        ``sched_traffic_seed_ember``, ``sched_traffic_seed_flint``, and
-       ``sched_traffic_seed_amber`` and ``_birch`` on the coverage build
+       ``sched_traffic_seed_amber`` and ``_birch`` on the coverage build.
+       The run control proof (``formal_runctl_*``, ``fv_runctl_*``) has not
+       landed yet.

@@ -191,8 +191,10 @@ context was still RUNNING when the write arrived. Any other ``CTX_CTRL`` write
 in the cycle of a leave acts on the state that the leave gives. A ``HALT``
 with ``STEP`` or ``RESUME`` in the cycle of a yield or a wait therefore halts
 the context and makes it READY again, with ``step`` set when ``STEP`` comes
-without ``RESUME``. A ``HALT`` written in the cycle in which the controller
-starts a READY context finds it RUNNING, so it sets ``HALT_PENDING``.
+without ``RESUME``. This holds also for a leave taken for a halt request that
+the same write's ``RESUME`` withdraws, so ``HALT`` with ``RESUME`` there ends
+READY. A ``HALT`` written in the cycle in which the controller starts a
+READY context finds it RUNNING, so it sets ``HALT_PENDING``.
 ``o_irq_set`` shows the FAULT and DEBUG pulses of a leave, and the DEBUG
 pulse of a ``HALT`` that stops a READY context, two cycles after the cycle
 of the leave or the write. A leave for a context that is not RUNNING, and
@@ -378,8 +380,8 @@ after the first request of G is taken (cycle 0).
    * - 1 (first)
      - Every group of G is disarmed and its epoch advanced. ``o_kill`` is
        asserted with the set G and the contexts of G are parked
-       (``o_sched.park``). A parked context is not READY and ignores leaves
-       and runs.
+       (``o_sched.park``). A parked context is not READY and ignores leaves,
+       runs and ``CTX_CTRL`` commands.
    * - 2 and later
      - Wait until every bit of ``i_kill_ack`` is set.
    * - n

@@ -533,7 +533,9 @@ with ``make test TESTS='sched_*'``. The table lists what each test checks.
        from two cycles before to two cycles after a leave of every
        kind and a breakpoint, with a halt pending or the step bit set before,
        alone and beside the run of another context, to either context,
-       against the cycle-by-cycle reference of ``traffic``
+       against the cycle-by-cycle reference of ``traffic``, and the same
+       writes in each of the first 10 cycles of an abort of the running
+       context's group (no effect up to the restart step)
    * - ``regs``
      - register errors and a partial-strobe write without effect
    * - ``reset``

@@ -1925,6 +1925,49 @@ module tb_sched;
     model_compare("corner: end");
   endtask
 
+  // A CTX_CTRL write in cycle offset of an abort of the running context's
+  // group. Up to the restart step the context is parked and the write has no
+  // effect. Later it acts on the restarted context, WAITING with mask 0.
+  task automatic corner_abort(logic [3:0] bits, int offset);
+    int         restart_at = -1;
+    bit         late;
+    ctx_state_e want;
+    bit         want_step;
+    do_reset();
+    bind_ctx(CORNER_LEAVER, 12);
+    ctx_cmd(CORNER_LEAVER, 4'b0001);
+    tick(2);
+    ctl_run(CORNER_LEAVER);
+    for (int t = 0; t < offset + 30; t++) begin
+      @(negedge clk);
+      idle_inputs();
+      if (dut.abort_restart.valid && dut.abort_restart.groups[12]) restart_at = t;
+      if (t == 0) request_abort(abort_dma, 12, AC_DMA, 0);
+      if (t == offset) begin
+        reg_req.valid  = 1'b1;
+        reg_req.write  = 1'b1;
+        reg_req.strobe = 4'hF;
+        reg_req.addr   = ctx_reg(CORNER_LEAVER, 'h00);
+        reg_req.wdata  = 32'(bits);
+        late           = restart_at >= 0 && restart_at < t;
+      end
+    end
+    if (restart_at < 0) fail("corner: no restart step after the abort");
+    want      = CS_WAITING;
+    want_step = 1'b0;
+    if (late && bits[1]) begin
+      want      = (bits[2] || bits[3]) ? CS_READY : CS_HALTED;
+      want_step = bits[3] && !bits[2];
+    end
+    if (state_of(CORNER_LEAVER) !== want || sched.step[CORNER_LEAVER] !== want_step ||
+        sched.halt_req[CORNER_LEAVER] !== 1'b0) begin
+      fail($sformatf(
+           "corner: write 0x%h in cycle %0d of an abort (restart step %0d): %s step %0d halt %0d, expected %s step %0d",
+           bits, offset, restart_at, state_of(CORNER_LEAVER).name(), sched.step[CORNER_LEAVER],
+           sched.halt_req[CORNER_LEAVER], want.name(), want_step));
+    end
+  endtask
+
   task automatic test_corner();
     leave_e      kinds    [7] = '{LV_YIELD, LV_WAIT, LV_VWAIT, LV_RETRY, LV_HALT, LV_HALT, LV_FAULT};
     bit          kind_bp  [7] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
@@ -1962,6 +2005,16 @@ module tb_sched;
     idle_inputs();
     model_on = 1'b0;
     $display("corner: %0d cases, %0d with the write in the cycle of the leave", cases, met);
+
+    // writes around an abort, with every acknowledge at once
+    ack_delay_max = 0;
+    for (int j = 0; j < 8; j++) begin
+      for (int offset = 0; offset < 10; offset++) begin
+        corner_abort(commands[j], offset);
+        if (errors > 20) return;
+      end
+    end
+    $display("corner: 80 writes around an abort");
   endtask
 
   // ===========================================================================

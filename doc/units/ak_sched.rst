@@ -184,11 +184,17 @@ A leave of any kind other than ``LV_FAULT`` makes the context HALTED while
 its ``halt_req`` or ``step`` bit is set. A ``RESUME`` written in the cycle
 of such a leave withdraws the halt request first, so the leave is taken as
 it would be without the request (``LV_HALT`` without ``bp_hit`` as
-``LV_YIELD``) and DEBUG is not raised. A ``RESUME`` or ``STEP`` in the cycle
-of a leave that halts the context for a step, a breakpoint or an ``ebreak``
-is ignored, because the context was RUNNING without a halt pending when the
-command arrived. A ``HALT`` written in the cycle in which the controller
-starts a READY context finds it RUNNING, so it sets ``HALT_PENDING``.
+``LV_YIELD``) and DEBUG is not raised. Apart from that withdrawal, a
+``CTX_CTRL`` write in the cycle of a leave that halts the context (for a halt
+request, a step, a breakpoint or an ``ebreak``) has no effect, because the
+context was still RUNNING when the write arrived. Any other ``CTX_CTRL`` write
+in the cycle of a leave acts on the state that the leave gives. A ``HALT``
+with ``STEP`` or ``RESUME`` in the cycle of a yield or a wait therefore halts
+the context and makes it READY again, with ``step`` set when ``STEP`` comes
+without ``RESUME``. This holds also for a leave taken for a halt request that
+the same write's ``RESUME`` withdraws, so ``HALT`` with ``RESUME`` there ends
+READY. A ``HALT`` written in the cycle in which the controller starts a
+READY context finds it RUNNING, so it sets ``HALT_PENDING``.
 ``o_irq_set`` shows the FAULT and DEBUG pulses of a leave, and the DEBUG
 pulse of a ``HALT`` that stops a READY context, two cycles after the cycle
 of the leave or the write. A leave for a context that is not RUNNING, and
@@ -374,8 +380,8 @@ after the first request of G is taken (cycle 0).
    * - 1 (first)
      - Every group of G is disarmed and its epoch advanced. ``o_kill`` is
        asserted with the set G and the contexts of G are parked
-       (``o_sched.park``). A parked context is not READY and ignores leaves
-       and runs.
+       (``o_sched.park``). A parked context is not READY and ignores leaves,
+       runs and ``CTX_CTRL`` commands.
    * - 2 and later
      - Wait until every bit of ``i_kill_ack`` is set.
    * - n
@@ -521,6 +527,15 @@ with ``make test TESTS='sched_*'``. The table lists what each test checks.
        written, no DEBUG), DEBUG for the halt of a READY context, FAULT for a
        fault leave, first kill cycle 3 cycles after a controller request and
        2 after a DMA request
+   * - ``corner``
+     - ``CTX_CTRL`` written with HALT and STEP, HALT and RESUME, HALT, STEP,
+       RESUME, START, START with HALT and STEP, and HALT with RESUME and STEP,
+       from two cycles before to two cycles after a leave of every
+       kind and a breakpoint, with a halt pending or the step bit set before,
+       alone and beside the run of another context, to either context,
+       against the cycle-by-cycle reference of ``traffic``, and the same
+       writes in each of the first 10 cycles of an abort of the running
+       context's group (no effect up to the restart step)
    * - ``regs``
      - register errors and a partial-strobe write without effect
    * - ``reset``
@@ -544,6 +559,9 @@ its causes and ``doomed_r`` end at the input registers of sections 3.1 and 6.1.
 The whole design at the period (``make synth``, then ``make timing``, on the
 RTL of commit 1613154) has no scheduler endpoint under the 278 ps margin. The
 unit alone with the margin (``make synth-margin-sched``, then
-``tools/timing.sh ak_sched 278``) meets with 204.3 ps, and its 20 endpoints
-under the margin all run from the register port, taken with 30 % of the
-period as input delay, into the timer counts.
+``tools/timing.sh`` on its netlist with 278 ps) meets with 354.4 ps and has
+no endpoint under the margin. The RTL before the ``CTX_CTRL`` write was taken
+again after a registered leave met with 204.3 ps under the same commands, and
+its 20 endpoints under the margin all ran from the register port, taken with
+30 % of the period as input delay, into the timer counts, which neither
+version changes.

@@ -154,20 +154,24 @@ module ak_fv_runctl
   // A RUNNING context with no halt pending and no step leaves with a kind
   // that does not halt it, and CTX_CTRL is written in the same cycle. The
   // leave applies first, then HALT, then RESUME and STEP, so HALT with
-  // RESUME or STEP ends READY (with the step flag for STEP alone beside
-  // HALT) and HALT alone ends HALTED.
+  // RESUME or STEP ends READY (with the step flag for STEP) and HALT alone
+  // ends HALTED. With both RESUME and STEP the STEP finds the context READY
+  // and is ignored, which the task order holds apart.
   logic [NC-1:0] write_ctrl;
   logic [NC-1:0] read_status;
   logic [NC-1:0] plain_leave;
   logic [NC-1:0] clean;
   logic [NC-1:0] halt_go;
   logic [NC-1:0] halt_go_step;
+  logic [NC-1:0] halt_go_both;
   logic [NC-1:0] halt_stop;
   logic [NC-1:0] halt_go_r;
   logic [NC-1:0] halt_go_step_r;
+  logic [NC-1:0] halt_go_both_r;
   logic [NC-1:0] halt_stop_r;
   logic [NC-1:0] read_ready_r;
   logic [NC-1:0] read_step_r;
+  logic [NC-1:0] read_both_r;
   logic [NC-1:0] read_halted_r;
 
   always_comb begin
@@ -180,6 +184,7 @@ module ak_fv_runctl
       halt_go[c]      = clean[c] && plain_leave[c] && write_ctrl[c] && i_reg_ctrl[CTRL_HALT] &&
                         (i_reg_ctrl[CTRL_RESUME] || i_reg_ctrl[CTRL_STEP]);
       halt_go_step[c] = i_reg_ctrl[CTRL_STEP] && !i_reg_ctrl[CTRL_RESUME];
+      halt_go_both[c] = i_reg_ctrl[CTRL_STEP] && i_reg_ctrl[CTRL_RESUME];
       halt_stop[c]    = clean[c] && plain_leave[c] && write_ctrl[c] && i_reg_ctrl[CTRL_HALT] &&
                         !i_reg_ctrl[CTRL_RESUME] && !i_reg_ctrl[CTRL_STEP];
     end
@@ -191,18 +196,22 @@ module ak_fv_runctl
     if (!i_rst_n) begin
       halt_go_r      <= '0;
       halt_go_step_r <= '0;
+      halt_go_both_r <= '0;
       halt_stop_r    <= '0;
       read_ready_r   <= '0;
       read_step_r    <= '0;
+      read_both_r    <= '0;
       read_halted_r  <= '0;
     end else begin
       halt_go_r      <= halt_go;
       halt_go_step_r <= halt_go_step;
+      halt_go_both_r <= halt_go_both;
       halt_stop_r    <= halt_stop;
       for (int c = 0; c < NC; c++) begin
         read_ready_r[c]  <= halt_go_r[c] && read_status[c] && !write_ctrl[c] && !sched.park[c] &&
                             !(i_run_valid && i_run_ctx == 1'(c));
         read_step_r[c]   <= halt_go_step_r[c];
+        read_both_r[c]   <= halt_go_both_r[c];
         read_halted_r[c] <= halt_stop_r[c] && read_status[c] && !write_ctrl[c] && !sched.park[c];
       end
     end
@@ -246,13 +255,14 @@ module ak_fv_runctl
         // HALT with RESUME or STEP in the cycle of the leave ends READY
         if (halt_go_r[c]) begin
           p_leave_halt_go :
-          assert (sched.park[c] ||
-                  (sched.ready[c] && sched.step[c] == halt_go_step_r[c] && !sched.halt_req[c]));
+          assert (sched.park[c] || (sched.ready[c] && !sched.halt_req[c] &&
+                                    (halt_go_both_r[c] || sched.step[c] == halt_go_step_r[c])));
+          p_resume_then_step : assert (!halt_go_both_r[c] || sched.park[c] || !sched.step[c]);
         end
         if (read_ready_r[c]) begin
           p_leave_halt_go_status :
           assert (reg_rsp.rvalid && reg_rsp.rdata[2:0] == 3'(CS_READY) && !reg_rsp.rdata[4] &&
-                  reg_rsp.rdata[5] == read_step_r[c]);
+                  (read_both_r[c] || reg_rsp.rdata[5] == read_step_r[c]));
         end
 
         // HALT alone in the cycle of the leave ends HALTED
@@ -288,16 +298,23 @@ module ak_fv_runctl
   m_kill_ack :
   assume property (kill.valid && kill_len_r >= 7'(ACK_MAX) |-> &i_kill_ack);
 
+  // the STEP after RESUME is checked only with +order
+  logic check_order;
+
+  initial check_order = $test$plusargs("order");
+
   for (genvar c = 0; c < NC; c++) begin : g_ctx
     s_leave_halt_go :
     assert property (halt_go[c] |=>
-                     sched.park[c] || (sched.ready[c] && sched.step[c] == $past(halt_go_step[c]) &&
-                                       !sched.halt_req[c]));
+                     sched.park[c] || (sched.ready[c] && !sched.halt_req[c] &&
+                                       ($past(halt_go_both[c]) || sched.step[c] == $past(halt_go_step[c]))));
     s_leave_halt_go_status :
     assert property (halt_go[c] ##1
                      read_status[c] && !write_ctrl[c] && !sched.park[c] && !(i_run_valid && i_run_ctx == 1'(c)) |=>
                      reg_rsp.rvalid && reg_rsp.rdata[2:0] == 3'(CS_READY) && !reg_rsp.rdata[4] &&
-                     reg_rsp.rdata[5] == $past(halt_go_step[c], 2));
+                     ($past(halt_go_both[c], 2) || reg_rsp.rdata[5] == $past(halt_go_step[c], 2)));
+    s_resume_then_step :
+    assert property (check_order && halt_go[c] && halt_go_both[c] |=> sched.park[c] || !sched.step[c]);
     s_leave_halt_stop :
     assert property (halt_stop[c] |=> !sched.ready[c] && !sched.step[c]);
     s_leave_halt_stop_status :

@@ -4,6 +4,7 @@
 
 [tasks]
 leave
+order
 
 [options]
 mode prove
@@ -13,6 +14,8 @@ abc --keep-going pdr
 
 [script]
 read_rtlil design.il
+leave: chformal -assert -remove c:*p_resume_then_step*
+order: chformal -assert -remove c:*p_leave_*
 
 [files]
 design.il

@@ -68,6 +68,8 @@ module tb_fv_runctl;
   int unsigned checked;
   int unsigned unchecked;
   int unsigned errors;
+  int unsigned go_cases;
+  int unsigned stop_cases;
   int unsigned ack_delay [NUM_KILL_ACK];
   logic        ack_now;
 
@@ -459,6 +461,8 @@ module tb_fv_runctl;
     checked   = 0;
     unchecked = 0;
     errors    = 0;
+    go_cases  = 0;
+    stop_cases = 0;
     ack_now   = 1'b0;
     idle_inputs();
     repeat (3) @(posedge clk);
@@ -479,8 +483,13 @@ module tb_fv_runctl;
         idle_inputs();
         cycles++;
         drive_random();
+        #1;
+        go_cases += $countones(dut.halt_go);
+        stop_cases += $countones(dut.halt_stop);
       end
-      $display("tb_fv_runctl: %0d cycles of random traffic", rounds);
+      $display("tb_fv_runctl: %0d cycles of random traffic, %0d HALT with RESUME or STEP and %0d HALT alone at a leave",
+               rounds, go_cases, stop_cases);
+      if (go_cases == 0 || stop_cases == 0) $error("tb_fv_runctl: a leave case was never reached");
     end
     $finish;
   end

@@ -173,6 +173,10 @@ module ak_fv_runctl
   logic [NC-1:0] read_step_r;
   logic [NC-1:0] read_both_r;
   logic [NC-1:0] read_halted_r;
+  logic [NC-1:0] halting_step;
+  logic [NC-1:0] halting_start;
+  logic [NC-1:0] halting_step_r;
+  logic [NC-1:0] halting_start_r;
 
   always_comb begin
     for (int c = 0; c < NC; c++) begin
@@ -187,6 +191,17 @@ module ak_fv_runctl
       halt_go_both[c] = i_reg_ctrl[CTRL_STEP] && i_reg_ctrl[CTRL_RESUME];
       halt_stop[c]    = clean[c] && plain_leave[c] && write_ctrl[c] && i_reg_ctrl[CTRL_HALT] &&
                         !i_reg_ctrl[CTRL_RESUME] && !i_reg_ctrl[CTRL_STEP];
+
+      // Leaves that halt the context. STEP in the cycle of a leave taken for
+      // a pending halt, and START in the cycle of any halting leave, are not
+      // among the commands that such a leave ignores, so they act on HALTED.
+      halting_step[c]  = running[c] && sched.halt_req[c] && !sched.step[c] && !sched.park[c] &&
+                         plain_leave[c] && write_ctrl[c] && i_reg_ctrl[CTRL_STEP] &&
+                         !i_reg_ctrl[CTRL_RESUME] && !i_reg_ctrl[CTRL_START];
+      halting_start[c] = running[c] && !sched.park[c] && i_leave_valid && i_leave_ctx == 1'(c) &&
+                         i_leave_kind != 3'(LV_FAULT) &&
+                         (sched.halt_req[c] || sched.step[c] || i_bp_hit || i_leave_kind == 3'(LV_HALT)) &&
+                         write_ctrl[c] && i_reg_ctrl == 4'b0001;
     end
   end
 
@@ -202,7 +217,11 @@ module ak_fv_runctl
       read_step_r    <= '0;
       read_both_r    <= '0;
       read_halted_r  <= '0;
+      halting_step_r <= '0;
+      halting_start_r <= '0;
     end else begin
+      halting_step_r <= halting_step;
+      halting_start_r <= halting_start;
       halt_go_r      <= halt_go;
       halt_go_step_r <= halt_go_step;
       halt_go_both_r <= halt_go_both;
@@ -273,6 +292,14 @@ module ak_fv_runctl
           p_leave_halt_stop_status :
           assert (reg_rsp.rvalid && reg_rsp.rdata[2:0] == 3'(CS_HALTED) && !reg_rsp.rdata[5]);
         end
+
+        // STEP or START in the cycle of a halting leave acts on HALTED
+        if (halting_step_r[c]) begin
+          p_halting_step : assert (sched.park[c] || (sched.ready[c] && sched.step[c]));
+        end
+        if (halting_start_r[c]) begin
+          p_halting_start : assert (sched.park[c] || sched.ready[c]);
+        end
       end
     end
   end
@@ -298,10 +325,15 @@ module ak_fv_runctl
   m_kill_ack :
   assume property (kill.valid && kill_len_r >= 7'(ACK_MAX) |-> &i_kill_ack);
 
-  // the STEP after RESUME is checked only with +order
+  // the STEP after RESUME is checked only with +order, and the commands at
+  // a halting leave only with +halting
   logic check_order;
+  logic check_halting;
 
-  initial check_order = $test$plusargs("order");
+  initial begin
+    check_order   = $test$plusargs("order");
+    check_halting = $test$plusargs("halting");
+  end
 
   for (genvar c = 0; c < NC; c++) begin : g_ctx
     s_leave_halt_go :
@@ -315,6 +347,10 @@ module ak_fv_runctl
                      ($past(halt_go_both[c], 2) || reg_rsp.rdata[5] == $past(halt_go_step[c], 2)));
     s_resume_then_step :
     assert property (check_order && halt_go[c] && halt_go_both[c] |=> sched.park[c] || !sched.step[c]);
+    s_halting_step :
+    assert property (check_halting && halting_step[c] |=> sched.park[c] || (sched.ready[c] && sched.step[c]));
+    s_halting_start :
+    assert property (check_halting && halting_start[c] |=> sched.park[c] || sched.ready[c]);
     s_leave_halt_stop :
     assert property (halt_stop[c] |=> !sched.ready[c] && !sched.step[c]);
     s_leave_halt_stop_status :

@@ -5,6 +5,7 @@
 [tasks]
 leave
 order
+halting
 
 [options]
 mode prove
@@ -14,8 +15,9 @@ abc --keep-going pdr
 
 [script]
 read_rtlil design.il
-leave: chformal -assert -remove c:*p_resume_then_step*
-order: chformal -assert -remove c:*p_leave_*
+leave: chformal -assert -remove c:*p_resume_then_step* c:*p_halting_*
+order: chformal -assert -remove c:*p_leave_* c:*p_halting_*
+halting: chformal -assert -remove c:*p_leave_* c:*p_resume_then_step*
 
 [files]
 design.il

@@ -110,6 +110,10 @@ module tb_fv_runctl;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n && dut.sched.restart[0]) restarts_seen++;
+  end
+
   // ===========================================================================
   // Random traffic
   // ===========================================================================
@@ -168,17 +172,24 @@ module tb_fv_runctl;
   // Context 0 alone, state as the specification gives it. "sure" drops where
   // the specification leaves the outcome open, and "bits_sure" where it does
   // not say when HALT_PENDING or STEP clears; such cases are run and
-  // counted, not checked.
+  // counted, not checked. With +halting a START or STEP in the cycle of a
+  // leave that halts the context acts on HALTED, and with +order a STEP
+  // after RESUME is ignored.
   typedef struct {
-    ctx_state_e state;
-    logic       pend;
-    logic       step;
-    logic       on_units;
-    logic       sure;
-    logic       bits_sure;
+    ctx_state_e  state;
+    logic        pend;
+    logic        step;
+    logic        on_units;
+    logic        sure;
+    logic        bits_sure;
+    int unsigned restarts;
   } ref_t;
 
-  ref_t ref_ctx;
+  ref_t        ref_ctx;
+  logic        check_order;
+  logic        check_halting;
+  logic        abort_case;
+  int unsigned restarts_seen;
 
   function automatic ref_t ref_cycle(input ref_t r, input logic leave, input logic [2:0] kind,
                                      input logic bp, input logic run, input logic write,
@@ -193,6 +204,8 @@ module tb_fv_runctl;
     if (leave && r.state == CS_RUNNING) begin
       r.on_units = 1'b0;
       if (kind == 3'(LV_FAULT)) begin
+        // what a fault leave does to a pending halt or step is not stated
+        if (r.pend || r.step) r.bits_sure = 1'b0;
         r.state = CS_WAITING;
       end else if (r.step || bp || (kind == 3'(LV_HALT) && !r.pend)) begin
         // halted for a step, a breakpoint or an ebreak
@@ -209,9 +222,7 @@ module tb_fv_runctl;
         r.state    = kind inside {3'(LV_YIELD), 3'(LV_HALT)} ? CS_READY : CS_WAITING;
         r.on_units = kind == 3'(LV_VWAIT);
       end else if (r.pend) begin
-        // STEP at this leave acts on HALTED or on the RUNNING context that
-        // keeps its request, which the specification does not settle
-        if (write && ctrl[CTRL_STEP]) r.sure = 1'b0;
+        if (write && ctrl[CTRL_STEP] && !check_halting) r.sure = 1'b0;
         r.state = CS_HALTED;
         r.pend  = 1'b0;
       end else begin
@@ -220,21 +231,26 @@ module tb_fv_runctl;
       end
     end
 
-    // then the commands in bit order. START to a context that this leave
-    // halted may be taken against RUNNING or HALTED.
-    if (write && ctrl[CTRL_START] && leave && r.state == CS_HALTED) r.sure = 1'b0;
+    // then the commands in bit order
+    if (write && ctrl[CTRL_START] && leave && r.state == CS_HALTED && !check_halting) r.sure = 1'b0;
     if (write) begin
       if (ctrl[CTRL_START] && r.state inside {CS_IDLE, CS_HALTED}) begin
         if (r.step) r.bits_sure = 1'b0;
         r.state = CS_READY;
+        r.restarts++;
       end
       if (ctrl[CTRL_HALT]) begin
         if (r.state inside {CS_READY, CS_WAITING}) r.state = CS_HALTED;
         else if (r.state == CS_RUNNING) r.pend = 1'b1;
       end
       if (ctrl[CTRL_RESUME] && !ignore_go && !withdrawn) begin
-        if (r.state == CS_HALTED) r.state = CS_READY;
-        else if (r.state == CS_RUNNING) r.pend = 1'b0;
+        if (r.state == CS_HALTED) begin
+          r.state = CS_READY;
+          // STEP then finds READY and is ignored, checked only with +order
+          if (ctrl[CTRL_STEP] && !check_order) r.bits_sure = 1'b0;
+        end else if (r.state == CS_RUNNING) begin
+          r.pend = 1'b0;
+        end
       end
       if (ctrl[CTRL_STEP] && !ignore_go && r.state == CS_HALTED) begin
         r.state = CS_READY;
@@ -305,7 +321,9 @@ module tb_fv_runctl;
     rst_n                 = 1'b1;
     case_name             = name;
     case_fail             = 1'b0;
-    ref_ctx               = '{CS_IDLE, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+    ref_ctx               = '{CS_IDLE, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 0};
+    restarts_seen         = 0;
+    abort_case            = 1'b0;
     cases++;
   endtask
 
@@ -334,6 +352,11 @@ module tb_fv_runctl;
         (ref_ctx.bits_sure && (status[4] != ref_ctx.pend || status[5] != ref_ctx.step))) begin
       $error("tb_fv_runctl: %s: CTX_STATUS 0x%02h, expected state %s pend %0b step %0b", case_name,
              status[7:0], ref_ctx.state.name(), ref_ctx.pend, ref_ctx.step);
+      case_fail = 1'b1;
+    end
+    if (!abort_case && restarts_seen != ref_ctx.restarts) begin
+      $error("tb_fv_runctl: %s: %0d START restarts, expected %0d", case_name, restarts_seen,
+             ref_ctx.restarts);
       case_fail = 1'b1;
     end
     if (case_fail) errors++;
@@ -407,6 +430,7 @@ module tb_fv_runctl;
         for (int ctrl = 0; ctrl < 16; ctrl++) begin
           int unsigned pulse;
           reset_case($sformatf("abort %s offset %0d ctrl 0x%h", states[s], offset, ctrl));
+          abort_case = 1'b1;
           write0(4'b0001);
           if (s == 0) cycle0(1'b0, '0, 1'b0, 1'b1, 1'b0, '0);
           if (s == 2) write0(4'b0010);
@@ -424,7 +448,7 @@ module tb_fv_runctl;
               reg_ctrl  = 4'(ctrl);
             end
             #1;
-            if (dut.sched.restart[0] && pulse == 0) pulse = t;
+            if (dut.rearm_valid && pulse == 0) pulse = t;
           end
           if (pulse == 0) begin
             $error("tb_fv_runctl: %s: no restart", case_name);
@@ -464,6 +488,8 @@ module tb_fv_runctl;
     go_cases  = 0;
     stop_cases = 0;
     ack_now   = 1'b0;
+    check_order = $test$plusargs("order");
+    check_halting = $test$plusargs("halting");
     idle_inputs();
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;

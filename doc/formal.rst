@@ -39,7 +39,8 @@ Ownership is proved on ak_mem with its bank datapaths and crossbar cut
 (``ak_fv_mem.sv``), so the bank RAM contents are not part of the proof.
 Scheduler progress is proved in three harnesses: ak_sched (``ak_fv_sched.sv``),
 its pick stage alone (``ak_fv_pick.sv``) and its abort sequencer alone
-(``ak_fv_abort.sv``). A harness holds the environment assumptions, a small
+(``ak_fv_abort.sv``). The run control of ak_sched is proved in a fourth
+(``ak_fv_runctl.sv``), whose properties read only the ports of the unit. A harness holds the environment assumptions, a small
 shadow model written from the specification, and the properties. Properties
 are immediate assertions, the form that the proof tool reads. Each is repeated
 as a concurrent assertion in the same harness, and a random testbench runs the
@@ -79,6 +80,14 @@ The proof sizes are listed below.
        GRP_SCHED, GRP_DEADLINE and GRP_CMD of those contexts and groups,
        all seven kill acknowledges
      - Groups 2 and 3, completions, bank events, timers, fault records
+   * - ``runctl``
+     - ak_sched
+     - Contexts 0 and 1 in group 0, controller leave (every kind, with
+       ``bp_hit``), run and post records, CTX_CTRL writes and CTX_STATUS
+       reads of both contexts, ``abort`` instructions naming group 0 or 1,
+       all seven kill acknowledges
+     - Groups 2 and 3, completions, detects, re-arm, bank events, timers,
+       DMA requests, fault records, every other register
    * - ``pick``
      - ak_sched_pick
      - Contexts 0 and 1 bound to groups 0 and 1, READY and RUNNING vectors,
@@ -356,6 +365,80 @@ is done by the controller and is not in this proof. The abort sequencer's
 steps other than restart and re-arm (disarm, epoch) are left to the unit
 tests.
 
+3.4 Run control
+---------------
+
+The run control proof holds ak_sched to the order in which a leave and a
+``CTX_CTRL`` write of the same cycle act (ak_sched document, section 3.1, and
+the register map, section 3). The leave applies first and the commands follow
+in the order of their bits, each on the state that the one before left. A
+write of HALT with RESUME or STEP in the cycle of a yield or a wait therefore
+halts the context that the leave made READY or WAITING and makes it READY
+again, and a HALT alone leaves it HALTED.
+
+The harness keeps the controller's own view of the context it issues from,
+set by a run record and cleared by a leave or by the park of that context.
+The assumptions are the controller contract and the acknowledge bound.
+
+.. list-table:: Assumptions of ``runctl``
+   :header-rows: 1
+
+   * - Input
+     - Assumption
+   * - Reset
+     - Asserted in the first cycle only
+   * - Leave record
+     - Names the context that the controller runs, never a parked one.
+       ``bp_hit`` only with ``LV_HALT``
+   * - Run record
+     - Names a context shown READY and not parked, while the controller runs
+       none or in the cycle of a leave of the other context
+   * - Kill acknowledges
+     - Every acknowledge is high from the 20th cycle of a kill on
+   * - Register port, posts, ``abort``
+     - Free. CTX_CTRL takes any of its 16 values
+
+A case is the cycle in which the controller leaves context c while it is
+RUNNING with no halt pending, no step and no park, with a leave of kind
+``LV_YIELD``, ``LV_WAIT``, ``LV_VWAIT`` or ``LV_RETRY`` and no ``bp_hit``, and
+CTX_CTRL of c is written. Everything is observed at the ports: ``ready``,
+``step``, ``halt_req`` and ``park`` of ``o_sched`` in the next cycle, and a
+CTX_STATUS read in the next cycle, answered one cycle after it, when c is
+neither written, run nor parked in the cycle of the read. The properties are
+listed below with their tasks.
+
+.. list-table:: Properties of ``runctl``
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``p_leave_halt_go`` (``leave``)
+     - HALT with RESUME or STEP: c is READY (or parked), with no halt pending
+       and with ``step`` set exactly when STEP is written without RESUME
+   * - ``p_leave_halt_go_status`` (``leave``)
+     - The same through CTX_STATUS: STATE READY, HALT_PENDING clear, STEP as
+       above
+   * - ``p_leave_halt_stop``, ``p_leave_halt_stop_status`` (``leave``)
+     - HALT without RESUME and STEP: c is not READY, and CTX_STATUS shows
+       STATE HALTED with STEP clear
+   * - ``p_resume_then_step`` (``order``)
+     - HALT, RESUME and STEP together: ``step`` is clear, because STEP finds
+       the context READY after RESUME and is ignored
+   * - ``p_halting_step`` (``halting``)
+     - STEP without RESUME and START, in the cycle of a non-fault leave of a
+       RUNNING context with a halt pending: c is READY with ``step`` set,
+       because the leave gives HALTED and STEP then acts on it
+   * - ``p_halting_start`` (``halting``)
+     - START alone in the cycle of any leave that halts the context (halt
+       pending, step, breakpoint or ``ebreak``): c is READY
+
+The harness ties the fault records to zero, so a fault leave is covered only
+as a leave kind. The outcome of a write in the cycle of an abort's restart
+step, of HALT with RESUME at a leave taken for a pending halt, and the state
+of HALT_PENDING and STEP after a fault leave are not stated in the
+specification and are not proved. The DEBUG and FAULT pulses of
+``o_irq_set`` are left to the unit tests.
+
 4 Abort release time
 ====================
 
@@ -470,6 +553,21 @@ time of a task varies several times over between runs.
      - abc pdr
      - Proved
      - 7 to 125 s
+   * - ``runctl.leave``
+     - ``p_leave_*``
+     - abc pdr
+     - Proved
+     - 3 to 9 s
+   * - ``runctl.order``
+     - ``p_resume_then_step``
+     - abc pdr
+     - Fails (counterexample)
+     - 4 to 9 s
+   * - ``runctl.halting``
+     - ``p_halting_step``, ``p_halting_start``
+     - abc pdr
+     - Fails (counterexample)
+     - 5 s
    * - ``mem_own.bank0`` to ``mem_own.bank3``
      - Every property and invariant of section 2 for one bank, with the
        links
@@ -487,6 +585,17 @@ about 12 s of processor time. In an earlier run beside ``make model``,
 ``abort.release`` and ``sched_abort.bound`` were stopped at the limit as
 well. The whole target is inside the aim of about 6 minutes, but on a machine
 loaded this far not every task keeps within the limit.
+
+The ``runctl`` figures are from ``make formal-task`` and ``make test
+TESTS='*runctl*' JOBS=2`` on the RTL with the scheduler's leave order fixed.
+On the RTL before that fix, which applied the registered leave after a command
+of the same cycle, ``runctl.leave`` fails: HALT with STEP written in the cycle
+of a yield leaves the context HALTED with its step lost, and HALT with RESUME
+in the cycle of a wait leaves it WAITING. ``runctl.order`` and
+``runctl.halting`` fail on both, because the RTL steps a context written
+RESUME and STEP together and ignores STEP and START in the cycle of a halting
+leave. Until the specification or the RTL changes, ``make formal`` fails on
+these two tasks, which the known-issues list names.
 
 The ownership proof rejects a known fault. With the owner
 check of the abort return removed from a copy of ak_mem_own, before its
@@ -546,3 +655,24 @@ assertions also enabled, and stop on a cycle watchdog. The tests are in
        HALTED
    * - ``fv_sched_sva_random_init_seed_cedar``
      - As ``group_idle``, from a random initial state of ak_sched
+   * - ``fv_runctl_sva_seed_*``
+     - A controller that runs a READY context and leaves it with a random
+       kind, breakpoints, CTX_CTRL writes of every value, half of them with
+       HALT and most to the running context, CTX_STATUS reads, posts and
+       ``abort`` instructions
+   * - ``fv_runctl_sva_strict_seed_amber``
+     - The same, with the repeats of the ``order`` and ``halting`` tasks
+       (``+order +halting``)
+   * - ``fv_runctl_directed_seed_amber``
+     - 1,648 directed cases on context 0 against a reference of the context
+       rules: every CTX_CTRL value in the cycle before, of and after a leave of
+       each kind and a breakpoint, from a context with no halt pending, with
+       one and stepping, in the cycle before, of and after a run, in each of
+       12 cycles from an ``abort`` of its group (RUNNING, READY and HALTED),
+       and to a HALTED context. Each case ends with a CTX_STATUS read and a
+       count of START restarts, and ``ready`` is compared in every cycle.
+       Cases whose outcome the specification leaves open are run and
+       counted, not checked
+   * - ``fv_runctl_directed_strict_seed_amber``
+     - The same, with STEP after RESUME and commands at a halting leave
+       checked (``+order +halting``)

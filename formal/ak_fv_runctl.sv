@@ -209,23 +209,23 @@ module ak_fv_runctl
   // write, run or park in that cycle, so the state holds across the read.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      halt_go_r      <= '0;
-      halt_go_step_r <= '0;
-      halt_go_both_r <= '0;
-      halt_stop_r    <= '0;
-      read_ready_r   <= '0;
-      read_step_r    <= '0;
-      read_both_r    <= '0;
-      read_halted_r  <= '0;
-      halting_step_r <= '0;
+      halt_go_r       <= '0;
+      halt_go_step_r  <= '0;
+      halt_go_both_r  <= '0;
+      halt_stop_r     <= '0;
+      read_ready_r    <= '0;
+      read_step_r     <= '0;
+      read_both_r     <= '0;
+      read_halted_r   <= '0;
+      halting_step_r  <= '0;
       halting_start_r <= '0;
     end else begin
-      halting_step_r <= halting_step;
+      halt_go_r       <= halt_go;
+      halt_go_step_r  <= halt_go_step;
+      halt_go_both_r  <= halt_go_both;
+      halt_stop_r     <= halt_stop;
+      halting_step_r  <= halting_step;
       halting_start_r <= halting_start;
-      halt_go_r      <= halt_go;
-      halt_go_step_r <= halt_go_step;
-      halt_go_both_r <= halt_go_both;
-      halt_stop_r    <= halt_stop;
       for (int c = 0; c < NC; c++) begin
         read_ready_r[c]  <= halt_go_r[c] && read_status[c] && !write_ctrl[c] && !sched.park[c] &&
                             !(i_run_valid && i_run_ctx == 1'(c));

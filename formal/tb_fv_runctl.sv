@@ -69,6 +69,7 @@ module tb_fv_runctl;
   int unsigned unchecked;
   int unsigned errors;
   int unsigned go_cases;
+  int unsigned compared;
   int unsigned stop_cases;
   int unsigned ack_delay [NUM_KILL_ACK];
   logic        ack_now;
@@ -110,8 +111,11 @@ module tb_fv_runctl;
     end
   end
 
+  int unsigned debug_seen;
+
   always @(posedge clk) begin
     if (rst_n && dut.sched.restart[0]) restarts_seen++;
+    if (rst_n && dut.irq_set[IRQ_DEBUG]) debug_seen++;
   end
 
   // ===========================================================================
@@ -323,13 +327,17 @@ module tb_fv_runctl;
     case_fail             = 1'b0;
     ref_ctx               = '{CS_IDLE, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 0};
     restarts_seen         = 0;
+    debug_seen            = 0;
     abort_case            = 1'b0;
     cases++;
   endtask
 
   // Status read of context 0, answered in the next cycle
+  logic [7:0] last_status;
+
   task automatic read_check();
     logic [XLEN-1:0] status;
+    logic            answered;
     @(negedge clk);
     idle_inputs();
     reg_valid = 1'b1;
@@ -339,7 +347,12 @@ module tb_fv_runctl;
     @(negedge clk);
     idle_inputs();
     #1;
-    status = dut.reg_rsp.rdata;
+    status   = dut.reg_rsp.rdata;
+    answered = dut.reg_rsp.rvalid;
+
+    // two more cycles, so that a DEBUG pulse of the last write is counted
+    idle0(2);
+    last_status = status[7:0];
     if (!ref_ctx.sure) begin
       unchecked++;
       if ($test$plusargs("show_open"))
@@ -348,7 +361,7 @@ module tb_fv_runctl;
       return;
     end
     checked++;
-    if (!dut.reg_rsp.rvalid || status[2:0] != 3'(ref_ctx.state) ||
+    if (!answered || status[2:0] != 3'(ref_ctx.state) ||
         (ref_ctx.bits_sure && (status[4] != ref_ctx.pend || status[5] != ref_ctx.step))) begin
       $error("tb_fv_runctl: %s: CTX_STATUS 0x%02h, expected state %s pend %0b step %0b", case_name,
              status[7:0], ref_ctx.state.name(), ref_ctx.pend, ref_ctx.step);
@@ -380,6 +393,11 @@ module tb_fv_runctl;
 
   // Writes of every CTX_CTRL value in the cycle before, of and after a leave
   // of each kind, from a clean, a halt-pending and a stepping context
+  // Outcome of each leave case: CTX_STATUS, DEBUG pulses and START restarts
+  logic [7:0]  leave_status  [3][7][3][16];
+  int unsigned leave_debug   [3][7][3][16];
+  int unsigned leave_restarts[3][7][3][16];
+
   task automatic directed_leaves();
     string kinds[7] = '{"yield", "wait", "vwait", "retry", "fault", "halt", "breakpoint"};
     for (int pre = 0; pre < 3; pre++) begin
@@ -397,6 +415,40 @@ module tb_fv_runctl;
             cycle0(1'b0, '0, 1'b0, 1'b0, offset == 1, 4'(ctrl));
             idle0(2);
             read_check();
+            leave_status[pre][k][offset+1][ctrl]   = last_status;
+            leave_debug[pre][k][offset+1][ctrl]    = debug_seen;
+            leave_restarts[pre][k][offset+1][ctrl] = restarts_seen;
+          end
+        end
+      end
+    end
+  endtask
+
+  // A write in the cycle of a leave acts on the state that the leave gives,
+  // so it ends as the same write one cycle later, DEBUG pulses and restarts
+  // included. The exceptions of the specification are skipped.
+  task automatic compare_leave_cycles();
+    string kinds[7] = '{"yield", "wait", "vwait", "retry", "fault", "halt", "breakpoint"};
+    for (int pre = 0; pre < 3; pre++) begin
+      for (int k = 0; k < 7; k++) begin
+        for (int ctrl = 0; ctrl < 16; ctrl++) begin
+          logic halting;
+          halting = k >= 4 || pre != 0;
+          if (k == 4 && pre != 0) continue;
+          if (halting && (ctrl[CTRL_RESUME] || ctrl[CTRL_STEP] || ctrl[CTRL_START]) && !check_halting) continue;
+          if (halting && (ctrl[CTRL_RESUME] || (pre == 2 || k == 5 || k == 6) && ctrl[CTRL_STEP])) continue;
+          compared++;
+          if ($test$plusargs("show_pairs"))
+            $display("tb_fv_runctl: pair leave %s pre %0d ctrl 0x%h: 0x%02h %0d DEBUG %0d restarts", kinds[k], pre,
+                     ctrl, leave_status[pre][k][1][ctrl], leave_debug[pre][k][1][ctrl], leave_restarts[pre][k][1][ctrl]);
+          if (leave_status[pre][k][1][ctrl] != leave_status[pre][k][2][ctrl] ||
+              leave_debug[pre][k][1][ctrl] != leave_debug[pre][k][2][ctrl] ||
+              leave_restarts[pre][k][1][ctrl] != leave_restarts[pre][k][2][ctrl]) begin
+            $error("tb_fv_runctl: leave %s pre %0d ctrl 0x%h: in the leave cycle CTX_STATUS 0x%02h, %0d DEBUG, %0d restarts; one cycle later 0x%02h, %0d DEBUG, %0d restarts",
+                   kinds[k], pre, ctrl, leave_status[pre][k][1][ctrl], leave_debug[pre][k][1][ctrl],
+                   leave_restarts[pre][k][1][ctrl], leave_status[pre][k][2][ctrl],
+                   leave_debug[pre][k][2][ctrl], leave_restarts[pre][k][2][ctrl]);
+            errors++;
           end
         end
       end
@@ -486,6 +538,7 @@ module tb_fv_runctl;
     unchecked = 0;
     errors    = 0;
     go_cases  = 0;
+    compared  = 0;
     stop_cases = 0;
     ack_now   = 1'b0;
     check_order = $test$plusargs("order");
@@ -497,11 +550,12 @@ module tb_fv_runctl;
     if ($test$plusargs("directed")) begin
       ack_now = 1'b1;
       directed_leaves();
+      compare_leave_cycles();
       directed_runs();
       directed_aborts();
       directed_halted();
-      $display("tb_fv_runctl: %0d directed cases, %0d checked, %0d open, %0d failed", cases, checked,
-               unchecked, errors);
+      $display("tb_fv_runctl: %0d directed cases, %0d checked, %0d open, %0d pairs compared, %0d failed",
+               cases, checked, unchecked, compared, errors);
       if (errors != 0) $error("tb_fv_runctl: %0d directed cases failed", errors);
     end else begin
       for (int i = 0; i < rounds; i++) begin

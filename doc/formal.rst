@@ -50,7 +50,9 @@ The proofs use Yosys with its SystemVerilog frontend under SymbiYosys. Each
 proof reads its design with ``formal/<proof>.ys`` and runs the tasks of
 ``formal/<proof>.sby``, each task keeping a group of the properties. The
 engines are abc pdr and k-induction (smtbmc with Yices or Bitwuzla), and
-every task is a full proof. No task is bounded. The RTL is read with
+every proof task is a full proof. The only bounded task is the cover task
+``runctl.reach`` (section 3.4), which shows within 12 cycles that every case
+of the run control properties can occur. The RTL is read with
 ``SYNTHESIS`` defined, so the units' own concurrent assertions are left to
 simulation.
 
@@ -421,6 +423,10 @@ listed below with their tasks.
    * - ``p_leave_halt_stop``, ``p_leave_halt_stop_status`` (``leave``)
      - HALT without RESUME and STEP: c is not READY, and CTX_STATUS shows
        STATE HALTED with STEP clear
+   * - ``p_run_halt``, ``p_run_resume`` (``leave``)
+     - With no leave of c in the cycle, HALT without RESUME to a RUNNING c
+       sets ``halt_req`` in the next cycle, and RESUME without HALT clears a
+       set one. c stays out of ``ready`` in both
    * - ``p_resume_then_step`` (``order``)
      - HALT, RESUME and STEP together: ``step`` is clear, because STEP finds
        the context READY after RESUME and is ignored
@@ -431,6 +437,10 @@ listed below with their tasks.
    * - ``p_halting_start`` (``halting``)
      - START alone in the cycle of any leave that halts the context (halt
        pending, step, breakpoint or ``ebreak``): c is READY
+
+The task ``reach`` runs in cover mode (smtbmc with Yices, depth 12) and
+reaches, for both contexts, each case above and the status reads behind
+them, so that no property holds only because its case cannot occur.
 
 The harness ties the fault records to zero, so a fault leave is covered only
 as a leave kind. The outcome of a write in the cycle of an abort's restart
@@ -554,10 +564,10 @@ time of a task varies several times over between runs.
      - Proved
      - 7 to 125 s
    * - ``runctl.leave``
-     - ``p_leave_*``
+     - ``p_leave_*``, ``p_run_*``
      - abc pdr
      - Proved
-     - 3 to 9 s
+     - 3 to 16 s
    * - ``runctl.order``
      - ``p_resume_then_step``
      - abc pdr
@@ -567,7 +577,12 @@ time of a task varies several times over between runs.
      - ``p_halting_step``, ``p_halting_start``
      - abc pdr
      - Fails (counterexample)
-     - 5 s
+     - 5 to 11 s
+   * - ``runctl.reach``
+     - ``c_*``, 16 cover statements
+     - smtbmc (Yices), cover, depth 12
+     - Every statement reached
+     - 9 to 13 s
    * - ``mem_own.bank0`` to ``mem_own.bank3``
      - Every property and invariant of section 2 for one bank, with the
        links
@@ -672,7 +687,9 @@ assertions also enabled, and stop on a cycle watchdog. The tests are in
        and to a HALTED context. Each case ends with a CTX_STATUS read and a
        count of START restarts, and ``ready`` is compared in every cycle.
        Cases whose outcome the specification leaves open are run and
-       counted, not checked
+       counted, not checked. Each write in the cycle of a leave is also
+       compared with the same write one cycle later (CTX_STATUS, DEBUG
+       pulses and restarts), except where a halting leave ignores it
    * - ``fv_runctl_directed_strict_seed_amber``
      - The same, with STEP after RESUME and commands at a halting leave
        checked (``+order +halting``)

@@ -177,6 +177,10 @@ module ak_fv_runctl
   logic [NC-1:0] halting_start;
   logic [NC-1:0] halting_step_r;
   logic [NC-1:0] halting_start_r;
+  logic [NC-1:0] run_halt;
+  logic [NC-1:0] run_resume;
+  logic [NC-1:0] run_halt_r;
+  logic [NC-1:0] run_resume_r;
 
   always_comb begin
     for (int c = 0; c < NC; c++) begin
@@ -202,6 +206,14 @@ module ak_fv_runctl
                          i_leave_kind != 3'(LV_FAULT) &&
                          (sched.halt_req[c] || sched.step[c] || i_bp_hit || i_leave_kind == 3'(LV_HALT)) &&
                          write_ctrl[c] && i_reg_ctrl == 4'b0001;
+
+      // HALT to a RUNNING context that does not leave sets a pending halt,
+      // and RESUME withdraws it
+      run_halt[c]   = running[c] && !sched.park[c] && !(i_leave_valid && i_leave_ctx == 1'(c)) &&
+                      write_ctrl[c] && i_reg_ctrl[CTRL_HALT] && !i_reg_ctrl[CTRL_RESUME];
+      run_resume[c] = running[c] && !sched.park[c] && !(i_leave_valid && i_leave_ctx == 1'(c)) &&
+                      sched.halt_req[c] && write_ctrl[c] && i_reg_ctrl[CTRL_RESUME] &&
+                      !i_reg_ctrl[CTRL_HALT];
     end
   end
 
@@ -219,7 +231,11 @@ module ak_fv_runctl
       read_halted_r   <= '0;
       halting_step_r  <= '0;
       halting_start_r <= '0;
+      run_halt_r      <= '0;
+      run_resume_r    <= '0;
     end else begin
+      run_halt_r      <= run_halt;
+      run_resume_r    <= run_resume;
       halt_go_r       <= halt_go;
       halt_go_step_r  <= halt_go_step;
       halt_go_both_r  <= halt_go_both;
@@ -293,6 +309,14 @@ module ak_fv_runctl
           assert (reg_rsp.rvalid && reg_rsp.rdata[2:0] == 3'(CS_HALTED) && !reg_rsp.rdata[5]);
         end
 
+        // pending halt set and withdrawn on a RUNNING context
+        if (run_halt_r[c]) begin
+          p_run_halt : assert (sched.park[c] || (sched.halt_req[c] && !sched.ready[c]));
+        end
+        if (run_resume_r[c]) begin
+          p_run_resume : assert (sched.park[c] || (!sched.halt_req[c] && !sched.ready[c]));
+        end
+
         // STEP or START in the cycle of a halting leave acts on HALTED
         if (halting_step_r[c]) begin
           p_halting_step : assert (sched.park[c] || (sched.ready[c] && sched.step[c]));
@@ -301,6 +325,16 @@ module ak_fv_runctl
           p_halting_start : assert (sched.park[c] || sched.ready[c]);
         end
       end
+
+      // every case is reached, so no property holds for want of one
+      c_halt_go_step : cover (halt_go[c] && halt_go_step[c]);
+      c_halt_go_resume : cover (halt_go[c] && !halt_go_step[c] && !halt_go_both[c]);
+      c_halt_go_status : cover (read_ready_r[c]);
+      c_halt_stop_status : cover (read_halted_r[c]);
+      c_run_halt : cover (run_halt[c]);
+      c_run_resume : cover (run_resume[c]);
+      c_halting_step : cover (halting_step[c]);
+      c_halting_start : cover (halting_start[c]);
     end
   end
 `endif
@@ -347,6 +381,8 @@ module ak_fv_runctl
                      ($past(halt_go_both[c], 2) || reg_rsp.rdata[5] == $past(halt_go_step[c], 2)));
     s_resume_then_step :
     assert property (check_order && halt_go[c] && halt_go_both[c] |=> sched.park[c] || !sched.step[c]);
+    s_run_halt : assert property (run_halt[c] |=> sched.park[c] || (sched.halt_req[c] && !sched.ready[c]));
+    s_run_resume : assert property (run_resume[c] |=> sched.park[c] || (!sched.halt_req[c] && !sched.ready[c]));
     s_halting_step :
     assert property (check_halting && halting_step[c] |=> sched.park[c] || (sched.ready[c] && sched.step[c]));
     s_halting_start :

@@ -400,14 +400,14 @@ The assumptions are the controller contract and the acknowledge bound.
    * - Register port, posts, ``abort``
      - Free. CTX_CTRL takes any of its 16 values
 
-A case is the cycle in which the controller leaves context c while it is
-RUNNING with no halt pending, no step and no park, with a leave of kind
-``LV_YIELD``, ``LV_WAIT``, ``LV_VWAIT`` or ``LV_RETRY`` and no ``bp_hit``, and
-CTX_CTRL of c is written. Everything is observed at the ports: ``ready``,
-``step``, ``halt_req`` and ``park`` of ``o_sched`` in the next cycle, and a
-CTX_STATUS read in the next cycle, answered one cycle after it, when c is
-neither written, run nor parked in the cycle of the read. The properties are
-listed below with their tasks.
+The case of ``p_leave_*`` is the cycle in which the controller leaves context
+c while it is RUNNING with no halt pending, no step and no park, with a leave
+of kind ``LV_YIELD``, ``LV_WAIT``, ``LV_VWAIT`` or ``LV_RETRY`` and no
+``bp_hit``, and CTX_CTRL of c is written. Everything is observed at the ports:
+``ready``, ``step``, ``halt_req`` and ``park`` of ``o_sched`` in the next
+cycle, and a CTX_STATUS read in the next cycle, answered one cycle after it,
+when c is neither written, run nor parked in the cycle of the read. The
+properties are listed below with their tasks.
 
 .. list-table:: Properties of ``runctl``
    :header-rows: 1

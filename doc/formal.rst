@@ -675,6 +675,8 @@ assertions also enabled, and stop on a cycle watchdog. The tests are in
        kind, breakpoints, CTX_CTRL writes of every value, half of them with
        HALT and most to the running context, CTX_STATUS reads, posts and
        ``abort`` instructions
+   * - ``fv_runctl_sva_random_init_seed_cedar``
+     - As ``fv_runctl_sva_seed_*``, from a random initial state of ak_sched
    * - ``fv_runctl_sva_strict_seed_amber``
      - The same, with the repeats of the ``order`` and ``halting`` tasks
        (``+order +halting``)

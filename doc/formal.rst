@@ -427,6 +427,13 @@ properties are listed below with their tasks.
      - With no leave of c in the cycle, HALT without RESUME to a RUNNING c
        sets ``halt_req`` in the next cycle, and RESUME without HALT clears a
        set one. c stays out of ``ready`` in both
+   * - ``p_leave_ignored`` (``leave``)
+     - RESUME or STEP, without START, in the cycle of a leave that halts for
+       a step, a breakpoint or an ``ebreak``: c is not READY
+   * - ``p_leave_withdrawn`` (``leave``)
+     - RESUME alone in the cycle of an ``LV_YIELD`` or ``LV_HALT`` leave
+       taken for a pending halt (no step, no ``bp_hit``): c is READY (or
+       parked) with no halt pending
    * - ``p_resume_then_step`` (``order``)
      - HALT, RESUME and STEP together: ``step`` is clear, because STEP finds
        the context READY after RESUME and is ignored
@@ -579,7 +586,7 @@ time of a task varies several times over between runs.
      - Fails (counterexample)
      - 5 to 11 s
    * - ``runctl.reach``
-     - ``c_*``, 16 cover statements
+     - ``c_*``, 20 cover statements
      - smtbmc (Yices), cover, depth 12
      - Every statement reached
      - 9 to 13 s

@@ -181,6 +181,10 @@ module ak_fv_runctl
   logic [NC-1:0] run_resume;
   logic [NC-1:0] run_halt_r;
   logic [NC-1:0] run_resume_r;
+  logic [NC-1:0] ignored;
+  logic [NC-1:0] withdrawn;
+  logic [NC-1:0] ignored_r;
+  logic [NC-1:0] withdrawn_r;
 
   always_comb begin
     for (int c = 0; c < NC; c++) begin
@@ -214,6 +218,19 @@ module ak_fv_runctl
       run_resume[c] = running[c] && !sched.park[c] && !(i_leave_valid && i_leave_ctx == 1'(c)) &&
                       sched.halt_req[c] && write_ctrl[c] && i_reg_ctrl[CTRL_RESUME] &&
                       !i_reg_ctrl[CTRL_HALT];
+
+      // RESUME or STEP at a leave that halts for a step, a breakpoint or an
+      // ebreak is ignored, and RESUME at a yield or halt leave taken for a
+      // pending halt withdraws it first, so the context is READY
+      ignored[c]   = running[c] && !sched.park[c] && i_leave_valid && i_leave_ctx == 1'(c) &&
+                     i_leave_kind != 3'(LV_FAULT) &&
+                     (sched.step[c] || i_bp_hit || (i_leave_kind == 3'(LV_HALT) && !sched.halt_req[c])) &&
+                     write_ctrl[c] && !i_reg_ctrl[CTRL_START] &&
+                     (i_reg_ctrl[CTRL_RESUME] || i_reg_ctrl[CTRL_STEP]);
+      withdrawn[c] = running[c] && !sched.park[c] && i_leave_valid && i_leave_ctx == 1'(c) &&
+                     sched.halt_req[c] && !sched.step[c] && !i_bp_hit &&
+                     i_leave_kind inside {3'(LV_YIELD), 3'(LV_HALT)} && write_ctrl[c] &&
+                     i_reg_ctrl == 4'b0100;
     end
   end
 
@@ -233,9 +250,13 @@ module ak_fv_runctl
       halting_start_r <= '0;
       run_halt_r      <= '0;
       run_resume_r    <= '0;
+      ignored_r       <= '0;
+      withdrawn_r     <= '0;
     end else begin
       run_halt_r      <= run_halt;
       run_resume_r    <= run_resume;
+      ignored_r       <= ignored;
+      withdrawn_r     <= withdrawn;
       halt_go_r       <= halt_go;
       halt_go_step_r  <= halt_go_step;
       halt_go_both_r  <= halt_go_both;
@@ -317,6 +338,14 @@ module ak_fv_runctl
           p_run_resume : assert (sched.park[c] || (!sched.halt_req[c] && !sched.ready[c]));
         end
 
+        // exceptions at halting leaves
+        if (ignored_r[c]) begin
+          p_leave_ignored : assert (!sched.ready[c]);
+        end
+        if (withdrawn_r[c]) begin
+          p_leave_withdrawn : assert (sched.park[c] || (sched.ready[c] && !sched.halt_req[c]));
+        end
+
         // STEP or START in the cycle of a halting leave acts on HALTED
         if (halting_step_r[c]) begin
           p_halting_step : assert (sched.park[c] || (sched.ready[c] && sched.step[c]));
@@ -335,6 +364,8 @@ module ak_fv_runctl
       c_run_resume : cover (run_resume[c]);
       c_halting_step : cover (halting_step[c]);
       c_halting_start : cover (halting_start[c]);
+      c_ignored : cover (ignored[c]);
+      c_withdrawn : cover (withdrawn[c]);
     end
   end
 `endif
@@ -383,6 +414,8 @@ module ak_fv_runctl
     assert property (check_order && halt_go[c] && halt_go_both[c] |=> sched.park[c] || !sched.step[c]);
     s_run_halt : assert property (run_halt[c] |=> sched.park[c] || (sched.halt_req[c] && !sched.ready[c]));
     s_run_resume : assert property (run_resume[c] |=> sched.park[c] || (!sched.halt_req[c] && !sched.ready[c]));
+    s_leave_ignored : assert property (ignored[c] |=> !sched.ready[c]);
+    s_leave_withdrawn : assert property (withdrawn[c] |=> sched.park[c] || (sched.ready[c] && !sched.halt_req[c]));
     s_halting_step :
     assert property (check_halting && halting_step[c] |=> sched.park[c] || (sched.ready[c] && sched.step[c]));
     s_halting_start :

@@ -173,8 +173,11 @@ module ak_fv_runctl
   logic [NC-1:0] read_step_r;
   logic [NC-1:0] read_both_r;
   logic [NC-1:0] read_halted_r;
+  logic [NC-1:0] halting_leave;
+  logic [NC-1:0] halting_none;
   logic [NC-1:0] halting_step;
   logic [NC-1:0] halting_start;
+  logic [NC-1:0] halting_none_r;
   logic [NC-1:0] halting_step_r;
   logic [NC-1:0] halting_start_r;
   logic [NC-1:0] run_halt;
@@ -200,16 +203,16 @@ module ak_fv_runctl
       halt_stop[c]    = clean[c] && plain_leave[c] && write_ctrl[c] && i_reg_ctrl[CTRL_HALT] &&
                         !i_reg_ctrl[CTRL_RESUME] && !i_reg_ctrl[CTRL_STEP];
 
-      // Leaves that halt the context. STEP in the cycle of a leave taken for
-      // a pending halt, and START in the cycle of any halting leave, are not
-      // among the commands that such a leave ignores, so they act on HALTED.
-      halting_step[c]  = running[c] && sched.halt_req[c] && !sched.step[c] && !sched.park[c] &&
-                         plain_leave[c] && write_ctrl[c] && i_reg_ctrl[CTRL_STEP] &&
-                         !i_reg_ctrl[CTRL_RESUME] && !i_reg_ctrl[CTRL_START];
-      halting_start[c] = running[c] && !sched.park[c] && i_leave_valid && i_leave_ctx == 1'(c) &&
+      // Leaves that halt the context. Apart from the withdrawal by RESUME, a
+      // write in their cycle has no effect, STEP and START included.
+      halting_leave[c] = running[c] && !sched.park[c] && i_leave_valid && i_leave_ctx == 1'(c) &&
                          i_leave_kind != 3'(LV_FAULT) &&
-                         (sched.halt_req[c] || sched.step[c] || i_bp_hit || i_leave_kind == 3'(LV_HALT)) &&
-                         write_ctrl[c] && i_reg_ctrl == 4'b0001;
+                         (sched.halt_req[c] || sched.step[c] || i_bp_hit || i_leave_kind == 3'(LV_HALT));
+      halting_none[c]  = halting_leave[c] && write_ctrl[c] &&
+                         !(i_reg_ctrl[CTRL_RESUME] && sched.halt_req[c] && !sched.step[c] && !i_bp_hit);
+      halting_step[c]  = halting_none[c] && sched.halt_req[c] && !sched.step[c] && plain_leave[c] &&
+                         i_reg_ctrl[CTRL_STEP] && !i_reg_ctrl[CTRL_RESUME] && !i_reg_ctrl[CTRL_START];
+      halting_start[c] = halting_none[c] && i_reg_ctrl == 4'b0001;
 
       // HALT to a RUNNING context that does not leave sets a pending halt,
       // and RESUME withdraws it
@@ -246,6 +249,7 @@ module ak_fv_runctl
       read_step_r     <= '0;
       read_both_r     <= '0;
       read_halted_r   <= '0;
+      halting_none_r  <= '0;
       halting_step_r  <= '0;
       halting_start_r <= '0;
       run_halt_r      <= '0;
@@ -261,6 +265,7 @@ module ak_fv_runctl
       halt_go_step_r  <= halt_go_step;
       halt_go_both_r  <= halt_go_both;
       halt_stop_r     <= halt_stop;
+      halting_none_r  <= halting_none;
       halting_step_r  <= halting_step;
       halting_start_r <= halting_start;
       for (int c = 0; c < NC; c++) begin
@@ -346,12 +351,15 @@ module ak_fv_runctl
           p_leave_withdrawn : assert (sched.park[c] || (sched.ready[c] && !sched.halt_req[c]));
         end
 
-        // STEP or START in the cycle of a halting leave acts on HALTED
+        // a write in the cycle of a halting leave has no effect
+        if (halting_none_r[c]) begin
+          p_halting_none : assert (!sched.ready[c]);
+        end
         if (halting_step_r[c]) begin
-          p_halting_step : assert (sched.park[c] || (sched.ready[c] && sched.step[c]));
+          p_halting_step : assert (!sched.ready[c] && !sched.step[c]);
         end
         if (halting_start_r[c]) begin
-          p_halting_start : assert (sched.park[c] || sched.ready[c]);
+          p_halting_start : assert (!sched.ready[c] && !sched.restart[c]);
         end
       end
 
@@ -362,6 +370,7 @@ module ak_fv_runctl
       c_halt_stop_status : cover (read_halted_r[c]);
       c_run_halt : cover (run_halt[c]);
       c_run_resume : cover (run_resume[c]);
+      c_halting_none : cover (halting_none[c] && i_reg_ctrl[CTRL_HALT] && i_reg_ctrl[CTRL_STEP]);
       c_halting_step : cover (halting_step[c]);
       c_halting_start : cover (halting_start[c]);
       c_ignored : cover (ignored[c]);
@@ -416,10 +425,11 @@ module ak_fv_runctl
     s_run_resume : assert property (run_resume[c] |=> sched.park[c] || (!sched.halt_req[c] && !sched.ready[c]));
     s_leave_ignored : assert property (ignored[c] |=> !sched.ready[c]);
     s_leave_withdrawn : assert property (withdrawn[c] |=> sched.park[c] || (sched.ready[c] && !sched.halt_req[c]));
+    s_halting_none : assert property (check_halting && halting_none[c] |=> !sched.ready[c]);
     s_halting_step :
-    assert property (check_halting && halting_step[c] |=> sched.park[c] || (sched.ready[c] && sched.step[c]));
+    assert property (check_halting && halting_step[c] |=> !sched.ready[c] && !sched.step[c]);
     s_halting_start :
-    assert property (check_halting && halting_start[c] |=> sched.park[c] || sched.ready[c]);
+    assert property (check_halting && halting_start[c] |=> !sched.ready[c] && !sched.restart[c]);
     s_leave_halt_stop :
     assert property (halt_stop[c] |=> !sched.ready[c] && !sched.step[c]);
     s_leave_halt_stop_status :

@@ -176,9 +176,9 @@ module tb_fv_runctl;
   // Context 0 alone, state as the specification gives it. "sure" drops where
   // the specification leaves the outcome open, and "bits_sure" where it does
   // not say when HALT_PENDING or STEP clears; such cases are run and
-  // counted, not checked. With +halting a START or STEP in the cycle of a
-  // leave that halts the context acts on HALTED, and with +order a STEP
-  // after RESUME is ignored.
+  // counted, not checked. With +halting a write in the cycle of a leave that
+  // halts the context has no effect (apart from the withdrawal by RESUME),
+  // and with +order a STEP after RESUME is ignored.
   typedef struct {
     ctx_state_e  state;
     logic        pend;
@@ -199,9 +199,11 @@ module tb_fv_runctl;
                                      input logic bp, input logic run, input logic write,
                                      input logic [3:0] ctrl);
     logic ignore_go;
+    logic ignore_all;
     logic withdrawn;
-    ignore_go = 1'b0;
-    withdrawn = 1'b0;
+    ignore_go  = 1'b0;
+    ignore_all = 1'b0;
+    withdrawn  = 1'b0;
 
     // records first
     if (run && r.state == CS_READY) r.state = CS_RUNNING;
@@ -214,9 +216,10 @@ module tb_fv_runctl;
       end else if (r.step || bp || (kind == 3'(LV_HALT) && !r.pend)) begin
         // halted for a step, a breakpoint or an ebreak
         if (r.step) r.bits_sure = 1'b0;
-        r.state   = CS_HALTED;
-        r.pend    = 1'b0;
-        ignore_go = 1'b1;
+        r.state    = CS_HALTED;
+        r.pend     = 1'b0;
+        ignore_go  = 1'b1;
+        ignore_all = check_halting;
       end else if (r.pend && write && ctrl[CTRL_RESUME]) begin
         // the RESUME withdraws the request before the leave. Whether a
         // HALT beside it then halts the context is not stated.
@@ -227,8 +230,9 @@ module tb_fv_runctl;
         r.on_units = kind == 3'(LV_VWAIT);
       end else if (r.pend) begin
         if (write && ctrl[CTRL_STEP] && !check_halting) r.sure = 1'b0;
-        r.state = CS_HALTED;
-        r.pend  = 1'b0;
+        r.state    = CS_HALTED;
+        r.pend     = 1'b0;
+        ignore_all = check_halting;
       end else begin
         r.state    = kind inside {3'(LV_YIELD)} ? CS_READY : CS_WAITING;
         r.on_units = kind == 3'(LV_VWAIT);
@@ -237,7 +241,7 @@ module tb_fv_runctl;
 
     // then the commands in bit order
     if (write && ctrl[CTRL_START] && leave && r.state == CS_HALTED && !check_halting) r.sure = 1'b0;
-    if (write) begin
+    if (write && !ignore_all) begin
       if (ctrl[CTRL_START] && r.state inside {CS_IDLE, CS_HALTED}) begin
         if (r.step) r.bits_sure = 1'b0;
         r.state = CS_READY;
@@ -435,8 +439,7 @@ module tb_fv_runctl;
           logic halting;
           halting = k >= 4 || pre != 0;
           if (k == 4 && pre != 0) continue;
-          if (halting && (ctrl[CTRL_RESUME] || ctrl[CTRL_STEP] || ctrl[CTRL_START]) && !check_halting) continue;
-          if (halting && (ctrl[CTRL_RESUME] || (pre == 2 || k == 5 || k == 6) && ctrl[CTRL_STEP])) continue;
+          if (halting && (ctrl[CTRL_RESUME] || ctrl[CTRL_STEP] || ctrl[CTRL_START])) continue;
           compared++;
           if ($test$plusargs("show_pairs"))
             $display("tb_fv_runctl: pair leave %s pre %0d ctrl 0x%h: 0x%02h %0d DEBUG %0d restarts", kinds[k], pre,

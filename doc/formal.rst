@@ -437,13 +437,16 @@ properties are listed below with their tasks.
    * - ``p_resume_then_step`` (``order``)
      - HALT, RESUME and STEP together: ``step`` is clear, because STEP finds
        the context READY after RESUME and is ignored
+   * - ``p_halting_none`` (``halting``)
+     - Any write in the cycle of a non-fault leave that halts the context
+       (halt pending, step, breakpoint or ``ebreak``), except one with RESUME
+       at a leave taken for a pending halt: c is not READY
    * - ``p_halting_step`` (``halting``)
-     - STEP without RESUME and START, in the cycle of a non-fault leave of a
-       RUNNING context with a halt pending: c is READY with ``step`` set,
-       because the leave gives HALTED and STEP then acts on it
+     - STEP without RESUME and START at a leave taken for a pending halt: c
+       is not READY and ``step`` stays clear
    * - ``p_halting_start`` (``halting``)
-     - START alone in the cycle of any leave that halts the context (halt
-       pending, step, breakpoint or ``ebreak``): c is READY
+     - START alone at any halting leave: c is not READY and ``restart`` does
+       not pulse
 
 The task ``reach`` runs in cover mode (smtbmc with Yices, depth 12) and
 reaches, for both contexts, each case above and the status reads behind
@@ -578,15 +581,15 @@ time of a task varies several times over between runs.
    * - ``runctl.order``
      - ``p_resume_then_step``
      - abc pdr
-     - Fails (counterexample)
-     - 4 to 9 s
+     - Proved
+     - 5 to 10 s
    * - ``runctl.halting``
-     - ``p_halting_step``, ``p_halting_start``
+     - ``p_halting_*``
      - abc pdr
-     - Fails (counterexample)
-     - 5 to 11 s
+     - Proved
+     - 5 s
    * - ``runctl.reach``
-     - ``c_*``, 20 cover statements
+     - ``c_*``, 22 cover statements
      - smtbmc (Yices), cover, depth 12
      - Every statement reached
      - 9 to 13 s
@@ -613,11 +616,8 @@ TESTS='*runctl*' JOBS=2`` on the RTL with the scheduler's leave order fixed.
 On the RTL before that fix, which applied the registered leave after a command
 of the same cycle, ``runctl.leave`` fails: HALT with STEP written in the cycle
 of a yield leaves the context HALTED with its step lost, and HALT with RESUME
-in the cycle of a wait leaves it WAITING. ``runctl.order`` and
-``runctl.halting`` fail on both, because the RTL steps a context written
-RESUME and STEP together and ignores STEP and START in the cycle of a halting
-leave. Until the specification or the RTL changes, ``make formal`` fails on
-these two tasks, which the known-issues list names.
+in the cycle of a wait leaves it WAITING. ``runctl.order`` also fails there,
+because that RTL steps a context written RESUME and STEP together.
 
 The ownership proof rejects a known fault. With the owner
 check of the abort return removed from a copy of ak_mem_own, before its
@@ -700,5 +700,5 @@ assertions also enabled, and stop on a cycle watchdog. The tests are in
        compared with the same write one cycle later (CTX_STATUS, DEBUG
        pulses and restarts), except where a halting leave ignores it
    * - ``fv_runctl_directed_strict_seed_amber``
-     - The same, with STEP after RESUME and commands at a halting leave
-       checked (``+order +halting``)
+     - The same, with STEP after RESUME and writes at a halting leave checked
+       (``+order +halting``)

@@ -44,7 +44,7 @@ fi
 seed_number=$(python3 -c "import zlib,sys; print(zlib.crc32(sys.argv[1].encode()) % 100000)" "$seed")
 init=()
 [[ -n ${RANDOM_INIT:-} ]] && init=(--random-init "$seed_number" "$RANDOM_INIT")
-(cd "$out" && "$root/tools/sim" "${init[@]}" -f top.f +incdir+"$root/dv/unit/dma" \
+(cd "$out" && "$root/tools/sim" "${init[@]}" -f top.f +incdir+"$root/dv/unit/dma" +incdir+"$root/dv/unit/top" \
   "$root/dv/unit/dma/tb_axi_sub.sv" "$root/dv/unit/top/tb_top.sv" --top tb_top \
   --seed "$seed_number" "${plusargs[@]}" "$@") | tee "$out/sim.log"
 grep -q "^PASS" "$out/sim.log" || { echo "FAIL $name: no pass line"; exit 1; }

@@ -1722,6 +1722,7 @@ module tb_top;
   endtask
 
 `include "tb_top_dma.svh"
+`include "tb_top_protocol.svh"
 
   // ===========================================================================
   // Test DR-03: wait at a loop start and yield at a loop end
@@ -2581,6 +2582,10 @@ module tb_top;
       "pairs":   test_jobs();
       "badjob":  test_bad_job();
       "owedreturn": test_owed_return();
+      "claimrelease": test_claim_release();
+      "claimsweep": test_claim_release_sweep();
+      "claimgive": test_claim_give();
+      "ringgive": test_ring_give();
       "dmamove": test_dma_move();
       "dmafalse": test_dma_false_detect();
       "dmareset": test_dma_reset();

@@ -224,8 +224,8 @@ failing. The traces are test cases in the verification plan.
        give is served and the return then takes the bank from group 1.
      - Abort return takes a bank from another group.
 
-The first of these traces is also the directed test
-``top_owed_return_after_convert``.
+Each trace is a directed test on the design, named in the verification
+plan (section 3.3).
 
 6 Results
 =========

@@ -277,20 +277,23 @@ table gives the cases.
        is served, then g is aborted before the release is served.
      - The release takes effect in ticket order and the bank ends at its
        home. No fault, and no other group sees g as owner after the return.
-     - ``top_dr07_release_claim_abort`` covers the claim behind a release;
-       this order has no directed test yet
+     - ``top_protocol_claim_release_sweep``, and
+       ``top_protocol_claim_release_abort`` with a job of g between the
+       claim and the release and another group's claim behind the release
    * - Claim then give, abort before the claim is served
      - Group g claims a bank held behind another group's job and gives it to
        h, both ticketed. g is aborted before the claim is served.
      - The claim and the give take effect in ticket order and h owns the
        bank. h's jobs on it run and its loads do not fault.
-     - no directed test yet
+     - ``top_protocol_claim_give_abort``,
+       ``top_protocol_claim_give_sweep``
    * - Give of the ring, abort of the giver
      - The packet group holds the ring after a trigger and gives it to
-       another group, then is aborted before the give is served.
+       another group behind its own job on the ring, then is aborted before
+       the give is served.
      - The give takes effect and the ring stays with the receiver. The ring
        is not returned to the channel.
-     - no directed test yet
+     - ``top_protocol_ring_give_abort``
    * - Ring given away and back, abort of the packet group
      - The packet group holds the ring and gives it to another group, which
        gives it back, both ticketed. The first give is served, the packet
@@ -309,6 +312,22 @@ table gives the cases.
      - The first starts at once, the second waits in the queue and starts
        after the first completes.
      - ``top_adjacent_jobs_one_bank``
+
+The directed ``top_protocol_*`` tests log the cycle in which each ticket of
+the shared bank is taken and served, every change of its owner and final
+owner, and the first kill cycle. Each fails unless the operations of its
+case are ticketed before the first kill cycle and served before or after it
+as the table states.
+
+In the sweep tests g claims the bank behind another group's job and release
+and then releases it, gives it to h, or does nothing more
+(``top_protocol_claim_only_sweep``). The abort of g is requested 0 to 55
+cycles after that job connects. Each round is classed by the bank's tickets
+in the cycle after the first kill cycle, in which ak_mem takes the kill, and
+the test fails unless some round finds the claim of g waiting and some round
+finds it served with the next operation of g waiting. The three sweep tests
+fail in the one round in which the claim of g is served in that cycle, as
+the known-issues list states (section 6).
 
 3.4 Top-level feature tests
 ---------------------------

@@ -493,7 +493,7 @@
       end
       1: begin
         class_name[SWEEP_CLAIM_SERVED] = "claim of g served";
-        class_name[SWEEP_LAST_SERVED]  = "none";
+        class_name[SWEEP_LAST_SERVED]  = "";
       end
       default: begin
         class_name[SWEEP_CLAIM_SERVED] = "claim of g served, give waiting";
@@ -612,7 +612,7 @@
       if (stuck) break;
     end
 
-    for (int k = 0; k < 4; k++) $display("%s: %0d rounds", class_name[k], class_rounds[k]);
+    for (int k = 0; k < 4; k++) if (class_name[k] != "") $display("%s: %0d rounds", class_name[k], class_rounds[k]);
     foreach (bad_rounds[i]) $display("round %0d failed", bad_rounds[i]);
     if (stuck) begin
       $display("sweep stopped at round %0d", bad_rounds[$]);

@@ -77,8 +77,12 @@ The following table lists the make targets that run checks.
    * - ``make mutants``
      - The mutant table of section 5
      - yes (each row through ``mutants.list`` in ``make test``)
-   * - ``make synth``
-     - Synthesis of the whole design at the slow corner
+   * - ``make synth``, ``make timing``
+     - Synthesis of the whole design at the slow corner, and the path report
+       of its netlist with every endpoint under a tenth of the period
+     - no
+   * - ``make synth-margin``, ``make timing-margin``
+     - The same with the design aimed a tenth of the period below 2.78 ns
      - no
    * - ``make pnr``
      - Synthesis, layout at both corners, hold repair on the routed wires
@@ -93,6 +97,26 @@ The following table lists the make targets that run checks.
        against the port samples and a double-precision FFT. The netlist has
        no traces, so the reference model is not used.
      - no
+   * - ``make vit-ber``
+     - The Viterbi decoder's bit-exact model against a whole-block
+       traceback on the same soft inputs, every rate down to a bit-error
+       rate of 1e-4 with at least 100 errors a point
+     - no
+   * - ``make calu-bounds``
+     - The ALU cluster's error bounds of ak_calu.rst against double
+       precision, every seed at full length
+     - no
+   * - ``make workload``
+     - The combined workload's 200 seeds on the reference model, with job
+       times estimated from the unit documents
+     - no
+   * - ``make workload-design``
+     - The same seeds on the design through the top-level testbench
+       (``WL_DESIGN_SEEDS``, ``WL_DESIGN_JOBS``)
+     - no
+   * - ``make workload-budget``
+     - Work per OFDM data symbol and unit from the design runs' traces
+     - no
    * - ``make tb-long``
      - The top-level feature tests of section 3.4 with more rounds, wider
        tables and both clusters, and the framing detector runs on more
@@ -104,118 +128,150 @@ A subset runs with ``make test TESTS='top_*'``.
 3 Test plan
 ===========
 
-3.1 Areas
----------
+3.1 Test lists
+--------------
 
-The following table gives the checks of each area and the list that holds
-them. Unit documents describe the individual tests.
+The tests are kept in one list per unit or area under ``dv/tests/lists``.
+The following table gives each list, the number of tests it holds and what
+they check. Unit documents describe the individual tests. In all, the lists
+hold 591 tests.
 
-.. list-table:: Test areas
+.. list-table:: Test lists
    :header-rows: 1
+   :widths: 14 6 80
 
-   * - Area
-     - List
+   * - List
+     - Tests
      - Checks
-   * - Controller
-     - ``ctl.list``, ``model.list``
-     - RV32IMC against Spike, compressed instructions, multiply and divide,
-       multiply operands and results at 0 to 4 instructions, across yields,
-       aborts and loop ends, loops, faults, custom instructions, yield
-       latency, divider sharing, ``instret`` reads, run control, reset in
-       mid-program, random multi-context programs replayed against the
-       reference model, multiply-heavy random programs of the model against
-       Spike (``model_spike_random_mul_*``)
-   * - Scheduler
-     - ``sched.list``
-     - Pick order, wait and events, abort sequence, deadline miss, debug,
-       the controller records registered at the input, registers, reset,
-       random traffic and abort storms
-   * - Memory
-     - ``mem.list``
-     - Every address mode, stream rate, concurrent streams, scalar path,
-       ownership and tickets under random traffic, registers, reset
-   * - MAC cluster
-     - ``cmac.list``
-     - FFT of every size and scaling against the model, vector jobs,
-       rounding edges, kill, bounds fault, backpressure, reset in a job,
-       twiddle table, SQNR, VMUL lane sums (pairs and four lanes, operand
-       alignment, the reversed antenna layouts, refusals, kill, rate through
-       the memory unit)
-   * - Front end
-     - ``dfe.list``
-     - Capture with history, release, watermark, held trigger, abort, two
-       channels, a port named by both channels (``dfe_overlap_*``), the
-       owner-change reactions of ak_dfe.rst 3.2 (``dfe_owner_delay_*``), the
-       search point (``dfe_search_*``, ``dfe_detsearch_*``), detector, AGC,
-       registers, reset
-   * - Registers
-     - ``cfg.list``
-     - Windows, errors, interrupts, shared registers, reset, register header
-   * - Top level
-     - ``top.list``, ``tb.list``, ``top_smoke.list``
-     - Receive programs end to end, the design review cases, reset outputs
-       and reset in mid-traffic, APB random traffic, firmware random pairs
-   * - Second MAC cluster and ALU cluster
-     - ``calu.list``
-     - Every ALU operation bit-exact against a NumPy implementation of
-       ak_calu.rst, refused configurations, kill and its acknowledge bound,
-       reset in a job, bounds faults, beat rate, NCO phase carried across a
-       split job, error bounds; job tables on the three clusters and two
-       units completing for one context in one cycle at the top level
-       against the reference model
-   * - Viterbi decoder
-     - ``vit.list``
-     - Whole and chained blocks against a model written from ak_vit.rst and
-       the reference model, all-maximum inputs across metric wraps, every
-       refused configuration, kills in decode, restore and save, reset in a
-       job, random start state, backpressure, the 1,000-cycle job, a quick
-       bit-error-rate check, the false detect aborted while the narrowband
-       task holds the decoder, firmware decode at the top level
-   * - Bit accelerator
-     - ``bit.list``
-     - Every operation against a bit-serial reference checked against zlib,
-       NumPy and SciPy, and against the reference model, random jobs with
-       port stalls, refused configurations, kills, reset in a job, bounds
-       faults, the 450-cycle budget in the unit and at the top level,
-       deinterleaver rate over 26 shapes
-   * - DMA
-     - ``dma.list``
-     - Random descriptors in eight contexts with AXI backpressure, latency,
-       interleaving, error responses and bounds faults, refused
-       configurations, kills at every cycle of a descriptor, abort with eight
-       reads in flight, late write responses, reset in mid-traffic and the
-       quiesce sequence, grant rank, rate, cross-check against the reference
-       model, and the DMA design review cases at the top level
-   * - Workload
-     - ``workload.list``
-     - Framings and reference receivers, receive programs built and run on
-       the reference model for short seeds, the directed decoy, weak-packet
-       and longest-packet cases, and two short cases on the design
-   * - Formal proofs and repeats
-     - ``formal.list``
-     - One line per proof task, and the proof properties and the ownership
-       invariants as concurrent assertions in random simulation
-   * - Reset
-     - ``reset.list``
+   * - ``bit.list``
+     - 25
+     - ak_bit: every operation against a bit-serial reference checked
+       against zlib, NumPy and SciPy, and against the reference model,
+       random jobs with port stalls, refused configurations, kills, reset in
+       a job, bounds faults, the 450-cycle budget in the unit and at the top
+       level, deinterleaver rate over 26 shapes
+   * - ``calu.list``
+     - 21
+     - ak_calu: every ALU operation bit-exact against a NumPy
+       implementation of ak_calu.rst, refused configurations, kill and its
+       acknowledge bound, reset in a job, bounds faults, beat rate, NCO
+       phase carried across a split job, error bounds. At the top level, job
+       tables on the three clusters and two units completing for one context
+       in one cycle, against the reference model
+   * - ``cfg.list``
+     - 9
+     - ak_cfg: windows, errors, interrupts, shared registers, reset,
+       register header
+   * - ``cmac.list``
+     - 38
+     - ak_cmac: FFT of every size and scaling against the model, vector
+       jobs, rounding edges, kill, bounds fault, backpressure, reset in a
+       job, twiddle table, SQNR, VMUL lane sums (pairs and four lanes,
+       operand alignment, the reversed antenna layouts, refusals, kill, rate
+       through the memory unit)
+   * - ``ctl.list``
+     - 38
+     - ak_ctl: RV32IMC against Spike, compressed instructions, multiply and
+       divide, multiply operands and results at 0 to 4 instructions, across
+       yields, aborts and loop ends, loops, faults, custom instructions,
+       yield latency, divider sharing, ``instret`` reads, run control, reset
+       in mid-program, random multi-context programs replayed against the
+       reference model
+   * - ``dfe.list``
+     - 36
+     - ak_dfe: capture with history, release, watermark, held trigger,
+       abort, two channels, a port named by both channels (``dfe_overlap_*``),
+       the owner-change reactions of ak_dfe.rst 3.2 (``dfe_owner_delay_*``),
+       the search point (``dfe_search_*``, ``dfe_detsearch_*``), detector,
+       AGC, noise floor, registers, reset, random start state
+   * - ``dma.list``
+     - 33
+     - ak_dma: random descriptors in eight contexts with AXI backpressure,
+       latency, interleaving, error responses and bounds faults, refused
+       configurations, kills at every cycle of a descriptor, abort with
+       eight reads in flight, late write responses, reset in mid-traffic and
+       the quiesce sequence, grant rank, rate, cross-check against the
+       reference model, and the DMA design review cases at the top level
+   * - ``formal.list``
+     - 24
+     - The 11 proof tasks of ``doc/formal.rst`` (``formal_*``), and the
+       proof properties and ownership invariants as concurrent assertions
+       in random simulation (``fv_*_sva_*``, 13 runs)
+   * - ``mem.list``
+     - 15
+     - ak_mem: every address mode, stream rate, concurrent streams, scalar
+       path, ownership and tickets under random traffic, registers, reset,
+       random start state
+   * - ``model.list``
+     - 52
+     - The reference model: its ISA core against Spike (directed, random and
+       multiply-heavy random programs), arithmetic against NumPy, the DPI
+       binding in the simulator and Verilator, unit RTL replayed against the
+       model (controller, memory streams, capture), each accelerator against
+       an independent NumPy or double-precision reference, cross-checks
+       against the models of the unit testbenches (``model_*_cross_*``) and
+       a whole-system run
+   * - ``mutants.list``
+     - 43
+     - The rows of ``dv/mutants/mutants.tsv`` (deliberate test bugs), each
+       applied to a copy of the RTL and run against its drawn test, which
+       must fail (40 rows), and the equivalence proofs of the three
+       equivalent rows (``mutant_m*_equivalent``), section 5
+   * - ``reset.list``
+     - 4
      - The top level driven only through its ports, leaving reset from all
        ones, all zeros and a random state in Verilator and the simulator,
        with an APB access in the first cycle, register reset values, window
        write and read-back, and three resets during traffic
-   * - Design review cases
-     - ``review.list``
-     - The cases of the reviews of later changes (doc/design_review.rst
+   * - ``review.list``
+     - 21
+     - The cases of the reviews of later changes (``doc/design_review.rst``
        DR-25 to DR-42): aborts met by arm stores, a divide in flight, a
        claim, store and release, two sequences in a row and a switching
        yield, Viterbi continue jobs on altered state areas, RESUME and STEP
-       beside a breakpoint, the ALU kill acknowledge, multiply interlocks met
-       by a returning quotient, faults, debug traffic and a loop-ending
+       beside a breakpoint, the ALU kill acknowledge, multiply interlocks
+       met by a returning quotient, faults, debug traffic and a loop-ending
        yield, the worst abort release of a controller request, and the
        deeper Viterbi traceback's restore lead, state area edge, extreme
        inputs, kills in a pass and held output
-   * - Mutants
-     - ``mutants.list``
-     - Each row of ``dv/mutants/mutants.tsv`` (deliberate test bugs) applied
-       to a copy of the RTL and run against its drawn test (section 5)
+   * - ``sched.list``
+     - 24
+     - ak_sched: pick order, wait and events, abort sequence, deadline miss,
+       debug, the controller records registered at the input, registers,
+       reset, random traffic and abort storms
+   * - ``tb.list``
+     - 108
+     - The class-based top-level testbench of ``dv/tb``, driven through the
+       ports with programs written for each test and the reference model as
+       scoreboard: reset outputs and reset in mid-traffic, APB and firmware
+       random traffic, and the feature tests of section 3.4
+   * - ``top.list``
+     - 39
+     - White-box integration tests of ``ak_top``: FFT of every size end to
+       end, the design review cases of section 2 of ``doc/design_review.rst``
+       and the later fixes of section 3.5, the yield latency, workers aborted
+       at random, aborts of every group at once and the abort squash point,
+       a refused job beside the other stream, and leaving reset from all
+       ones, all zeros and a random state
+   * - ``top_smoke.list``
+     - 1
+     - A sanity check of the top-level connections through APB
+       (``doc/units/ak_top.rst`` section 7), not a test of the units
+   * - ``vit.list``
+     - 29
+     - ak_vit: whole and chained blocks against a model written from
+       ak_vit.rst and the reference model, all-maximum inputs across metric
+       wraps, every refused configuration, kills in decode, restore and
+       save, reset in a job, random start state, backpressure, the
+       1,200-cycle job, a quick bit-error-rate check, the false detect
+       aborted while the narrowband task holds the decoder, firmware decode
+       at the top level
+   * - ``workload.list``
+     - 31
+     - Framings and reference receivers, the receive programs built and run
+       on the reference model for chosen seeds, the directed decoy,
+       weak-packet and longest-packet cases, and the two single-packet cases
+       on the design (``dv/workload/README.rst``)
 
 The reference model runs every unit's jobs bit-exact from the unit
 documents. Each accelerator model is also checked against a separate NumPy

@@ -13,7 +13,7 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and worked only from the requirements and the architecture. Each
 finding below is a concrete case that fails, worked step by step, with its
 severity, the fix taken or the reason for none, and the test or model run that
-covers it. Section 3 holds the findings of a second review of later changes.
+covers it. Section 3 holds the findings of the reviews of later changes.
 A covering test is named only once it exists in the test lists, and a row
 whose test has not landed says so.
 
@@ -168,15 +168,19 @@ point, so the SQNR test covers every scaling point across the 48 dB range
 =========================
 
 The following table lists the findings on the changes made after the first
-review, numbered on from section 2. Rows DR-25 to DR-31 come from a review
-of the abort squash point, the DMA kill acknowledge, the contiguous chained
-Viterbi output and the capture trace by a member who had no part in them.
-Rows DR-32 to DR-38 come from a review of the MAC cluster's lane sums, the
-front end's shared port, owner-change delays and search point, and the
-pipeline stages added for timing, made the same way. DR-39 was found while
-the reference model's workload failures were traced. Rows DR-40 to DR-42 come
-from a review, made the same way, of the controller and scheduler timing
-changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
+review, numbered on from section 2. Each later review was made as the first
+one was, by reviewers with no part in the changes, from their documents and
+RTL. Rows DR-18 to DR-21 hold the three findings of the review of the first
+landing's RTL and documents, the second of them split into the missing
+acknowledge (DR-19) and the job that waits for ever on a bad configuration
+(DR-20). Rows DR-25 to DR-31 come from a review of the abort squash point,
+the DMA kill acknowledge, the contiguous chained Viterbi output and the
+capture trace. Rows DR-32 to DR-38 come from a review of the MAC cluster's
+lane sums, the front end's shared port, owner-change delays and search
+point, and the pipeline stages added for timing. DR-39 was found while the
+reference model's workload failures were traced. Rows DR-40 to DR-42 come
+from a review of the controller and scheduler timing changes and of the
+Viterbi decoder's traceback at a depth of 89 to 104.
 
 .. list-table:: Findings on later changes
    :header-rows: 1
@@ -278,7 +282,10 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
        each followed at once by the other group's job),
        ``top_bad_job_other_stream`` (eight refused jobs and a slot-3 issue,
        each followed by the other stream's VMUL, which takes exactly as long
-       as on an idle cluster)
+       as on an idle cluster), and in the other units every refusal followed
+       at once by another group's job (``calu_bad_config_seed_amber``,
+       ``vit_errors_seed_amber``, ``bit_refuse_*``,
+       ``dma_refused_seed_amber``)
    * - DR-21
      - Group 1 holds the ring after a trigger and gives it to group 2, which
        gives it back behind a long job, and group 1 queues jobs behind that.
@@ -329,8 +336,7 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
        ``reset_vl_ones``, ``reset_vl_zeros``, ``reset_vl_random_amber``,
        ``reset_sim_random_amber``
    * - DR-24
-     - Review of the abort pending set (DR-18) by a member who had no part
-       in it, from interface section 8, the scheduler document section 6
+     - Review of the abort pending set (DR-18) from interface section 8, the scheduler document section 6
        and ak_sched_abort. Cases worked: a request in the cycle in which
        another sequence takes its set, a stale request in the first cycle,
        a miss for a group already pending, four sources naming one group in
@@ -342,7 +348,7 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
      - Section 8 now says that a request in the last step of the group's
        own sequence is ignored.
      - ``sched_abort_seed_amber`` (requests for a group in its own
-       sequence), review only for the last step
+       sequence). The last step has no test, only the review.
    * - DR-25
      - ak_vit.rst 3.4 checked only the header of a restored state area. A
        continue job was accepted with path metrics of any value, or with the
@@ -384,7 +390,8 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
      - low
      - Section 8 now says that an accepted access retires unless it is
        answered with a fault or retry.
-     - Found by reading; no test
+     - No test. The finding was made by reading, and the corrected
+       wording has no directed case.
    * - DR-29
      - Interface section 10 says every port of a live channel shows a
        write or a drop bit, against its own rule that channel 1 loses its
@@ -469,15 +476,16 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
      - low
      - The sentence is replaced. The bit- and digit-reversed modes give the
        order.
-     - Found by reading; ``cmac_lane_sum_with_mem_seed_amber`` runs the
-       layout
+     - Found by reading. ``cmac_lane_sum_with_mem_seed_amber`` runs the
+       layout.
    * - DR-36
      - A search point compares indexes modulo 2^16, so a point 32,768 or
        more samples ahead of WR counts as passed, and a trigger held that
        long before the point is kept, and ak_dfe.rst 3.10 did not say so.
      - low
      - ak_dfe.rst 3.10 states the range.
-     - Found by reading; no test
+     - No test. The finding was made by reading, and no test places a
+       search point 32,768 or more samples ahead.
    * - DR-37
      - Budgets recomputed with the measured 256-point FFT of 433 cycles. Each
        MAC cluster does two FFTs and one pair sum of 512 elements, about

@@ -615,8 +615,9 @@ table after the first landing. Each test fails on the design before its fix.
        ``top_abort_all_groups``
    * - DR-19, kill acknowledge bounds
      - ``a_kill_ack_bound`` in every unit and ak_mem, ``a_kill_bound`` and
-       ``a_release_bound`` in ak_sched_abort (active in every test), formal
-       ``abort_bound`` and ``sched_abort``
+       ``a_release_bound`` in ak_sched_abort (active in every test), and the
+       proved ``p_abort_bound`` (``formal_abort_release``,
+       ``formal_sched_abort_bound``)
    * - DR-20, a refused job does not hold its unit
      - ``cmac_bad_config_seed_amber``, ``cmac_lane_sum_refused_seed_amber``,
        ``top_bad_job_other_stream``, and the refused-configuration tests of

@@ -353,7 +353,7 @@ table gives the cases.
        group is aborted, and a trigger arrives right after the abort ends.
      - The new packet gets the ring and keeps it. No return owed from the
        abort takes it away.
-     - no directed test yet
+     - ``top_owed_return_after_convert``
    * - Give under a running job, abort of the giver
      - g runs J1 on bank 5, gives it to h, h queues J2 on bank 5, g is
        aborted.

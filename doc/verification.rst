@@ -961,7 +961,9 @@ row's test first run unchanged).
 
 The following list holds every failing test that stays in the suite, every
 missed target and every feature not yet built, one line and a reason each.
-``make test`` reads the same file.
+It also holds the weaknesses found by reasoning or in the reference model,
+and notes on runs that passed only under conditions, marked "not a failing
+test". ``make test`` reads the same file.
 
 .. include:: ../dv/tests/known_issues.txt
    :literal:

@@ -962,8 +962,7 @@ row's test first run unchanged).
 The following list holds every failing test that stays in the suite, every
 missed target and every feature not yet built, one line and a reason each.
 It also holds the weaknesses found by reasoning or in the reference model,
-and notes on runs that passed only under conditions, marked "not a failing
-test". ``make test`` reads the same file.
+and notes on runs and limits that are not failures, each marked as such. ``make test`` reads the same file.
 
 .. include:: ../dv/tests/known_issues.txt
    :literal:

@@ -184,6 +184,8 @@ Viterbi decoder's traceback at a depth of 89 to 104.
 DR-43 was found by the scheduler testbench's random traffic after the
 scheduler's input register change, and its fix was reviewed by working the
 run control commands around every leave kind through the amended rule.
+DR-44 was found by the directed tests written for the ownership model's
+counterexamples.
 
 .. list-table:: Findings on later changes
    :header-rows: 1
@@ -623,5 +625,24 @@ run control commands around every leave kind through the amended rule.
        writes from two cycles before to two after),
        ``sched_traffic_seed_ember``, ``sched_traffic_seed_flint``, and
        ``sched_traffic_seed_amber`` and ``_birch`` on the coverage build.
-       The run control proof (``formal_runctl_*``, ``fv_runctl_*``) has not
-       landed yet.
+       The run control proof (``formal_runctl_*``, ``fv_runctl_*``)
+       proves the rule at the scheduler's ports.
+   * - DR-44
+     - Group n releases bank 4 behind its VMUL and group g claims it behind
+       that release. g is aborted so that n's release is served in the first
+       kill cycle and g's claim is the serving ticket in the next, in which
+       ak_mem takes the kill. The kill mark reaches the tickets one cycle
+       later, so the claim is served as a claim. The bank shows g as its
+       owner for one cycle and a bank event is posted to g, before the owed
+       return, or g's own release or give, moves it on. Interface section 8
+       and ak_mem.rst section 7 require a release to home. No connection,
+       grant or RAM cycle reaches the bank in that cycle, and the end state is
+       right.
+     - low
+     - None in this release. The fix reads the registered kill set in the
+       ticket serve, as the job load beside it does, and was run on a branch,
+       but the release's synthesis, layout and workload runs were made
+       without it.
+     - ``top_protocol_claim_release_sweep``,
+       ``top_protocol_claim_only_sweep``, ``top_protocol_claim_give_sweep``
+       (round 34, with the access check), listed as known issues

@@ -59,7 +59,20 @@ TB_MODEL_SRC := $(if $(wildcard dv/model/ak_model.f),-f dv/model/ak_model.f)
 TB_DEFINES   := $(if $(filter 1,$(TB_SHELL)),+define+AK_TB_SHELL) \
                 $(if $(TB_MODEL_SRC),+define+AK_TB_MODEL) \
                 $(if $(filter 1,$(TB_CAPTURE)),$(if $(filter 0,$(TB_SHELL)),+define+AK_TB_CAPTURE))
-TB_SOURCES   := --timescale 1ns/1ps $(TB_DUT) $(TB_DEFINES) -f dv/tb/tb.f $(TB_MODEL_SRC)
+TB_BENCH     := --timescale 1ns/1ps $(TB_DUT) $(TB_DEFINES) -f dv/tb/tb.f
+TB_SOURCES   := $(TB_BENCH) $(TB_MODEL_SRC)
+
+# The simulator takes the model as the shared library of dv/model, built once
+# under its lock, because compiling its C++ took about 20 of the 25 CPU
+# seconds of a short run. Coverage builds still take the sources.
+TB_MODEL_LIB := $(abspath build/model/libak_model.so)
+ifeq ($(TB_MODEL_SRC)$(AK_COVERAGE_DIR),$(TB_MODEL_SRC))
+TB_SIM_INPUT  = $(if $(TB_MODEL_SRC),--dpi-lib $(TB_MODEL_LIB)) $(TB_BENCH)
+TB_MODEL_MAKE = $(if $(TB_MODEL_SRC),dv/model/build.sh $(TB_MODEL_LIB))
+else
+TB_SIM_INPUT  = $(TB_SOURCES)
+TB_MODEL_MAKE =
+endif
 
 # -----------------------------------------------------------------------------
 # One test run
@@ -91,7 +104,7 @@ TB_COMMAND    = $(TB_COV_DIR)/Vtb +verilator+seed+$(TB_SEED) \
                 $(if $(TB_INIT),+verilator+rand+reset+2) \
                 +verilator+coverage+file+$(TB_RUN)/coverage.dat
 else
-TB_COMMAND    = $(SIM) $(if $(TB_INIT),--random-init $(TB_INIT) ak_top) $(TB_SOURCES) --top tb \
+TB_COMMAND    = $(SIM) $(if $(TB_INIT),--random-init $(TB_INIT) ak_top) $(TB_SIM_INPUT) --top tb \
                 --seed $(TB_SEED)
 endif
 
@@ -106,6 +119,7 @@ tb-run: tb-fw
 	  $(RV_CC) $(RV_FLAGS) -o $(TB_RUN)/rand.elf $(TB_RUN)/rand.S && \
 	  $(RV_OBJCOPY) -O binary -j .text $(TB_RUN)/rand.elf $(TB_RUN)/rand.bin && \
 	  truncate -s %4 $(TB_RUN)/rand.bin && od -An -v -tx4 -w4 $(TB_RUN)/rand.bin > $(TB_RUN)/rand.itcm.hex)
+	@$(if $(filter sim,$(TB_ENGINE)),$(TB_MODEL_MAKE),true)
 	@echo "sim: $(TB_NAME) log in $(TB_RUN)/sim.log"
 	@status=0; \
 	$(TB_COMMAND) +test=$(TB_TEST) +seed_name=$(TB_SEED_NAME) +out=$(TB_RUN) \

@@ -17,12 +17,17 @@ import run_tests  # noqa: E402
 
 
 def read_runs(path):
-    """Seconds and verdict of every run in a coverage run summary."""
+    """Seconds and verdict of every run in a coverage run summary.
+
+    The CPU seconds are taken where the summary gives them, because they
+    change far less with the machine's load than the wall clock.
+    """
     runs = {}
     for raw in Path(path).read_text().splitlines():
         words = raw.split()
         if len(words) >= 4 and words[0] in ("PASS", "FAIL") and words[3] == "s":
-            runs[words[1]] = (words[0] == "PASS", float(words[2]))
+            cpu = len(words) >= 7 and words[5] == "s" and words[6] == "CPU"
+            runs[words[1]] = (words[0] == "PASS", float(words[4] if cpu else words[2]))
     if not runs:
         coverage_report.fail(f"coverage_select: no runs in {path}")
     return runs
@@ -129,7 +134,8 @@ def main():
         "# coverage run: the cover point tests, then the passing runs with the most",
         "# new lines and branches per second of run time.",
         f"# Selection: {len(chosen)} of {len(runs)} runs, {seconds:.0f} of {total:.0f} s of",
-        f"# run time, {line_pct:.1f} % of lines and {branch_pct:.1f} % of branches of that run.",
+        f"# run time (CPU where recorded), {line_pct:.1f} % of lines and {branch_pct:.1f} % of",
+        "# branches of that run.",
     ]
     if unrun:
         header.append(f"# {len(unrun)} cover point tests had not run there and are added by name.")

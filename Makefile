@@ -21,9 +21,12 @@ BUILD       := build
 VERILATOR_WAIVERS := rtl/lint/waivers.vlt
 SLANG_WAIVERS     := rtl/lint/slang_waivers.f
 
-.PHONY: all lint test elab model synth pnr mutants tools-check clean help
+.PHONY: all ci lint test elab model synth pnr mutants tools-check clean help
 
 all: lint test elab
+
+# CI checks: with -j3, lint and elab run beside the pool of ci-runs
+ci: lint elab ci-runs
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -59,7 +62,7 @@ lint:
 # -----------------------------------------------------------------------------
 
 test:
-	@python3 dv/run_tests.py --jobs $(JOBS) $(if $(TESTS),--filter '$(TESTS)')
+	@python3 dv/run_tests.py --jobs $(JOBS) $(TEST_PREBUILDS) $(if $(TESTS),--filter '$(TESTS)')
 
 # -----------------------------------------------------------------------------
 # Elaboration check by synthesis
@@ -93,7 +96,7 @@ clean:
 	rm -rf $(BUILD)
 
 help:
-	@echo "targets: lint test elab (CI), coverage-ci coverage model synth pnr mutants (outside CI), tools-check clean"
+	@echo "targets: ci (lint, elab, and test with coverage-ci in one pool), lint test elab coverage-ci, coverage model synth pnr mutants (outside CI), tools-check clean"
 
 # -----------------------------------------------------------------------------
 # Area fragments

@@ -26,12 +26,7 @@ reset-init-run: $(RESET_INIT_BIN)
 	@$(RESET_INIT_BIN) +verilator+rand+reset+$(RESET_INIT_START) +verilator+seed+7 +start=$(RESET_INIT_START)
 
 # The Verilator build above takes two minutes and more on a loaded machine,
-# which the runner's per-test limit would count against the first run. It is
-# therefore made before the runner starts whenever top-level tests are
-# selected. A failed build is left to the runs, which retry it and report it.
-reset-init-prebuild:
-	-@$(MAKE) --no-print-directory reset-init-build
-
-ifneq ($(filter top_%,$(or $(TESTS),top_all)),)
-test: reset-init-prebuild
-endif
+# which the runner's per-test limit would count against the first run. The
+# runner makes it as a job of its own ahead of the runs that use it.
+TEST_PREBUILDS += --prebuild reset_init_build 'top_reset_init_*' \
+                  'make --no-print-directory reset-init-build'

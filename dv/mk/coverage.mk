@@ -13,7 +13,7 @@ COVERAGE_POINTS   := dv/tests/cover_points.txt
 COVERAGE_SELECT_LINES    ?= 97
 COVERAGE_SELECT_BRANCHES ?= 95
 
-.PHONY: coverage coverage-ci coverage-select
+.PHONY: coverage coverage-ci coverage-select ci-runs
 
 # Runs that fail on the coverage build are listed in runs.txt and their
 # counts are still taken. The report fails on a missed goal or cover point,
@@ -29,8 +29,8 @@ coverage:
 	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs $(COVERAGE_DIR)/runs.txt
 	@mkdir -p $(COVERAGE_DIR)
 	@AK_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) python3 dv/scripts/coverage_runs.py \
-	  --jobs $(JOBS) --lists '$(COVERAGE_LISTS)' --cover-points $(COVERAGE_POINTS) \
-	  --logs $(COVERAGE_DIR)/logs | tee $(COVERAGE_DIR)/runs.txt || true
+	  --jobs $(JOBS) --coverage-lists '$(COVERAGE_LISTS)' --cover-points $(COVERAGE_POINTS) \
+	  --coverage-logs $(COVERAGE_DIR)/logs | tee $(COVERAGE_DIR)/runs.txt || true
 	$(coverage_report)
 
 # CI subset: the runs of coverage_ci.txt, chosen by coverage-select, and of
@@ -44,7 +44,23 @@ coverage-ci:
 	@status=0; \
 	AK_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) python3 dv/scripts/coverage_runs.py \
 	  --jobs $(JOBS) --tests $(COVERAGE_CI_TESTS) --cover-points $(COVERAGE_POINTS) --first \
-	  --logs $(COVERAGE_DIR)/logs | tee $(COVERAGE_DIR)/runs.txt || status=1; \
+	  --coverage-logs $(COVERAGE_DIR)/logs | tee $(COVERAGE_DIR)/runs.txt || status=1; \
+	python3 dv/scripts/coverage_report.py $(COVERAGE_DIR)/data --goal $(COVERAGE_GOAL) \
+	  --runs $(COVERAGE_DIR)/runs.txt --cover-points $(COVERAGE_POINTS) \
+	  --missed $(COVERAGE_DIR)/missed.txt | tee $(COVERAGE_DIR)/report.txt || status=1; \
+	exit $$status
+
+# CI runs: every test of make test on the simulator and the coverage-ci set on
+# the coverage build, in one pool of JOBS jobs with the longest runs first,
+# then the coverage report. Either set failing fails the target.
+ci-runs:
+	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs $(COVERAGE_DIR)/runs.txt
+	@mkdir -p $(COVERAGE_DIR)
+	@status=0; \
+	python3 dv/run_tests.py --jobs $(JOBS) $(TEST_PREBUILDS) --coverage \
+	  --coverage-dir $(COVERAGE_DIR) --tests $(COVERAGE_CI_TESTS) \
+	  --cover-points $(COVERAGE_POINTS) --first --coverage-logs $(COVERAGE_DIR)/logs \
+	  --runs $(COVERAGE_DIR)/runs.txt || status=1; \
 	python3 dv/scripts/coverage_report.py $(COVERAGE_DIR)/data --goal $(COVERAGE_GOAL) \
 	  --runs $(COVERAGE_DIR)/runs.txt --cover-points $(COVERAGE_POINTS) \
 	  --missed $(COVERAGE_DIR)/missed.txt | tee $(COVERAGE_DIR)/report.txt || status=1; \

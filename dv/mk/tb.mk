@@ -73,6 +73,7 @@ else
 TB_SIM_INPUT  = $(TB_SOURCES)
 TB_MODEL_MAKE =
 endif
+TEST_PREBUILDS += --prebuild model_lib 'tb_*' 'dv/model/build.sh $(TB_MODEL_LIB)'
 
 # -----------------------------------------------------------------------------
 # One test run

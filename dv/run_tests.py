@@ -22,7 +22,7 @@ TIMES = ROOT / "dv" / "tests" / "run_times.txt"
 LOGS = ROOT / "build" / "tests"
 TIMEOUT_S = 180
 BUILD_TIMEOUT_S = 1800
-DEFAULT_CPU_S = 30.0
+DEFAULT_CPU_S = {"sim": 30.0, "coverage": 90.0, "build": 120.0}
 LINE_RE = re.compile(r"^([A-Za-z0-9][A-Za-z0-9_.+-]*)\s*:\s*(\S.*)$")
 
 
@@ -235,7 +235,7 @@ def estimate(times, engine, name, group_of):
     group = group_of.get(name)
     peers = [seconds for (kind, other), seconds in times.items()
              if kind == engine and group_of.get(other) == group]
-    return statistics.median(peers) if peers else DEFAULT_CPU_S
+    return statistics.median(peers) if peers else DEFAULT_CPU_S[engine]
 
 
 class Tally:

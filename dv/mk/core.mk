@@ -14,7 +14,7 @@ RESET_INIT_START ?= 1
 $(RESET_INIT_BIN): $(shell cat rtl/ak_top.f 2>/dev/null) dv/unit/top/tb_reset_init.sv
 	@mkdir -p $(RESET_INIT_DIR)
 	@flock $(RESET_INIT_DIR)/.lock bash -c '[[ $@ -nt dv/unit/top/tb_reset_init.sv && -z "$$(find rtl -newer $@ -name "*.sv")" ]] || \
-	  $(VERILATOR) --binary --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+	  $(VERILATOR) --binary --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style -j 4 \
 	    -Mdir $(RESET_INIT_DIR)/obj -o Vtb --top-module tb_reset_init -f rtl/ak_top.f dv/unit/top/tb_reset_init.sv \
 	    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > $(RESET_INIT_DIR)/build.log 2>&1 || \
 	  { tail -n 20 $(RESET_INIT_DIR)/build.log; exit 1; }'

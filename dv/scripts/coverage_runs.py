@@ -93,9 +93,11 @@ class Set:
                                      args.cover_points, args.first)
         self.logs = Path(args.coverage_logs)
         self.logs.mkdir(parents=True, exist_ok=True)
+        self.builds = Path(args.coverage_dir) / "build"
         self.stream = open(args.runs, "w") if args.runs else None
         self.tally = run_tests.Tally(known, self.stream)
         self.start = time.monotonic()
+        self.wall_start = time.time()
         env = dict(os.environ, AK_COVERAGE_DIR=str(Path(args.coverage_dir).resolve()))
 
         # Runs of one list wait for its first run, which makes the list's
@@ -105,6 +107,7 @@ class Set:
                                    env=dict(env, AK_COVERAGE_TEST=name),
                                    gate=run_tests.list_of((name, command, origin)))
                      for name, command, origin in chosen]
+        self.gate_of = {job.name: job.gate for job in self.jobs}
         message = f"coverage runs: {len(self.jobs)} tests"
         print(message)
         if self.stream:
@@ -115,6 +118,20 @@ class Set:
 
     def finish(self):
         tally = self.tally
+
+        # Builds made in this run are recorded apart from the run that made
+        # them, so that the run's own time stays the same whichever run builds
+        made = {}
+        for path in self.builds.glob("*/build.cpu"):
+            words = path.read_text().split()
+            if len(words) >= 3 and path.stat().st_mtime >= self.wall_start:
+                made.setdefault(words[1], []).append((float(words[0]), words[2]))
+        for index, (name, engine, seconds, cpu, verdict) in enumerate(list(tally.records)):
+            for build_cpu, top in made.get(name, []):
+                cpu -= build_cpu
+                tally.records.append((f"coverage_{self.gate_of.get(name, 'run')}_{top}",
+                                      "build", 0.0, build_cpu, "PASS"))
+            tally.records[index] = (name, engine, seconds, max(cpu, 0.0), verdict)
         tally.write_times(self.logs / "times.txt")
         cpu = sum(record[3] for record in tally.records)
         line = (f"coverage runs: {tally.passed} passed, {tally.failed} failed, "

@@ -44,11 +44,13 @@ The following table lists the make targets that run checks.
        file list, with the waivers of ``rtl/lint``
      - yes
    * - ``make test``
-     - Every test list in parallel, one log per test in ``build/tests``,
-       closing with ``N passed, N failed``. A failing test listed in section
-       6 is reported as known and does not fail the target. A test that runs
-       past three minutes, or a list line that does not parse, fails.
-     - yes
+     - Every test list in parallel, longest runs first, one log per test in
+       ``build/tests``, each run reported with its wall clock and CPU
+       seconds, closing with ``N passed, N failed``. A failing test listed in
+       section 6 is reported as known and does not fail the target. A test
+       that runs past three minutes, or a list line that does not parse,
+       fails.
+     - yes (through ``make ci-runs``)
    * - ``make elab``
      - Synthesis reads the whole design and refuses latches, combinational
        loops, and undriven or multiply driven nets
@@ -67,6 +69,11 @@ The following table lists the make targets that run checks.
      - The runs of ``dv/tests/coverage_ci.txt`` on a Verilator build, with
        the line and branch coverage of the RTL against 90 % and every cover
        point, as described in section 4.1
+     - yes (through ``make ci-runs``)
+   * - ``make ci-runs``
+     - The tests of ``make test`` and the runs of ``make coverage-ci`` in
+       one pool, then the coverage report (section 4.1). ``make -j3 ci``
+       adds lint and elab beside it.
      - yes
    * - ``make coverage``
      - The same over every unit and top-level list
@@ -746,8 +753,8 @@ that a request of an old epoch and a duplicate start no sequence.
      - ``vit_wrap_seed_amber`` (metrics wrap several times and are never
        renormalized), ``tb_vit_allmax_*`` at the top level
 
-4.1 Coverage runs
------------------
+4.1 Coverage runs and CI time
+-----------------------------
 
 The coverage build is Verilator with line, branch and user coverage
 (``tools/sim_coverage``, called by ``tools/sim`` when ``AK_COVERAGE_DIR`` is
@@ -759,70 +766,110 @@ entered with the designer's reason, and fails on a goal or cover point
 missed, on an exclusion that matches no point, and on a missing or unparsed
 count file. The exclusion file holds no line at present.
 
-``make coverage-ci`` is the CI step and runs after lint, test and elab in
-``.ci/run``. It runs the tests named in ``dv/tests/coverage_ci.txt``
-rather than every list a second time. That set holds the unit lists whole,
-apart from runs that exercise no RTL, runs through the top-level
-testbenches and second seeds of a DMA or memory mode, and of each pattern
-of the cover point table the first test, which adds 31 top-level tests.
-It has 256 runs, against 289 for the unit lists and cover point tests
-whole. The runs are started list by list in
-turn, and a list's further runs wait until its first run has ended, so the
-testbench builds proceed together instead of holding every job on one build
-lock. The target fails on a run that fails on the coverage build, unless
-the known issues list it, on lines or branches under 90 %, and on a missed
-cover point. ``make coverage-select`` writes the set again from the
-per-test counts of a ``make coverage`` run, choosing the cover point tests
-and then the runs with the most new lines and branches per second until
-97 % of lines and 95 % of branches of that run are reached. It has not yet
-been run, because no ``make coverage`` run has finished on this machine.
+In CI, ``.ci/run`` runs ``make lint`` and ``make elab`` beside
+``make ci-runs``, which puts every test of ``make test`` on the simulator
+and every run of ``make coverage-ci`` on the coverage build into one pool of
+``JOBS`` jobs, and then runs the coverage report. The pool starts the
+longest runs first, by the CPU seconds recorded in
+``dv/tests/run_times.txt`` (a test missing there takes the median of its
+list). The Verilator builds of the reset testbenches and the model library
+run as jobs of their own ahead of the tests that use them, outside the
+per-test limit. The coverage runs of one list wait for the list's shortest
+run, which makes the list's testbench build, so no job holds a build lock
+while other work waits. Two runs of one test never overlap, because they
+write the same output folders. Each set keeps its own verdicts: a failing
+test, a failing coverage run that the known issues do not list, a missed
+goal or cover point, and a failing lint or elab step each fail
+``.ci/run``. ``make test`` and ``make coverage-ci`` still run alone with the
+same order.
+
+The runner reports the wall clock and CPU seconds of every run (the CPU time
+of the run and every process it waited for), and ``.ci/run`` prints the
+start, end, wall clock and CPU time of each step. CPU seconds are the figure
+to compare between runs, because the wall clock on the shared machine
+follows its load.
+
+The top-level testbench loads the reference model as the shared library of
+``dv/model`` (``tools/sim --dpi-lib``). The simulator had compiled the
+model's C++ on every run, which took about 20 of the 25 to 38 CPU seconds
+of a short run (``tb_reset_outputs`` went from 37.7 to 3.5 CPU seconds,
+with the same log). Coverage builds still compile the sources.
+
+``dv/tests/coverage_ci.txt`` names the runs of ``make coverage-ci``. It was
+written by ``make coverage-select`` from the per-test counts of the
+``.ci/run`` below, in which the earlier set of 256 runs (the unit lists
+whole and the first test of each cover point pattern) reached 98.7 % of
+lines and 97.2 % of branches. The selection takes, for each cover point
+pattern, the cheapest test that passed, then the runs with the most new
+lines and branches per CPU second until 97 % of lines and 95 % of branches
+are reached, and it charges each testbench build to the first chosen run
+that needs it. No test is removed from a list, and ``make test`` still runs
+every test on the simulator.
 
 A random start state in the coverage build (``+verilator+rand+reset+2``)
 randomizes every variable of the build, the testbench's included, while the
 simulator randomizes only the module that the test names.
 
-The following table gives the coverage runs measured so far, both on the
-shared eight-core machine and neither on an idle one. ``make coverage-ci``
-ran with three jobs on the RTL before the controller, scheduler, memory,
-MAC cluster and Viterbi changes of this release were merged, and was stopped
-after 145 of its 256 runs. Its testbench builds had been made by an earlier
-run, apart from that of the DMA testbench, and its figures are lower bounds
-of the whole set. The build of the class-based testbench was timed alone on
-the merged RTL, with ``tb_reg_reset`` run on it (``AK_COVERAGE_DIR`` set).
+The following table gives the run of ``.ci/run`` measured with these
+changes, in a clean clone with an empty HOME on the shared eight-core
+machine, with ``.ci/run`` at ``nice -n 5`` and other work running beside it
+(one-minute load average 33 to 121, median 74, read once a minute). It is
+not a measurement on an idle machine.
 
-.. list-table:: Coverage runs measured
+.. list-table:: CI run measured (``.ci/run``, 256 coverage runs)
    :header-rows: 1
 
-   * - Run
-     - Load
+   * - Step
      - Wall clock
      - CPU time
      - Result
-   * - ``make coverage-ci``, 145 of 256 runs, then stopped
-     - 52 to 80
-     - 47.5 min
-     - 60.6 min
-     - 97.1 % of lines, 95.4 % of branches (``ak_ctl`` lowest at 90.5 % and
-       88.7 %), 19 of 31 cover points hit, the tests of the other 12 not yet
-       run or, for ``tb_agen_mosaic``, stopped at the 1,200 s limit
-   * - Class-based testbench build and ``tb_reg_reset``
-     - 60 to 70
-     - 10.9 min (build 10.3 min)
-     - 5.9 min
+   * - Packages and tool check
+     - 15 s
+     - 11 s
      - passes
-   * - ``.ci/run`` in a clean clone with an empty HOME, release RTL
-     - 8 to 60, other work at the lowest priority
-     - 52.3 min in all, ``make coverage-ci`` about 21 min of it
-     - not measured
-     - lint, 587 tests and elab pass; coverage 98.7 % of lines and 97.2 % of
-       branches, every cover point hit; two runs of ``sched_traffic`` failed
-       on the coverage build (known issues ``sched_traffic_seed_*``)
+   * - ``make lint``, beside the pool
+     - 118 s
+     - 52 s
+     - passes
+   * - ``make elab``, beside the pool
+     - 9 s
+     - 2 s
+     - passes
+   * - Pool of ``make ci-runs``, all
+     - 3,442 s
+     - 14,731 s
+     - passes
+   * - Of it, the 591 tests of ``make test`` and three builds ahead of them
+     - in the pool
+     - 6,291 s
+     - 587 pass, 4 fail as listed in the known issues
+   * - Of it, the 256 coverage runs with 13 testbench builds (1,993 s)
+     - in the pool
+     - 8,376 s
+     - 254 pass, ``sched_traffic_seed_amber`` and ``_birch`` fail as
+       listed; 98.7 % of lines, 97.2 % of branches, 31 of 31 cover points
+   * - ``.ci/run`` in all
+     - 3,457 s (57.6 min)
+     - 14,796 s
+     - passes
 
-The unit runs take 1 to 30 s each at that load, and the runs of the
-class-based testbench 25 to 1,185 s, so the 19 runs of that testbench and
-its build set the length of the step. ``.ci/run`` as a whole took 52
-minutes in the last row, beyond its aim of half an hour, and has not been
-timed on an idle machine.
+The top-level testbench set the length of the coverage share. Its build
+took 354 CPU seconds and its 20 runs 4,050, the longest being
+``tb_agen_mosaic`` and ``tb_agen_bounds_fence`` at about 570 each, where the
+simulator needs 69 and 67.
+
+The 71 runs of the present ``coverage_ci.txt`` took 7,125 of the 8,374 CPU
+seconds of the passing runs and builds of that run. The report run on their
+count files from that run alone gives 98.7 % of lines, 96.1 % of branches
+(the lowest unit ``ak_cfg`` at 85.5 % of branches) and every cover point
+hit. This set has not yet been run by ``make coverage-ci`` on its own. With
+it, ``.ci/run`` needs about 13,500 CPU seconds, which is 28 minutes on eight
+cores kept busy with nothing else running. That is an estimate from the
+CPU seconds above and has not been measured. The aim of half an hour for
+``.ci/run`` was not shown on this machine. In the run above the pool took
+3,442 s of wall clock for 14,731 CPU seconds, 1.9 times what eight free
+cores would need (known issues, ``coverage_ci_time``).
+
 
 5 Mutants
 =========

@@ -772,9 +772,9 @@ and every run of ``make coverage-ci`` on the coverage build into one pool of
 ``JOBS`` jobs, and then runs the coverage report. The pool starts the
 longest runs first, by the CPU seconds recorded in
 ``dv/tests/run_times.txt`` (a test missing there takes the median of its
-list). The Verilator builds of the reset testbenches and the model library
-run as jobs of their own ahead of the tests that use them, outside the
-per-test limit. The coverage runs of one list wait for the list's shortest
+list). The Verilator builds of the reset testbenches and the build of the
+model library run as jobs of their own ahead of the tests that use them,
+outside the per-test limit. The coverage runs of one list wait for the list's shortest
 run, which makes the list's testbench build, so no job holds a build lock
 while other work waits. Two runs of one test never overlap, because they
 write the same output folders. Each set keeps its own verdicts: a failing

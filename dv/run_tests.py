@@ -211,7 +211,10 @@ class Pool:
 
     def work(self):
         while (job := self.take()) is not None:
-            result = run_one(job.name, job.command, job.timeout, job.logs, job.env)
+            try:
+                result = run_one(job.name, job.command, job.timeout, job.logs, job.env)
+            except OSError as error:
+                result = (job.name, "FAIL", f"runner error: {error}", 0.0, 0.0)
             self.report(job, result)
             with self.ready:
                 self.busy.discard(job.name)
@@ -337,7 +340,7 @@ def main():
 
     logs.mkdir(parents=True, exist_ok=True)
     times = read_times()
-    group_of = {name: list_of(test) for test in read_lists()[0] for name in [test[0]]}
+    group_of = {test[0]: list_of(test) for test in read_lists()[0]}
     tally = Tally(known)
     start = time.monotonic()
 

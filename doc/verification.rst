@@ -774,9 +774,9 @@ longest runs first, by the CPU seconds recorded in
 ``dv/tests/run_times.txt`` (a test missing there takes the median of its
 list). The Verilator builds of the reset testbenches and the build of the
 model library run as jobs of their own ahead of the tests that use them,
-outside the per-test limit. The coverage runs of one list wait for the list's shortest
-run, which makes the list's testbench build, so no job holds a build lock
-while other work waits. Two runs of one test never overlap, because they
+outside the per-test limit. The coverage runs of one list wait for the
+list's shortest run, which makes the list's testbench build, so no job
+holds a build lock while other work waits. Two runs of one test never overlap, because they
 write the same output folders. Each set keeps its own verdicts: a failing
 test, a failing coverage run that the known issues do not list, a missed
 goal or cover point, and a failing lint or elab step each fail
@@ -796,10 +796,10 @@ of a short run (``tb_reset_outputs`` went from 37.7 to 3.5 CPU seconds,
 with the same log). Coverage builds still compile the sources.
 
 ``dv/tests/coverage_ci.txt`` names the runs of ``make coverage-ci``. It was
-written by ``make coverage-select`` from the per-test counts of the
-``.ci/run`` below, in which the earlier set of 256 runs (the unit lists
-whole and the first test of each cover point pattern) reached 98.7 % of
-lines and 97.2 % of branches. The selection takes, for each cover point
+written by the command of ``make coverage-select`` from the per-test counts
+of the ``.ci/run`` below, in which the earlier set of 256 runs (the unit
+lists whole and the first test of each cover point pattern) reached 98.7 %
+of lines and 97.2 % of branches. The selection takes, for each cover point
 pattern, the cheapest test that passed, then the runs with the most new
 lines and branches per CPU second until 97 % of lines and 95 % of branches
 are reached, and it charges each testbench build to the first chosen run

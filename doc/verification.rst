@@ -859,13 +859,16 @@ took 354 CPU seconds and its 20 runs 4,050, the longest being
 simulator needs 69 and 67.
 
 The 71 runs of the present ``coverage_ci.txt`` took 7,125 of the 8,374 CPU
-seconds of the passing runs and builds of that run. The report run on their
-count files from that run alone gives 98.7 % of lines, 96.1 % of branches
-(the lowest unit ``ak_cfg`` at 85.5 % of branches) and every cover point
-hit. This set has not yet been run by ``make coverage-ci`` on its own. With
-it, ``.ci/run`` needs about 13,500 CPU seconds, which is 28 minutes on eight
-cores kept busy with nothing else running. That is an estimate from the
-CPU seconds above and has not been measured. The aim of half an hour for
+seconds of the passing runs and builds of that run. ``make coverage-ci``
+with three jobs then ran this set in the same clone, with the 13 testbench
+builds of that run reused, at a load average of 35 to 71 (median 53). All
+71 runs passed in 1,938 s of wall clock and 4,984 CPU seconds, with 98.7 %
+of lines, 96.1 % of branches (the lowest unit ``ak_cfg`` at 85.5 % of
+branches) and all 31 cover points, the figures that the selection had
+computed from the counts. With the builds, the set needs about 6,980 CPU
+seconds, and ``.ci/run`` with it about 13,300, which is 28 minutes on eight
+cores kept busy with nothing else running. That total is an estimate from
+the CPU seconds above, and ``.ci/run`` has not been measured with this set. The aim of half an hour for
 ``.ci/run`` was not shown on this machine. In the run above the pool took
 3,442 s of wall clock for 14,731 CPU seconds, 1.9 times what eight free
 cores would need (known issues, ``coverage_ci_time``).

@@ -155,7 +155,7 @@ generators) and by its parts (`make pnr-mem_bank`, `make pnr-mem_scalar`).
 | Formal proofs at two contexts and four banks | every proof decided | all 11 tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress) as lines of `make test` on this landing's RTL, in the `.ci/run` above | `make formal`, `make test TESTS='formal_*'` |
 | Mutants, one-line faults planted on a copy of the RTL (deliberate test bugs, `dv/mutants/mutants.tsv`) | each killed by its test, at most two waived | 44 rows on this landing's RTL: 40 killed, 3 proved equivalent (m18, m38, m42), m39 waived with its reason | `make test TESTS='mutant_*'`, `make mutants` |
 | Protocol models | each under 5 minutes | ownership 249,825 states in 18 to 37 s, issue pipeline 235,838 states in 103 to 177 s, 285 s for the whole target under load; the models are independent of the RTL and were not run again for this landing | `make model` |
-| Line and branch coverage of the RTL, Verilator's points, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 97.2 % of branches over the earlier CI set of 256 runs on this landing's RTL, every unit at 93.8 % or more, all 31 cover points hit, no exclusions, in a `.ci/run` of 57.6 minutes in a clean clone at a load average of 33 to 121 (14,796 CPU seconds), against the aim of half an hour; the present CI set of 71 runs, chosen from those counts, gives 98.7 % and 96.1 % with every cover point on them and has not run alone yet | `make coverage-ci`, `.ci/run` |
+| Line and branch coverage of the RTL, Verilator's points, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 97.2 % of branches over the earlier CI set of 256 runs on this landing's RTL, every unit at 93.8 % or more, all 31 cover points hit, no exclusions, in a `.ci/run` of 57.6 minutes in a clean clone at a load average of 33 to 121 (14,796 CPU seconds), against the aim of half an hour; the present CI set of 71 runs, chosen from those counts, passed `make coverage-ci` with 98.7 % and 96.1 % and every cover point in 4,984 CPU seconds with the builds reused; `.ci/run` has not been timed with it | `make coverage-ci`, `.ci/run` |
 | Layout, units alone at the WC and BC corners | every net routed, no router violation, no negative setup or hold slack at 2.78 ns | met by every unit on this landing's RTL: ak_ctl (WC setup 106.6 ps, BC hold 10.4 ps), ak_sched, ak_mem with BANKS = 4 (WC setup 503.0 ps), ak_cmac, ak_calu (BC hold 7.1 ps), ak_dfe, ak_vit, ak_bit, ak_dma, ak_cfg and ak_mem_scalar; hold is repaired again on the routed wires; the 16-bank ak_mem is not laid out | `make pnr-<unit>` |
 | Routed netlist against its RTL | proved equal | proved for all ten units (ak_mem with BANKS = 4) and ak_mem_scalar | `make pnr-<unit>` |
 | Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL, on the netlist of this landing's RTL built with the committed SDC | `make synth`, `make gate-fft` |

@@ -24,6 +24,7 @@ package ak_tb_pkg;
 `include "ak_tb_test.svh"
 `include "ak_tb_tests_bus.svh"
 `include "ak_tb_agen.svh"
+`include "ak_tb_tests_leave.svh"
 `include "ak_tb_tests_mul.svh"
 `include "ak_tb_tests_top.svh"
 `include "ak_tb_tests_dfe.svh"

@@ -262,7 +262,7 @@ class ak_tb_mul_tests;
       "mul_distance": begin distance = new(env); return distance; end
       "mul_switch":   begin switch_test = new(env); return switch_test; end
       "mul_abort":    begin abort_test = new(env); return abort_test; end
-      default:        return null;
+      default:        return ak_tb_leave_tests::create(name, env);
     endcase
   endfunction
 

@@ -486,6 +486,7 @@ class Model {
   int  complete_unit(int unit, int ctx = -1);
   bool jobs_outstanding() const { return !jobs_.empty(); }
   void leave(int ctx, const Step &step);
+  void take_unsure_step(int ctx);
   void wake_resource_waiters();
   std::vector<int> take_abort_requests();
   int  deadline_missed() const;
@@ -602,6 +603,7 @@ class Model {
   uint32_t                        dma_stop_     = 0;
   uint32_t                        halt_pending_ = 0;
   uint32_t                        step_pending_ = 0;
+  uint32_t                        step_unsure_  = 0;
   uint32_t                        resumed_      = 0;
   uint32_t                        halt_resumed_ = 0;
   std::array<uint32_t, kContexts> halt_resumed_at_{};

@@ -247,6 +247,13 @@ void Model::cfg_write(uint32_t offset, uint32_t value) {
     switch ((offset - kCtxBase) % 0x40) {
       case kCtxCtrl:
         settle_context(n);
+
+        // A step that the design may have dropped is not held against it
+        // after the next command
+        if (step_unsure_ >> n & 1) {
+          step_unsure_ &= ~(1u << n);
+          step_pending_ &= ~(1u << n);
+        }
         if (value & 1) {
           const bool was_halted = c.state == kHalted;
           start_context(n);
@@ -280,8 +287,11 @@ void Model::cfg_write(uint32_t offset, uint32_t value) {
             irq_status_ |= kIrqDebug;
             halted_at_[n] = now_;
             halted_idle_ |= 1u << n;
+            if (value & 8) step_unsure_ |= 1u << n;
+          } else if (c.state == kRunning) {
+            halt_pending_ |= 1u << n;
+            if (value & 8) step_unsure_ |= 1u << n;
           }
-          else if (c.state == kRunning) halt_pending_ |= 1u << n;
         }
         if ((value & 4) && c.state == kHalted) {
           make_ready(n);

@@ -50,6 +50,7 @@ void Model::reset_registers() {
   dma_stop_ = 0;
   halt_pending_ = 0;
   step_pending_ = 0;
+  step_unsure_ = 0;
 }
 
 uint32_t Model::bank_stat_word(int bank) const {

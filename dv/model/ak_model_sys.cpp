@@ -259,6 +259,8 @@ int Model::retire(int ctx, const Retire &seen) {
     if (c.state == kIdle) mismatch("context " + std::to_string(ctx) + " retired while IDLE");
     if (c.state == kHalted && (halted_idle_ >> ctx & 1) && now_ - halted_at_[ctx] <= kHaltPicked) {
       halt_pending_ |= 1u << ctx;
+    } else if (c.state == kHalted && (step_unsure_ >> ctx & 1)) {
+      take_unsure_step(ctx);
     } else if (c.state == kHalted) {
       defer(ctx, Deferred::kRun, "context " + std::to_string(ctx) + " retired while HALTED");
     }
@@ -279,6 +281,8 @@ int Model::retire(int ctx, const Retire &seen) {
     }
   } else if (last_stop_) {
     mismatch("context " + std::to_string(ctx) + " retired after aborting its own group");
+  } else if (c.state == kHalted && (step_unsure_ >> ctx & 1)) {
+    take_unsure_step(ctx);
   } else if (c.state == kHalted) {
     defer(ctx, Deferred::kRun, "context " + std::to_string(ctx) + " retired while HALTED");
   }
@@ -331,6 +335,15 @@ int Model::retire(int ctx, const Retire &seen) {
     running_ = -1;
   }
   return error_.empty() ? 0 : 1;
+}
+
+// A HALT with STEP that the model applied to a running context may have
+// been taken by the scheduler in or after the cycle of the context's leave,
+// whose record comes later, and then steps the context once more
+void Model::take_unsure_step(int ctx) {
+  step_unsure_ &= ~(1u << ctx);
+  step_pending_ |= 1u << ctx;
+  resumed_ |= 1u << ctx;
 }
 
 void Model::compare(int ctx, const Retire &exp, const Retire &seen) {

@@ -676,6 +676,7 @@ void Model::abort_restart(int group) {
     div_pending_[i] = false;
     halt_pending_ &= ~(1u << i);
     step_pending_ &= ~(1u << i);
+    step_unsure_ &= ~(1u << i);
     c.loop[0] = Loop();
     c.loop[1] = Loop();
     for (auto &d : c.desc) d[0] = d[1] = 0;

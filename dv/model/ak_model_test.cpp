@@ -1332,6 +1332,57 @@ void test_halt_settle() {
   check(late != 0, "resume: a leave 30 cycles after RESUME without a reason is reported");
 }
 
+// HALT with STEP seen while the model still has the context running may
+// have met the context after its leave in the design, which then steps it
+// once; HALT with STEP of a READY context may have met one that the design
+// had just started, which drops the STEP
+void test_step_at_leave() {
+  Bench b;
+  b.place(0, 1, 0x100, {addi(a0, zero, 1), yield(), addi(a1, zero, 2), addi(a2, zero, 3)});
+  b.place(1, 2, 0x300, {addi(a0, zero, 4), yield(), addi(a1, zero, 5), addi(a2, zero, 6), addi(a3, zero, 7)});
+  b.model.set_time(800);
+  check(b.retire_next(0) == 0, "step at leave: first record: " + b.model.error());
+  b.model.set_time(802);
+  b.model.apb_write(0x20100, 0xa, 0xf);
+  b.model.set_time(803);
+  check(b.retire_next(0) == 0, "step at leave: yield record after the write: " + b.model.error());
+  b.model.set_time(806);
+  check(b.retire_next(1) == 0, "step at leave: other context: " + b.model.error());
+  check(b.model.context(0).state == ak::kHalted, "step at leave: the pending halt takes the yielding context");
+  b.model.set_time(820);
+  check(b.retire_next(1) == 0, "step at leave: other context yields: " + b.model.error());
+  b.model.set_time(830);
+  check(b.retire_next(0) == 0, "step at leave: the step after the leave: " + b.model.error());
+  check(b.model.context(0).state == ak::kHalted, "step at leave: halted again after one record");
+  b.model.set_time(840);
+  b.retire_next(1);
+  b.model.set_time(850);
+  b.retire_next(0);
+  b.model.set_time(860);
+  check(b.retire_next(1) != 0, "step at leave: a second record after the step is reported");
+
+  // The STEP dropped by a context started in the cycle of the write
+  Bench r;
+  r.place(0, 1, 0x100, {yield(), addi(a0, zero, 1), addi(a1, zero, 2), addi(a2, zero, 3)});
+  r.place(1, 2, 0x300, {yield(), addi(a0, zero, 4), addi(a1, zero, 5)});
+  r.model.set_time(900);
+  r.retire_next(0);
+  r.model.set_time(903);
+  r.retire_next(1);
+  r.model.set_time(910);
+  r.model.apb_write(0x20100, 0xa, 0xf);
+  r.model.set_time(1000);
+  r.model.apb_write(0x20100, 0x4, 0xf);
+  r.model.set_time(1010);
+  const int first = r.retire_next(0);
+  r.model.set_time(1011);
+  const int second = r.retire_next(0);
+  r.model.set_time(1020);
+  const int third = r.retire_next(0);
+  check(first == 0 && second == 0 && third == 0,
+        "step at leave: a context resumed after a dropped STEP runs on: " + r.model.error());
+}
+
 int main() {
   test_loops();
   test_ownership();
@@ -1357,6 +1408,7 @@ int main() {
   test_vit_killed_save();
   test_ring_back_late();
   test_search_point();
+  test_step_at_leave();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

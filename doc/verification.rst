@@ -418,6 +418,15 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
        exactly one instruction, the four breakpoints with and without a
        context match, a waiting context halted through its event, DEBUG and
        SWIRQ status, enable and clear against ``o_irq``
+   * - Run control at a leave
+     - ``tb_ctx_ctrl_at_leave_*``
+     - HALT with STEP and HALT with RESUME written at every cycle of a turn
+       of a yielding and of a waiting context. The state that each write
+       meets is found from the DEBUG delay of HALT alone and from
+       ``CTX_STATUS`` reads. A write in the cycle of a leave must act on the
+       state that the leave makes (READY or WAITING), so HALT with STEP
+       retires exactly one instruction and HALT with RESUME leaves the
+       context READY.
    * - Front end detection and capture
      - ``tb_dfe_detect_*``
      - Noise and a burst shorter than the dwell do not fire, a false packet

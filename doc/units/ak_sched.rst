@@ -184,10 +184,14 @@ A leave of any kind other than ``LV_FAULT`` makes the context HALTED while
 its ``halt_req`` or ``step`` bit is set. A ``RESUME`` written in the cycle
 of such a leave withdraws the halt request first, so the leave is taken as
 it would be without the request (``LV_HALT`` without ``bp_hit`` as
-``LV_YIELD``) and DEBUG is not raised. A ``RESUME`` or ``STEP`` in the cycle
-of a leave that halts the context for a step, a breakpoint or an ``ebreak``
-is ignored, because the context was RUNNING without a halt pending when the
-command arrived. A ``HALT`` written in the cycle in which the controller
+``LV_YIELD``) and DEBUG is not raised. Apart from that withdrawal, a
+``CTX_CTRL`` write in the cycle of a leave that halts the context (for a halt
+request, a step, a breakpoint or an ``ebreak``) has no effect, because the
+context was still RUNNING when the write arrived. Any other ``CTX_CTRL`` write
+in the cycle of a leave acts on the state that the leave gives. A ``HALT``
+with ``STEP`` or ``RESUME`` in the cycle of a yield or a wait therefore halts
+the context and makes it READY again, with ``step`` set when ``STEP`` comes
+without ``RESUME``. A ``HALT`` written in the cycle in which the controller
 starts a READY context finds it RUNNING, so it sets ``HALT_PENDING``.
 ``o_irq_set`` shows the FAULT and DEBUG pulses of a leave, and the DEBUG
 pulse of a ``HALT`` that stops a READY context, two cycles after the cycle
@@ -521,6 +525,13 @@ with ``make test TESTS='sched_*'``. The table lists what each test checks.
        written, no DEBUG), DEBUG for the halt of a READY context, FAULT for a
        fault leave, first kill cycle 3 cycles after a controller request and
        2 after a DMA request
+   * - ``corner``
+     - ``CTX_CTRL`` written with HALT and STEP, HALT and RESUME, HALT, STEP,
+       RESUME, START, START with HALT and STEP, and HALT with RESUME and STEP,
+       from two cycles before to two cycles after a leave of every
+       kind and a breakpoint, with a halt pending or the step bit set before,
+       alone and beside the run of another context, to either context,
+       against the cycle-by-cycle reference of ``traffic``
    * - ``regs``
      - register errors and a partial-strobe write without effect
    * - ``reset``
@@ -544,6 +555,9 @@ its causes and ``doomed_r`` end at the input registers of sections 3.1 and 6.1.
 The whole design at the period (``make synth``, then ``make timing``, on the
 RTL of commit 1613154) has no scheduler endpoint under the 278 ps margin. The
 unit alone with the margin (``make synth-margin-sched``, then
-``tools/timing.sh ak_sched 278``) meets with 204.3 ps, and its 20 endpoints
-under the margin all run from the register port, taken with 30 % of the
-period as input delay, into the timer counts.
+``tools/timing.sh`` on its netlist with 278 ps) meets with 354.4 ps and has
+no endpoint under the margin. The RTL before the ``CTX_CTRL`` write was taken
+again after a registered leave met with 204.3 ps under the same commands, and
+its 20 endpoints under the margin all ran from the register port, taken with
+30 % of the period as input delay, into the timer counts, which neither
+version changes.

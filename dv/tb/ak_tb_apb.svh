@@ -20,7 +20,7 @@ class ak_apb_txn;
   rand bit [2:0]        prot;
   rand int unsigned     gap;
 
-  bit [31:0]            rdata;
+  logic [31:0]          rdata;
   apb_status_e          status;
   realtime              start_time;
   int                   wait_cycles;
@@ -115,9 +115,12 @@ class ak_apb_driver;
         txn.status = APB_RESET;
         break;
       end
-      if (vif.cb.pready) begin
-        txn.status = vif.cb.pslverr ? APB_SLVERR : APB_OKAY;
+      if (vif.cb.pready === 1'b1) begin
+        txn.status = vif.cb.pslverr === 1'b0 ? APB_OKAY : APB_SLVERR;
         txn.rdata  = vif.cb.prdata;
+        if ($isunknown(vif.cb.pslverr)) begin
+          ak_tb_log::error($sformatf("apb: PSLVERR unknown with PREADY: %s", txn.text()));
+        end
         break;
       end
       waited++;

@@ -84,7 +84,7 @@ class ak_capture_monitor;
     endcase
   endfunction
 
-  function void apb(bit write, bit [ADDR_W-1:0] addr, bit [31:0] wdata, bit [31:0] rdata, bit slverr);
+  function void apb(bit write, bit [ADDR_W-1:0] addr, bit [31:0] wdata, logic [31:0] rdata, bit slverr);
     int c;
     bit quiet;
     if (slverr) return;
@@ -99,13 +99,13 @@ class ak_capture_monitor;
     case (8'(addr - ak_tb_regs::cap_reg(c, 8'h00)))
       ak_tb_regs::CAP_WRIDX: begin
         counts_checked++;
-        ak_tb_log::check(rdata[15:0] == 16'(written[c]), $sformatf(
+        ak_tb_log::check(rdata[15:0] === 16'(written[c]), $sformatf(
                          "capture: channel %0d CAP_WRIDX %0d, %0d samples written by the trace", c,
                          rdata[15:0], written[c]));
       end
       ak_tb_regs::CAP_DROP: begin
         counts_checked++;
-        ak_tb_log::check(rdata == dropped[c], $sformatf(
+        ak_tb_log::check(rdata === 32'(dropped[c]), $sformatf(
                          "capture: channel %0d CAP_DROP %0d, %0d samples dropped by the trace", c, rdata,
                          dropped[c]));
       end
@@ -169,27 +169,28 @@ class ak_capture_monitor;
         // A port named by both channels is written by channel 0 alone while
         // channel 0 is live, and channel 1 shows only its drop bit there
         if (c == 1 && rec.live[0] && ports[0][p]) begin
-          ak_tb_log::check(rec.drop[c][p] == dropping, $sformatf(
+          ak_tb_log::check(rec.drop[c][p] === dropping, $sformatf(
                            "capture: channel %0d drop bits 0x%02h not all or none of its ports", c, rec.drop[c]));
           seen_drop[c][p] = rec.drop[c][p];
           continue;
         end
-        wr_here = rec.wr[p].valid && rec.wr[p].chan == c;
-        ak_tb_log::check(wr_here != rec.drop[c][p], $sformatf(
+        wr_here = rec.wr[p].valid === 1'b1 && rec.wr[p].chan === CHAN_W'(c);
+        ak_tb_log::check(wr_here !== rec.drop[c][p], $sformatf(
                          "capture: channel %0d port %0d strobe with %s", c, p,
                          wr_here ? "both a write and a drop" : "neither a write nor a drop"));
-        ak_tb_log::check(rec.drop[c][p] == dropping, $sformatf(
+        ak_tb_log::check(rec.drop[c][p] === dropping, $sformatf(
                          "capture: channel %0d drop bits 0x%02h not all or none of its ports", c, rec.drop[c]));
         seen_drop[c][p] = rec.drop[c][p];
         if (!wr_here) continue;
         seen_wr[p] = 1;
         writing    = 1;
-        ak_tb_log::check(int'(rec.wr[p].bank) == banks[c][p] && int'(rec.wr[p].word) == int'(written[c] % 1024) &&
-                         rec.wr[p].data == {value_q[p], 4'h0, value_i[p], 4'h0}, $sformatf(
+        ak_tb_log::check(rec.wr[p].bank === BANK_W'(banks[c][p]) && rec.wr[p].word === WORD_AW'(written[c] % 1024) &&
+                         rec.wr[p].data === {value_q[p], 4'h0, value_i[p], 4'h0}, $sformatf(
                          "capture: channel %0d port %0d wrote 0x%08h to bank %0d word %0d, expected 0x%08h to bank %0d word %0d",
                          c, p, rec.wr[p].data, rec.wr[p].bank, rec.wr[p].word,
                          {value_q[p], 4'h0, value_i[p], 4'h0}, banks[c][p], written[c] % 1024));
-        ak_tb_log::check(stat[rec.wr[p].bank].home.kind == OWN_CHAN && int'(stat[rec.wr[p].bank].home.id) == c,
+        ak_tb_log::check(!$isunknown(stat[rec.wr[p].bank].home) && stat[rec.wr[p].bank].home.kind === OWN_CHAN &&
+                         int'(stat[rec.wr[p].bank].home.id) == c,
                          $sformatf("capture: channel %0d wrote bank %0d whose home is kind %0d id %0d", c,
                                    rec.wr[p].bank, stat[rec.wr[p].bank].home.kind, stat[rec.wr[p].bank].home.id));
         ak_tb_log::check(owned(int'(rec.wr[p].bank), c), $sformatf(

@@ -135,8 +135,8 @@ class ak_tb_scoreboard;
     // adopted by the shadow and the model
     if (!txn.write && !slverr && maybe_old.exists(word)) begin
       // Without a known old value only a whole-word write can be checked
-      ak_tb_log::check(!maybe_known[word] || txn.rdata == maybe_new[word] ||
-                       txn.rdata == maybe_old[word],
+      ak_tb_log::check(!maybe_known[word] || txn.rdata === maybe_new[word] ||
+                       txn.rdata === maybe_old[word],
                        $sformatf("reset: 0x%05h read 0x%08h, neither 0x%08h before nor 0x%08h written",
                                  txn.addr, txn.rdata, maybe_old[word], maybe_new[word]));
       shadow[word] = txn.rdata;
@@ -155,11 +155,11 @@ class ak_tb_scoreboard;
     // Interface rules
     rule = apb_rule(txn.write, txn.addr, txn.strobe);
     if (rule >= 0) begin
-      ak_tb_log::check(slverr == rule[0], $sformatf("apb: PSLVERR %0d, expected %0d for %s",
+      ak_tb_log::check(slverr === rule[0], $sformatf("apb: PSLVERR %0d, expected %0d for %s",
                                                     slverr, rule, txn.text()));
     end
     if (slverr && !txn.write) begin
-      ak_tb_log::check(txn.rdata == 32'h0, $sformatf("apb: read with error returned data: %s",
+      ak_tb_log::check(txn.rdata === 32'h0, $sformatf("apb: read with error returned data: %s",
                                                      txn.text()));
     end
 
@@ -171,7 +171,7 @@ class ak_tb_scoreboard;
         for (int n = 0; n < 4; n++) if (txn.strobe[n]) value[8*n+:8] = txn.wdata[8*n+:8];
         if (known) shadow[word] = value;
       end else if (shadow.exists(word) && !live[rgn]) begin
-        ak_tb_log::check(txn.rdata == shadow[word],
+        ak_tb_log::check(txn.rdata === shadow[word],
                          $sformatf("apb: read 0x%05h returned 0x%08h, written 0x%08h", txn.addr,
                                    txn.rdata, shadow[word]));
       end
@@ -195,7 +195,7 @@ class ak_tb_scoreboard;
         // Memory is compared where the testbench wrote it and the design does
         // not write it on its own
         if (!slverr && (!is_memory(rgn) || (!live[rgn] && shadow.exists(word)))) begin
-          ak_tb_log::check(txn.rdata == model_data,
+          ak_tb_log::check(txn.rdata === model_data,
                            $sformatf("apb: read 0x%05h returned 0x%08h, model 0x%08h",
                                      txn.addr, txn.rdata, model_data));
         end

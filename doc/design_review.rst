@@ -607,4 +607,8 @@ scheduler's input register change.
      - ``sched_corner_seed_amber`` (every leave kind and a breakpoint,
        writes from two cycles before to two after),
        ``sched_traffic_seed_ember``, ``sched_traffic_seed_flint``, and
-       ``sched_traffic_seed_amber`` and ``_birch`` on the coverage build
+       ``sched_traffic_seed_amber`` and ``_birch`` on the coverage build.
+       At the top level ``tb_ctx_ctrl_at_leave_*`` writes at every cycle of
+       a yield turn and a wait turn, and the outcomes pass. The two wait
+       runs are known issues for the DEBUG timing of a HALT in the cycle of
+       the wait.

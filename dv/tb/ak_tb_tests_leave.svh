@@ -165,7 +165,6 @@ class ak_test_ctx_ctrl_at_leave extends ak_tb_test;
   // read_after reads CTX_STATUS right after it. A command of zero makes the
   // read alone at that offset.
   task point(int ctx, bit [31:0] command, int offset, bit read_after, int watch, output bit ok);
-
     sync(ok);
     if (!ok) return;
     if (env.trc_vif.cb.irq !== 1'b0) begin

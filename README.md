@@ -99,29 +99,29 @@ says when it was measured on RTL or programs older than this release.
 | Bank owner change to the capture channel's reaction (ak_dfe.rst 3.2) | bind 2, hand-over 2, ring back 1 edge | 2, 2 and 1 edges in every full-rate round | `make test TESTS='dfe_owner_delay*'` |
 | Other stream's job after a refused job on CMAC0 | on time | 42 cycles, as on an idle cluster | `make test TESTS='top_bad_job*'` |
 | Leaving reset from all ones, all zeros and a random state, APB access in the first cycle | access completes | completes with registers at reset values, after a reset from the start state and three during traffic | `make test TESTS='reset_*'` |
-| Scheduler run control, HALT with STEP or RESUME in the cycle of a context's leave (ak_sched.rst) | as specified | differs: the STEP is lost or the context is left WAITING (known issues `sched_traffic_seed_*`) | `make test TESTS='sched_traffic*'` |
-| FFT SQNR, every size and scaling point, full scale to 48 dB below | 60 dB | 65.0 dB worst case | `make sqnr` |
+| Scheduler run control, CTX_CTRL written in the cycle of a context's leave (ak_sched.rst 3.1) | as specified | as specified for every command, leave kind and offset from two cycles before to two after in the scheduler testbench, and at every cycle of a yield and a wait at the top; the DEBUG interrupt of a HALT written in the cycle of a wait comes one cycle later than for a WAITING context (known issues `tb_ctx_ctrl_at_leave_*_wait_*`) | `make test TESTS='sched_corner*'`, `make test TESTS='tb_ctx_ctrl_at_leave*'`, `make test TESTS='*runctl*'` |
+| FFT SQNR, every size and scaling point, full scale to 48 dB below | 60 dB | 65.0 dB worst case (1,024 points at -18 dB), on the RTL of commit 290a099 | `make sqnr` |
 | Viterbi job of 900 bits at rate 3/4, save and restore included | 1,200 cycles (architecture section 9) | 1,031 cycles in the unit testbench, 1,029 from issue to `vwait` at the top level | `make test TESTS=vit_throughput`, `make test TESTS='vit_top_decode*'` |
-| Viterbi bit-error rate against a whole-block traceback on the same 6-bit inputs, at 1e-4 | within 0.15 dB, rates 1/2 to 5/6 | 0.000 dB at every rate (Eb/N0 3.460, 3.873, 4.501 and 5.009 dB), at least 100 errors a point, on the bit-exact model that the Viterbi tests hold the RTL to | `make vit-ber` |
+| Viterbi bit-error rate against a whole-block traceback on the same 6-bit inputs, at 1e-4 | within 0.15 dB, rates 1/2 to 5/6 | 0.000 dB at every rate (Eb/N0 3.460, 3.873, 4.501 and 5.009 dB), at least 100 errors a point, on the bit-exact model that the Viterbi tests hold the RTL to, on the unit's bit-exact model, run again on commit 290a099 | `make vit-ber` |
 | Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 284 cycles, first issue to last completion | `make test TESTS=bit_budget` |
 | DMA, 1,024 words, subordinate always ready | one 128-bit beat per cycle | 256 beats in 255 cycles each way | `make test TESTS=dma_rate_seed_amber` |
-| NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB | `make calu-bounds` |
+| NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB, on the unit's bit-exact model, run again on commit 290a099 | `make calu-bounds` |
 | Combined workload, 200 seeds, on the design | 0 deadline misses | not shown for all 200 seeds: 95 seeds and the cases tb_ofdm_single and tb_nb_single pass with no miss and every payload delivered, 79 of the seeds (0 to 23, 95 to 129, 131 to 150) with this release's programs and 16 (80 to 94, 130) with the narrowband program before its done-order change; smallest slack 1,006 cycles (narrowband header, seed 121); seeds 24 to 79 and 151 to 199 not run with these programs | `make workload-design` |
 | Combined workload, 200 seeds, on the reference model | 0 deadline misses | 0 misses on all 200 seeds, with job times estimated from the unit documents | `make workload` |
 | OFDM work per data symbol, unit by unit, over the 177 windows of the design seeds above | within the 2,304-cycle symbol | median CMAC0 1,070, CMAC1 1,112, CALU 1,248, VIT 770, BIT 276 and controller 1,269 cycles (985 instructions), ticket waits included; largest VIT 1,596; the per-unit budgets of architecture section 9 (780, 1,080, 450, 1,200, 450 and 400) are missed by CMAC0, CMAC1, CALU and the controller, and by the largest VIT figure | `make workload-budget` |
 | Formal proofs at two contexts and four banks | every proof decided | all 11 earlier tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), and the four run control tasks (`runctl.leave`, `.order` and `.halting` proved, `runctl.reach` reaching every case) | `make formal`, `make test TESTS='formal_*'`, `make test TESTS='*runctl*'` |
 | Mutants, one-line faults planted in a copy of the RTL (deliberate test bugs, `dv/mutants/mutants.tsv`) | each killed, at most two waived | 44 rows: 40 killed, 3 proved equivalent (m18, m38, m42), m39 waived with its reason | `make test TESTS='mutant_*'`, `make mutants` |
-| Protocol models | each under 5 minutes | ownership 249,825 states in 18 to 37 s, issue pipeline 235,838 states in 103 to 177 s, 285 s for the whole target under load; the models are independent of the RTL and were not run again for this release | `make model` |
+| Protocol models | each under 5 minutes | ownership 249,825 states in 7 s, issue pipeline 235,838 states in 60 s, 113 s for the whole target with every failing variant giving its counterexample (commit 290a099; the models do not read the RTL) | `make model` |
 | Line and branch coverage of the RTL, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 96.1 % of branches over the 71 runs of the CI set, all 31 cover points hit, no exclusions (the earlier set of 256 runs gave 98.7 % and 97.2 %) | `make coverage-ci` |
 | `.ci/run` in a clean clone with an empty HOME | half an hour (aim) | CI_TIME_PENDING | `.ci/run` |
-| Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +13.4 ps, 795,546 cells (RTL of commit 1613154); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
+| Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +78.1 ps, 797,448 cells, met by 74 ps by the synthesis estimate (RTL of commit 57dd729, before the data memory's kill fixes); endpoints under 278 ps in ak_ctl (49), ak_sched (30, `slack_group_r` into `min_slack_r`, 255.4 ps), ak_dfe (2) and ak_calu (1); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps below the period | 278 ps to spare | worst -5.9 ps, in the controller's multiplier (16 endpoints) | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 14 ps, ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
 | Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_mem (377.3 ps), ak_sched (354.4 ps), ak_vit (340 ps), ak_cmac (330.0 ps), ak_bit (378 ps), ak_dma (344 ps), ak_calu (359.6 ps), ak_dfe (404.1 ps) and ak_cfg (468.1 ps); ak_ctl 172.4 ps with 53 endpoints under it (multiplier, retired-count incrementers); ak_bit, ak_dma, ak_calu, ak_dfe and ak_cfg from earlier runs on unchanged RTL | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
 | Layout, each unit alone at the WC and BC corners | every net routed, no router violation, no negative setup or hold slack at 2.78 ns | met by all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar, section 5 | `make pnr-<unit>` |
 | Routed netlist against its RTL | proved equal | proved for all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar | `make pnr-<unit>` |
-| Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL, on the netlist of the whole design built with the committed SDC | `make synth`, `make gate-fft` |
-| Synthesized netlist started from X, control outputs after reset | known | known, on the same netlist | `make synth`, `make gate-reset` |
+| Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL, on the netlist of commit 57dd729 built with the committed SDC | `make synth`, `make gate-fft` |
+| Synthesized netlist started from X, control outputs after reset | known | known at all 242 checked edges, on the same netlist | `make synth`, `make gate-reset` |
 
 The margin rows, the endpoints under the margin and the runs behind each
 row are described in the known issues (`timing_margin_*`, `pnr_*`,
@@ -147,7 +147,7 @@ each layout.
 | Unit | WC setup, ps | WC hold, ps | BC setup, ps | BC hold, ps |
 |---|---|---|---|---|
 | ak_ctl                 | 106.6 | 72.5 | 595.0 | 10.4 |
-| ak_sched               | 564.7 | 50.4 | 803.9 | 16.6 |
+| ak_sched               | 484.4 | 52.0 | 771.6 | 18.4 |
 | ak_mem (`BANKS = 4`)   | 503.0 | 68.0 | 809.0 | 16.5 |
 | ak_mem_scalar          | 661.4 | 74.7 | 876.0 | 19.5 |
 | ak_cmac                | 583.9 | 62.5 | 833.6 | 16.6 |

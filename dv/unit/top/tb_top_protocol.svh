@@ -445,6 +445,59 @@
   endtask
 
   // ===========================================================================
+  // Access monitor of one bank held by an aborted group
+  // ===========================================================================
+
+  // From the first kill cycle of the group until its restart, every cycle in
+  // which the bank shows the group as owner must see no connection, no port
+  // select, no scalar or capture grant, no stream beat and no RAM cycle on it.
+  int          held_bank = -1;
+  int          held_group;
+  bit          held_window = 1'b0;
+  int unsigned held_cycles = 0;
+  int unsigned held_access = 0;
+  logic [NUM_BANK-1:0] ram_active;
+
+  for (genvar b = 0; b < NUM_BANK; b++) begin : g_ram_active
+    assign ram_active[b] = |dut.u_mem.g_bank[b].u_bank.ram_ce;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && held_bank >= 0) begin
+      automatic owner_t group = '{kind: OWN_GROUP, id: GROUP_W'(held_group)};
+      automatic string  seen = "";
+
+      if (dut.abort_trace.first_valid && dut.abort_trace.first_groups[held_group]) held_window = 1'b1;
+
+      if (held_window && dut.bank_stat[held_bank].owner == group) begin
+        held_cycles++;
+        if (dut.u_mem.bank_conn[held_bank]) seen = {seen, " connection"};
+        if (dut.u_mem.u_own.conn_n[held_bank]) seen = {seen, " connection made"};
+        for (int p = 0; p < NUM_PORT; p++) begin
+          if (dut.u_mem.port_conn[p] && dut.u_mem.port_bank[p] == BANK_W'(held_bank)) begin
+            seen = {seen, $sformatf(" select of port %0d", p)};
+          end
+        end
+        if (dut.u_mem.cmd[held_bank].load) seen = {seen, " generator load"};
+        if (dut.u_mem.scl_grant[held_bank]) seen = {seen, " scalar grant"};
+        if (dut.u_mem.u_scalar.o_scl.valid && dut.u_mem.u_scalar.o_scl_bank == BANK_W'(held_bank)) begin
+          seen = {seen, " scalar request"};
+        end
+        if (dut.u_mem.cap_busy[held_bank]) seen = {seen, " capture write"};
+        if (dut.u_mem.wbeat_valid[held_bank]) seen = {seen, " stream write beat"};
+        if (dut.u_mem.rd_pop[held_bank]) seen = {seen, " stream read beat"};
+        if (ram_active[held_bank]) seen = {seen, " RAM cycle"};
+        if (seen != "") begin
+          held_access++;
+          fail($sformatf("bank %0d owned by aborted group %0d with%s", held_bank, held_group, seen));
+        end
+      end
+
+      if (dut.abort_trace.restart_valid && dut.abort_trace.restart_groups[held_group]) held_window = 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // Test: claim and release behind another group's job, abort swept
   // ===========================================================================
 
@@ -514,6 +567,8 @@
     cfg_desc(2, 9, 1, 64);
     cfg_write(6, 14);
     cfg_write('h28 / 4, 32'(mode));
+    held_group = 1;
+    held_bank  = SHARED;
     ctx_start(0);
     ctx_start(1);
     ctx_start(2);
@@ -614,6 +669,8 @@
 
     for (int k = 0; k < 4; k++) if (class_name[k] != "") $display("%s: %0d rounds", class_name[k], class_rounds[k]);
     foreach (bad_rounds[i]) $display("round %0d failed", bad_rounds[i]);
+    $display("bank 4 owned by the aborted g in %0d cycles between its kill and restart, %0d with an access",
+             held_cycles, held_access);
     if (stuck) begin
       $display("sweep stopped at round %0d", bad_rounds[$]);
     end else begin

@@ -128,6 +128,7 @@ module tb_fv_mem;
   logic                 scl_pending;
   logic                 scl_taken;
   logic                 dbg_taken;
+  logic  [NUM_CHAN-1:0] handed;
 
   function automatic logic chance(input int unsigned percent);
     return ($urandom % 100) < percent;
@@ -304,8 +305,10 @@ module tb_fv_mem;
       c                = $urandom % NUM_CHAN;
       cap_own_valid[c] = 1'b1;
       cap_own_op[c]    = 2'($urandom % 3);
-      // the front end hands a ring over only once the channel has it back
-      if (cap_own_op[c] == 2'(COP_HAND) && !dut.chan_home[c]) cap_own_valid[c] = 1'b0;
+      // the front end hands a ring over only once the channel has it back.
+      // The channel status is registered and still high in the cycle after
+      // a hand-over, when the front end has already left TRIGGERED.
+      if (cap_own_op[c] == 2'(COP_HAND) && (!dut.chan_home[c] || handed[c])) cap_own_valid[c] = 1'b0;
       cap_own_banks[c] = 4'($urandom);
       cap_own_group[c] = 2'($urandom);
       // and never to a group under kill, because the channel is disarmed
@@ -371,6 +374,7 @@ module tb_fv_mem;
     dbg_bank    = '0;
     scl_taken   = 1'b0;
     dbg_taken   = 1'b0;
+    handed      = '0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -394,6 +398,7 @@ module tb_fv_mem;
       drive_units();
       drive_side();
       if (cap_own_valid != '0 || reg_valid) cap_valid = '0;
+      for (int c = 0; c < NUM_CHAN; c++) handed[c] = cap_own_valid[c] && cap_own_op[c] == 2'(COP_HAND);
       if (job_valid && job_ready) jobs++;
       if (op_valid) ops++;
       #1;

@@ -90,7 +90,8 @@ stream port (``port_e``), bank, unit, sample port or capture channel.
      - out
      - logic
      - Every bank whose home is the channel is owned by it with no ticket
-       outstanding and no return owed
+       outstanding and no return owed. It is registered and still high in
+       the cycle after a hand-over.
    * - ``i_ctl_scalar_req``, ``o_ctl_scalar_rsp``
      - in, out
      - ``scalar_req_t``, ``scalar_rsp_t``

@@ -328,10 +328,7 @@ the test fails unless some round finds the claim of g waiting and some round
 finds it served with the next operation of g waiting. From the first kill
 cycle of g to its restart, the sweeps also fail on any connection, port
 select, generator load, scalar grant, capture write, stream beat or RAM
-cycle of the bank in a cycle in which the bank shows g as its owner. The
-three sweep tests fail in the one round in which the claim of g is served
-in the cycle in which ak_mem takes the kill, as the known-issues list states
-(section 6).
+cycle of the bank in a cycle in which the bank shows g as its owner.
 
 3.4 Top-level feature tests
 ---------------------------

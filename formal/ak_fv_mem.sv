@@ -243,6 +243,7 @@ module ak_fv_mem
   logic                              job_take;
   logic                              op_take;
   logic                              kill_first;
+  logic    [   3:0]                  kill_view;
   logic    [NB-1:0][   TICKET_W-1:0] serve;
   logic    [NB-1:0][   TICKET_W-1:0] used;
   shadow_t [NB-1:0]                  current;
@@ -254,6 +255,7 @@ module ak_fv_mem
   assign job_take   = i_job_valid && i_job_ready && !(kill_r && kill_set_r[i_job_group]);
   assign op_take    = i_op_valid && !(kill_r && kill_set_r[i_op_group]);
   assign kill_first = kill_r && !kill_2r;
+  assign kill_view  = kill_r ? kill_set_r : 4'd0;
 
   always_comb begin
     for (int b = 0; b < NB; b++) begin
@@ -384,10 +386,14 @@ module ak_fv_mem
     endcase
   endfunction
 
-  // Owner that a serving operation must leave behind
-  function automatic owner_t op_result(input shadow_t s, input owner_t home);
+  // Owner that a serving operation must leave behind. A claim or give toward
+  // a group of the kill goes home also in the first cycle that ak_mem acts on
+  // the kill, before the ticket carries its mark.
+  function automatic owner_t op_result(input shadow_t s, input owner_t home, input logic [3:0] kill);
     owner_t o;
-    if (s.to_home || s.kind == SK_RELEASE) o = home;
+    if (s.to_home || s.kind == SK_RELEASE || (s.kind == SK_CLAIM && kill[s.group]) ||
+        (s.kind == SK_GIVE && kill[s.target]))
+      o = home;
     else if (s.kind == SK_CLAIM) o = group_owner(GROUP_W'(s.group));
     else o = group_owner(GROUP_W'(s.target));
     return o;
@@ -417,7 +423,7 @@ module ak_fv_mem
       owed_r[b]      <= i_rst_n && rst_r && skip_ok_r[b] && serve[b] == serve_r[b];
       take_r[b]      <= used[b] != '0 && current[b].kind == SK_JOB && current[b].has_port && !current[b].started &&
                         load_hit[b];
-      op_owner_r[b] <= op_result(current[b], stat[b].home);
+      op_owner_r[b] <= op_result(current[b], stat[b].home, kill_view);
       op_home_r[b]  <= stat[b].home;
     end
   end
@@ -846,8 +852,8 @@ module ak_fv_mem
     assert property (op_serving ##1 $changed(
         serve[b]
     ) |-> owner_eq(
-        owner, $past(op_result(current[b], stat[b].home))
-    ) || (owner_eq($past(op_result(current[b], stat[b].home)), $past(stat[b].home)) &&
+        owner, $past(op_result(current[b], stat[b].home, kill_view))
+    ) || (owner_eq($past(op_result(current[b], stat[b].home, kill_view)), $past(stat[b].home)) &&
           $past(stat[b].home.kind) == OWN_CHAN && stat[b].home.kind == OWN_FREE &&
           owner.kind == OWN_FREE));
     s_conn_job :

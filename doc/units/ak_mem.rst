@@ -506,13 +506,14 @@ ignored, and in that first cycle ak_mem does the following:
 * every port connected for a job of g is disconnected, its generator is
   stopped and its writes not yet in the RAM are squashed,
 * every outstanding claim by g and give to g becomes a release to home,
+  the one whose ticket is served in that cycle included,
 * every bank whose final owner is g gets final owner = home,
-* every bank that g owns, a give to g served in that cycle included, owes a
-  return, which takes effect when the tickets issued before the kill have
-  been served. The return sends the bank home only if its owner has not
-  changed since the kill, which is the owner tag of g in its old epoch.
-  ak_mem keeps no epochs, and no ticket served after the kill can give the
-  bank back to g, so an unchanged owner stands for the old epoch.
+* every bank that g owns owes a return, which takes effect when the tickets
+  issued before the kill have been served. The return sends the bank home
+  only if its owner has not changed since the kill, which is the owner tag
+  of g in its old epoch. ak_mem keeps no epochs, and no ticket served after
+  the kill can give the bank back to g, so an unchanged owner stands for the
+  old epoch.
 
 While the kill is high, a give toward g that another group issues is ticketed
 as a release to home. A capture hand-over is taken only for a ring with no

@@ -173,7 +173,12 @@ module ak_mem_own_bank
           end
         end
         default: begin
-          if (cur.to_home || (cur.kind == TK_RELEASE)) new_owner = i_home;
+          // The kill marks reach the ticket only in the next cycle, so in the
+          // first kill cycle the serve also looks at the kill set itself
+          if (cur.to_home || (cur.kind == TK_RELEASE) ||
+              ((cur.kind == TK_CLAIM) && i_kill_set[cur.group]) ||
+              ((cur.kind == TK_GIVE) && i_kill_set[cur.target]))
+            new_owner = i_home;
           else if (cur.kind == TK_CLAIM) new_owner = group_owner(cur.group);
           else new_owner = group_owner(cur.target);
           o_owner     = new_owner;
@@ -254,9 +259,9 @@ module ak_mem_own_bank
       if ((i_final.kind == OWN_GROUP) && i_kill_set[i_final.id]) begin
         o_final = i_home;
       end
-      // A return is owed only for a bank that the group holds now, a
-      // give to it served in this cycle included. A pending return of an
-      // earlier kill that still holds keeps its earlier point.
+      // A return is owed only for a bank that the group still holds after
+      // this cycle's serve. A pending return of an earlier kill that still
+      // holds keeps its earlier point.
       if ((o_owner.kind == OWN_GROUP) && i_kill_set[o_owner.id] && !(o_ret && !i_ret_moved)) begin
         o_ret_tk     = i_next;
         o_ret        = 1'b1;

@@ -689,8 +689,8 @@ The following results were measured by these tests.
 
 The unit was also built alone for the period less 278 ps with
 ``make synth-margin-mem`` and timed at the 2.78 ns period on its data paths
-with ``tools/timing.sh ak_mem 278``. The result is shown below against the
-target of no endpoint under 278 ps.
+with ``tools/timing.sh ak_mem 278 build/infra/synth_margin/ak_mem.v``. The
+result is shown below against the target of no endpoint under 278 ps.
 
 .. list-table:: Timing of the unit alone
    :header-rows: 1
@@ -700,8 +700,8 @@ target of no endpoint under 278 ps.
      - Worst slack
      - Endpoints under 278 ps
    * - ``BANKS`` = 16
-     - 283,675
-     - 377.3 ps (``u_scalar.req_r`` into the generator's ``cur_r``)
+     - 283,379
+     - 278.4 ps (``u_scalar.req_r`` into the generator's ``acc_r``)
      - none
 
 A capture write to a bank that is not bound to the writing channel, and two

@@ -161,7 +161,7 @@ generators) and by its parts (`make pnr-mem_bank`, `make pnr-mem_scalar`).
 | Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +13.4 ps, 795,546 cells (commit 1613154); endpoints under 278 ps in ak_ctl (59), ak_dfe (2) and ak_calu (1); synthesis at the period has a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps (10 %) below the period | 2.78 ns with 278 ps to spare | worst -5.9 ps in the netlist timing of data paths, in the controller's multiplier (16 endpoints) | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 14 ps (38,763 cells, with the deeper traceback), ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
-| Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_mem (377.3 ps), ak_vit (340 ps), ak_cmac (330.0 ps), ak_bit (378 ps), ak_dma (344 ps), ak_calu (359.6 ps), ak_dfe (404.1 ps) and ak_cfg (468.1 ps); ak_ctl 172.4 ps with 53 endpoints (multiplier, product sum), ak_sched 204.3 ps with 20 (register port into the timer counts); ak_bit, ak_dma, ak_calu, ak_dfe and ak_cfg from earlier runs on unchanged RTL | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
+| Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_mem (278.4 ps), ak_vit (340 ps), ak_cmac (330.0 ps), ak_bit (378 ps), ak_dma (344 ps), ak_calu (359.6 ps), ak_dfe (404.1 ps) and ak_cfg (468.1 ps); ak_ctl 172.4 ps with 53 endpoints (multiplier, product sum), ak_sched 204.3 ps with 20 (register port into the timer counts); ak_bit, ak_dma, ak_calu, ak_dfe and ak_cfg from earlier runs on unchanged RTL | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
 
 Both receive chains run end to end on the design at their real deadlines:
 with this landing's programs the cases tb_ofdm_single and tb_nb_single and

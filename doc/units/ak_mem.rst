@@ -665,6 +665,11 @@ The tests are listed below and run with ``make test TESTS='mem_*'``.
      - Reset during a write stream and an access in the first cycle after it
    * - ``all``
      - Every test above in sequence, also from a random initial state
+   * - ``kill_hand``
+     - A ring hand-over to a group in the cycle in which ak_mem takes that
+       group's kill, which must still end with the ring at its channel and
+       the acknowledge within the release limit. It fails and is listed in
+       the known-issues list.
 
 The following results were measured by these tests.
 

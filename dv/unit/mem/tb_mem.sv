@@ -1392,6 +1392,44 @@ module tb_mem;
   endtask
 
   // ===========================================================================
+  // Test kill_hand
+  // ===========================================================================
+
+  // The front end can send a ring hand-over decided in the first kill cycle
+  // of the packet group, so it reaches ak_mem in the cycle after, when
+  // ak_mem takes the kill. The abort must still return the ring to its
+  // channel and acknowledge within the release limit.
+  task automatic test_kill_hand();
+    int n;
+
+    cap_bind(0, NUM_BANK'(1) << 4);
+    repeat (3) @(negedge clk);
+    check_owner(4, OWN_CHAN, 0, "ring before the kill");
+    check(chan_home[0], "channel 0 does not have its ring");
+
+    kill.valid  = 1'b1;
+    kill.groups = NUM_GROUP'(1) << 5;
+    @(negedge clk);
+    cap_own[0]       = '0;
+    cap_own[0].valid = 1'b1;
+    cap_own[0].op    = COP_HAND;
+    cap_own[0].group = GROUP_W'(5);
+    @(negedge clk);
+    cap_own[0] = '0;
+
+    n = 0;
+    while (!kill_ack && n < 200) begin
+      @(negedge clk);
+      n++;
+    end
+    check(kill_ack, "no kill acknowledge after a hand-over in the cycle ak_mem takes the kill");
+    check(n + 1 <= RELEASE_LIMIT, $sformatf("kill of 5 took %0d cycles", n + 1));
+    kill = '0;
+    repeat (5) @(negedge clk);
+    check_owner(4, OWN_CHAN, 0, "ring after the abort");
+  endtask
+
+  // ===========================================================================
   // Test rand_own
   // ===========================================================================
 
@@ -1752,6 +1790,7 @@ module tb_mem;
       "regs":   test_regs();
       "rand_own": test_rand_own(rounds);
       "reset":  test_reset();
+      "kill_hand": test_kill_hand();
       "all": begin
         test_modes(rounds);
         test_rate();

@@ -13,7 +13,7 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and worked only from the requirements and the architecture. Each
 finding below is a concrete case that fails, worked step by step, with its
 severity, the fix taken or the reason for none, and the test or model run that
-covers it. Section 3 holds the findings of a second review of later changes.
+covers it. Section 3 holds the findings of the reviews of later changes.
 A covering test is named only once it exists in the test lists, and a row
 whose test has not landed says so.
 
@@ -168,15 +168,24 @@ point, so the SQNR test covers every scaling point across the 48 dB range
 =========================
 
 The following table lists the findings on the changes made after the first
-review, numbered on from section 2. Rows DR-25 to DR-31 come from a review
-of the abort squash point, the DMA kill acknowledge, the contiguous chained
-Viterbi output and the capture trace by a member who had no part in them.
-Rows DR-32 to DR-38 come from a review of the MAC cluster's lane sums, the
-front end's shared port, owner-change delays and search point, and the
-pipeline stages added for timing, made the same way. DR-39 was found while
-the reference model's workload failures were traced. Rows DR-40 to DR-42 come
-from a review, made the same way, of the controller and scheduler timing
-changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
+review, numbered on from section 2. Each later review was made as the first
+one was, by reviewers with no part in the changes, from their documents and
+RTL. Rows DR-18 to DR-21 hold the three findings of the review of the first
+landing's RTL and documents, the second of them split into the missing
+acknowledge (DR-19) and the job that waits for ever on a bad configuration
+(DR-20). Rows DR-25 to DR-31 come from a review of the abort squash point,
+the DMA kill acknowledge, the contiguous chained Viterbi output and the
+capture trace. Rows DR-32 to DR-38 come from a review of the MAC cluster's
+lane sums, the front end's shared port, owner-change delays and search
+point, and the pipeline stages added for timing. DR-39 was found while the
+reference model's workload failures were traced. Rows DR-40 to DR-42 come
+from a review of the controller and scheduler timing changes and of the
+Viterbi decoder's traceback at a depth of 89 to 104.
+DR-43 was found by the scheduler testbench's random traffic after the
+scheduler's input register change, and its fix was reviewed by working the
+run control commands around every leave kind through the amended rule.
+DR-44 was found by the directed tests written for the ownership model's
+counterexamples.
 
 .. list-table:: Findings on later changes
    :header-rows: 1
@@ -278,7 +287,10 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
        each followed at once by the other group's job),
        ``top_bad_job_other_stream`` (eight refused jobs and a slot-3 issue,
        each followed by the other stream's VMUL, which takes exactly as long
-       as on an idle cluster)
+       as on an idle cluster), and in the other units every refusal followed
+       at once by another group's job (``calu_bad_config_seed_amber``,
+       ``vit_errors_seed_amber``, ``bit_refuse_*``,
+       ``dma_refused_seed_amber``)
    * - DR-21
      - Group 1 holds the ring after a trigger and gives it to group 2, which
        gives it back behind a long job, and group 1 queues jobs behind that.
@@ -329,8 +341,7 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
        ``reset_vl_ones``, ``reset_vl_zeros``, ``reset_vl_random_amber``,
        ``reset_sim_random_amber``
    * - DR-24
-     - Review of the abort pending set (DR-18) by a member who had no part
-       in it, from interface section 8, the scheduler document section 6
+     - Review of the abort pending set (DR-18) from interface section 8, the scheduler document section 6
        and ak_sched_abort. Cases worked: a request in the cycle in which
        another sequence takes its set, a stale request in the first cycle,
        a miss for a group already pending, four sources naming one group in
@@ -342,7 +353,7 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
      - Section 8 now says that a request in the last step of the group's
        own sequence is ignored.
      - ``sched_abort_seed_amber`` (requests for a group in its own
-       sequence), review only for the last step
+       sequence). The last step has no test, only the review.
    * - DR-25
      - ak_vit.rst 3.4 checked only the header of a restored state area. A
        continue job was accepted with path metrics of any value, or with the
@@ -384,7 +395,8 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
      - low
      - Section 8 now says that an accepted access retires unless it is
        answered with a fault or retry.
-     - Found by reading; no test
+     - No test. The finding was made by reading, and the corrected
+       wording has no directed case.
    * - DR-29
      - Interface section 10 says every port of a live channel shows a
        write or a drop bit, against its own rule that channel 1 loses its
@@ -469,15 +481,16 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
      - low
      - The sentence is replaced. The bit- and digit-reversed modes give the
        order.
-     - Found by reading; ``cmac_lane_sum_with_mem_seed_amber`` runs the
-       layout
+     - Found by reading. ``cmac_lane_sum_with_mem_seed_amber`` runs the
+       layout.
    * - DR-36
      - A search point compares indexes modulo 2^16, so a point 32,768 or
        more samples ahead of WR counts as passed, and a trigger held that
        long before the point is kept, and ak_dfe.rst 3.10 did not say so.
      - low
      - ak_dfe.rst 3.10 states the range.
-     - Found by reading; no test
+     - No test. The finding was made by reading, and no test places a
+       search point 32,768 or more samples ahead.
    * - DR-37
      - Budgets recomputed with the measured 256-point FFT of 433 cycles. Each
        MAC cluster does two FFTs and one pair sum of 512 elements, about
@@ -586,3 +599,51 @@ changes and of the Viterbi decoder's traceback at a depth of 89 to 104.
        ``review_vit_max_inputs_seed_amber``,
        ``review_vit_kill_pass_seed_amber``,
        ``review_vit_hold_limit_seed_amber``, ``vit_*``, ``review_vit_*``
+   * - DR-43
+     - A ``CTX_CTRL`` write of HALT with STEP, or HALT with RESUME, reaches a
+       RUNNING context in the cycle of its yield or wait. With the leave
+       registered at the scheduler's input, the write found the context still
+       RUNNING, so HALT only set ``HALT_PENDING``. The leave then took that
+       request one cycle later, and the context was HALTED with the STEP
+       lost, or the RESUME withdrew it and the context was WAITING. By
+       ak_sched.rst 3.1 and the register map the leave acts first, HALT then
+       halts the context and STEP or RESUME makes it READY (context 7 with
+       0xB at an ``LV_WAIT``, traffic seed 5).
+     - medium
+     - The write's HALT, RESUME and STEP and the halt request as it stood
+       before the write are registered beside the leave. The view takes the
+       leave with that earlier request and then applies the write again,
+       unless the leave itself halts the context. The leave stays
+       registered, and the unit alone meets the 278 ps margin. A review of
+       the fix against the document found that STEP written with RESUME
+       stepped a HALTED context, where the register map's order leaves STEP
+       ignored, and the RTL now ignores it. The first wording of the rule in
+       ak_sched.rst 3.1 gave START and STEP an effect at a leave that halts
+       the context, which neither the RTL nor the testbench's reference had,
+       and the section now states that such a write has no effect.
+     - ``sched_corner_seed_amber`` (every leave kind and a breakpoint,
+       writes from two cycles before to two after),
+       ``sched_traffic_seed_ember``, ``sched_traffic_seed_flint``, and
+       ``sched_traffic_seed_amber`` and ``_birch`` on the coverage build.
+       The run control proof (``formal_runctl_*``, ``fv_runctl_*``)
+       proves the rule at the scheduler's ports.
+   * - DR-44
+     - Group n releases bank 4 behind its VMUL and group g claims it behind
+       that release. g is aborted so that n's release is served in the first
+       kill cycle and g's claim is the serving ticket in the next, in which
+       ak_mem takes the kill. The kill mark reaches the tickets one cycle
+       later, so the claim is served as a claim. The bank shows g as its
+       owner for one cycle and a bank event is posted to g, before the owed
+       return, or g's own release or give, moves it on. Interface section 8
+       and ak_mem.rst section 7 require a release to home. No connection,
+       grant or RAM cycle reaches the bank in that cycle, and the end state is
+       right.
+     - low
+     - The ticket serve reads the registered kill set, as the job load
+       beside it does, so a claim by a killed group or a give toward it is
+       served as a release to home in the cycle in which ak_mem takes the
+       kill as well. The ownership harness expects the same rule.
+     - ``top_protocol_claim_release_sweep``,
+       ``top_protocol_claim_only_sweep``, ``top_protocol_claim_give_sweep``
+       (round 34, with the access check), ``formal_mem_own_bank0`` to
+       ``formal_mem_own_bank3``, ``fv_mem_sva_*``

@@ -779,10 +779,13 @@ groups that fail at once. A sequence aborts its set G as follows:
   in ticket order. A claim or give toward a group of G that still waits for
   its ticket, and a give toward it that another group issues while the kill
   is up, are served as a release to home, as if they had been served just
-  before the kill. A return owed to a group names the owner tag that the
-  group held at the kill (the group in its old epoch) and is dropped if the
-  bank has had another owner since, so it never takes a bank that has been
-  handed to a fresh packet group,
+  before the kill. So is a capture ring hand-over toward a group of G that
+  reaches ak_mem from t0 + 1 until the cycle after the kill falls, which
+  leaves the ring with its channel. A ring handed over before t0 + 1 is
+  returned with the other banks of the group. A return owed to a group
+  names the owner tag that the group held at the kill (the group in its old
+  epoch) and is dropped if the bank has had another owner since, so it never
+  takes a bank that has been handed to a fresh packet group,
 * the contexts of G are restarted at ``CTX_PC`` in WAITING with wait mask
   ``CTX_WAKE``, with x2 reloaded and their loops, descriptors, parameters,
   result slots and outstanding counts cleared,

@@ -521,6 +521,15 @@ ticket outstanding and no return owed (``o_chan_home``), which
 ``a_hand_quiet`` asserts, and ak_dfe waits for ``o_chan_home`` before it
 hands the ring over.
 
+A capture hand-over toward g is also taken as a release to home, as if it had
+been served just before the kill, in every cycle in which ak_mem acts on the
+kill (from the cycle after the first kill cycle to the cycle after
+``i_kill`` falls). The ring then stays with its channel, no bank event is
+posted and no return is owed, so the hand-over cannot hold back the
+acknowledge. A hand-over that reaches ak_mem in the first kill cycle, before
+ak_mem has registered the kill, gives the ring to g, and the ring then owes
+its return like every other bank of g.
+
 Gives and releases that g issued before the kill keep their tickets and take
 effect in ticket order, so a bank that g gave to h before the kill reaches h
 with h's queued jobs behind it. Tickets of other groups are not touched.
@@ -666,10 +675,10 @@ The tests are listed below and run with ``make test TESTS='mem_*'``.
    * - ``all``
      - Every test above in sequence, also from a random initial state
    * - ``kill_hand``
-     - A ring hand-over to a group in the cycle in which ak_mem takes that
-       group's kill, which must still end with the ring at its channel and
-       the acknowledge within the release limit. It fails and is listed in
-       the known-issues list.
+     - A ring hand-over to a group being killed, at 0, 1, 2, 3 and 6 cycles
+       after the first kill cycle, each ending with the ring at its channel
+       and the acknowledge within the release limit, and with no bank event
+       to the group for a hand-over that ak_mem takes under the kill
 
 The following results were measured by these tests.
 

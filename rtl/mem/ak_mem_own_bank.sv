@@ -298,7 +298,10 @@ module ak_mem_own_bank
             end
           end
           COP_HAND: begin
-            if (owner_eq(i_owner, chan) && !outstanding) begin
+            // A hand-over toward a group under kill is taken as a release to
+            // home, as if it had been served just before the kill, so the ring
+            // stays with its channel and no return is owed
+            if (owner_eq(i_owner, chan) && !outstanding && !i_kill_set[i_cap_own[c].group]) begin
               o_owner    = group_owner(i_cap_own[c].group);
               o_final    = group_owner(i_cap_own[c].group);
               o_ev.valid = 1'b1;

@@ -1397,36 +1397,54 @@ module tb_mem;
 
   // The front end can send a ring hand-over decided in the first kill cycle
   // of the packet group, so it reaches ak_mem in the cycle after, when
-  // ak_mem takes the kill. The abort must still return the ring to its
-  // channel and acknowledge within the release limit.
+  // ak_mem takes the kill. Each round hands the ring to the killed group at
+  // another offset from the first kill cycle. The ring must end at its
+  // channel and the acknowledge must rise within the release limit.
   task automatic test_kill_hand();
-    int n;
+    int offsets[5] = '{0, 1, 2, 3, 6};
 
     cap_bind(0, NUM_BANK'(1) << 4);
     repeat (3) @(negedge clk);
-    check_owner(4, OWN_CHAN, 0, "ring before the kill");
-    check(chan_home[0], "channel 0 does not have its ring");
+    check_owner(4, OWN_CHAN, 0, "ring before the kills");
 
-    kill.valid  = 1'b1;
-    kill.groups = NUM_GROUP'(1) << 5;
-    @(negedge clk);
-    cap_own[0]       = '0;
-    cap_own[0].valid = 1'b1;
-    cap_own[0].op    = COP_HAND;
-    cap_own[0].group = GROUP_W'(5);
-    @(negedge clk);
-    cap_own[0] = '0;
+    foreach (offsets[i]) begin
+      int d;
+      int n;
+      int ack_at;
+      d = offsets[i];
+      check(chan_home[0], $sformatf("offset %0d: channel 0 does not have its ring", d));
+      bank_events[4] = '0;
 
-    n = 0;
-    while (!kill_ack && n < 200) begin
-      @(negedge clk);
-      n++;
+      // Kill in cycle 0, hand-over in cycle d
+      kill.valid  = 1'b1;
+      kill.groups = NUM_GROUP'(1) << 5;
+      ack_at      = -1;
+      n           = 0;
+      while (n < 200 && (ack_at < 0 || n <= d + 4)) begin
+        cap_own[0] = '0;
+        if (n == d) begin
+          cap_own[0].valid = 1'b1;
+          cap_own[0].op    = COP_HAND;
+          cap_own[0].group = GROUP_W'(5);
+        end
+        @(negedge clk);
+        n++;
+        if (kill_ack && ack_at < 0) ack_at = n;
+      end
+      cap_own[0] = '0;
+
+      check(ack_at > 0, $sformatf("offset %0d: no kill acknowledge", d));
+      check(ack_at <= RELEASE_LIMIT, $sformatf("offset %0d: kill of 5 took %0d cycles", d, ack_at));
+      check(kill_ack, $sformatf("offset %0d: acknowledge low after the hand-over", d));
+      kill = '0;
+      repeat (5) @(negedge clk);
+      check_owner(4, OWN_CHAN, 0, $sformatf("offset %0d: ring after the abort", d));
+
+      // Only a hand-over taken before ak_mem sees the kill reaches the group
+      if (d > 0) begin
+        check(!bank_events[4][5], $sformatf("offset %0d: bank event posted to the killed group", d));
+      end
     end
-    check(kill_ack, "no kill acknowledge after a hand-over in the cycle ak_mem takes the kill");
-    check(n + 1 <= RELEASE_LIMIT, $sformatf("kill of 5 took %0d cycles", n + 1));
-    kill = '0;
-    repeat (5) @(negedge clk);
-    check_owner(4, OWN_CHAN, 0, "ring after the abort");
   endtask
 
   // ===========================================================================

@@ -370,6 +370,12 @@ false detect is posted after the abort has ended and the group's deadline has
 been disarmed. A re-arm for any other group, or with ABORT_WAIT clear, has no
 effect.
 
+ABORT_WAIT is registered, so it is set only in the cycle after ``i_kill``
+first names the packet group. A held trigger is not applied in that first
+cycle either, also when the ring comes back in it, so the ring is never
+handed to a group that is being aborted and the trigger is posted after the
+re-arm.
+
 3.10 Search point
 -----------------
 
@@ -795,6 +801,10 @@ ends a run after 400,000 cycles. The tests, listed in
      - False detect with a held real trigger, abort and re-arm, abort with
        no trigger held, trigger during an abort in ARMED, abort before the
        hand-over completes
+   * - abort_return
+     - A held trigger with the ring coming back two cycles before, one
+       cycle before and in the first kill cycle, posted only after the
+       re-arm, and no hand-over toward a group under kill in any test
    * - reset
      - Reset under full-rate traffic, a sample and a register write at the
        first edge after reset, normal capture afterwards

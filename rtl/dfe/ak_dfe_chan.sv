@@ -195,12 +195,14 @@ module ak_dfe_chan
   logic              ring_ready;
   logic              held_apply;
   logic              direct_apply;
+  logic              apply_ring_ok;
   logic              apply_ring;
   logic              apply_armed_ok;
   logic              apply_armed;
   logic              apply;
   logic              to_armed;
   logic              hold_set;
+  logic              rel_apply_ok;
   logic              rel_apply;
   logic              rel_reject;
   logic              writing;
@@ -219,7 +221,8 @@ module ak_dfe_chan
   logic [FILL_W-1:0] fill_apply_nxt;
 
   // The abort input arrives late in the cycle, so everything it can change is
-  // computed both ways and it only picks at the end. It matters only in ARMED.
+  // computed both ways and it only picks at the end. It matters in ARMED and
+  // on the ring's return.
   always_comb begin
     flow_state = (state_r == CH_HANDING) || (state_r == CH_TRIGGERED);
     writing = (state_r == CH_ARMED) || flow_state;
@@ -227,12 +230,15 @@ module ak_dfe_chan
     // is owed, so the next hand-over is always taken
     ring_ready = (state_r == CH_TRIGGERED) && ring_home_r && i_chan_home && !abort_wait_r;
 
-    // Trigger handling
-    apply_ring = i_cfg.enable && held_r && ring_ready;
+    // Trigger handling. A held trigger waits for the end of its group's
+    // abort also when the ring comes back in the first kill cycle, because
+    // ABORT_WAIT is only set from the next cycle.
+    apply_ring_ok = i_cfg.enable && held_r && ring_ready;
+    apply_ring = apply_ring_ok && !kill_group;
     apply_armed_ok = i_cfg.enable && (state_r == CH_ARMED) && (held_r || i_trig);
     apply_armed = apply_armed_ok && !kill_group;
     apply = apply_ring || apply_armed;
-    held_apply = held_r && (((state_r == CH_ARMED) && !kill_group) || ring_ready);
+    held_apply = held_r && ((state_r == CH_ARMED) || ring_ready) && !kill_group;
     direct_apply = i_trig && !held_r && (state_r == CH_ARMED) && !kill_group;
     to_armed = i_cfg.enable && ring_ready && !held_r;
 
@@ -257,30 +263,31 @@ module ak_dfe_chan
     trig_apply = wr_r - IDX_W'(age_used);
 
     // Release against the fill, only in flow where no abort applies a trigger
-    rel_apply = rel_s2_r && flow_state && !apply_ring && !to_armed && i_cfg.enable &&
-                (rel_amount_r <= IDX_W'(fill_r));
+    rel_apply_ok = rel_s2_r && flow_state && !to_armed && i_cfg.enable &&
+                   (rel_amount_r <= IDX_W'(fill_r));
+    rel_apply = rel_apply_ok && !apply_ring;
     rel_reject = (rel_s2_r && !rel_apply) || (i_rel_valid && (base_moved || !flow_state));
 
-    // Fill before this cycle's sample when no trigger is applied in ARMED
+    // Fill before this cycle's sample when no trigger is applied. A trigger
+    // applied on the ring's return gives the same fill and accept as one
+    // applied in ARMED, so both take the apply side of the final select.
     fill_rest = fill_r;
-    if (apply_ring) begin
-      fill_rest = keep;
-    end else if (to_armed) begin
+    if (to_armed) begin
       fill_rest = intact_r;
-    end else if (rel_apply) begin
+    end else if (rel_apply_ok) begin
       fill_rest = fill_r - rel_amount_r[FILL_W-1:0];
     end
     full_rest = (fill_rest == FULL);
 
-    // Sample taken without and with a trigger applied in ARMED
+    // Sample taken without and with a trigger applied
     accept_rest = i_cfg.enable && lead_valid &&
                   ((state_r == CH_ARMED) || (flow_state && (to_armed || !full_rest)));
     accept_apply = i_cfg.enable && lead_valid && !keep_full;
     fill_rest_nxt = fill_rest + FILL_W'(accept_rest && !full_rest);
     fill_apply_nxt = keep + FILL_W'(accept_apply);
 
-    full_pre = apply_armed ? keep_full : full_rest;
-    o_accept = apply_armed ? accept_apply : accept_rest;
+    full_pre = apply ? keep_full : full_rest;
+    o_accept = apply ? accept_apply : accept_rest;
     o_drop = i_cfg.enable && writing && lead_valid && !o_accept;
     o_word = wr_r[WORD_AW-1:0];
   end
@@ -290,7 +297,7 @@ module ak_dfe_chan
     wr_nxt = o_accept ? wr_r + IDX_W'(1) : wr_r;
     base_nxt = base_r;
     trig_nxt = trig_r;
-    fill_nxt = apply_armed ? fill_apply_nxt : fill_rest_nxt;
+    fill_nxt = apply ? fill_apply_nxt : fill_rest_nxt;
     intact_nxt = (o_accept && (intact_r != FULL)) ? intact_r + FILL_W'(1) : intact_r;
     drop_nxt = (o_drop && (drop_r != '1)) ? drop_r + DROP_W'(1'b1) : drop_r;
     held_nxt = held_r;

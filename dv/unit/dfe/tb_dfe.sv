@@ -163,6 +163,7 @@ module tb;
     end
   endfunction
 
+  kill_t kill_prev;
   int detects[2];
   int wmarks[2];
   int overflows;
@@ -227,8 +228,14 @@ module tb;
       end
       if (overflow) overflows++;
 
-      // Ownership requests with a latency
+      // Ownership requests with a latency. A hand-over is decided a cycle
+      // before it shows on cap_own, so it is held against the kill of that
+      // cycle.
       for (int c = 0; c < NUM_CHAN; c++) begin
+        if (cap_own[c].valid && cap_own[c].op == COP_HAND && kill_prev.valid &&
+            kill_prev.groups[cap_own[c].group]) begin
+          fail($sformatf("channel %0d hands its ring to group %0d under kill", c, cap_own[c].group));
+        end
         if (cap_own[c].valid) begin
           own_item_t it;
           it.due  = cycle + own_latency;
@@ -244,6 +251,7 @@ module tb;
       end
     end
 
+    kill_prev <= kill;
     for (int b = 0; b < NUM_BANK; b++) begin
       bank_stat[b]       <= '0;
       bank_stat[b].owner <= owner[b];
@@ -1203,6 +1211,76 @@ module tb;
     check_regs(0, "abort in handing");
   endtask
 
+  // Held trigger with the ring coming back two edges before, one edge
+  // before and in the first kill cycle. The held trigger must wait for the
+  // re-arm and be posted after it.
+  task automatic t_abort_return();
+    setup_chan(0, 5'b00001, 12, banks_a, 32, 100);
+    density = '{80, 0};
+    enable_chan(0);
+    ticks(400);
+
+    for (int k = -2; k <= 0; k++) begin
+      int d;
+      int back_edge;
+
+      // Packet group takes the ring, second trigger held
+      trigger(0);
+      ticks(60);
+      trigger(0);
+      ticks(60);
+      density = '{0, 0};
+      ticks(12);
+      if (!model[0].held) fail($sformatf("offset %0d: no trigger held", k));
+      d = detects[0];
+
+      // The ring is returned after edge back_edge - 1 and the channel sees
+      // it back in the cycle up to edge back_edge + 2, two register stages
+      // later. The kill is raised after edge back_edge + 1 + k, so k = 0
+      // puts the first kill cycle on that cycle. No samples flow here, so
+      // the model takes the return at the same point.
+      back_edge = edge_count + 4;
+      while (edge_count < back_edge + 4) begin
+        if (edge_count == back_edge - 1) return_ring(0);
+        if (edge_count == back_edge + 1 + k) begin
+          kill.valid  = 1'b1;
+          kill.groups = NUM_GROUP'(1) << 12;
+          model[0].kill_change(1);
+        end
+        if (edge_count == back_edge + 1) model[0].ring_back();
+        tick();
+      end
+      ticks(10);
+      if (detects[0] != d) begin
+        fail($sformatf("offset %0d: DETECT posted during the abort", k));
+      end
+
+      // The ring is returned, the kill falls and the group is re-armed
+      return_ring(0);
+      ticks(6);
+      kill.valid = 1'b0;
+      model[0].kill_change(0);
+      rearm_valid  = 1'b1;
+      rearm_groups = NUM_GROUP'(1) << 12;
+      model[0].rearm();
+      model[0].ring_back();
+      tick();
+      rearm_valid = 1'b0;
+      ticks(10);
+      if (detects[0] != d + 1) begin
+        fail($sformatf("offset %0d: %0d DETECT posts after the re-arm, expected %0d", k,
+                       detects[0] - d, 1));
+      end
+      check_regs(0, $sformatf("abort return, offset %0d", k));
+
+      // Ring home before the next round
+      give_back(0);
+      if (model[0].mode != dfe_chan_model::M_ARMED) fail($sformatf("offset %0d: not back to ARMED", k));
+      density = '{80, 0};
+      ticks(300);
+    end
+  endtask
+
   // Reset in mid-traffic, then a sample and an access in the first cycle
   task automatic t_reset();
     logic [31:0] v;
@@ -1801,6 +1879,7 @@ module tb;
       "held":       t_held();
       "held_apply": t_held_apply();
       "abort":      t_abort();
+      "abort_return": t_abort_return();
       "reset":      t_reset();
       "two":        t_two();
       "regs":       t_regs();

@@ -185,7 +185,8 @@ DR-43 was found by the scheduler testbench's random traffic after the
 scheduler's input register change, and its fix was reviewed by working the
 run control commands around every leave kind through the amended rule.
 DR-44 was found by the directed tests written for the ownership model's
-counterexamples.
+counterexamples. DR-45 was found by reading ak_mem while DR-44 was fixed,
+and was then shown by a unit test.
 
 .. list-table:: Findings on later changes
    :header-rows: 1
@@ -647,3 +648,21 @@ counterexamples.
        ``top_protocol_claim_only_sweep``, ``top_protocol_claim_give_sweep``
        (round 34, with the access check), ``formal_mem_own_bank0`` to
        ``formal_mem_own_bank3``, ``fv_mem_sva_*``
+   * - DR-45
+     - Channel c holds a held trigger for packet group g, and its ring comes
+       back in the first kill cycle of g, before ``ABORT_WAIT`` is set. The
+       channel applies the held trigger and its hand-over reaches ak_mem in
+       the next cycle, in which ak_mem takes the kill. The capture hand-over
+       is decided after the kill marks, so the ring goes to g with no return
+       owed. ak_mem never acknowledges the kill, and the abort sequence,
+       which has no time-out, waits for ever. A hand-over in any later cycle
+       of the kill leaves the ring with g as well.
+     - high
+     - ak_mem takes a capture hand-over toward a group of the registered kill
+       set as a release to home, so the ring stays with its channel and no
+       bank event is posted. ak_dfe does not apply a held trigger toward a
+       group that is being killed when the ring comes back, as it already did
+       in ARMED, so the trigger is posted after the re-arm.
+     - ``mem_kill_hand_seed_amber`` (hand-over at 0, 1, 2, 3 and 6 cycles
+       after the first kill cycle), ``dfe_abort_return_calm`` (ring back
+       two cycles before, one before and in the first kill cycle)

@@ -2586,6 +2586,7 @@ module tb_top;
       "claimsweep": test_claim_release_sweep();
       "claimgive": test_claim_give();
       "ringgive": test_ring_give();
+      "ringkill": test_ring_kill_sweep();
       "dmamove": test_dma_move();
       "dmafalse": test_dma_false_detect();
       "dmareset": test_dma_reset();

@@ -681,3 +681,290 @@
     expect_no_fault(1, 2, "n");
     expect_no_fault(2, 3, "h");
   endtask
+
+  // ===========================================================================
+  // Test: ring returned under a held trigger, packet group aborted, swept
+  // ===========================================================================
+
+  // Group 1 holds the ring of channel 0 after a trigger, and a second trigger
+  // is held. When posted, group 1 releases the ring, so the channel hands it
+  // straight back to group 1, and group 1 is aborted near that hand-over.
+  // Each round logs the return, the hand-over request at ak_mem, the owner
+  // change to group 1, t0, the acknowledge of ak_mem and of every unit and
+  // the restart. The abort must end within 64 cycles of t0, no bank may have
+  // group 1 as owner or final owner at its restart, and the held trigger must
+  // either be used before the kill or hand the ring to the restarted group.
+  localparam int RK_RING   = 2;
+  localparam int RK_ROUNDS = 16;
+  localparam int RK_NONE   = -1;
+
+  bit rk_on = 1'b0;
+  int rk_return;
+  int rk_hand_req;
+  int rk_hand;
+  int rk_t0;
+  int rk_mem_ack;
+  int rk_ack;
+  int rk_restart;
+  int rk_held_at_restart;
+
+  task automatic rk_clear();
+    rk_return          = RK_NONE;
+    rk_hand_req        = RK_NONE;
+    rk_hand            = RK_NONE;
+    rk_t0              = RK_NONE;
+    rk_mem_ack         = RK_NONE;
+    rk_ack             = RK_NONE;
+    rk_restart         = RK_NONE;
+    rk_held_at_restart = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && rk_on) begin
+      automatic owner_t chan  = '{kind: OWN_CHAN, id: 5'd0};
+      automatic owner_t group = '{kind: OWN_GROUP, id: 5'd1};
+
+      // Ring return and hand-over
+      if (rk_return == RK_NONE && dut.bank_stat[RK_RING].owner == chan) rk_return = int'(cycle);
+      if (rk_return != RK_NONE && rk_hand_req == RK_NONE && dut.u_mem.i_cap_own[0].valid &&
+          dut.u_mem.i_cap_own[0].op == COP_HAND) begin
+        rk_hand_req = int'(cycle);
+      end
+      if (rk_return != RK_NONE && rk_hand == RK_NONE && dut.bank_stat[RK_RING].owner == group) rk_hand = int'(cycle);
+
+      // Kill, acknowledges and restart of group 1
+      if (rk_t0 == RK_NONE && dut.abort_trace.first_valid && dut.abort_trace.first_groups[1]) rk_t0 = int'(cycle);
+      if (rk_t0 != RK_NONE && dut.kill.valid && dut.kill.groups[1]) begin
+        if (rk_mem_ack == RK_NONE && dut.kill_ack[6]) rk_mem_ack = int'(cycle);
+        if (rk_ack == RK_NONE && &dut.kill_ack) rk_ack = int'(cycle);
+      end
+      if (rk_t0 != RK_NONE && rk_restart == RK_NONE && dut.abort_trace.restart_valid &&
+          dut.abort_trace.restart_groups[1]) begin
+        rk_restart = int'(cycle);
+        for (int b = 0; b < NUM_BANK; b++) begin
+          if (dut.bank_stat[b].owner == group || dut.bank_stat[b].owner_final == group) begin
+            rk_held_at_restart++;
+            $display("cycle %0d: restart of group 1 with bank %0d owner %s, final %s", cycle, b,
+                     owner_text(dut.bank_stat[b].owner), owner_text(dut.bank_stat[b].owner_final));
+          end
+        end
+      end
+    end
+  end
+
+  function automatic string rk_at(int at);
+    if (at == RK_NONE) return "never";
+    if (rk_t0 == RK_NONE) return $sformatf("%0d", at);
+    return $sformatf("%0d (t0%s%0d)", at, at >= rk_t0 ? "+" : "", at - rk_t0);
+  endfunction
+
+  // Ring with group 1, its detect counted and a second trigger held
+  task automatic rk_ready(int round, inout int consumed, output bit ok);
+    owner_t      chan  = '{kind: OWN_CHAN, id: 5'd0};
+    owner_t      group = '{kind: OWN_GROUP, id: 5'd1};
+    logic [31:0] stat;
+    int          waited = 0;
+
+    ok = 1'b0;
+    if (dut.bank_stat[RK_RING].owner == chan) begin
+      consumed = int'(mbox[1]);
+      apb_write(cap_reg(0, CAP_TRIG), 32'h1);
+    end
+    while (mbox[1] === 32'(consumed) && waited++ < 3000) @(posedge clk);
+    if (mbox[1] === 32'(consumed)) begin
+      fail($sformatf("round %0d: no detect of group 1, ring owned by %s", round,
+                     owner_text(dut.bank_stat[RK_RING].owner)));
+      return;
+    end
+    consumed = int'(mbox[1]);
+    wait_cycles(20);
+    if (dut.bank_stat[RK_RING].owner != group) begin
+      fail($sformatf("round %0d: detect with the ring owned by %s", round, owner_text(dut.bank_stat[RK_RING].owner)));
+      return;
+    end
+    apb_write(cap_reg(0, CAP_TRIG), 32'h1);
+    apb_read(cap_reg(0, CAP_STAT), stat);
+    if (stat[2:0] !== 3'd4 || !stat[4]) begin
+      fail($sformatf("round %0d: trigger not held in TRIGGERED, CAP_STAT %08h", round, stat));
+      return;
+    end
+    ok = 1'b1;
+  endtask
+
+  // Round 0 releases without an abort and measures the cycles from the post
+  // to the ring return (L) and from the return to the hand-over request.
+  // Rounds 1 to 6 abort by the program (MODE 0, d = round - 1 instructions
+  // after the release). Every later round places a deadline miss of group 1
+  // at post + L + k, k = -6 to 8, which reaches slots after t0 that the
+  // program abort cannot, because the abort instruction must follow the
+  // release. A round is classed by its slot, the return plus the measured
+  // lag, which is where the held trigger's hand-over reaches ak_mem unless
+  // the kill holds it back.
+  localparam int RK_PROGRAM_ROUNDS = 6;
+  localparam int RK_MISS_FIRST     = -6;
+  localparam int RK_MISS_LAST      = 8;
+
+  task automatic test_ring_kill_sweep();
+    owner_t      chan  = '{kind: OWN_CHAN, id: 5'd0};
+    owner_t      group = '{kind: OWN_GROUP, id: 5'd1};
+    int          rounds = RK_PROGRAM_ROUNDS + 1 + RK_MISS_LAST - RK_MISS_FIRST + 1;
+    int          consumed = 0;
+    int          aborts = 0;
+    int          latency = RK_NONE;
+    int          lag = RK_NONE;
+    int          offsets[int];
+    int          bad_rounds[$];
+    bit          hung = 1'b0;
+
+    grp_setup(1, 32'h0010_0000, 1, 1);
+    ctx_setup(0, 1, 16'(1 << EV_DETECT0));
+    cfg_write('h3c / 4, 0);
+    cap_setup(0, 0, RK_RING, 1, 16, 0);
+    ctx_start(0);
+    sample_gap = 3;
+    stream_on  = 1'b1;
+    wait_cycles(200);
+
+    for (int round = 0; round < rounds; round++) begin
+      bit          ok;
+      bit          bad = 1'b0;
+      bit          calibrate = round == 0;
+      bit          program_abort = round >= 1 && round <= RK_PROGRAM_ROUNDS;
+      int          delay = round - 1;
+      int          k = round - RK_PROGRAM_ROUNDS - 1 + RK_MISS_FIRST;
+      int          slot;
+      int          waited = 0;
+      int          offset;
+      int unsigned post_cycle;
+      logic [31:0] post_time;
+      string       how;
+      logic [31:0] stat;
+
+      rk_ready(round, consumed, ok);
+      if (!ok) break;
+
+      // Post time, and the deadline for a miss round
+      cfg_write('h20 / 4, 32'(program_abort ? delay : 0));
+      cfg_write('h28 / 4, program_abort ? 32'h0 : 32'h1);
+      post_time = dut.u_sched.now_r + 300;
+      if (program_abort) begin
+        how = $sformatf("program abort %0d instructions after the release", delay);
+      end else if (calibrate) begin
+        how = "release alone";
+      end else begin
+        how = $sformatf("deadline miss at post + L%s%0d", k >= 0 ? "+" : "", k);
+        arm_at(1, post_time + 32'(latency + k));
+        apb_write(grp_reg(1, GRP_DEADLINE), 32'h0010_0000);
+      end
+      while (dut.u_sched.now_r != post_time) @(posedge clk);
+      rk_clear();
+      rk_on = 1'b1;
+      post_cycle = cycle;
+      post_sw(0);
+
+      // Release alone: the held trigger hands the ring back, no abort
+      if (calibrate) begin
+        while ((rk_return == RK_NONE || rk_hand == RK_NONE) && waited++ < 2000) @(posedge clk);
+        rk_on = 1'b0;
+        if (rk_return == RK_NONE || rk_hand == RK_NONE) begin
+          fail($sformatf("round %0d: ring return %s, hand-over %s after the release alone", round, rk_at(rk_return),
+                         rk_at(rk_hand)));
+          break;
+        end
+        latency = rk_return - int'(post_cycle);
+        lag     = rk_hand_req - rk_return;
+        $display("round %0d: %s, ring return post+%0d (L), hand-over request post+%0d, owner group 1 post+%0d", round,
+                 how, latency, rk_hand_req - int'(post_cycle), rk_hand - int'(post_cycle));
+        continue;
+      end
+
+      waited = 0;
+      while (rk_t0 == RK_NONE && waited++ < 2000) @(posedge clk);
+      if (rk_t0 == RK_NONE) begin
+        fail($sformatf("round %0d: group 1 never aborted (%s)", round, how));
+        break;
+      end
+      aborts++;
+
+      // A kill still up 1,000 cycles after t0 is a hang
+      waited = 0;
+      while ((rk_restart == RK_NONE || dut.kill.valid) && waited++ < 1000) @(posedge clk);
+      slot = rk_return == RK_NONE ? RK_NONE : rk_return + lag;
+      offset = slot == RK_NONE ? RK_NONE : slot - rk_t0;
+      $display("round %0d: %s, ring return %s, slot %s, t0 %0d, hand-over request %s, owner group 1 %s, ack ak_mem %s, all %s, restart %s",
+               round, how, rk_at(rk_return), rk_at(slot), rk_t0, rk_at(rk_hand_req), rk_at(rk_hand), rk_at(rk_mem_ack),
+               rk_at(rk_ack), rk_at(rk_restart));
+      if (slot != RK_NONE && offset >= -2 && offset <= 3) begin
+        if (offsets.exists(offset)) offsets[offset]++;
+        else offsets[offset] = 1;
+      end
+      if (rk_restart == RK_NONE || dut.kill.valid) begin
+        bank_state_line(RK_RING, "abort not complete");
+        fail($sformatf("round %0d: abort of group 1 not complete 1,000 cycles after t0 (hand-over request %s)", round,
+                       rk_at(rk_hand_req)));
+        hung = 1'b1;
+        bad_rounds.push_back(round);
+        break;
+      end
+      if (rk_restart - rk_t0 > 64) begin
+        fail($sformatf("round %0d: restart %0d cycles after t0", round, rk_restart - rk_t0));
+        bad = 1'b1;
+      end
+      if (rk_held_at_restart != 0) begin
+        fail($sformatf("round %0d: %0d banks with group 1 at its restart", round, rk_held_at_restart));
+        bad = 1'b1;
+      end
+
+      // Settled: the ring is home or with the live group 1, every other bank
+      // is FREE
+      wait_cycles(60);
+      rk_on = 1'b0;
+      apb_read(cap_reg(0, CAP_STAT), stat);
+      $display("round %0d: settled with CAP_STAT %08h, ring owner %s, hand-over request %s", round, stat,
+               owner_text(dut.bank_stat[RK_RING].owner), rk_at(rk_hand_req));
+
+      // A hand-over taken before the kill uses the held trigger and the ring
+      // goes home with the abort. Otherwise the trigger stays held and hands
+      // the ring to the restarted group.
+      if (rk_hand_req != RK_NONE && rk_hand_req <= rk_t0) begin
+        if (stat[2:0] !== 3'd2 || stat[4] || dut.bank_stat[RK_RING].owner != chan) begin
+          fail($sformatf("round %0d: hand-over before the kill, then CAP_STAT %08h and ring owner %s", round, stat,
+                         owner_text(dut.bank_stat[RK_RING].owner)));
+          bad = 1'b1;
+        end
+      end else if (rk_hand_req == RK_NONE || rk_hand_req <= rk_restart || stat[2:0] !== 3'd4 ||
+                   dut.bank_stat[RK_RING].owner != group) begin
+        fail($sformatf("round %0d: trigger held at the kill, then hand-over request %s, restart %s, CAP_STAT %08h, ring owner %s",
+                       round, rk_at(rk_hand_req), rk_at(rk_restart), stat, owner_text(dut.bank_stat[RK_RING].owner)));
+        bad = 1'b1;
+      end
+      if (dut.bank_stat[RK_RING].home != chan ||
+          !(dut.bank_stat[RK_RING].owner == chan || dut.bank_stat[RK_RING].owner == group)) begin
+        bank_state_line(RK_RING, "end of round");
+        fail($sformatf("round %0d: ring home %s, owner %s", round, owner_text(dut.bank_stat[RK_RING].home),
+                       owner_text(dut.bank_stat[RK_RING].owner)));
+        bad = 1'b1;
+      end
+      for (int b = 0; b < NUM_BANK; b++) begin
+        if (b != RK_RING && (dut.bank_stat[b].owner.kind != OWN_FREE || dut.bank_stat[b].owner_final.kind != OWN_FREE)) begin
+          fail($sformatf("round %0d: bank %0d owned by %s", round, b, owner_text(dut.bank_stat[b].owner)));
+          bad = 1'b1;
+        end
+      end
+      expect_reg(grp_reg(1, GRP_ABORTS), 32'hFFFF, 32'(aborts), $sformatf("round %0d: aborts of group 1", round));
+      if (bad) bad_rounds.push_back(round);
+    end
+
+    stream_on = 1'b0;
+    for (int k = -2; k <= 3; k++) begin
+      $display("slot at t0%s%0d: %0d rounds", k >= 0 ? "+" : "", k, offsets.exists(k) ? offsets[k] : 0);
+    end
+    foreach (bad_rounds[i]) $display("round %0d failed", bad_rounds[i]);
+    if (!offsets.exists(1)) fail("no round put the hand-over slot on t0+1");
+    if (hung) begin
+      // Stop here, because the kill is still up and the end of the test
+      // would wait on it
+      $error("FAIL %s: %0d errors", test, errors);
+      $finish;
+    end
+  endtask

@@ -350,6 +350,16 @@ table gives the cases.
      - The give takes effect and the ring stays with the receiver. The ring
        is not returned to the channel.
      - ``top_protocol_ring_give_abort``
+   * - Ring returned under a held trigger, abort of the packet group
+     - The packet group holds the ring and a second trigger is held. The
+       group releases the ring, so the channel hands it straight back, and
+       the group is aborted by its own ``abort`` or by a deadline miss so
+       that the hand-over would reach ak_mem from t0 - 5 to t0 + 3.
+     - The abort ends within 64 cycles and leaves no bank with the group.
+       A hand-over taken before ak_mem takes the kill uses the trigger and
+       the ring goes home. Otherwise the trigger stays held and hands the
+       ring to the restarted group.
+     - ``top_protocol_ring_hand_kill_sweep``
    * - Ring given away and back, abort of the packet group
      - The packet group holds the ring and gives it to another group, which
        gives it back, both ticketed. The first give is served, the packet
@@ -388,6 +398,17 @@ cycle of the bank in a cycle in which the bank shows g as its owner. The
 three sweep tests fail in the one round in which the claim of g is served
 in the cycle in which ak_mem takes the kill, as the known-issues list states
 (section 6).
+
+The ring sweep first measures, with a release and no abort, the cycles from
+the post to the return of the ring and from the return to the hand-over
+request, which the held trigger sends two cycles after the return. Each
+later round is classed by that slot against t0. An ``abort`` that follows
+the release with 0 to 5 instructions between them puts the slot on t0 to
+t0 - 5. A slot after t0 is not reachable from the program, because the
+abort must follow the release, so the later rounds place a deadline miss of
+the group through the registers at 6 cycles before to 8 cycles after the
+return. The test fails unless some round puts the slot on t0 + 1, and it
+ends a round that still has the kill up 1,000 cycles after t0 as a hang.
 
 3.4 Top-level feature tests
 ---------------------------

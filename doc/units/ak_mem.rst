@@ -90,7 +90,8 @@ stream port (``port_e``), bank, unit, sample port or capture channel.
      - out
      - logic
      - Every bank whose home is the channel is owned by it with no ticket
-       outstanding and no return owed
+       outstanding and no return owed. It is registered and still high in
+       the cycle after a hand-over.
    * - ``i_ctl_scalar_req``, ``o_ctl_scalar_rsp``
      - in, out
      - ``scalar_req_t``, ``scalar_rsp_t``
@@ -505,19 +506,29 @@ ignored, and in that first cycle ak_mem does the following:
 * every port connected for a job of g is disconnected, its generator is
   stopped and its writes not yet in the RAM are squashed,
 * every outstanding claim by g and give to g becomes a release to home,
+  the one whose ticket is served in that cycle included,
 * every bank whose final owner is g gets final owner = home,
-* every bank that g owns, a give to g served in that cycle included, owes a
-  return, which takes effect when the tickets issued before the kill have
-  been served. The return sends the bank home only if its owner has not
-  changed since the kill, which is the owner tag of g in its old epoch.
-  ak_mem keeps no epochs, and no ticket served after the kill can give the
-  bank back to g, so an unchanged owner stands for the old epoch.
+* every bank that g owns owes a return, which takes effect when the tickets
+  issued before the kill have been served. The return sends the bank home
+  only if its owner has not changed since the kill, which is the owner tag
+  of g in its old epoch. ak_mem keeps no epochs, and no ticket served after
+  the kill can give the bank back to g, so an unchanged owner stands for the
+  old epoch.
 
 While the kill is high, a give toward g that another group issues is ticketed
 as a release to home. A capture hand-over is taken only for a ring with no
 ticket outstanding and no return owed (``o_chan_home``), which
 ``a_hand_quiet`` asserts, and ak_dfe waits for ``o_chan_home`` before it
 hands the ring over.
+
+A capture hand-over toward g is also taken as a release to home, as if it had
+been served just before the kill, in every cycle in which ak_mem acts on the
+kill (from the cycle after the first kill cycle to the cycle after
+``i_kill`` falls). The ring then stays with its channel, no bank event is
+posted and no return is owed, so the hand-over cannot hold back the
+acknowledge. A hand-over that reaches ak_mem in the first kill cycle, before
+ak_mem has registered the kill, gives the ring to g, and the ring then owes
+its return like every other bank of g.
 
 Gives and releases that g issued before the kill keep their tickets and take
 effect in ticket order, so a bank that g gave to h before the kill reaches h
@@ -663,6 +674,11 @@ The tests are listed below and run with ``make test TESTS='mem_*'``.
      - Reset during a write stream and an access in the first cycle after it
    * - ``all``
      - Every test above in sequence, also from a random initial state
+   * - ``kill_hand``
+     - A ring hand-over to a group being killed, at 0, 1, 2, 3 and 6 cycles
+       after the first kill cycle, each ending with the ring at its channel
+       and the acknowledge within the release limit, and with no bank event
+       to the group for a hand-over that ak_mem takes under the kill
 
 The following results were measured by these tests.
 
@@ -687,8 +703,8 @@ The following results were measured by these tests.
 
 The unit was also built alone for the period less 278 ps with
 ``make synth-margin-mem`` and timed at the 2.78 ns period on its data paths
-with ``tools/timing.sh ak_mem 278``. The result is shown below against the
-target of no endpoint under 278 ps.
+with ``tools/timing.sh ak_mem 278 build/infra/synth_margin/ak_mem.v``. The
+result is shown below against the target of no endpoint under 278 ps.
 
 .. list-table:: Timing of the unit alone
    :header-rows: 1
@@ -698,8 +714,8 @@ target of no endpoint under 278 ps.
      - Worst slack
      - Endpoints under 278 ps
    * - ``BANKS`` = 16
-     - 283,675
-     - 377.3 ps (``u_scalar.req_r`` into the generator's ``cur_r``)
+     - 283,379
+     - 278.4 ps (``u_scalar.req_r`` into the generator's ``acc_r``)
      - none
 
 A capture write to a bank that is not bound to the writing channel, and two

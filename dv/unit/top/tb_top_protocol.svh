@@ -795,14 +795,15 @@
   // to the ring return (L) and from the return to the hand-over request.
   // Rounds 1 to 6 abort by the program (MODE 0, d = round - 1 instructions
   // after the release). Every later round places a deadline miss of group 1
-  // at post + L + k, k = -6 to 8, which reaches slots after t0 that the
+  // at post + L + k, k = -6 to 2, which reaches slots after t0 that the
   // program abort cannot, because the abort instruction must follow the
-  // release. A round is classed by its slot, the return plus the measured
+  // release. A later miss is not placed, because the detect of the hand-over
+  // arms the deadline again from GRP_DEADLINE. A round is classed by its slot, the return plus the measured
   // lag, which is where the held trigger's hand-over reaches ak_mem unless
   // the kill holds it back.
   localparam int RK_PROGRAM_ROUNDS = 6;
   localparam int RK_MISS_FIRST     = -6;
-  localparam int RK_MISS_LAST      = 8;
+  localparam int RK_MISS_LAST      = 2;
 
   task automatic test_ring_kill_sweep();
     owner_t      chan  = '{kind: OWN_CHAN, id: 5'd0};

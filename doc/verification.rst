@@ -405,8 +405,9 @@ t0 - 5. A slot after t0 is not reachable from the program, because the
 abort must follow the release, so the later rounds place a deadline miss of
 the group through the registers at 6 cycles before to 2 cycles after the
 return. A later miss would come after the detect of the hand-over, which
-arms the deadline again. The test fails unless some round puts the slot on t0 + 1, and it
-ends a round that still has the kill up 1,000 cycles after t0 as a hang.
+arms the deadline again. The test fails unless some round puts the slot on
+t0 + 1, and it ends a round that still has the kill up 1,000 cycles after t0
+as a hang.
 
 3.4 Top-level feature tests
 ---------------------------

@@ -695,7 +695,6 @@
   // group 1 as owner or final owner at its restart, and the held trigger must
   // either be used before the kill or hand the ring to the restarted group.
   localparam int RK_RING   = 2;
-  localparam int RK_ROUNDS = 16;
   localparam int RK_NONE   = -1;
 
   bit rk_on = 1'b0;

@@ -669,4 +669,7 @@ and was then shown by a unit test.
        in ARMED, so the trigger is posted after the re-arm.
      - ``mem_kill_hand_seed_amber`` (hand-over at 0, 1, 2, 3 and 6 cycles
        after the first kill cycle), ``dfe_abort_return_calm`` (ring back
-       two cycles before, one before and in the first kill cycle)
+       two cycles before, one before and in the first kill cycle), and at
+       the top ``top_protocol_ring_hand_kill_sweep`` (hand-over from two
+       cycles before to three after the first kill cycle, which hung the
+       design before the fix)

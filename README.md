@@ -1,4 +1,4 @@
-# Angklung-BBP release 1.0
+# Angklung-BBP
 
 Angklung-BBP is a programmable baseband processor IP that receives a
 four-antenna OFDM stream and a narrowband single-carrier stream at the same
@@ -7,10 +7,17 @@ task contexts issues long vector jobs, one per cycle, to execution units that
 work concurrently on their own data banks. Banks pass between units by
 reconnecting a crossbar, never by copying, and every bank has one owner. An
 earliest-deadline scheduler switches contexts at yields and aborts a failing
-task group with all its banks and unit slots in one sequence. Release 1.0
-holds every unit below, built and running at the top level, in hand-written
-SystemVerilog for one 360 MHz clock (2.78 ns) on ASAP7. Failing tests,
-missed targets and open items are listed in `dv/tests/known_issues.txt`.
+task group with all its banks and unit slots in one sequence. Every unit
+below is built and runs at the top level, in hand-written SystemVerilog for
+one 360 MHz clock (2.78 ns) on ASAP7. Failing tests, missed targets and open
+items are listed in `dv/tests/known_issues.txt`.
+
+Release 1.0 is not made yet. An abort could hang when a capture ring was
+handed to the packet group in the cycle in which the data memory took that
+group's kill (design review DR-45). The fix is in this RTL, but the
+whole-design synthesis, the layouts of the data memory and the front end
+and the combined workload over 200 seeds were run on the RTL before it, as
+the table below says.
 
 ## 1 Features
 
@@ -86,7 +93,7 @@ The following table gives the measured figures against the requirements'
 targets, the units' own stated figures and the team's timing margin of a
 tenth of the period, with the make target that measured each. Synthesis
 figures are the synthesis tool's estimates at the ASAP7 slow corner. A row
-says when it was measured on RTL or programs older than this release.
+says when it was measured on RTL or programs older than this commit.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|

@@ -148,7 +148,7 @@ generators) and by its parts (`make pnr-mem_bank`, `make pnr-mem_scalar`).
 | Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 284 cycles, first issue to last completion | `make test TESTS=bit_budget` |
 | DMA, 1,024 words, subordinate always ready | one 128-bit beat per cycle | 256 beats in 255 cycles each way | `make test TESTS=dma_rate_seed_amber` |
 | NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB | `make calu-bounds` |
-| Combined workload, 200 seeds | 0 deadline misses | not shown over 200 seeds on the design: with this landing's programs, 150 seeds and the cases tb_nb_single and tb_ofdm_single pass with no miss and every payload delivered (seeds 0 to 23, 95 to 129 and 131 to 150 on commit cfea0bb, the others on commits 290a099 and 57dd729; seeds 0, 6, 18, 121, 122 and 150 identical before and after the scheduler change, dv/workload/README.rst section 7.3); smallest slack: OFDM header 1,747 cycles, seed 18; data symbol 2,019, seed 150; packet end 2,937, seed 55; narrowband header 1,006, seed 121; narrowband burst 18,746, seed 122; seeds 71 to 79 and 151 to 191 were not run with them; on the reference model all 200 seeds pass with no miss | `make workload-design`, `make workload` |
+| Combined workload, 200 seeds | 0 deadline misses | not shown over 200 seeds on the design: with this landing's programs, 151 seeds and the cases tb_nb_single and tb_ofdm_single pass with no miss and every payload delivered (seeds 0 to 23, 95 to 129 and 131 to 150 on commit cfea0bb, the others on commits 290a099 and 57dd729; seeds 0, 6, 18, 121, 122 and 150 identical before and after the scheduler change, dv/workload/README.rst section 7.3); smallest slack: OFDM header 1,747 cycles, seed 18; data symbol 2,019, seed 150; packet end 2,937, seed 55; narrowband header 1,006, seed 121; narrowband burst 18,746, seed 122; seed 183 fails on a receive-program read of never-written ring words (known issues); seeds 72 to 79, 151 to 182 and 184 to 191 were not run with them; on the reference model all 200 seeds pass with no miss | `make workload-design`, `make workload` |
 | OFDM cycles per symbol, unit by unit | 2,304 cycles | median (largest) per data symbol over the 177 windows of the design seeds above, ticket waits included: CMAC0 1,070 (1,137), CMAC1 1,112 (1,190), CALU 1,248 (1,317), VIT 770 (1,596), BIT 276 (595), controller 1,269 (1,365; 985 instructions); combining by VMUL lane sums on both MAC clusters; symbols processed within the 2,592-cycle symbol time | `make workload-budget` |
 | Formal proofs at two contexts and four banks | every proof decided | all 11 earlier tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress) as lines of `make test` on this landing's RTL, in the `.ci/run` above; the four run control tasks (`runctl.leave`, `.order`, `.halting` proved, `runctl.reach` reaching every case) pass on the RTL with the leave order fixed | `make formal`, `make test TESTS='formal_*'`, `make test TESTS='*runctl*'` |
 | Mutants, one-line faults planted on a copy of the RTL (deliberate test bugs, `dv/mutants/mutants.tsv`) | each killed by its test, at most two waived | 44 rows on this landing's RTL: 40 killed, 3 proved equivalent (m18, m38, m42), m39 waived with its reason | `make test TESTS='mutant_*'`, `make mutants` |

@@ -977,10 +977,55 @@ branches) and all 31 cover points, the figures that the selection had
 computed from the counts. With the builds, the set needs about 6,980 CPU
 seconds, and ``.ci/run`` with it about 13,300, which is 28 minutes on eight
 cores kept busy with nothing else running. That total is an estimate from
-the CPU seconds above, and ``.ci/run`` has not been measured with this set. The aim of half an hour for
-``.ci/run`` was not shown on this machine. In the run above the pool took
-3,442 s of wall clock for 14,731 CPU seconds, 1.9 times what eight free
-cores would need (known issues, ``coverage_ci_time``).
+the CPU seconds above.
+
+The following table gives ``.ci/run`` with the 71-run set, measured in a
+clean clone of this commit's RTL and tests with an empty HOME at normal
+priority. The workload runs of the machine were stopped for it, and one
+other simulation ran beside it for part of the time (load average 24 to
+45, most of it the run's own jobs).
+
+.. list-table:: CI run measured (``.ci/run``, 71 coverage runs)
+   :header-rows: 1
+
+   * - Step
+     - Wall clock
+     - CPU time
+     - Result
+   * - Packages and tool check
+     - 11 s
+     - 11 s
+     - passes
+   * - ``make lint``, beside the pool
+     - 55 s
+     - 44 s
+     - passes
+   * - ``make elab``, beside the pool
+     - 2 s
+     - 2 s
+     - passes
+   * - Pool of ``make ci-runs``, all
+     - 1,973 s
+     - 14,110 s
+     - passes
+   * - Of it, the 615 tests of ``make test``
+     - in the pool
+     - 7,480 s
+     - 611 pass, 4 fail as listed in the known issues
+   * - Of it, the 71 coverage runs
+     - in the pool
+     - 6,577 s
+     - 71 pass; 98.7 % of lines, 95.9 % of branches (``ak_cfg`` lowest at
+       85.5 % of branches), every cover point hit
+   * - ``.ci/run`` in all
+     - 1,984 s (33.1 min)
+     - about 14,170 s
+     - passes
+
+``.ci/run`` took 33.1 minutes against the aim of half an hour. The pool
+kept the eight cores busy for most of its length, so the time follows the
+CPU seconds, of which the coverage runs of the top-level testbench and the
+longest simulator runs are the largest part.
 
 
 5 Mutants

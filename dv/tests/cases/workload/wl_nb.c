@@ -171,6 +171,9 @@ static void burst(void)
   uint32_t crc_ok;
   uint32_t index;
   uint32_t header_deadline;
+  uint32_t held;
+  uint32_t missing;
+  uint32_t k;
 
   /* A second fire inside a burst already decoded was held while the ring
    * was out, and is dropped here rather than decoding the burst twice. */
@@ -181,6 +184,8 @@ static void burst(void)
   index = bursts++;
   __asm__ volatile(".insn i 0x73, 2, %0, x0, -1024" : "=r"(start));
   from = trig - PRE;
+  held = (trig - AK_CAP_REL(WL_CHAN_NB)) & 0xFFFFu;
+  missing = held < PRE ? PRE - held : 0u;
   wl_record(WL_CHAN_NB, index, trig, WL_STAGE_DETECT, 0u, 0u, 0u, start);
 
   /* offset from the preamble period */
@@ -194,7 +199,15 @@ static void burst(void)
   /* sync word: correlation peak of the turned samples gives timing, phase
    * and amplitude */
   (void)wl_ring_wait(WL_CHAN_NB, from, SEARCH_FIRST + SEARCH + SYNC_SAMPLES + 2u, AK_EV_WMARK1);
-  wl_rot_ring(WL_RING_NB, from, 1u, WL_B_NB_SYM, S_ROT, SEARCH_FIRST + SEARCH + SYNC_SAMPLES + 2u, freq, 0u, 0u);
+  /* A trigger less than PRE samples after the channel was enabled keeps a
+   * shorter history (ak_dfe section 3.5), and the ring words before it were
+   * never written. Their places are zeroed and the rotation starts at the
+   * oldest sample held, with its phase advanced to match. */
+  for (k = 0; k < missing; k++) {
+    AK_BANK_WORD(WL_B_NB_SYM, S_ROT + k) = 0u;
+  }
+  wl_rot_ring(WL_RING_NB, from + missing, 1u, WL_B_NB_SYM, S_ROT + missing,
+              SEARCH_FIRST + SEARCH + SYNC_SAMPLES + 2u - missing, freq, freq * missing, 0u);
   ak_vwait(1u << AK_UNIT_CALU);
   /* Every lag is tried, because with two samples a symbol a search at
    * every other lag can land half a symbol off the true peak, where a

@@ -173,6 +173,7 @@ static void burst(void)
   uint32_t header_deadline;
   uint32_t held;
   uint32_t missing;
+  uint32_t oldest;
   uint32_t k;
 
   /* A second fire inside a burst already decoded was held while the ring
@@ -186,19 +187,22 @@ static void burst(void)
   from = trig - PRE;
   held = (trig - AK_CAP_REL(WL_CHAN_NB)) & 0xFFFFu;
   missing = held < PRE ? PRE - held : 0u;
+  oldest = from + missing;
   wl_record(WL_CHAN_NB, index, trig, WL_STAGE_DETECT, 0u, 0u, 0u, start);
 
   /* offset from the preamble period */
   /* The trigger comes early in the preamble, so the samples from it on
-   * are all preamble. */
-  (void)wl_ring_wait(WL_CHAN_NB, trig, COARSE_COUNT + PERIOD, AK_EV_WMARK1);
+   * are all preamble. The ring is released only up to the oldest sample
+   * that the sync rotation reads, because a release past it makes the
+   * next release fail and that wait's watermark come PRE samples late. */
+  (void)wl_ring_wait(WL_CHAN_NB, oldest, trig + COARSE_COUNT + PERIOD - oldest, AK_EV_WMARK1);
   wl_dot_ring(AK_UNIT_CMAC1, WL_RING_NB, trig, PERIOD, WL_B_NB_BITS, COARSE_COUNT, 18u, &re, &im);
   freq = (uint32_t)(-(wl_atan2(im, re) / (int32_t)PERIOD));
   ak_yield();
 
   /* sync word: correlation peak of the turned samples gives timing, phase
    * and amplitude */
-  (void)wl_ring_wait(WL_CHAN_NB, from, SEARCH_FIRST + SEARCH + SYNC_SAMPLES + 2u, AK_EV_WMARK1);
+  (void)wl_ring_wait(WL_CHAN_NB, oldest, from + SEARCH_FIRST + SEARCH + SYNC_SAMPLES + 2u - oldest, AK_EV_WMARK1);
   /* A trigger less than PRE samples after the channel was enabled keeps a
    * shorter history (ak_dfe section 3.5), and the ring words before it were
    * never written. Their places are zeroed and the rotation starts at the
@@ -206,7 +210,7 @@ static void burst(void)
   for (k = 0; k < missing; k++) {
     AK_BANK_WORD(WL_B_NB_SYM, S_ROT + k) = 0u;
   }
-  wl_rot_ring(WL_RING_NB, from + missing, 1u, WL_B_NB_SYM, S_ROT + missing,
+  wl_rot_ring(WL_RING_NB, oldest, 1u, WL_B_NB_SYM, S_ROT + missing,
               SEARCH_FIRST + SEARCH + SYNC_SAMPLES + 2u - missing, freq, freq * missing, 0u);
   ak_vwait(1u << AK_UNIT_CALU);
   /* Every lag is tried, because with two samples a symbol a search at

@@ -14,10 +14,8 @@ items are listed in `dv/tests/known_issues.txt`.
 
 Release 1.0 is not made yet. An abort could hang when a capture ring was
 handed to the packet group in the cycle in which the data memory took that
-group's kill (design review DR-45). The fix is in this RTL, but the
-whole-design synthesis, the layouts of the data memory and the front end
-and the combined workload over 200 seeds were run on the RTL before it, as
-the table below says.
+group's kill (design review DR-45). The fix is in this RTL, but the combined
+workload over 200 seeds has not been run on it, as the table below says.
 
 ## 1 Features
 
@@ -121,14 +119,14 @@ says when it was measured on RTL or programs older than this commit.
 | Protocol models | each under 5 minutes | ownership 249,825 states in 7 s, issue pipeline 235,838 states in 60 s, 113 s for the whole target with every failing variant giving its counterexample (commit 290a099; the models do not read the RTL) | `make model` |
 | Line and branch coverage of the RTL, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 95.9 % of branches over the 71 runs of the CI set in the `.ci/run` of the next row, every cover point hit, no exclusions (the earlier set of 256 runs gave 98.7 % and 97.2 %) | `make coverage-ci` |
 | `.ci/run` in a clean clone with an empty HOME | half an hour (aim) | 33.1 minutes (1,984 s), passing: lint, 611 tests passing and the 4 listed known issues failing, elab, and coverage; the machine's workload runs were stopped for it (`doc/verification.rst` section 4.1) | `.ci/run` |
-| Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +78.1 ps, 797,448 cells, met by 74 ps by the synthesis estimate (RTL of commit 57dd729, before the data memory's kill fixes); endpoints under 278 ps in ak_ctl (49), ak_sched (30, `slack_group_r` into `min_slack_r`, 255.4 ps), ak_dfe (2) and ak_calu (1); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
+| Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +84.4 ps, total negative slack 0, 797,653 cells, met by 109 ps by the synthesis estimate (RTL of commit 733f600, the RTL of this commit); endpoints under 278 ps in ak_ctl (31), ak_mem (13, from 179.7 ps, the scalar request into the address generators), ak_bit (4) and ak_dfe (2); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps below the period | 278 ps to spare | worst -5.9 ps, in the controller's multiplier (16 endpoints) | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 14 ps, ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
 | Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_sched (354.4 ps), ak_vit (340 ps), ak_cmac (330.0 ps), ak_bit (378 ps), ak_dma (344 ps), ak_calu (359.6 ps), ak_dfe (404.1 ps) and ak_cfg (468.1 ps); ak_ctl 172.4 ps with 53 endpoints under it (multiplier, retired-count incrementers), ak_mem 195.9 ps with 126 (scalar request into the address generators); ak_bit, ak_dma, ak_calu, ak_dfe and ak_cfg from earlier runs on unchanged RTL | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
 | Layout, each unit alone at the WC and BC corners | every net routed, no router violation, no negative setup or hold slack at 2.78 ns | met by all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar, section 5 | `make pnr-<unit>` |
 | Routed netlist against its RTL | proved equal | proved for all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar | `make pnr-<unit>` |
-| Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL, on the netlist of commit 57dd729 built with the committed SDC | `make synth`, `make gate-fft` |
-| Synthesized netlist started from X, control outputs after reset | known | known at all 242 checked edges, on the same netlist | `make synth`, `make gate-reset` |
+| Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL (703 checks), on the netlist of the RTL of this commit built with the committed SDC | `make synth`, `make gate-fft` |
+| Synthesized netlist started from X, control outputs after reset | known | known, on the same netlist | `make synth`, `make gate-reset` |
 
 The margin rows, the endpoints under the margin and the runs behind each
 row are described in the known issues (`timing_margin_*`, `pnr_*`,
@@ -159,15 +157,17 @@ each layout.
 | ak_mem_scalar          | 661.4 | 74.7 | 876.0 | 19.5 |
 | ak_cmac                | 583.9 | 62.5 | 833.6 | 16.6 |
 | ak_calu                | 567.9 | 55.4 | 834.1 |  7.1 |
-| ak_dfe                 | 627.6 | 60.9 | 847.7 | 11.3 |
+| ak_dfe                 | 618.9 | 39.5 | 873.3 |  7.5 |
 | ak_vit                 | 226.6 | 42.4 | 766.9 | 14.4 |
 | ak_bit                 | 394.2 | 63.0 | 744.4 | 17.2 |
 | ak_dma                 | 756.8 | 38.2 | 935.6 | 16.3 |
 | ak_cfg                 | 783.7 | 52.7 | 918.1 | 18.4 |
 
-Every layout routes every net with no router violation. Each was made on
-RTL that is unchanged in this release, and the commit of each is given in
-the known issues (`pnr_*`).
+Every layout routes every net with no router violation. ak_dfe was laid out
+on the RTL of this commit and ak_sched on that of commit 57dd729, whose
+scheduler RTL is the same. MEM_LAYOUT_STATUS The other units were laid out
+on RTL that is unchanged since, and the commit of each is given in the
+known issues (`pnr_*`).
 
 ## 6 Not run
 

@@ -153,7 +153,7 @@ each layout.
 |---|---|---|---|---|
 | ak_ctl                 | 106.6 | 72.5 | 595.0 | 10.4 |
 | ak_sched               | 484.4 | 52.0 | 771.6 | 18.4 |
-| ak_mem (`BANKS = 4`)   | 503.0 | 68.0 | 809.0 | 16.5 |
+| ak_mem (`BANKS = 4`)   | 580.6 | 65.6 | 834.8 |  9.1 |
 | ak_mem_scalar          | 661.4 | 74.7 | 876.0 | 19.5 |
 | ak_cmac                | 583.9 | 62.5 | 833.6 | 16.6 |
 | ak_calu                | 567.9 | 55.4 | 834.1 |  7.1 |
@@ -163,11 +163,11 @@ each layout.
 | ak_dma                 | 756.8 | 38.2 | 935.6 | 16.3 |
 | ak_cfg                 | 783.7 | 52.7 | 918.1 | 18.4 |
 
-Every layout routes every net with no router violation. ak_dfe was laid out
-on the RTL of this commit and ak_sched on that of commit 57dd729, whose
-scheduler RTL is the same. MEM_LAYOUT_STATUS The other units were laid out
-on RTL that is unchanged since, and the commit of each is given in the
-known issues (`pnr_*`).
+Every layout routes every net with no router violation, and each routed
+netlist is proved equal to its RTL. ak_dfe and ak_mem were laid out on the
+RTL of this commit and ak_sched on that of commit 57dd729, whose scheduler
+RTL is the same. The other units were laid out on RTL that is unchanged
+since, and the commit of each is given in the known issues (`pnr_*`).
 
 ## 6 Not run
 

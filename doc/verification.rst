@@ -141,7 +141,7 @@ A subset runs with ``make test TESTS='top_*'``.
 The tests are kept in one list per unit or area under ``dv/tests/lists``.
 The following table gives each list, the number of tests it holds and what
 they check. Unit documents describe the individual tests. In all, the lists
-hold 591 tests.
+hold 615 tests.
 
 .. list-table:: Test lists
    :header-rows: 1
@@ -185,7 +185,7 @@ hold 591 tests.
        in mid-program, random multi-context programs replayed against the
        reference model
    * - ``dfe.list``
-     - 36
+     - 37
      - ak_dfe: capture with history, release, watermark, held trigger,
        abort, two channels, a port named by both channels (``dfe_overlap_*``),
        the owner-change reactions of ak_dfe.rst 3.2 (``dfe_owner_delay_*``),
@@ -200,12 +200,12 @@ hold 591 tests.
        the quiesce sequence, grant rank, rate, cross-check against the
        reference model, and the DMA design review cases at the top level
    * - ``formal.list``
-     - 24
+     - 34
      - The 11 proof tasks of ``doc/formal.rst`` (``formal_*``), and the
        proof properties and ownership invariants as concurrent assertions
        in random simulation (``fv_*_sva_*``, 13 runs)
    * - ``mem.list``
-     - 15
+     - 16
      - ak_mem: every address mode, stream rate, concurrent streams, scalar
        path, ownership and tickets under random traffic, registers, reset,
        random start state
@@ -242,18 +242,18 @@ hold 591 tests.
        deeper Viterbi traceback's restore lead, state area edge, extreme
        inputs, kills in a pass and held output
    * - ``sched.list``
-     - 24
+     - 25
      - ak_sched: pick order, wait and events, abort sequence, deadline miss,
        debug, the controller records registered at the input, registers,
        reset, random traffic and abort storms
    * - ``tb.list``
-     - 108
+     - 112
      - The class-based top-level testbench of ``dv/tb``, driven through the
        ports with programs written for each test and the reference model as
        scoreboard: reset outputs and reset in mid-traffic, APB and firmware
        random traffic, and the feature tests of section 3.4
    * - ``top.list``
-     - 39
+     - 46
      - White-box integration tests of ``ak_top``: FFT of every size end to
        end, the design review cases of section 2 of ``doc/design_review.rst``
        and the later fixes of section 3.5, the yield latency, workers aborted

@@ -122,7 +122,7 @@ says when it was measured on RTL or programs older than this commit.
 | Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +84.4 ps, total negative slack 0, 797,653 cells, met by 109 ps by the synthesis estimate (RTL of commit 733f600, the RTL of this commit); endpoints under 278 ps in ak_ctl (31), ak_mem (13, from 179.7 ps, the scalar request into the address generators), ak_bit (4) and ak_dfe (2); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps below the period | 278 ps to spare | worst -5.9 ps, in the controller's multiplier (16 endpoints) | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 14 ps, ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
-| Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_sched (354.4 ps), ak_vit (340 ps), ak_cmac (330.0 ps), ak_bit (378 ps), ak_dma (344 ps), ak_calu (359.6 ps), ak_dfe (404.1 ps) and ak_cfg (468.1 ps); ak_ctl 172.4 ps with 53 endpoints under it (multiplier, retired-count incrementers), ak_mem 195.9 ps with 126 (scalar request into the address generators); ak_bit, ak_dma, ak_calu, ak_dfe and ak_cfg from earlier runs on unchanged RTL | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
+| Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_sched (354.4 ps), ak_vit (340 ps), ak_cmac (330.0 ps), ak_bit (378 ps), ak_dma (344 ps), ak_calu (359.6 ps), ak_dfe (404.1 ps, before the held-trigger change at the ring's return) and ak_cfg (468.1 ps); ak_ctl 172.4 ps with 53 endpoints under it (multiplier, retired-count incrementers), ak_mem 195.9 ps with 126 (scalar request into the address generators); ak_bit, ak_dma, ak_calu, ak_dfe and ak_cfg from earlier runs on unchanged RTL | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
 | Layout, each unit alone at the WC and BC corners | every net routed, no router violation, no negative setup or hold slack at 2.78 ns | met by all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar, section 5 | `make pnr-<unit>` |
 | Routed netlist against its RTL | proved equal | proved for all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar | `make pnr-<unit>` |
 | Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL (703 checks), on the netlist of the RTL of this commit built with the committed SDC | `make synth`, `make gate-fft` |

@@ -1,4 +1,4 @@
-# Angklung-BBP release 1.0
+# Angklung-BBP
 
 Angklung-BBP is a programmable baseband processor IP that receives a
 four-antenna OFDM stream and a narrowband single-carrier stream at the same
@@ -7,10 +7,15 @@ task contexts issues long vector jobs, one per cycle, to execution units that
 work concurrently on their own data banks. Banks pass between units by
 reconnecting a crossbar, never by copying, and every bank has one owner. An
 earliest-deadline scheduler switches contexts at yields and aborts a failing
-task group with all its banks and unit slots in one sequence. Release 1.0
-holds every unit below, built and running at the top level, in hand-written
-SystemVerilog for one 360 MHz clock (2.78 ns) on ASAP7. Failing tests,
-missed targets and open items are listed in `dv/tests/known_issues.txt`.
+task group with all its banks and unit slots in one sequence. Every unit
+below is built and runs at the top level, in hand-written SystemVerilog for
+one 360 MHz clock (2.78 ns) on ASAP7. Failing tests, missed targets and open
+items are listed in `dv/tests/known_issues.txt`.
+
+Release 1.0 is not made yet. An abort could hang when a capture ring was
+handed to the packet group in the cycle in which the data memory took that
+group's kill (design review DR-45). The fix is in this RTL, but the combined
+workload over 200 seeds has not been run on it, as the table below says.
 
 ## 1 Features
 
@@ -86,7 +91,7 @@ The following table gives the measured figures against the requirements'
 targets, the units' own stated figures and the team's timing margin of a
 tenth of the period, with the make target that measured each. Synthesis
 figures are the synthesis tool's estimates at the ASAP7 slow corner. A row
-says when it was measured on RTL or programs older than this release.
+says when it was measured on RTL or programs older than this commit.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
@@ -106,22 +111,22 @@ says when it was measured on RTL or programs older than this release.
 | Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 284 cycles, first issue to last completion | `make test TESTS=bit_budget` |
 | DMA, 1,024 words, subordinate always ready | one 128-bit beat per cycle | 256 beats in 255 cycles each way | `make test TESTS=dma_rate_seed_amber` |
 | NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB, on the unit's bit-exact model, run again on commit 290a099 | `make calu-bounds` |
-| Combined workload, 200 seeds, on the design | 0 deadline misses | not shown for all 200 seeds: 95 seeds and the cases tb_ofdm_single and tb_nb_single pass with no miss and every payload delivered, 79 of the seeds (0 to 23, 95 to 129, 131 to 150) with this release's programs and 16 (80 to 94, 130) with the narrowband program before its done-order change; smallest slack 1,006 cycles (narrowband header, seed 121); seeds 24 to 79 and 151 to 199 not run with these programs | `make workload-design` |
-| Combined workload, 200 seeds, on the reference model | 0 deadline misses | 0 misses on all 200 seeds, with job times estimated from the unit documents | `make workload` |
+| Combined workload, 200 seeds, on the design | 0 deadline misses | not shown for all 200 seeds on this commit: with the narrowband program before its history fix, 184 seeds (0 to 154 and 170 to 199 but 183) and the cases tb_ofdm_single and tb_nb_single pass with no miss and every payload delivered, on the RTL of commits cfea0bb, 290a099, 57dd729 and 733f600 (`dv/workload/README.rst` section 7.3); smallest slack OFDM header 1,747 cycles (seed 18), data symbol 1,943 (76), packet end 2,476 (76), narrowband header 1,006 (121), narrowband burst 18,524 (170); seed 183 stopped on ring words that the program read before they were written, which the program of this commit fixes, and with it seeds 183 and 121 and both cases pass on this commit's RTL (narrowband header slack of seed 121 now 9,297); seeds 155 to 169 not run | `make workload-design` |
+| Combined workload, 200 seeds, on the reference model | 0 deadline misses | 0 misses on all 200 seeds with this commit's program, with job times estimated from the unit documents | `make workload` |
 | OFDM work per data symbol, unit by unit, over the 177 windows of the design seeds above | within the 2,304-cycle symbol | median CMAC0 1,070, CMAC1 1,112, CALU 1,248, VIT 770, BIT 276 and controller 1,269 cycles (985 instructions), ticket waits included; largest VIT 1,596; the per-unit budgets of architecture section 9 (780, 1,080, 450, 1,200, 450 and 400) are missed by CMAC0, CMAC1, CALU and the controller, and by the largest VIT figure | `make workload-budget` |
 | Formal proofs at two contexts and four banks | every proof decided | all 11 earlier tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), and the four run control tasks (`runctl.leave`, `.order` and `.halting` proved, `runctl.reach` reaching every case) | `make formal`, `make test TESTS='formal_*'`, `make test TESTS='*runctl*'` |
 | Mutants, one-line faults planted in a copy of the RTL (deliberate test bugs, `dv/mutants/mutants.tsv`) | each killed, at most two waived | 44 rows: 40 killed, 3 proved equivalent (m18, m38, m42), m39 waived with its reason | `make test TESTS='mutant_*'`, `make mutants` |
 | Protocol models | each under 5 minutes | ownership 249,825 states in 7 s, issue pipeline 235,838 states in 60 s, 113 s for the whole target with every failing variant giving its counterexample (commit 290a099; the models do not read the RTL) | `make model` |
-| Line and branch coverage of the RTL, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 96.1 % of branches over the 71 runs of the CI set, all 31 cover points hit, no exclusions (the earlier set of 256 runs gave 98.7 % and 97.2 %) | `make coverage-ci` |
-| `.ci/run` in a clean clone with an empty HOME | half an hour (aim) | CI_TIME_PENDING | `.ci/run` |
-| Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +78.1 ps, 797,448 cells, met by 74 ps by the synthesis estimate (RTL of commit 57dd729, before the data memory's kill fixes); endpoints under 278 ps in ak_ctl (49), ak_sched (30, `slack_group_r` into `min_slack_r`, 255.4 ps), ak_dfe (2) and ak_calu (1); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
+| Line and branch coverage of the RTL, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 95.9 % of branches over the 71 runs of the CI set in the `.ci/run` of the next row, every cover point hit, no exclusions (the earlier set of 256 runs gave 98.7 % and 97.2 %) | `make coverage-ci` |
+| `.ci/run` in a clean clone with an empty HOME | half an hour (aim) | 33.1 minutes (1,984 s), passing: lint, 611 tests passing and the 4 listed known issues failing, elab, and coverage; the machine's workload runs were stopped for it (`doc/verification.rst` section 4.1) | `.ci/run` |
+| Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +84.4 ps, total negative slack 0, 797,653 cells, met by 109 ps by the synthesis estimate (RTL of commit 733f600, the RTL of this commit); endpoints under 278 ps in ak_ctl (31), ak_mem (13, from 179.7 ps, the scalar request into the address generators), ak_bit (4) and ak_dfe (2); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps below the period | 278 ps to spare | worst -5.9 ps, in the controller's multiplier (16 endpoints) | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 14 ps, ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
 | Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_sched (354.4 ps), ak_vit (340 ps), ak_cmac (330.0 ps), ak_bit (378 ps), ak_dma (344 ps), ak_calu (359.6 ps), ak_dfe (404.1 ps) and ak_cfg (468.1 ps); ak_ctl 172.4 ps with 53 endpoints under it (multiplier, retired-count incrementers), ak_mem 195.9 ps with 126 (scalar request into the address generators); ak_bit, ak_dma, ak_calu, ak_dfe and ak_cfg from earlier runs on unchanged RTL | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
 | Layout, each unit alone at the WC and BC corners | every net routed, no router violation, no negative setup or hold slack at 2.78 ns | met by all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar, section 5 | `make pnr-<unit>` |
 | Routed netlist against its RTL | proved equal | proved for all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar | `make pnr-<unit>` |
-| Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL, on the netlist of commit 57dd729 built with the committed SDC | `make synth`, `make gate-fft` |
-| Synthesized netlist started from X, control outputs after reset | known | known at all 242 checked edges, on the same netlist | `make synth`, `make gate-reset` |
+| Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL (703 checks), on the netlist of the RTL of this commit built with the committed SDC | `make synth`, `make gate-fft` |
+| Synthesized netlist started from X, control outputs after reset | known | known, on the same netlist | `make synth`, `make gate-reset` |
 
 The margin rows, the endpoints under the margin and the runs behind each
 row are described in the known issues (`timing_margin_*`, `pnr_*`,
@@ -148,35 +153,38 @@ each layout.
 |---|---|---|---|---|
 | ak_ctl                 | 106.6 | 72.5 | 595.0 | 10.4 |
 | ak_sched               | 484.4 | 52.0 | 771.6 | 18.4 |
-| ak_mem (`BANKS = 4`)   | 503.0 | 68.0 | 809.0 | 16.5 |
+| ak_mem (`BANKS = 4`)   | 580.6 | 65.6 | 834.8 |  9.1 |
 | ak_mem_scalar          | 661.4 | 74.7 | 876.0 | 19.5 |
 | ak_cmac                | 583.9 | 62.5 | 833.6 | 16.6 |
 | ak_calu                | 567.9 | 55.4 | 834.1 |  7.1 |
-| ak_dfe                 | 627.6 | 60.9 | 847.7 | 11.3 |
+| ak_dfe                 | 618.9 | 39.5 | 873.3 |  7.5 |
 | ak_vit                 | 226.6 | 42.4 | 766.9 | 14.4 |
 | ak_bit                 | 394.2 | 63.0 | 744.4 | 17.2 |
 | ak_dma                 | 756.8 | 38.2 | 935.6 | 16.3 |
 | ak_cfg                 | 783.7 | 52.7 | 918.1 | 18.4 |
 
-Every layout routes every net with no router violation. Each was made on
-RTL that is unchanged in this release, and the commit of each is given in
-the known issues (`pnr_*`).
+Every layout routes every net with no router violation, and each routed
+netlist is proved equal to its RTL. ak_dfe and ak_mem were laid out on the
+RTL of this commit and ak_sched on that of commit 57dd729, whose scheduler
+RTL is the same. The other units were laid out on RTL that is unchanged
+since, and the commit of each is given in the known issues (`pnr_*`).
 
 ## 6 Not run
 
-The following were not run for this release:
+The following were not run on this commit:
 
+* `make workload-design` over the 200 seeds with this commit's program and
+  RTL. Seeds 155 to 169 were not run with any recent program, and the case
+  combined_short (a back-to-back second packet and a narrowband burst) last
+  passed on the design with an earlier program. The workload's directed
+  decoy and weak-packet cases have run on the reference model only.
 * Layout of the whole design, of the 16-bank ak_mem, and of ak_mem_own and
-  ak_mem_xbar alone. Whether the whole design's +13.4 ps of setup slack
-  holds after layout is therefore open.
-* `make workload-design` on seeds 24 to 79 and 151 to 199 with this
-  release's programs, and the case combined_short (a back-to-back second
-  packet and a narrowband burst), which passed with the earlier programs.
-  The workload's directed decoy and weak-packet cases have run on the
-  reference model only.
+  ak_mem_xbar alone. Whether the whole design's setup slack holds after
+  layout is open.
+* The whole-design margin build (`make synth-margin`) since commit 1613154,
+  and the mutant table as a whole (`make mutants`); each row ran as a line
+  of `make test` in the `.ci/run` above.
 * `make tb-long`, `make coverage` over every list and `make coverage-select`.
-* `make model` on this release. The protocol models do not read the RTL.
-* `.ci/run` on an idle machine.
 
 ## 7 Documents
 

@@ -756,7 +756,7 @@ partial one.
   output word.
 * The longer variants of the preemption tests (span of 512 words, DEMAP,
   bit and chained Viterbi tables with HALT and RESUME) are part of
-  ``make tb-long``, outside CI, and were not run in this release.
+  ``make tb-long``, outside CI, and were not run for this commit.
 * The DMA tests of the class-based testbench (``tb_dma_*``) place the
   SLVERR on the first beat of a move, because the AXI memory answers a
   whole burst by its start address. An error in the middle of a move, a

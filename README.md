@@ -111,7 +111,7 @@ says when it was measured on RTL or programs older than this commit.
 | Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 284 cycles, first issue to last completion | `make test TESTS=bit_budget` |
 | DMA, 1,024 words, subordinate always ready | one 128-bit beat per cycle | 256 beats in 255 cycles each way | `make test TESTS=dma_rate_seed_amber` |
 | NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB, on the unit's bit-exact model, run again on commit 290a099 | `make calu-bounds` |
-| Combined workload, 200 seeds, on the design | 0 deadline misses | not shown for all 200 seeds on this commit: with the narrowband program before its history fix, 195 seeds (0 to 166 and 170 to 199 but 163 and 183) and the cases tb_ofdm_single and tb_nb_single pass with no miss and every payload delivered, on the RTL of commits cfea0bb, 290a099, 57dd729 and 733f600 (`dv/workload/README.rst` section 7.3); smallest slack OFDM header 1,747 cycles (seed 18), data symbol 1,943 (76), packet end 2,476 (76), narrowband header 1,006 (121), narrowband burst 18,524 (170); seeds 183 and 163 stopped on unknown values in CMAC1, for 183 traced to ring words that the program read before they were written, which the program of this commit fixes, and with it seeds 183, 121 and 84 and both cases pass on this commit's RTL (narrowband header slack of seed 121 now 9,297, of seed 84 12,115); seeds 167 to 169 not run | `make workload-design` |
+| Combined workload, 200 seeds, on the design | 0 deadline misses | not shown for all 200 seeds on this commit: with the narrowband program before its history fix, 195 seeds (0 to 166 and 170 to 199 but 163 and 183) and the cases tb_ofdm_single and tb_nb_single pass with no miss and every payload delivered, on the RTL of commits cfea0bb, 290a099, 57dd729 and 733f600 (`dv/workload/README.rst` section 7.3); smallest slack OFDM header 1,747 cycles (seed 18), data symbol 1,943 (76), packet end 2,476 (76), narrowband header 1,006 (121), narrowband burst 18,524 (170); seeds 183 and 163 stopped on unknown values in CMAC1, for 183 traced to ring words that the program read before they were written, which the program of this commit fixes, and with this commit's program and RTL 50 seeds (0 to 41, 84, 121, 163, 166 to 169 and 183) and both cases pass with no miss (smallest slack over the 47 seeds of `make workload-design`: OFDM header 1,704, seed 6; data symbol 2,065, seed 6; packet end 3,112, seed 28; narrowband header 8,754, seed 166; narrowband burst 18,839, seed 7; narrowband header of seed 121 now 9,297); every seed from 0 to 199 has passed on the design with one of the two programs | `make workload-design` |
 | Combined workload, 200 seeds, on the reference model | 0 deadline misses | 0 misses on all 200 seeds with this commit's program, with job times estimated from the unit documents | `make workload` |
 | OFDM work per data symbol, unit by unit, over the 177 windows of the design seeds above | within the 2,304-cycle symbol | median CMAC0 1,070, CMAC1 1,112, CALU 1,248, VIT 770, BIT 276 and controller 1,269 cycles (985 instructions), ticket waits included; largest VIT 1,596; the per-unit budgets of architecture section 9 (780, 1,080, 450, 1,200, 450 and 400) are missed by CMAC0, CMAC1, CALU and the controller, and by the largest VIT figure | `make workload-budget` |
 | Formal proofs at two contexts and four banks | every proof decided | all 11 earlier tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), and the four run control tasks (`runctl.leave`, `.order` and `.halting` proved, `runctl.reach` reaching every case) | `make formal`, `make test TESTS='formal_*'`, `make test TESTS='*runctl*'` |
@@ -174,7 +174,7 @@ since, and the commit of each is given in the known issues (`pnr_*`).
 The following were not run on this commit:
 
 * `make workload-design` over the 200 seeds with this commit's program and
-  RTL. Seeds 167 to 169 were not run with any recent program, and the case
+  RTL. Seeds 42 to 83, 85 to 120, 122 to 162, 164, 165 and 170 to 182 and 184 to 199 were not run with this commit's program, and the case
   combined_short (a back-to-back second packet and a narrowband burst) last
   passed on the design with an earlier program. The workload's directed
   decoy and weak-packet cases have run on the reference model only.

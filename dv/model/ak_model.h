@@ -73,10 +73,21 @@ constexpr int32_t kKilledViewSlack = 4;
 // read this soon after a restart may show the count before it
 constexpr uint32_t kCountLag = 8;
 
+// GRP_MIN_SLACK takes a done's slack in the fourth cycle after its record,
+// after the next instruction's read but possibly after an APB read that
+// completes this soon. A deadline set by GRP_CMD ARM or a detect, or by a
+// rearm this close to the done, is not known to the cycle.
+constexpr uint32_t kSlackLag  = 8;
+constexpr uint32_t kRearmNear = 2;
+
 // A controller write to a forwarded register is taken this many cycles before
 // its retire record (ak_cfg.rst 3.2); capture samples are kept a little longer
 constexpr uint32_t kWindowTaken = 5;
 constexpr uint32_t kFlowKept    = 8;
+
+// A disabled channel's DROP and sticky flags hold still once the samples in
+// flight at the disable have been handled
+constexpr uint32_t kDisableSettle = 8;
 
 // Viterbi state area of a chained job, in words (ak_vit.rst 6)
 constexpr int kVitStateWords = 236;
@@ -212,6 +223,11 @@ struct Group {
   uint32_t aborts       = 0;
   uint32_t aborted_at   = 0;
   int32_t  min_slack    = 0x7fffffff;
+  bool     slack_known  = true;
+  bool     deadline_known = false;
+  uint32_t deadline_at  = 0;
+  bool     done_seen    = false;
+  uint32_t done_at      = 0;
   int      last_cause   = 0;
   uint32_t changed_at   = 0;
 };
@@ -336,6 +352,7 @@ struct Channel {
   uint32_t det_cfg      = 0;
   uint32_t det_thr      = 0;
   uint32_t enabled_at   = 0;
+  uint32_t disabled_at  = 0;
   int64_t  delay_i[32]  = {};
   int64_t  delay_q[32]  = {};
   int64_t  win_cr[32]   = {};
@@ -569,6 +586,7 @@ class Model {
   uint32_t bank_stat_word(int bank) const;
   void cfg_write(uint32_t offset, uint32_t value);
   uint32_t cfg_read(uint32_t offset, bool &is_volatile);
+  bool     cfg_apb_settling(uint32_t offset) const;
   int  cfg_kind(uint32_t offset) const;
   int  cfg_access(uint32_t offset, bool write) const;
   bool breakpoint_hit(int ctx) const;

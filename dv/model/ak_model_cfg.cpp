@@ -204,8 +204,7 @@ uint32_t Model::cfg_read(uint32_t offset, bool &is_volatile) {
         if (g.aborts != 0 && now_ - g.aborted_at <= kCountLag) is_volatile = true;
         return std::min<uint32_t>(g.aborts, 0xffff);
       default:
-        // the slack depends on the cycle of the done and of the arming
-        is_volatile = true;
+        if (!g.slack_known) is_volatile = true;
         return static_cast<uint32_t>(g.min_slack);
     }
   }
@@ -216,6 +215,14 @@ uint32_t Model::cfg_read(uint32_t offset, bool &is_volatile) {
     return cfg_regs_[(offset >> 2) & 1023];
   }
   return 0;
+}
+
+// A controller load right after the done sees the new minimum, an APB read
+// this close to it may not
+bool Model::cfg_apb_settling(uint32_t offset) const {
+  if (offset < kGrpBase || offset >= kTmrBase || (offset - kGrpBase) % 0x20 != kGrpMinSlack) return false;
+  const Group &g = grp_[(offset - kGrpBase) / 0x20];
+  return g.done_seen && now_ - g.done_at <= kSlackLag;
 }
 
 // =============================================================================
@@ -354,6 +361,7 @@ void Model::cfg_write(uint32_t offset, uint32_t value) {
         if (value & 1) {
           g.armed = true;
           g.deadline = now_ + g.rel_deadline;
+          g.deadline_known = false;
         } else if (value & 2) {
           g.armed = false;
         }

@@ -112,6 +112,24 @@ uint32_t Model::reg_read(uint32_t addr, bool &is_volatile) {
     }
     const int c = ((offset - kDfeBase) / 0x40) & 1;
     const Channel &ch = chan_[c];
+
+    // WR, BASE, FILL and TRIG read zero while disabled, DROP and the sticky
+    // flags keep their values until the next enable
+    if (!ch.enable) {
+      const bool settled = now_ - ch.disabled_at > kDisableSettle;
+      switch ((offset - kDfeBase) % 0x40) {
+        case kCapRel: case kCapWridx: case kCapTrigidx: case kCapFill: return 0;
+        case kCapDrop:
+          is_volatile = !settled;
+          return ch.drop;
+        case kCapStat:
+          is_volatile = !settled || ch.held || ch.abort_wait;
+          return static_cast<uint32_t>(ch.state) | (ch.held ? 1u << 4 : 0) | (ch.abort_wait ? 1u << 5 : 0) |
+                 ch.stat_flags;
+        default: break;
+      }
+    }
+
     switch ((offset - kDfeBase) % 0x40) {
       case kCapCtrl: return ch.enable;
       case kCapCfg: return ch.cfg_raw;
@@ -220,6 +238,7 @@ bool Model::reg_write(uint32_t addr, uint32_t value) {
           capture_update(c);
         } else if (!(value & 1) && ch.enable) {
           ch.enable = false;
+          ch.disabled_at = now_;
           ch.state = kChanDisabled;
           ch.search_from = ch.search_decide = ch.search_mute = false;
           for (Bank &bk : banks_) {
@@ -335,6 +354,7 @@ int Model::apb_read(uint32_t addr, uint32_t &data) {
     if (reg_access(addr, false)) return 1;
     bool is_volatile = false;
     data = reg_read(addr, is_volatile);
+    if (cfg_apb_settling(addr - kRegBase)) is_volatile = true;
     return is_volatile ? 2 : 0;
   }
   return 1;

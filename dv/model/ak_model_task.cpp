@@ -95,7 +95,10 @@ bool Model::custom_task(int ctx, uint32_t insn, Step &s, bool &write_rd, uint32_
           Group &grp = grp_[g];
           if (grp.armed) {
             const int32_t slack = static_cast<int32_t>(grp.deadline - now_);
+            if (!grp.deadline_known || now_ - grp.deadline_at <= kRearmNear) grp.slack_known = false;
             grp.min_slack = std::min(grp.min_slack, slack);
+            grp.done_seen = true;
+            grp.done_at = now_;
             grp.armed = false;
             rank_changed(g);
           }
@@ -109,6 +112,8 @@ bool Model::custom_task(int ctx, uint32_t insn, Step &s, bool &write_rd, uint32_
           grp_[g].armed = true;
           rank_changed(g);
           grp_[g].deadline = now_ + a;
+          grp_[g].deadline_known = true;
+          grp_[g].deadline_at = now_;
         });
         return true;
       }
@@ -345,6 +350,7 @@ void Model::post_group(int group, int ev) {
     grp_[group].armed = true;
     rank_changed(group);
     grp_[group].deadline = now_ + grp_[group].rel_deadline;
+    grp_[group].deadline_known = false;
   }
   for (int i = 0; i < kContexts; ++i) {
     if (ctx_[i].group == group) post_context(i, ev);

@@ -4,6 +4,7 @@
 
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <string>
 #include <utility>
 #include <vector>
@@ -45,6 +46,8 @@ uint32_t yield() { return r_type(0x0b, 0, 0, 0, 0, 0); }
 uint32_t wait(int rd, int rs1) { return r_type(0x0b, 0, 1, rd, rs1, 0); }
 uint32_t vwait(int rs1) { return r_type(0x0b, 0, 2, 0, rs1, 0); }
 uint32_t post(int rs1) { return r_type(0x0b, 0, 3, 0, rs1, 0); }
+uint32_t done() { return r_type(0x0b, 0, 4, 0, 0, 0); }
+uint32_t rearm(int rs1) { return r_type(0x0b, 0, 5, 0, rs1, 0); }
 uint32_t abort_insn(int rs1) { return r_type(0x0b, 0, 6, 0, rs1, 0); }
 uint32_t claim(int rs1) { return r_type(0x0b, 1, 0, 0, rs1, 0); }
 uint32_t give(int rs1, int rs2) { return r_type(0x0b, 1, 1, 0, rs1, rs2); }
@@ -1383,7 +1386,149 @@ void test_step_at_leave() {
         "step at leave: a context resumed after a dropped STEP runs on: " + r.model.error());
 }
 
-int main() {
+// The load right after a done reads the slack that the done recorded. APB
+// reads settle a few cycles later, and a deadline from GRP_CMD ARM leaves the
+// slack to the record.
+void test_slack_next_load() {
+  Bench b;
+  std::vector<uint32_t> code;
+  li(code, a0, 5000);
+  code.push_back(rearm(a0));
+  for (int n = 0; n < 20; ++n) code.push_back(addi(s0, s0, 1));
+  code.push_back(done());
+  code.push_back(lui(a1, 0x20000));
+  code.push_back(lw(a2, a1, 0x458));       // group 2 GRP_MIN_SLACK
+  b.place(0, 2, 0x100, code);
+  uint32_t now = 100;
+  for (size_t n = 0; n + 2 < code.size(); ++n) {
+    b.model.set_time(now++);
+    check(b.retire_next(0) == 0, "slack: program runs: " + b.model.error());
+  }
+  const int32_t recorded = 5000 - (static_cast<int32_t>(now - 1) - 102);  // rearm at 102
+  check(b.model.group(2).min_slack == recorded, "slack: done records deadline less its time");
+  b.model.set_time(now++);
+  check(b.retire_next(0) == 0, "slack: lui retires");
+  b.model.set_time(now);
+  ak::Model copy = b.model;
+  ak::Step step = copy.execute(0, true, nullptr);
+  check(!step.volatile_rd && step.rec.rd_value == static_cast<uint32_t>(recorded),
+        "slack: the next load takes the recorded slack");
+  check(b.retire_next(0, [](ak::Retire &r) { r.rd_value = 0x7fffffff; }) == 1,
+        "slack: a load that returns the reset value is reported");
+  uint32_t data = 0;
+  check(b.model.apb_read(0x20458, data) == 2, "slack: APB read in the cycles after the done is open");
+  b.model.set_time(now + ak::kSlackLag + 1);
+  check(b.model.apb_read(0x20458, data) == 0 && data == static_cast<uint32_t>(recorded),
+        "slack: APB read after the lag shows the slack");
+
+  Bench c;
+  c.model.apb_write(0x20460, 3000, 0xf);     // group 3 GRP_DEADLINE
+  c.model.set_time(10);
+  c.model.apb_write(0x2047c, 1, 0xf);        // GRP_CMD ARM
+  c.place(0, 3, 0x100, {done(), lui(a1, 0x20000), lw(a2, a1, 0x478)});
+  c.model.set_time(50);
+  c.retire_next(0);
+  c.model.set_time(51);
+  c.retire_next(0);
+  c.model.set_time(52);
+  ak::Step armed = c.model.execute(0, true, nullptr);
+  check(armed.volatile_rd, "slack: slack of a GRP_CMD ARM deadline is taken from the record");
+}
+
+// Disabling a channel keeps DROP and the sticky flags until the next enable
+// or a write of 1, while WR, BASE, FILL and TRIG read zero
+void test_capture_disable() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x2090c, 0, 0xf);
+  b.model.apb_write(0x20900, 1, 0xf);
+  b.model.apb_write(0x20914, 1, 0xf);
+  const ak::Channel &ch = b.model.channel(0);
+  check(ch.state == ak::kChanTriggered, "disable: software trigger with an empty ring");
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 10;
+  for (int n = 0; n < 1024 + 33; ++n) {
+    b.model.set_time(now++);
+    b.model.sample_cycle(1, i_value, q_value);
+  }
+  uint32_t data = 0;
+  b.model.apb_read(0x20928, data);
+  check(data == 33, "disable: 33 samples dropped");
+  b.model.apb_read(0x2092c, data);
+  check(data == 0x104, "disable: CAP_STAT TRIGGERED with OVF");
+
+  b.model.set_time(now += 20);
+  b.model.apb_write(0x20900, 0, 0xf);
+  b.model.set_time(now + 1);
+  check(b.model.apb_read(0x20928, data) == 2, "disable: DROP open while samples in flight settle");
+  b.model.set_time(now += ak::kDisableSettle + 1);
+  check(b.model.apb_read(0x20928, data) == 0 && data == 33, "disable: DROP kept");
+  check(b.model.apb_read(0x2092c, data) == 0 && data == 0x100, "disable: OVF kept, state DISABLED");
+  const uint32_t zeros[] = {0x2091c, 0x20920, 0x20924, 0x20918};
+  for (uint32_t addr : zeros) {
+    check(b.model.apb_read(addr, data) == 0 && data == 0, "disable: WR, TRIG, FILL and BASE read zero");
+  }
+
+  b.model.apb_write(0x2092c, 0x100, 0xf);
+  check(b.model.apb_read(0x2092c, data) == 0 && data == 0, "disable: write of 1 clears OVF");
+  check(b.model.apb_read(0x20928, data) == 0 && data == 33, "disable: DROP kept over the OVF clear");
+  b.model.set_time(now + 1);
+  b.model.apb_write(0x20900, 1, 0xf);
+  b.model.apb_read(0x20928, data);
+  check(data == 0 && (ch.stat_flags & 0x700) == 0, "disable: enable resets DROP and the flags");
+}
+
+// AGC levels keep bits 28:0, and a power between the written and the kept
+// level steps the gain down
+void test_agc_level() {
+  Bench b;
+  uint32_t data = 0;
+  for (int c = 0; c < 2; ++c) {
+    b.model.apb_write(0x209a4 + 0x10 * c, 0x20001234, 0xf);
+    b.model.apb_write(0x209a8 + 0x10 * c, 0x20001234, 0xf);
+    b.model.apb_read(0x209a4 + 0x10 * c, data);
+    check(data == 0x1234, "agc: AGC_HI keeps 28:0");
+    b.model.apb_read(0x209a8 + 0x10 * c, data);
+    check(data == 0x1234, "agc: AGC_LO keeps 28:0");
+  }
+  b.model.apb_write(0x20980, 0x20, 0xf);     // GAIN word 0
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x20930, 0x00010100, 0xf);  // port 0, delay 1, window 1
+  b.model.apb_write(0x209a0, 0x0111, 0xf);   // EN, MAP word 0, STEP 1, SETTLE 0
+  b.model.apb_write(0x20900, 1, 0xf);
+  int i_value[5] = {100};
+  int q_value[5] = {100};
+  for (int n = 0; n < 4; ++n) {
+    b.model.set_time(10 + n);
+    b.model.sample_cycle(1, i_value, q_value);
+  }
+  b.model.apb_read(0x20980, data);
+  check((data & 0x3f) < 0x20, "agc: P of 20,000 steps the gain down");
+}
+
+int main(int argc, char **argv) {
+  // a named test runs alone
+  if (argc > 1) {
+    const std::map<std::string, void (*)()> named = {
+        {"slack_next_load", test_slack_next_load},
+        {"capture_disable", test_capture_disable},
+        {"agc_level", test_agc_level},
+    };
+    for (int n = 1; n < argc; ++n) {
+      const auto found = named.find(argv[n]);
+      if (found == named.end()) {
+        std::printf("ak_model_test: no test %s\n", argv[n]);
+        return 1;
+      }
+      found->second();
+    }
+    std::printf("ak_model_test: %d failure(s)\n", failures);
+    return failures ? 1 : 0;
+  }
+
   test_loops();
   test_ownership();
   test_job();
@@ -1409,6 +1554,9 @@ int main() {
   test_ring_back_late();
   test_search_point();
   test_step_at_leave();
+  test_slack_next_load();
+  test_capture_disable();
+  test_agc_level();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

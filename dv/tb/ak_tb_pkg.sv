@@ -30,6 +30,7 @@ package ak_tb_pkg;
 `include "ak_tb_tests_dfe.svh"
 `include "ak_tb_tests_vit.svh"
 `include "ak_tb_tests_workload.svh"
+`include "ak_tb_tests_regs.svh"
 `include "ak_tb_tests_fw.svh"
 
 endpackage

@@ -613,7 +613,7 @@ class ak_tb_test_list;
       "vit_allmax":        begin vit_allmax = new(env); return vit_allmax; end
       "vit_killed_save":   begin vit_killed_save = new(env); return vit_killed_save; end
       "cap_trig":          begin cap_trig = new(env); return cap_trig; end
-      default:             return ak_tb_top_tests::create(name, env);
+      default:             return ak_tb_regs_tests::create(name, env);
     endcase
   endfunction
 

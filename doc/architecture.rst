@@ -198,8 +198,8 @@ unit.
      - two 256-point FFTs and four-antenna combining
      - about 1,080
    * - VIT
-     - 900 bits
-     - about 1,000
+     - 900 bits, with a traceback deep enough for the punctured rates
+     - about 1,200
    * - BIT
      - deinterleave 1,200 LLRs, descramble and CRC 900 bits
      - about 450

@@ -500,7 +500,7 @@ and was then shown by a unit test.
        keeps about 572 cycles against 450, one ADD in place of three.
      - low
      - None for the symbol time of 2,304 cycles, which every figure meets.
-       The per-unit figures of architecture section 9 are listed as missed
+       The per-unit figures of architecture section 6 are listed as missed
        in the known issues.
      - ``make workload-budget``
    * - DR-38

@@ -631,7 +631,8 @@ ticket like a job and take effect when served. At issue the owner after
 pending operations must be FREE for ``claim`` and the own group for
 ``give`` and ``release``, and otherwise the instruction is a BANK_OWNER
 fault. An operation that hands a bank to a group posts BANK to every context
-bound to that group when it takes effect.
+bound to that group when it takes effect, and a served ``claim`` posts BANK
+to the claiming group.
 
 6.6 Units
 ---------
@@ -867,9 +868,6 @@ address or resource.
      - The refused job takes no beat, drops its ports and completes with
        status 4 in the fourth cycle after its start. The next job starts once
        that completion is taken.
-   * - A bit accelerator job that names descriptor slot 3, which has no port
-     - The slot's ticket is skipped by ak_mem, the job is refused with
-       status 4 and its other banks serve their next tickets.
    * - DMA error response and an abort of its group already under way
      - The response's descriptor is freed by the abort and the request,
        carrying the old epoch, is ignored. The group is aborted once.

@@ -139,9 +139,7 @@ In the two cycles after its start, the unit checks the job as listed below.
 A job that fails any check is refused. It takes no read beat and writes
 nothing, and in the fourth cycle after the start its ports are dropped and
 its completion is offered, with status ``CST_ERROR`` and result word 0
-holding one bit per failed check. A job that names slot 3 is refused in the
-same way. Because slot 3 has no port, ak_mem skips its ticket at once, so
-the unit leaves slot 3 out of the queue's ticket check.
+holding one bit per failed check.
 
 .. list-table:: Configuration checks
    :header-rows: 1

@@ -124,8 +124,18 @@ including the one with ``PREADY``.
      - 4
    * - Forwarded register, owner answering one cycle after taking it
      - 6
-   * - ITCM, DTCM or bank, owner ready at once and answering one cycle later
-     - 4
+   * - ITCM read, idle block
+     - 6
+   * - ITCM write, idle block
+     - 5
+   * - DTCM read, idle block
+     - 6
+   * - DTCM write, idle block
+     - 5
+   * - Bank read, idle block
+     - 8
+   * - Bank write, idle block, full strobes
+     - 6
 
 Decode errors are an address not a multiple of four and an unmapped address.
 Inside the register space, an unlisted range or offset, a write to a
@@ -145,7 +155,9 @@ access waits. An APB access that has waited through a controller access is
 taken before the controller's next request, so a controller that accesses
 registers back to back cannot hold APB off for more than one access. A local register access is answered in the cycle after it is
 taken. A forwarded access is held on the owner's port until the owner is
-ready and answered in the cycle after the owner's ``rvalid``. The controller
+ready and answered in the cycle after the owner's ``rvalid``. The owner of a
+forwarded register takes an APB write at the third rising edge before the
+edge at which ``PREADY`` is sampled high. The controller
 window gets exactly one ``rvalid`` for each request it handed over, with
 ``err`` set under the same rules as ``PSLVERR``.
 

@@ -383,7 +383,9 @@ Firmware sets a search point to name the sample from which it wants the next
 detection. Set at the end of the packet it is receiving, it drops a fire held
 from inside that packet, so that the one held trigger is left for the first
 fire of the packet behind. The restart also lets the detector fire again on a
-preamble, or any periodic signal, that is still on air at the point. It is
+preamble, or any periodic signal, that is still on air at the point, as long
+as the power gate still holds against NF, which follows the preamble while
+the channel is ARMED (section 8.3). It is
 written to ``CAP_TRIG`` with FROM set and the index in INDEX, alone or with a
 software trigger. For a write taken at edge ``e``, the following happens in the
 cycle after edge ``e``:
@@ -411,8 +413,12 @@ one packet's length of WR, far inside that range. An index that WR has already p
 makes the next sample taken the restart sample. WR does not move while the
 ring is full, so an index ahead of WR is reached only after releases make
 room. A software trigger in the same write is handled as in sections 3.5
-and 3.8 and is never discarded. A new search point written before the restart sample of
-the previous one is decided cancels that restart. A search point written
+and 3.8 and is never discarded, and it is held in place of a held trigger
+that the point discards. A new search point written before the restart
+sample of the previous one is decided cancels that restart. The restart
+sample is decided at edge ``k+8``, where k is the edge at which its detector
+sample is presented, so a point taken at edge ``k+8`` or earlier cancels the
+restart and a later one does not. A search point written
 while the channel is disabled has no effect, and disabling the channel
 clears it.
 
@@ -645,6 +651,8 @@ where S is ``DET_CFG.NF_SHIFT`` (0 to 15). A sample that enters the detector
 while its channel is HANDING or TRIGGERED leaves NF unchanged, so the
 estimate holds the noise level from before the packet however long the
 packet is, and the power gate of the next detection is not raised by it.
+The detector sample presented at the edge at which its channel's trigger is
+applied still updates NF.
 ``DET_NF`` reads NF.
 
 8.4 Decision
@@ -686,8 +694,10 @@ count is loaded with ``AGC_CFG.SETTLE``, so the next SETTLE samples are
 ignored by the detector and the AGC while the gain settles at the radio.
 
 The new words appear on ``o_gain_word`` at edge ``k+10`` for the sample
-presented at edge k, with ``o_gain_strobe``. The step is taken from the
-words as they stand in the cycle of the decision. In a cycle in which an AGC
+presented at edge k, with ``o_gain_strobe``. The decision for that sample is
+made at edge ``k+10`` from the words as they stand before that edge, so a
+``GAIN`` write taken at edge ``k+10`` loses the mapped words to the AGC. In a
+cycle in which an AGC
 changes the gain, every word mapped to it takes the AGC's value, over a
 ``GAIN`` write in the same cycle. When both AGCs change the gain in one cycle,
 channel 0 takes the words that both map.

@@ -30,6 +30,8 @@ scalar accesses, which have priority over the stream.
 
 The ports of ``ak_mem`` are listed below. Arrays are packed and indexed by
 stream port (``port_e``), bank, unit, sample port or capture channel.
+``port_e`` numbers the stream ports in the order of the table of section 4.1,
+from CMAC0_A = 0 to DMA_TO = 14 and DMA_FROM = 15.
 
 .. list-table:: ak_mem ports
    :header-rows: 1
@@ -437,7 +439,8 @@ Every bank has an owner (FREE, a task group or a capture channel), a home
 (FREE or a capture channel) and a final owner, which is the owner after every
 pending operation. Operations change the owner as the following table shows.
 An operation that hands a bank to a group posts BANK to that group on the
-bank's ``o_ev_post`` slot in the cycle after it takes effect.
+bank's ``o_ev_post`` slot in the cycle after it takes effect, and a served
+``claim`` posts BANK to the claiming group.
 
 .. list-table:: Ownership operations
    :header-rows: 1

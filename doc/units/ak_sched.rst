@@ -329,7 +329,10 @@ record's epoch. ``o_cpl_ready`` is low during reset.
 The time is a 32-bit count that starts at zero after reset. Every cycle the
 watchdog compares each armed group's absolute deadline with the time. A group
 whose time minus deadline is positive as a signed 32-bit number has missed.
-A deadline written in a cycle is first compared one cycle later. Every group
+A deadline written into the table in a cycle is first compared one cycle
+later. A deadline set by a ``GRP_CMD`` ARM written in cycle t, a ``rearm``
+recorded in cycle t or a detect posted in cycle t is therefore first compared
+with the time of cycle t + 2. Every group
 that has missed is served in the same cycle: it is disarmed, its
 ``GRP_MISSES`` is incremented, MISS is raised, and the set of missed groups
 requests an abort with cause MISS one cycle later. A group whose abort starts

@@ -106,14 +106,14 @@ says when it was measured on RTL or programs older than this commit.
 | Leaving reset from all ones, all zeros and a random state, APB access in the first cycle | access completes | completes with registers at reset values, after a reset from the start state and three during traffic | `make test TESTS='reset_*'` |
 | Scheduler run control, CTX_CTRL written in the cycle of a context's leave (ak_sched.rst 3.1) | as specified | as specified for every command, leave kind and offset from two cycles before to two after in the scheduler testbench, and at every cycle of a yield and a wait at the top; the DEBUG interrupt of a HALT written in the cycle of a wait comes one cycle later than for a WAITING context (known issues `tb_ctx_ctrl_at_leave_*_wait_*`) | `make test TESTS='sched_corner*'`, `make test TESTS='tb_ctx_ctrl_at_leave*'`, `make test TESTS='*runctl*'` |
 | FFT SQNR, every size and scaling point, full scale to 48 dB below | 60 dB | 65.0 dB worst case (1,024 points at -18 dB), on the RTL of commit 290a099 | `make sqnr` |
-| Viterbi job of 900 bits at rate 3/4, save and restore included | 1,200 cycles (architecture section 9) | 1,031 cycles in the unit testbench, 1,029 from issue to `vwait` at the top level | `make test TESTS=vit_throughput`, `make test TESTS='vit_top_decode*'` |
+| Viterbi job of 900 bits at rate 3/4, save and restore included | 1,200 cycles (`doc/architecture.rst` section 6) | 1,031 cycles in the unit testbench, 1,029 from issue to `vwait` at the top level | `make test TESTS=vit_throughput`, `make test TESTS='vit_top_decode*'` |
 | Viterbi bit-error rate against a whole-block traceback on the same 6-bit inputs, at 1e-4 | within 0.15 dB, rates 1/2 to 5/6 | 0.000 dB at every rate (Eb/N0 3.460, 3.873, 4.501 and 5.009 dB), at least 100 errors a point, on the bit-exact model that the Viterbi tests hold the RTL to, on the unit's bit-exact model, run again on commit 290a099 | `make vit-ber` |
 | Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 284 cycles, first issue to last completion | `make test TESTS=bit_budget` |
 | DMA, 1,024 words, subordinate always ready | one 128-bit beat per cycle | 256 beats in 255 cycles each way | `make test TESTS=dma_rate_seed_amber` |
 | NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB, on the unit's bit-exact model, run again on commit 290a099 | `make calu-bounds` |
 | Combined workload, 200 seeds, on the design | 0 deadline misses | not shown for all 200 seeds on this commit: with the narrowband program before its history fix, 195 seeds (0 to 166 and 170 to 199 but 163 and 183) and the cases tb_ofdm_single and tb_nb_single pass with no miss and every payload delivered, on the RTL of commits cfea0bb, 290a099, 57dd729 and 733f600 (`dv/workload/README.rst` section 7.3); smallest slack OFDM header 1,747 cycles (seed 18), data symbol 1,943 (76), packet end 2,476 (76), narrowband header 1,006 (121), narrowband burst 18,524 (170); seeds 183 and 163 stopped on unknown values in CMAC1, for 183 traced to ring words that the program read before they were written, which the program of this commit fixes, and with this commit's program and RTL 50 seeds (0 to 41, 84, 121, 163, 166 to 169 and 183) and both cases pass with no miss (smallest slack over the 47 seeds of `make workload-design`: OFDM header 1,704, seed 6; data symbol 2,065, seed 6; packet end 3,112, seed 28; narrowband header 8,754, seed 166; narrowband burst 18,839, seed 7; narrowband header of seed 121 now 9,297); every seed from 0 to 199 has passed on the design with one of the two programs | `make workload-design` |
 | Combined workload, 200 seeds, on the reference model | 0 deadline misses | 0 misses on all 200 seeds with this commit's program, with job times estimated from the unit documents | `make workload` |
-| OFDM work per data symbol, unit by unit, over the 177 windows of the design seeds above | within the 2,304-cycle symbol | median CMAC0 1,070, CMAC1 1,112, CALU 1,248, VIT 770, BIT 276 and controller 1,269 cycles (985 instructions), ticket waits included; largest VIT 1,596; the per-unit budgets of architecture section 9 (780, 1,080, 450, 1,200, 450 and 400) are missed by CMAC0, CMAC1, CALU and the controller, and by the largest VIT figure | `make workload-budget` |
+| OFDM work per data symbol, unit by unit, over the 177 windows of the design seeds above | within the 2,304-cycle symbol | median CMAC0 1,070, CMAC1 1,112, CALU 1,248, VIT 770, BIT 276 and controller 1,269 cycles (985 instructions), ticket waits included; largest VIT 1,596; the per-unit budgets of `doc/architecture.rst` section 6 (780, 1,080, 450, 1,200, 450 and 400) are missed by CMAC0, CMAC1, CALU and the controller, and by the largest VIT figure | `make workload-budget` |
 | Formal proofs at two contexts and four banks | every proof decided | all 11 earlier tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), and the four run control tasks (`runctl.leave`, `.order` and `.halting` proved, `runctl.reach` reaching every case) | `make formal`, `make test TESTS='formal_*'`, `make test TESTS='*runctl*'` |
 | Mutants, one-line faults planted in a copy of the RTL (deliberate test bugs, `dv/mutants/mutants.tsv`) | each killed, at most two waived | 44 rows: 40 killed, 3 proved equivalent (m18, m38, m42), m39 waived with its reason | `make test TESTS='mutant_*'`, `make mutants` |
 | Protocol models | each under 5 minutes | ownership 249,825 states in 7 s, issue pipeline 235,838 states in 60 s, 113 s for the whole target with every failing variant giving its counterexample (commit 290a099; the models do not read the RTL) | `make model` |

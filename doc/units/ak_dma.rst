@@ -410,7 +410,10 @@ continue.
 The unit acts on ``i_kill`` in the cycle in which it rises. While the kill
 names group g:
 
-* every queued descriptor of g is removed without a completion,
+* every queued descriptor of g is removed without a completion, except
+  that a queued descriptor with ``fast`` set, whose port ak_mem has loaded,
+  becomes the head of its context and asks for its ``drop`` in the next
+  cycle,
 * every head of g stops as in section 5.4, without a completion, and every
   head of g that has loaded a port asks for its ``drop`` in that same cycle,
 * the read and write buffers discard the beats of the stopped heads.
@@ -608,6 +611,12 @@ subordinate. The tests are listed in ``dv/tests/lists/dma.list`` and run with
        port, first eight to-bank heads and then seven with one from-bank
        head. Exactly eight drops and the acknowledge within 8 cycles are
        checked, and then every context completes a new transfer.
+   * - ``killfast``
+     - A fast descriptor of 32 words in each direction, killed in each of
+       the four cycles after its issue, the first while it is still in the
+       queue. Exactly one drop and no load, the acknowledge within 8 cycles,
+       the release within 64 cycles and no completion are checked, and then
+       a transfer on the same bank and ID completes.
 
 The top-level tests (``dv/unit/top/tb_top.sv`` with
 ``dv/unit/dma/tb_top_dma.svh`` and the AXI model

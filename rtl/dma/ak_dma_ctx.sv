@@ -104,6 +104,11 @@ module ak_dma_ctx
   assign kill_head = (state_r != HS_EMPTY) && i_kill.valid && i_kill.groups[head_r.group];
   assign kill_slot = slot_valid_r && i_kill.valid && i_kill.groups[slot_r.group];
 
+  // ak_mem loaded the port of a fast descriptor at its issue, so one killed
+  // in the slot still becomes the head to drop that port
+  logic kill_fast;
+  assign kill_fast = kill_slot && slot_r.fast && slot_r.has_bank && (state_r == HS_EMPTY);
+
   // A killed head that holds a port asks for its drop in the first kill
   // cycle, because eight heads on the to-bank port drop one per cycle.
   logic holds_port;
@@ -156,6 +161,9 @@ module ak_dma_ctx
           take_slot  = 1'b1;
           status_nxt = slot_r.refused ? CST_ERROR : CST_DONE;
           state_nxt  = (slot_r.refused && !slot_r.has_bank) ? HS_CPL : HS_WAIT;
+        end else if (kill_fast) begin
+          take_slot = 1'b1;
+          state_nxt = HS_KDROP;
         end
       end
       HS_WAIT: begin
@@ -337,9 +345,9 @@ module ak_dma_ctx
   assign o_empty = !slot_valid_r && (state_r == HS_EMPTY);
   assign o_run = (state_r == HS_RUN) && (status_r == CST_DONE);
   assign o_head = head_r;
-  // Busy after this cycle: a killed slot leaves now, a killed head once its
-  // drop is granted
-  assign o_kill_busy = kill_head && (state_nxt != HS_EMPTY);
+  // Busy after this cycle: a killed slot leaves now, a killed head and a
+  // killed fast slot once their drop is granted
+  assign o_kill_busy = (kill_head || kill_fast) && (state_nxt != HS_EMPTY);
 
   assign o_ar_req = (state_r == HS_RUN) && to_bank && (status_r == CST_DONE) &&
                     (req_left_r != '0) && (owed_rd_r < OWED_RD_W'(OWED_RD_MAX));
@@ -404,6 +412,10 @@ module ak_dma_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_grant |-> o_cpl_req);
   a_rx_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_load |-> rx_left_r != '0);
+  // A fast descriptor is only taken by an idle unit, so its head is free
+  a_fast_slot_head_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_valid_r && slot_r.fast |-> state_r == HS_EMPTY);
 `endif
 
 endmodule

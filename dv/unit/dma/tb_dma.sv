@@ -1239,6 +1239,84 @@ module tb_dma;
     end
   end
 
+  // A fast descriptor killed in each of the four cycles after its issue.
+  // ak_mem has loaded its port by then, so exactly one drop is owed and the
+  // kill must still complete in bound. The controller never issues in the
+  // first kill cycle itself.
+  task automatic test_kill_fast();
+    int id;
+    int loads_before;
+    int drops_before;
+    sub.ready_pct   = 100;
+    sub.start_pct   = 100;
+    sub.latency_min = 3;
+    sub.latency_max = 3;
+    cpl_ready_pct   = 100;
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int offset = 1; offset <= 4; offset++) begin
+        ensure_banks(2);
+        id = new_desc(2, 4, dir == 0, 32);
+        prepare(id);
+        repeat (8) @(negedge clk);
+        loads_before = port_loads;
+        max_dma_ack  = 0;
+        max_release  = 0;
+        fork
+          issue(id, 1'b1, DMA_OP_MOVE, 4'b0001);
+          begin
+            // Issue cycle, seen once the driver has set the job
+            do begin
+              @(negedge clk);
+              #1;
+            end while (!job_valid[UNIT_DMA]);
+            check(job.fast === 1'b1, $sformatf(
+                  "%s job for the kill at issue + %0d did not take the fast start",
+                  dir == 0 ? "to-bank" : "from-bank",
+                  offset
+                  ));
+            repeat (offset - 1) @(negedge clk);
+            drops_before = port_drops;
+            kill_groups(32'd1 << group_of(2));
+          end
+        join
+        wait_front(2, 0);
+        check(descs[id].state == D_KILLED, $sformatf(
+              "fast descriptor killed at issue + %0d completed", offset));
+        check(port_loads == loads_before, $sformatf(
+              "the DMA sent %0d loads for a fast descriptor", port_loads - loads_before));
+        check(port_drops - drops_before == 1, $sformatf(
+              "%0d drops for a fast descriptor killed at issue + %0d",
+              port_drops - drops_before,
+              offset
+              ));
+        check(max_dma_ack <= KILL_UNIT_MAX, $sformatf(
+              "DMA acknowledge after %0d cycles for the kill at issue + %0d, bound %0d",
+              max_dma_ack,
+              offset,
+              KILL_UNIT_MAX
+              ));
+        ak_tb_log::info($sformatf(
+                        "%s fast descriptor killed at issue + %0d: %0d drops, DMA acknowledge %0d cycles, release %0d cycles",
+                        dir == 0 ? "to-bank" : "from-bank",
+                        offset,
+                        port_drops - drops_before,
+                        max_dma_ack,
+                        max_release
+                        ));
+
+        // The banks come home and serve a new transfer on the same ID
+        ensure_banks(2);
+        id = new_desc(2, 4, dir != 0, 16);
+        prepare(id);
+        issue(id, 1'b0, DMA_OP_MOVE, 4'b0001);
+        wait_front(2, 0);
+        check_desc(id);
+        check(descs[id].state == D_DONE && descs[id].status === CST_DONE, $sformatf(
+              "descriptor after the kill at issue + %0d did not complete", offset));
+      end
+    end
+  endtask
+
   // Every context's head holds a port when all their groups are killed at
   // once: first eight to-bank heads on one port, then seven and the from-bank
   // head. The acknowledge must come within KILL_UNIT_MAX cycles.
@@ -1436,6 +1514,7 @@ module tb_dma;
       "rate":      test_rate();
       "killsweep": test_kill_sweep();
       "killeight": test_kill_eight();
+      "killfast":  test_kill_fast();
       "rank":      test_rank();
       default:     ak_tb_log::error($sformatf("unknown test %s", test_name));
     endcase

@@ -536,7 +536,7 @@ unit's RTL.
        bursts in the 64 cycles after the request
      - ``top_dma_dr11_abort_eight_reads``
    * - Synthesis of ak_dma alone, slow corner, 2.78 ns
-     - met with 38 ps of slack (an estimate before layout), 21,678 cells
+     - met with 34 ps of slack (an estimate before layout), 22,080 cells
        of which 4,680 are registers
      - ``make dma-synth``
    * - ak_dma alone built for the period less 278 ps, netlist timing with

@@ -300,8 +300,9 @@ cycle later, in the same stage as a detect, so a ``rearm`` or ``done`` changes
 the deadline and armed flag two cycles after the record. ``GRP_CMD`` ARM and
 DISARM take the same stage, with time the cycle of the write. The slack of a
 ``done`` is the deadline in the cycle after the record minus the record's
-time, and ``GRP_MIN_SLACK`` takes it in the fourth cycle after the record,
-which is before a register read that the next instruction can make.
+time, and a register read of ``GRP_MIN_SLACK`` sees the new minimum from the
+third cycle after the record, which is the earliest cycle in which a read by
+the next instruction can reach the unit.
 
 3.4 Outstanding jobs
 --------------------
@@ -509,6 +510,12 @@ with ``make test TESTS='sched_*'``. The table lists what each test checks.
    * - ``miss``
      - ``done`` slack, a missed deadline with its count, cause and release,
        the detect arm
+   * - ``slack``
+     - register reads in every cycle from a record to five cycles after it:
+       ``GRP_MIN_SLACK`` after a ``done`` (new minimum from the third cycle,
+       unchanged by a larger slack or by a ``done`` of another group, zero
+       slack), ``ARMED`` after a ``done`` and a ``rearm``, and ``GRP_ABS``
+       after a ``rearm`` and a detect (from the second cycle)
    * - ``all``
      - 24 deadlines missing in one cycle beside controller and DMA
        requests, all 26 groups in one sequence, two requests during it in the

@@ -74,11 +74,7 @@ module ak_sched_group
   logic                                      cmd_disarm_r;
   logic         [  GROUP_W-1:0]              cmd_group_r;
 
-  // Done pipeline: deadline picked, then slack, then the minimum
-  logic                                      done_valid_r;
-  logic         [  GROUP_W-1:0]              done_group_r;
-  logic         [   TIME_W-1:0]              done_abs_r;
-  logic         [   TIME_W-1:0]              done_time_r;
+  // Done pipeline: slack, then the minimum
   logic                                      slack_valid_r;
   logic         [  GROUP_W-1:0]              slack_group_r;
   logic         [   TIME_W-1:0]              done_slack_r;
@@ -240,10 +236,6 @@ module ak_sched_group
       cmd_arm_r     <= 1'b0;
       cmd_disarm_r  <= 1'b0;
       cmd_group_r   <= '0;
-      done_valid_r  <= 1'b0;
-      done_group_r  <= '0;
-      done_abs_r    <= '0;
-      done_time_r   <= '0;
       slack_valid_r <= 1'b0;
       slack_group_r <= '0;
       done_slack_r  <= '0;
@@ -265,14 +257,12 @@ module ak_sched_group
       cmd_disarm_r      <= wr_cmd && i_reg.wdata[CMD_DISARM];
       cmd_group_r       <= reg_group;
 
-      done_valid_r      <= done_r.valid && armed_r[done_r.group];
-      done_group_r      <= done_r.group;
-      done_abs_r        <= abs_r[done_r.group];
-      done_time_r       <= det_time_r;
-
-      slack_valid_r     <= done_valid_r;
-      slack_group_r     <= done_group_r;
-      done_slack_r      <= done_abs_r - done_time_r;
+      // The slack is formed in the cycle after the record, so that the
+      // minimum is written before the next instruction's register read
+      // reaches the table, three cycles after the record.
+      slack_valid_r     <= done_r.valid && armed_r[done_r.group];
+      slack_group_r     <= done_r.group;
+      done_slack_r      <= abs_r[done_r.group] - det_time_r;
 
       o_miss            <= missed;
 

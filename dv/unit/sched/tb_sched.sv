@@ -995,7 +995,7 @@ module tb_sched;
     // a done before the deadline records slack and disarms
     ctl.done_valid = 1'b1;
     ctl.done_group = 5'd20;
-    // GRP_MIN_SLACK takes the slack in the fourth cycle after the record
+    // GRP_MIN_SLACK holds the slack from the third cycle after the record
     tick(4);
     reg_read(grp_reg(20, 'h18), data);
     if ($signed(data) <= 0 || $signed(data) > 40) fail($sformatf("slack %0d", $signed(data)));
@@ -1020,6 +1020,152 @@ module tb_sched;
     data = now;
     tick(3);
     expect_reg(grp_reg(21, 'h08), 32'hFFFF_FFFF, data + 32'd5000, "detect arm");
+  endtask
+
+  // ===========================================================================
+  // Test: first cycle in which a read sees a done, rearm or detect
+  // ===========================================================================
+
+  localparam logic [31:0] SLACK_RESET = 32'h7FFF_FFFF;
+  localparam int unsigned OFF_DEADLINE = 'h00;
+  localparam int unsigned OFF_ABS = 'h08;
+  localparam int unsigned OFF_STATUS = 'h0C;
+  localparam int unsigned OFF_MIN_SLACK = 'h18;
+  localparam int unsigned ARM_SEEN = 2;
+  localparam int unsigned SLACK_SEEN = 3;
+  localparam int unsigned SWEEP_LAST = 5;
+  localparam int GROUP_A = 4;
+  localparam int GROUP_B = 5;
+  localparam int GROUP_C = 6;
+
+  typedef enum int {
+    REC_DONE,
+    REC_REARM,
+    REC_DETECT
+  } record_e;
+
+  // The record is sent in cycle 0 and one group register is read in every
+  // cycle from 0 to SWEEP_LAST, back to back on the register port. The read of
+  // cycle k is answered in cycle k + 1.
+  task automatic sweep_read(input record_e kind, input int rec_group, input logic [31:0] rel,
+                            input int read_group, input int off, input logic [31:0] mask,
+                            input logic [31:0] value_before, input logic [31:0] value_after,
+                            input int unsigned seen, input string what);
+    logic [31:0] expected;
+    case (kind)
+      REC_DONE: begin
+        ctl.done_valid = 1'b1;
+        ctl.done_group = GROUP_W'(rec_group);
+        m_armed[rec_group] = 1'b0;
+      end
+      REC_REARM: begin
+        ctl.rearm_valid = 1'b1;
+        ctl.rearm_group = GROUP_W'(rec_group);
+        ctl.rearm_rel = rel;
+        m_armed[rec_group] = 1'b1;
+        m_abs[rec_group] = now + rel;
+      end
+      default: begin
+        dfe_ev[0].valid = 1'b1;
+        dfe_ev[0].group = GROUP_W'(rec_group);
+        dfe_ev[0].ev    = EV_DETECT0;
+        m_armed[rec_group] = 1'b1;
+        m_abs[rec_group] = now + rel;
+      end
+    endcase
+    reg_req.valid  = 1'b1;
+    reg_req.write  = 1'b0;
+    reg_req.addr   = grp_reg(read_group, off);
+    reg_req.strobe = 4'hF;
+    reg_req.wdata  = '0;
+
+    for (int unsigned k = 0; k <= SWEEP_LAST; k++) begin
+      @(posedge clk);
+      @(negedge clk);
+      ctl    = '0;
+      dfe_ev = '0;
+      if (k == SWEEP_LAST) reg_req = '0;
+      expected = (k >= seen) ? value_after : value_before;
+      if (!reg_rsp.rvalid || reg_rsp.err) begin
+        fail($sformatf("%s: read in cycle %0d after the record not answered", what, k));
+      end else if ((reg_rsp.rdata & mask) !== (expected & mask)) begin
+        fail($sformatf(
+             "%s: read in cycle %0d after the record gives 0x%08h, expected 0x%08h",
+             what,
+             k,
+             reg_rsp.rdata & mask,
+             expected & mask
+             ));
+      end
+    end
+    tick();
+  endtask
+
+  task automatic test_slack();
+    logic [31:0] abs_old;
+    logic [31:0] slack_first;
+    logic [31:0] slack_small;
+    logic [31:0] slack_smaller;
+    logic [31:0] slack_other;
+
+    // rearm seen in ARMED and GRP_ABS two cycles after the record
+    sweep_read(REC_REARM, GROUP_A, 32'd5000, GROUP_A, OFF_STATUS, 32'h1, 32'h0, 32'h1, ARM_SEEN,
+               "rearm, ARMED");
+    abs_old = m_abs[GROUP_A];
+    sweep_read(REC_REARM, GROUP_A, 32'd5000, GROUP_A, OFF_ABS, 32'hFFFF_FFFF, abs_old,
+               now + 32'd5000, ARM_SEEN, "rearm, GRP_ABS");
+
+    // first done of the group, slack seen three cycles after the record
+    tick(20);
+    slack_first = m_abs[GROUP_A] - now;
+    sweep_read(REC_DONE, GROUP_A, '0, GROUP_A, OFF_MIN_SLACK, 32'hFFFF_FFFF, SLACK_RESET,
+               slack_first, SLACK_SEEN, "first done, GRP_MIN_SLACK");
+    expect_reg(grp_reg(GROUP_A, OFF_STATUS), 32'h1, 32'h0, "first done, disarmed");
+
+    // a larger slack leaves the minimum
+    ctl_rearm(GROUP_A, 32'd6000);
+    tick(20);
+    if ($signed(m_abs[GROUP_A] - now) <= $signed(slack_first)) fail("larger slack not larger");
+    sweep_read(REC_DONE, GROUP_A, '0, GROUP_A, OFF_MIN_SLACK, 32'hFFFF_FFFF, slack_first,
+               slack_first, SLACK_SEEN, "larger slack, GRP_MIN_SLACK");
+
+    // done seen in ARMED two cycles after the record, then a smaller slack
+    ctl_rearm(GROUP_A, 32'd100);
+    tick(30);
+    slack_small = m_abs[GROUP_A] - now;
+    sweep_read(REC_DONE, GROUP_A, '0, GROUP_A, OFF_STATUS, 32'h1, 32'h1, 32'h0, ARM_SEEN,
+               "done, ARMED");
+    expect_reg(grp_reg(GROUP_A, OFF_MIN_SLACK), 32'hFFFF_FFFF, slack_small,
+               "smaller slack recorded");
+
+    // the same with the sweep on the slack
+    ctl_rearm(GROUP_A, 32'd60);
+    tick(25);
+    slack_smaller = m_abs[GROUP_A] - now;
+    if ($signed(slack_smaller) >= $signed(slack_small)) fail("smaller slack not smaller");
+    sweep_read(REC_DONE, GROUP_A, '0, GROUP_A, OFF_MIN_SLACK, 32'hFFFF_FFFF, slack_small,
+               slack_smaller, SLACK_SEEN, "smaller slack, GRP_MIN_SLACK");
+
+    // a done of another group leaves this group's minimum
+    ctl_rearm(GROUP_B, 32'd50);
+    tick(10);
+    slack_other = m_abs[GROUP_B] - now;
+    sweep_read(REC_DONE, GROUP_B, '0, GROUP_A, OFF_MIN_SLACK, 32'hFFFF_FFFF, slack_smaller,
+               slack_smaller, SLACK_SEEN, "done of another group");
+    expect_reg(grp_reg(GROUP_B, OFF_MIN_SLACK), 32'hFFFF_FFFF, slack_other, "other group slack");
+
+    // a done exactly at the deadline records zero
+    ctl_rearm(GROUP_C, 32'd12);
+    tick(10);
+    if (m_abs[GROUP_C] != now) fail("zero-slack done not at the deadline");
+    sweep_read(REC_DONE, GROUP_C, '0, GROUP_C, OFF_MIN_SLACK, 32'hFFFF_FFFF, SLACK_RESET, 32'd0,
+               SLACK_SEEN, "zero slack, GRP_MIN_SLACK");
+
+    // a detect arms its group two cycles after the post
+    reg_write(grp_reg(GROUP_C, OFF_DEADLINE), 32'd3000);
+    sweep_read(REC_DETECT, GROUP_C, 32'd3000, GROUP_C, OFF_ABS, 32'hFFFF_FFFF, m_abs[GROUP_C],
+               now + 32'd3000, ARM_SEEN, "detect, GRP_ABS");
+    expect_reg(grp_reg(GROUP_C, OFF_STATUS), 32'h1, 32'h1, "detect, ARMED");
   endtask
 
   // ===========================================================================
@@ -2073,6 +2219,7 @@ module tb_sched;
         test_doomed();
       end
       "miss": test_miss();
+      "slack": test_slack();
       "all": test_all();
       "debug": test_debug();
       "resume": test_resume();

@@ -565,9 +565,10 @@ The controller's paths into the context states, the pending abort set and
 its causes and ``doomed_r`` end at the input registers of sections 3.1 and 6.1.
 The whole design at the period (``make synth``, then ``make timing``, on the
 RTL of commit 1613154) has no scheduler endpoint under the 278 ps margin. The
-unit alone with the margin (``make synth-margin-sched``, then
-``tools/timing.sh`` on its netlist with 278 ps) meets with 354.4 ps and has
-no endpoint under the margin. The RTL before the ``CTX_CTRL`` write was taken
+unit alone with the margin (``tools/synth.sh rtl/sched/ak_sched.f ak_sched
+278``, then ``tools/timing.sh ak_sched 278
+build/infra/synth_margin/ak_sched.v``) meets with 284.0 ps and has no
+endpoint under the margin. The RTL before the ``CTX_CTRL`` write was taken
 again after a registered leave met with 204.3 ps under the same commands, and
 its 20 endpoints under the margin all ran from the register port, taken with
 30 % of the period as input delay, into the timer counts, which neither

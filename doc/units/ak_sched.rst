@@ -300,8 +300,9 @@ cycle later, in the same stage as a detect, so a ``rearm`` or ``done`` changes
 the deadline and armed flag two cycles after the record. ``GRP_CMD`` ARM and
 DISARM take the same stage, with time the cycle of the write. The slack of a
 ``done`` is the deadline in the cycle after the record minus the record's
-time, and ``GRP_MIN_SLACK`` takes it in the fourth cycle after the record,
-which is before a register read that the next instruction can make.
+time, and a register read of ``GRP_MIN_SLACK`` sees the new minimum from the
+third cycle after the record, which is the earliest cycle in which a read by
+the next instruction can reach the unit.
 
 3.4 Outstanding jobs
 --------------------
@@ -329,7 +330,10 @@ record's epoch. ``o_cpl_ready`` is low during reset.
 The time is a 32-bit count that starts at zero after reset. Every cycle the
 watchdog compares each armed group's absolute deadline with the time. A group
 whose time minus deadline is positive as a signed 32-bit number has missed.
-A deadline written in a cycle is first compared one cycle later. Every group
+A deadline written into the table in a cycle is first compared one cycle
+later. A deadline set by a ``GRP_CMD`` ARM written in cycle t, a ``rearm``
+recorded in cycle t or a detect posted in cycle t is therefore first compared
+with the time of cycle t + 2. Every group
 that has missed is served in the same cycle: it is disarmed, its
 ``GRP_MISSES`` is incremented, MISS is raised, and the set of missed groups
 requests an abort with cause MISS one cycle later. A group whose abort starts
@@ -509,6 +513,12 @@ with ``make test TESTS='sched_*'``. The table lists what each test checks.
    * - ``miss``
      - ``done`` slack, a missed deadline with its count, cause and release,
        the detect arm
+   * - ``slack``
+     - register reads in every cycle from a record to five cycles after it:
+       ``GRP_MIN_SLACK`` after a ``done`` (new minimum from the third cycle,
+       unchanged by a larger slack or by a ``done`` of another group, zero
+       slack), ``ARMED`` after a ``done`` and a ``rearm``, and ``GRP_ABS``
+       after a ``rearm`` and a detect (from the second cycle)
    * - ``all``
      - 24 deadlines missing in one cycle beside controller and DMA
        requests, all 26 groups in one sequence, two requests during it in the
@@ -558,9 +568,10 @@ The controller's paths into the context states, the pending abort set and
 its causes and ``doomed_r`` end at the input registers of sections 3.1 and 6.1.
 The whole design at the period (``make synth``, then ``make timing``, on the
 RTL of commit 1613154) has no scheduler endpoint under the 278 ps margin. The
-unit alone with the margin (``make synth-margin-sched``, then
-``tools/timing.sh`` on its netlist with 278 ps) meets with 354.4 ps and has
-no endpoint under the margin. The RTL before the ``CTX_CTRL`` write was taken
+unit alone with the margin (``tools/synth.sh rtl/sched/ak_sched.f ak_sched
+278``, then ``tools/timing.sh ak_sched 278
+build/infra/synth_margin/ak_sched.v``) meets with 284.0 ps and has no
+endpoint under the margin. The RTL before the ``CTX_CTRL`` write was taken
 again after a registered leave met with 204.3 ps under the same commands, and
 its 20 endpoints under the margin all ran from the register port, taken with
 30 % of the period as input delay, into the timer counts, which neither

@@ -452,6 +452,11 @@ section 8.6.
      - 0 ENABLE
      - Enable. Setting it sends BIND and resets WR, BASE, FILL, INTACT, TRIG,
        DROP, the held trigger and the status bits. Clearing it sends UNBIND.
+       For a write clearing it taken at edge ``e``, reads taken at edge
+       ``e+3`` or later return zero in CAP_WRIDX, CAP_REL, CAP_FILL and
+       CAP_TRIGIDX and in HELD and ABORT_WAIT while the channel is disabled.
+       DROP, OVF, RELERR and SKEW keep their values until the next enable,
+       and the three flags can still be cleared by writing 1.
    * - 0x04
      - CAP_CFG
      - RW
@@ -848,4 +853,9 @@ ends a run after 400,000 cycles. The tests, listed in
    * - detsearch
      - The detrandom test with search points written at random indexes
        around WR, alone or with a software trigger
+   * - disable_keep
+     - 33 drops with OVF, RELERR and SKEW set, then a disable: DROP and the
+       flags kept and the indexes at zero, RELERR cleared by a write of 1
+       while disabled, everything cleared by the next enable, and a later OVF
+       cleared by a write of 1 with DROP kept
 

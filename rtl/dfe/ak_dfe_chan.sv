@@ -367,26 +367,27 @@ module ak_dfe_chan
       wmark_nxt   = 1'b1;
     end
 
-    // Enable and disable override everything above
+    // Enable and disable override everything above. DROP and the sticky
+    // flags stay readable while disabled and clear only with the enable.
     if (state_r == CH_DISABLED) begin
       if (i_cfg.enable) begin
-        state_nxt = CH_ARMING;
-        own_nxt   = '{valid: 1'b1, op: COP_BIND, banks: ring_mask, group: '0};
+        state_nxt  = CH_ARMING;
+        own_nxt    = '{valid: 1'b1, op: COP_BIND, banks: ring_mask, group: '0};
+        drop_nxt   = '0;
+        ovf_nxt    = 1'b0;
+        relerr_nxt = 1'b0;
+        skew_nxt   = 1'b0;
       end
       wr_nxt         = '0;
       base_nxt       = '0;
       trig_nxt       = '0;
       fill_nxt       = '0;
       intact_nxt     = '0;
-      drop_nxt       = '0;
       held_nxt       = 1'b0;
       age_nxt        = '0;
       age_pre_nxt    = '0;
       abort_wait_nxt = 1'b0;
       wm_flag_nxt    = 1'b0;
-      ovf_nxt        = 1'b0;
-      relerr_nxt     = 1'b0;
-      skew_nxt       = 1'b0;
     end else if (!i_cfg.enable) begin
       state_nxt = CH_DISABLED;
       detect_nxt = 1'b0;

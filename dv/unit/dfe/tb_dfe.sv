@@ -1602,6 +1602,83 @@ module tb;
     if (gain_strobes == 0) fail("no gain strobe seen");
   endtask
 
+  // Samples of channel c until the model has dropped `count` of them, then no
+  // more strobes on that channel
+  task automatic fill_and_drop(int c, longint count);
+    density[c] = 100;
+    while (model[c].drop < count) tick();
+    density[c] = 0;
+  endtask
+
+  function automatic void expect_reg(logic [31:0] got, logic [31:0] want, string what);
+    if (got !== want) fail($sformatf("%s reads %h, expected %h", what, got, want));
+  endfunction
+
+  // DROP and the sticky flags outlive a disable and clear at the next enable
+  task automatic t_disable_keep();
+    logic [31:0] v;
+    setup_chan(0, 5'b00011, 6, banks_a, 0, 0);
+    enable_chan(0);
+    trigger(0);
+    density = '{100, 0};
+    skew_on = 1;
+    ticks(40);
+    skew_on = 0;
+    release_to(0, (model[0].wr + 5) & 16'hFFFF);
+    fill_and_drop(0, 33);
+    check_regs(0, "ring full");
+    rd(CH_BASE[0] + 20'h28, v);
+    expect_reg(v, 33, "CAP_DROP before disable");
+    rd(CH_BASE[0] + 20'h2C, v);
+    expect_reg(v, 32'h704, "CAP_STAT before disable");
+
+    // Disabled: indexes read zero, the loss stays readable
+    wr(CH_BASE[0] + 20'h00, 0);
+    ticks(50);
+    rd(CH_BASE[0] + 20'h28, v);
+    expect_reg(v, 33, "CAP_DROP while disabled");
+    rd(CH_BASE[0] + 20'h2C, v);
+    expect_reg(v, 32'h700, "CAP_STAT while disabled");
+    rd(CH_BASE[0] + 20'h1C, v);
+    expect_reg(v, 0, "CAP_WRIDX while disabled");
+    rd(CH_BASE[0] + 20'h18, v);
+    expect_reg(v, 0, "CAP_REL while disabled");
+    rd(CH_BASE[0] + 20'h20, v);
+    expect_reg(v, 0, "CAP_TRIGIDX while disabled");
+    rd(CH_BASE[0] + 20'h24, v);
+    expect_reg(v, 0, "CAP_FILL while disabled");
+    wr(CH_BASE[0] + 20'h2C, 32'h200);
+    model[0].relerr = 0;
+    ticks(20);
+    rd(CH_BASE[0] + 20'h2C, v);
+    expect_reg(v, 32'h500, "CAP_STAT after RELERR cleared while disabled");
+    rd(CH_BASE[0] + 20'h28, v);
+    expect_reg(v, 33, "CAP_DROP after RELERR cleared while disabled");
+
+    // The group lets go of the ring, whose home UNBIND has cleared
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (owner[b] == mk_owner(OWN_GROUP, 6)) owner[b] = mk_owner(OWN_FREE, 0);
+    end
+
+    // Enable clears the count and the flags
+    enable_chan(0);
+    rd(CH_BASE[0] + 20'h28, v);
+    expect_reg(v, 0, "CAP_DROP after enable");
+    rd(CH_BASE[0] + 20'h2C, v);
+    expect_reg(v, 32'h002, "CAP_STAT after enable");
+
+    // A second loss, its OVF cleared by a write of 1
+    trigger(0);
+    fill_and_drop(0, 7);
+    check_regs(0, "second loss");
+    wr(CH_BASE[0] + 20'h2C, 32'h100);
+    ticks(4);
+    rd(CH_BASE[0] + 20'h2C, v);
+    expect_reg(v, 32'h004, "CAP_STAT after OVF cleared");
+    rd(CH_BASE[0] + 20'h28, v);
+    expect_reg(v, 7, "CAP_DROP after OVF cleared");
+  endtask
+
   // Channel enabled with traffic running, its bind taken by the model at the
   // edge at which the channel starts writing
   task automatic enable_exact(int c);
@@ -1891,6 +1968,7 @@ module tb;
       "overlap":    t_overlap();
       "owner_delay": t_owner_delay();
       "search":     t_search();
+      "disable_keep": t_disable_keep();
       "detsearch": begin
         search_on = 1;
         t_det_random();

@@ -858,4 +858,8 @@ ends a run after 400,000 cycles. The tests, listed in
        flags kept and the indexes at zero, RELERR cleared by a write of 1
        while disabled, everything cleared by the next enable, and a later OVF
        cleared by a write of 1 with DROP kept
+   * - agc_level
+     - A write of 0x2000_1234 to AGC_HI and AGC_LO of both channels read back
+       as 0x0000_1234, with each AGC stepping its word down on power above
+       0x1234 and up on power below it
 

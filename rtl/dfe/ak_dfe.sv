@@ -69,7 +69,7 @@ module ak_dfe
   logic                                                gain_strobe_r;
   det_cfg_t   [NUM_CHAN-1:0]                           det_cfg_r;
   agc_cfg_t   [NUM_CHAN-1:0]                           agc_cfg_r;
-  logic       [NUM_CHAN-1:0][   POW_W-1:0]             det_nf;
+  logic       [NUM_CHAN-1:0][ LEVEL_W-1:0]             det_nf;
   det_state_e [NUM_CHAN-1:0]                           det_state;
   logic       [NUM_CHAN-1:0][ DWELL_W-1:0]             det_count;
   logic       [NUM_CHAN-1:0][ FIRES_W-1:0]             det_fires;
@@ -138,8 +138,8 @@ module ak_dfe
             rd_data[8+:GAIN_W]    = agc_cfg_r[agc_sel].step;
             rd_data[16+:SETTLE_W] = agc_cfg_r[agc_sel].settle;
           end
-          R_AGC_HI: rd_data[POW_W-1:0] = agc_cfg_r[agc_sel].hi;
-          default:  rd_data[POW_W-1:0] = agc_cfg_r[agc_sel].lo;
+          R_AGC_HI: rd_data[LEVEL_W-1:0] = agc_cfg_r[agc_sel].hi;
+          default:  rd_data[LEVEL_W-1:0] = agc_cfg_r[agc_sel].lo;
         endcase
       end else begin
         rd_err = 1'b1;
@@ -194,8 +194,8 @@ module ak_dfe
           };
         end
         R_DET_NF: begin
-          rd_data[POW_W-1:0] = det_nf[chan_sel];
-          wr_err             = 1'b1;
+          rd_data[LEVEL_W-1:0] = det_nf[chan_sel];
+          wr_err               = 1'b1;
         end
         R_DET_STAT: begin
           rd_data[1:0]         = det_state[chan_sel];
@@ -257,8 +257,8 @@ module ak_dfe
             agc_cfg_r[agc_sel].step   <= i_reg_req.wdata[8+:GAIN_W];
             agc_cfg_r[agc_sel].settle <= i_reg_req.wdata[16+:SETTLE_W];
           end
-          R_AGC_HI: agc_cfg_r[agc_sel].hi <= i_reg_req.wdata[POW_W-1:0];
-          R_AGC_LO: agc_cfg_r[agc_sel].lo <= i_reg_req.wdata[POW_W-1:0];
+          R_AGC_HI: agc_cfg_r[agc_sel].hi <= i_reg_req.wdata[LEVEL_W-1:0];
+          R_AGC_LO: agc_cfg_r[agc_sel].lo <= i_reg_req.wdata[LEVEL_W-1:0];
           default:  ;
         endcase
       end

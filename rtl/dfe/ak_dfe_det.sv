@@ -32,7 +32,7 @@ module ak_dfe_det
     output logic [NUM_GAIN-1:0][GAIN_W-1:0] o_agc_gain,
 
     // Status
-    output logic       [  POW_W-1:0] o_nf,
+    output logic       [LEVEL_W-1:0] o_nf,
     output det_state_e               o_state,
     output logic       [DWELL_W-1:0] o_count,
     output logic       [FIRES_W-1:0] o_fires
@@ -537,8 +537,8 @@ module ak_dfe_det
     i_hi_r    <= (h_p_r != '0) && (metric_scaled >= (CMP_W + 1)'(h_hi_r));
     i_lo_r    <= (h_p_r != '0) && (metric_scaled >= (CMP_W + 1)'(h_lo_r));
     i_gate_r  <= (CMP_W'(h_p_r) << 4) > product_sum(h_gate_r);
-    i_above_r <= h_p_r > i_agc.hi;
-    i_below_r <= h_p_r < i_agc.lo;
+    i_above_r <= h_p_r > POW_W'(i_agc.hi);
+    i_below_r <= h_p_r < POW_W'(i_agc.lo);
   end
 
   // ===========================================================================
@@ -663,7 +663,7 @@ module ak_dfe_det
 
   // A fire already on its way to the channel is dropped by the search point
   assign o_fire  = fire_r && !i_mute;
-  assign o_nf    = nf_r;
+  assign o_nf    = nf_r[LEVEL_W-1:0];
   assign o_state = state_r;
   assign o_count = count_r;
   assign o_fires = fires_r;

@@ -64,6 +64,8 @@ package ak_dfe_pkg;
   localparam int unsigned DET_LEN = 32;
   localparam int unsigned DET_LEN_W = $clog2(DET_LEN);
   localparam int unsigned POW_W = 2 * ADC_W + 1 + DET_LEN_W;
+  // P and NF reach 2^28 at most, one bit under the power sums
+  localparam int unsigned LEVEL_W = POW_W - 1;
   localparam int unsigned DWELL_W = 8;
   localparam int unsigned SETTLE_W = 16;
   localparam int unsigned FIRES_W = 16;
@@ -94,8 +96,8 @@ package ak_dfe_pkg;
     logic [NUM_GAIN-1:0] map;
     logic [GAIN_W-1:0]   step;
     logic [SETTLE_W-1:0] settle;
-    logic [POW_W-1:0]    hi;
-    logic [POW_W-1:0]    lo;
+    logic [LEVEL_W-1:0]  hi;
+    logic [LEVEL_W-1:0]  lo;
   } agc_cfg_t;
 
   // ===========================================================================

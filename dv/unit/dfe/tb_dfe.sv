@@ -1679,6 +1679,47 @@ module tb;
     expect_reg(v, 7, "CAP_DROP after OVF cleared");
   endtask
 
+  // AGC levels keep bits 28:0 of a write, and the gain steps against them
+  task automatic t_agc_level();
+    logic [31:0] v;
+    for (int c = 0; c < 2; c++) begin
+      wr(20'h2_09A4 + 20'h10 * c, 32'h2000_1234);
+      wr(20'h2_09A8 + 20'h10 * c, 32'h2000_1234);
+      rd(20'h2_09A4 + 20'h10 * c, v);
+      expect_reg(v, 32'h0000_1234, $sformatf("AGC_HI%0d", c));
+      rd(20'h2_09A8 + 20'h10 * c, v);
+      expect_reg(v, 32'h0000_1234, $sformatf("AGC_LO%0d", c));
+    end
+    setup_chan(0, 5'b00001, 2, banks_a, 0, 0);
+    setup_chan(1, 5'b10000, 9, banks_b, 0, 0);
+    wr(CH_BASE[0] + 20'h30, {4'd0, 4'd3, 3'd0, 5'd16, 3'd0, 5'd8, 8'd0});
+    wr(CH_BASE[1] + 20'h30, {4'd0, 4'd3, 3'd0, 5'd16, 3'd0, 5'd8, 8'd4});
+    wr(20'h2_09A0, {16'd20, 2'd0, 6'd3, 4'b0001, 4'd1});
+    wr(20'h2_09B0, {16'd20, 2'd0, 6'd3, 4'b0010, 4'd1});
+    wr(A_GAIN, 32'h0000_2020);
+    wave[0]     = W_DATA;
+    wave[4]     = W_DATA;
+
+    // Loud, P far above 0x1234: both step down
+    wave_amp[0] = 300;
+    wave_amp[4] = 300;
+    density     = '{100, 100};
+    enable_chan(0);
+    enable_chan(1);
+    ticks(400);
+    check_regs(0, "agc level loud");
+    check_regs(1, "agc level loud");
+    if (gain_word[0] >= 6'h20 || gain_word[1] >= 6'h20) fail("AGC did not step down above 0x1234");
+
+    // Quiet, P below 0x1234: both step up
+    wave_amp[0] = 6;
+    wave_amp[4] = 6;
+    ticks(1200);
+    check_regs(0, "agc level quiet");
+    check_regs(1, "agc level quiet");
+    if (gain_word[0] != 6'd63 || gain_word[1] != 6'd63) fail("AGC did not step up below 0x1234");
+  endtask
+
   // Channel enabled with traffic running, its bind taken by the model at the
   // edge at which the channel starts writing
   task automatic enable_exact(int c);
@@ -1969,6 +2010,7 @@ module tb;
       "owner_delay": t_owner_delay();
       "search":     t_search();
       "disable_keep": t_disable_keep();
+      "agc_level":  t_agc_level();
       "detsearch": begin
         search_on = 1;
         t_det_random();

@@ -862,4 +862,9 @@ ends a run after 400,000 cycles. The tests, listed in
      - A write of 0x2000_1234 to AGC_HI and AGC_LO of both channels read back
        as 0x0000_1234, with each AGC stepping its word down on power above
        0x1234 and up on power below it
+   * - reset_short
+     - A reset of one cycle that rises right after a clock edge, as from a
+       reset synchronizer, with channel 1 dropping and the detector of
+       channel 0 searching, then an access at the first edge after it and
+       capture again on both channels
 

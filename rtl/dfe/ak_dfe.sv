@@ -527,30 +527,49 @@ module ak_dfe
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Checks across a cycle are held off at the first edge after a one-cycle
+  // reset, where $past still gives the cycle before it. A |=> samples i_rst_n
+  // in its antecedent, because its attempt at the one reset edge is not
+  // disabled when the reset rises right after that edge.
+  logic past_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_ok_r <= 1'b0;
+    end else begin
+      past_ok_r <= 1'b1;
+    end
+  end
+
   // Register bus: one response per taken request, in the next cycle
   a_rsp_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> o_reg_rsp.rvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && take) |=> o_reg_rsp.rvalid);
   a_rsp_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !take |=> !o_reg_rsp.rvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && !take) |=> !o_reg_rsp.rvalid);
   a_not_ready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_reg_rsp.ready);
 
   // A capture write leaves only for a sample taken by its channel
   for (genvar p = 0; p < NUM_SPORT; p++) begin : g_port_chk
     a_wr_has_sample :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap_wr[p].valid |-> $past(|accept));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (past_ok_r && o_cap_wr[p].valid) |-> $past(
+        |accept
+    ));
 
     // A port that both channels name goes to channel 0 while it is live
     a_shared_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cfg_r[0].ports[p] && cfg_r[0].enable && chan_live(
+      (i_rst_n && cfg_r[0].ports[p] && cfg_r[0].enable && chan_live(
         stat[0].state
     )) |=> (o_cap_chan[p] == CHAN_W'(0)));
   end
 
   // Gain strobe only on a change
   a_gain_strobe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gain_strobe |-> (o_gain_word != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (past_ok_r && o_gain_strobe) |-> (o_gain_word != $past(
       o_gain_word
   )));
 `endif

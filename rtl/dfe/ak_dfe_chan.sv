@@ -489,6 +489,10 @@ module ak_dfe_chan
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Checks across a cycle sample i_rst_n in their antecedent. An attempt at
+  // the one edge of a one-cycle reset is not disabled when the reset rises
+  // right after that edge, and its next cycle holds the reset values.
+
   // Fill bounds and the flow-mode index identity
   a_fill_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= FULL);
@@ -513,7 +517,7 @@ module ak_dfe_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !writing |-> !(o_accept || o_drop));
   a_wr_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != CH_DISABLED && i_cfg.enable) |=>
+    (i_rst_n && state_r != CH_DISABLED && i_cfg.enable) |=>
       (wr_r == $past(
       wr_r
   ) + IDX_W'($past(
@@ -521,7 +525,7 @@ module ak_dfe_chan
   ))));
   a_drop_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != CH_DISABLED && i_cfg.enable && drop_r != '1) |=>
+    (i_rst_n && state_r != CH_DISABLED && i_cfg.enable && drop_r != '1) |=>
       (drop_r == $past(
       drop_r
   ) + DROP_W'($past(
@@ -538,7 +542,7 @@ module ak_dfe_chan
   // A restart ends the wait for its search point, and a held trigger is
   // dropped only when it is not applied
   a_restart_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |=> !from_wait_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && restart) |=> !from_wait_r);
   a_drop_not_applied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_drop |-> !apply);
 `endif

@@ -678,9 +678,11 @@ module ak_dfe_det
     $error("noise-floor adder blocks do not cover POW_W");
   end
 
-  // Two fires are at least two samples apart
+  // Two fires are at least two samples apart. The antecedent samples i_rst_n,
+  // because an attempt at the one edge of a one-cycle reset is not disabled
+  // when the reset rises right after that edge.
   a_fire_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fire |=> !o_fire);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && o_fire) |=> !o_fire);
 
   // No fire and no gain step on a settling sample
   a_no_fire_settle :

@@ -914,13 +914,21 @@ module tb;
       fail($sformatf("overflow pulses %0d, expected %0d", overflows, exp_overflow));
   endtask
 
-  task automatic do_reset(int n);
+  // With from_flop set, i_rst_n changes just after the clock edge, as the
+  // output of a reset synchronizer does, so that the assertions start an
+  // attempt at the one edge at which reset is sampled low.
+  task automatic do_reset(int n, bit from_flop = 1'b0);
     driver_hold = 1'b1;
-    rst_n       = 1'b0;
     req.valid   = 1'b0;
     bus_q.delete();
     inflight.delete();
-    ticks(n);
+    if (from_flop) begin
+      @(posedge clk) rst_n <= 1'b0;
+      repeat (n) @(posedge clk);
+    end else begin
+      rst_n = 1'b0;
+      ticks(n);
+    end
     for (int c = 0; c < 2; c++) begin
       model[c].reset();
       det[c] = new();
@@ -931,8 +939,9 @@ module tb;
     foreach (expq[p]) expq[p].delete();
     // Drops of the last two samples before reset never reach the output
     exp_overflow = overflows;
-    rst_n        = 1'b1;
-    driver_hold  = 1'b0;
+    if (from_flop) rst_n <= 1'b1;
+    else rst_n = 1'b1;
+    driver_hold = 1'b0;
   endtask
 
   // ===========================================================================
@@ -1720,6 +1729,55 @@ module tb;
     if (gain_word[0] != 6'd63 || gain_word[1] != 6'd63) fail("AGC did not step up below 0x1234");
   endtask
 
+  // Reset of one cycle with capture dropping on channel 1 and the detector of
+  // channel 0 searching, then an access at the first edge and a new capture
+  task automatic t_reset_short();
+    logic [31:0] v;
+    setup_chan(0, 5'b00011, 3, banks_a, 40, 0);
+    setup_chan(1, 5'b10000, 12, banks_b, 20, 0);
+    setup_det(0, 0, 16, 32, 6, 160, 110, 48, 12);
+    wr(20'h2_09A4, 32'd4_000_000);
+    wr(20'h2_09A8, 32'd1_000);
+    wr(20'h2_09A0, {16'd30, 2'd0, 6'd2, 4'b0001, 4'd1});
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    density     = '{100, 100};
+    enable_chan(0);
+    enable_chan(1);
+    ticks(300);
+    trigger(1);
+    ticks(1400);
+    check_regs(0, "armed before reset");
+    check_regs(1, "dropping before reset");
+    if (model[1].drop == 0) fail("channel 1 not dropping before reset");
+    if (det[0].state != 0 || state_code(0) != 2) fail("channel 0 detector not searching");
+    density[0] = $urandom_range(50, 100);
+    ticks($urandom_range(1, 64));
+    do_reset(1, 1'b1);
+
+    // Access at the first edge out of reset
+    density = '{0, 0};
+    wr(CH_BASE[0] + 20'h0C, 9);
+    rd(CH_BASE[0] + 20'h0C, v);
+    expect_reg(v, 9, "CAP_PRE written at the first edge");
+    rd(CH_BASE[1] + 20'h2C, v);
+    expect_reg(v, 0, "CAP_STAT of channel 1 after reset");
+    rd(CH_BASE[1] + 20'h28, v);
+    expect_reg(v, 0, "CAP_DROP of channel 1 after reset");
+
+    // Capture again on both channels
+    setup_chan(0, 5'b00011, 3, banks_a, 40, 0);
+    setup_chan(1, 5'b10000, 12, banks_b, 20, 0);
+    density = '{100, 100};
+    enable_chan(0);
+    enable_chan(1);
+    ticks(300);
+    trigger(0);
+    ticks(1400);
+    check_regs(0, "after reset");
+    check_regs(1, "after reset");
+  endtask
+
   // Channel enabled with traffic running, its bind taken by the model at the
   // edge at which the channel starts writing
   task automatic enable_exact(int c);
@@ -2011,6 +2069,7 @@ module tb;
       "search":     t_search();
       "disable_keep": t_disable_keep();
       "agc_level":  t_agc_level();
+      "reset_short": t_reset_short();
       "detsearch": begin
         search_on = 1;
         t_det_random();

@@ -24,8 +24,10 @@ built from eight single-port RAMs of 128 x 64 bits behind the RAM wrapper,
 side by side on one address, of which the lower 32 rows are used (128 rows is
 the smallest macro depth of the PDK). A traceback engine reads one survivor
 word per cycle through an output register and follows eight steps in that
-cycle. A traceback pass reads 13 words, from its decision point down to the
-oldest undecided word, and releases the 16 bits of the last two, so each
+cycle. A save reads each survivor word once and keeps it in the same register
+while its four beats go out. The unit uses the RAM's read data only in the
+cycle after its read. A traceback pass reads 13 words, from its decision
+point down to the oldest undecided word, and releases the 16 bits of the last two, so each
 pass costs 13 reads and two survivor writes against 16 ACS cycles. The decision depth is 89 to 104
 steps, about 13 to 15 constraint lengths, which is enough for every
 puncturing rate up to 5/6 (section 5.6). The start state of each traceback
@@ -902,12 +904,12 @@ The following results were measured.
      - 0.15 dB
      - ``make vit-ber``
    * - ak_vit alone at the slow corner, 2.78 ns
-     - met, worst slack 14 ps by the synthesis estimate, 38,763 cells and
+     - met, worst slack 20 ps by the synthesis estimate, 39,270 cells and
        eight 128 x 64 RAMs
      - 0 ps
      - ``make vit-synth``
    * - ak_vit alone built for the period less 278 ps, netlist timing with
        ideal clock and wires by fan-out
-     - worst slack 340 ps, no endpoint under 278 ps
+     - worst slack 350 ps, no endpoint under 278 ps
      - 278 ps
      - ``make synth-margin-vit``, then ``tools/timing.sh`` on its netlist

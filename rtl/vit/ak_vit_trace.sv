@@ -130,7 +130,7 @@ module ak_vit_trace
   logic [SURV_AW-1:0] ram_addr;
   logic [ SURV_W-1:0] ram_wdata;
   logic [ SURV_W-1:0] ram_rdata;
-  logic [ SURV_W-1:0] trace_word_r;
+  logic [ SURV_W-1:0] surv_word_r;
   logic               ram_free;
   logic               rd_issue;
   logic [SURV_AW-1:0] rd_addr;
@@ -339,9 +339,13 @@ module ak_vit_trace
 
   assign chain_in = sigma_r;
 
+  // The RAM output is valid only in the cycle after a read. The traceback
+  // takes its word then, and the save keeps its word here for four beats.
+  logic save_fresh_r;
+
   always_ff @(posedge i_clk) begin
-    if (tag_valid_r) begin
-      trace_word_r <= ram_rdata;
+    if (tag_valid_r || save_fresh_r) begin
+      surv_word_r <= ram_rdata;
     end
   end
 
@@ -350,7 +354,7 @@ module ak_vit_trace
     state = chain_in;
     for (int j = SEG_STEPS - 1; j >= 0; j--) begin
       chain_bits[j] = state[5];
-      state = {state[4:0], row_bit(trace_word_r[NUM_STATE*j+:NUM_STATE], state)};
+      state = {state[4:0], row_bit(surv_word_r[NUM_STATE*j+:NUM_STATE], state)};
     end
     chain_out = state;
   end
@@ -584,8 +588,7 @@ module ak_vit_trace
     end
   end
 
-  // The slot after the one being sent is read when its last beat is taken,
-  // and the RAM holds that word while its four beats go out.
+  // The slot after the one being sent is read when its last beat is taken
   always_comb begin
     save_read = 1'b0;
     save_addr = SURV_AW'(end_word - 1'b1);
@@ -596,6 +599,18 @@ module ak_vit_trace
       save_addr = SURV_AW'(end_word - RELW_W'(2) - RELW_W'(save_slot));
     end
   end
+
+  logic [SURV_W-1:0] save_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      save_fresh_r <= 1'b0;
+    end else begin
+      save_fresh_r <= save_read;
+    end
+  end
+
+  assign save_word = save_fresh_r ? ram_rdata : surv_word_r;
 
   // The word after the last one written holds the bits carried to the next job
   logic [        1:0] carry_out_bytes;
@@ -611,7 +626,7 @@ module ak_vit_trace
     end else if (i_save_beat >= SBEAT_W'(SB_PART) && i_save_beat < SBEAT_W'(SB_PM)) begin
       o_save_data = part_masked[BEAT_W*2'(i_save_beat-SBEAT_W'(SB_PART))+:BEAT_W];
     end else if (i_save_beat >= SBEAT_W'(SB_SLOTS) && RELW_W'(save_slot) < full_words) begin
-      o_save_data = ram_rdata[BEAT_W*save_index[1:0]+:BEAT_W];
+      o_save_data = save_word[BEAT_W*save_index[1:0]+:BEAT_W];
     end
   end
 
@@ -638,6 +653,13 @@ module ak_vit_trace
   a_save_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     save_read |-> !rd_issue && !wr_pend_r && !rs_pend_r);
+
+  a_save_word_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_save_take && i_save_beat >= SBEAT_W'(SB_SLOTS) && RELW_W'(save_slot) < full_words
+    |-> !$isunknown(
+      o_save_data
+  ));
 
   a_undec_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

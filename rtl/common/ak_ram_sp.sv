@@ -3,21 +3,23 @@
 // =============================================================================
 
 module ak_ram_sp #(
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned AW    = $clog2(DEPTH)
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned AW    = $clog2(DEPTH)
 ) (
-  input  logic             i_clk,
-  input  logic             i_ce,
-  input  logic             i_we,
-  input  logic [AW-1:0]    i_addr,
-  input  logic [WIDTH-1:0] i_wdata,
-  output logic [WIDTH-1:0] o_rdata
+    input  logic             i_clk,
+    input  logic             i_ce,
+    input  logic             i_we,
+    input  logic [   AW-1:0] i_addr,
+    input  logic [WIDTH-1:0] i_wdata,
+    output logic [WIDTH-1:0] o_rdata
 );
 
   // Behavioural array. Synthesis maps the supported sizes to macros.
-  logic [WIDTH-1:0] mem_r [DEPTH];
+  logic [WIDTH-1:0] mem_r[DEPTH];
 
+  // Read data is unknown after a cycle without i_ce, as on the macros, and
+  // is left as it was by a write.
   always_ff @(posedge i_clk) begin
     if (i_ce) begin
       if (i_we) begin
@@ -25,6 +27,8 @@ module ak_ram_sp #(
       end else begin
         o_rdata <= mem_r[i_addr];
       end
+    end else begin
+      o_rdata <= 'x;
     end
   end
 

@@ -13,7 +13,7 @@ module fakeram7_128x64 (
 
   logic [63:0] mem[128];
 
-  // Read data holds until the next read
+  // Read data unknown while deselected, held through a write
   always_ff @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
@@ -21,6 +21,8 @@ module fakeram7_128x64 (
       end else begin
         rd_out <= mem[addr_in];
       end
+    end else begin
+      rd_out <= 'x;
     end
   end
 

@@ -13,7 +13,7 @@ module fakeram7_256x32 (
 
   logic [31:0] mem[256];
 
-  // Read data holds until the next read
+  // Read data unknown while deselected, held through a write
   always_ff @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
@@ -21,6 +21,8 @@ module fakeram7_256x32 (
       end else begin
         rd_out <= mem[addr_in];
       end
+    end else begin
+      rd_out <= 'x;
     end
   end
 

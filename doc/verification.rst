@@ -265,11 +265,11 @@ hold 615 tests.
      - A sanity check of the top-level connections through APB
        (``doc/units/ak_top.rst`` section 7), not a test of the units
    * - ``vit.list``
-     - 29
+     - 31
      - ak_vit: whole and chained blocks against a model written from
        ak_vit.rst and the reference model, all-maximum inputs across metric
        wraps, every refused configuration, kills in decode, restore and
-       save, reset in a job, random start state, backpressure, the
+       save, reset in a job, the state area left by a stopped save, random start state, backpressure, the
        1,200-cycle job, a quick bit-error-rate check, the false detect
        aborted while the narrowband task holds the decoder, firmware decode
        at the top level

@@ -806,6 +806,13 @@ and run with ``make test TESTS='vit_*'``.
      - A packet group's job killed while queued behind the narrowband chain
        and while running ahead of it. The narrowband jobs must match the
        model and finish within ``L + 160`` cycles of their start.
+   * - ``vit_save_stop_*``
+     - A chain of a first job that is not last, three continue jobs and a
+       last job, every save checked in full, then 44 saves of a first or
+       continue job stopped by a kill or a reset at points from before the
+       save to after its completion. Before the chain is restarted from its
+       first job, the testbench checks that the area is the old one, the
+       complete new one or one without a marker (section 6).
    * - ``vit_throughput``
      - The 900-step continue job at rate 3/4, failing above 1,200 cycles from
        its start

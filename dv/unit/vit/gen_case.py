@@ -43,14 +43,20 @@ class Case:
         self.watchdog = 200000
         self.bank_user = {}
         self.last_wait = -1
+        self.stopped = None
 
     def read(self, bank, word):
         return self.image.get((bank, word), 0)
 
     def add_job(self, param, d0, d1, group, soft=None, op=1, desc_valid=3, kill=0, wait=1,
-                delay=0, max_cycles=0, reset=0, expect=None, fast=0, raw=None):
+                delay=0, max_cycles=0, reset=0, expect=None, fast=0, raw=None, stop_area=None,
+                check_area=0):
         """Append a job. expect: None for the model's answer, or a status to check
-        without writes (the job's writes are then not modelled)."""
+        without writes (the job's writes are then not modelled). stop_area: the
+        (bank, offset) of the state area of a job that is killed or reset, kept
+        as it was before the job and as the whole job would leave it.
+        check_area: before it issues this job, the testbench checks that the
+        last such area holds one of the two or has no marker."""
         index = len(self.jobs)
         # Firmware refills an input bank only after the job that read it has
         # completed, so a job waits when the bank's last reader may still run.
@@ -86,8 +92,26 @@ class Case:
         job[22] = max_cycles
         job[23] = reset
         job[24:28] = pre
+        if check_area:
+            old, new = self.stopped
+            job[28] = vm.STATE_WORDS
+            job[29] = len(self.expect)
+            self.expect.extend(old)
+            job[30] = len(self.expect)
+            self.expect.extend(new)
         if kill or reset:
             job[14] = NO_CHECK
+            if stop_area is not None:
+                bank, offset = stop_area
+                area = range(offset, offset + vm.STATE_WORDS)
+                old = {w: self.read(bank, w) for w in area}
+                new = dict(old)
+                _, _, _, writes = vm.decode_job(op, desc_valid, d0, d1, param, self.read)
+                for b, w, v in writes:
+                    if b == bank and w in new:
+                        new[w] = v
+                self.stopped = ([(bank * BANK_WORDS + w, old[w]) for w in area],
+                                [(bank * BANK_WORDS + w, new[w]) for w in area])
         elif expect is not None:
             job[14] = expect
         else:
@@ -482,6 +506,39 @@ def case_short(case):
     chain.job(70, last=True)
 
 
+def case_save_stop(case):
+    """A chain whose every save is checked, then saves stopped by a kill or a
+    reset at points across the save. Each stopped chain is restarted from its
+    first job, which checks the area left behind before it is issued."""
+    rng = case.rng
+    pattern = vm.PATTERNS["1/2"]
+    _, soft = block_soft(case, 1200, pattern)
+    chain = Chain(case, 3, [0, 1], 2, 0, 780, pattern, soft=soft, trunc=1)
+    for length in (150, 230, 104, 300):
+        chain.job(length, wait=1)
+    chain.job(200, last=True, wait=1)
+
+    # Victims: a continue job, or a first job that is not last
+    kills = list(range(110, 270, 5)) + [int(v) for v in rng.integers(110, 270, 4)]
+    resets = list(range(155, 265, 15))
+    stops = [("kill", v) for v in kills] + [("reset", v) for v in resets]
+    for n, (how, delay) in enumerate(stops):
+        bank = 4 + n % 4
+        out_bank = 8 + n % 4
+        chain = Chain(case, 5, [bank], out_bank, 0, 780, pattern, soft=soft)
+        stop = {how: delay, "stop_area": (out_bank, 780), "fast": 0}
+        if n % 5 == 4:
+            chain.job(160, wait=1, **stop)
+        else:
+            chain.job(60, wait=1)
+            chain.job(100, wait=1, **stop)
+        again = Chain(case, 5, [bank], out_bank, 0, 780, pattern, soft=soft)
+        # The delay keeps the restart clear of a kill that comes after the
+        # victim has completed
+        again.job(60, wait=1, delay=120, check_area=1)
+        again.job(80, last=True, wait=1)
+
+
 def case_backpressure(case):
     case_chain(case)
     case.backpressure = 45
@@ -499,6 +556,7 @@ CASES = {
     "random": case_random,
     "backpressure": case_backpressure,
     "false_detect": case_false_detect,
+    "save_stop": case_save_stop,
 }
 
 

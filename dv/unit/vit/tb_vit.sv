@@ -19,6 +19,7 @@ module tb;
   localparam int unsigned NO_CHECK = 8'hFF;
   localparam int unsigned WRITE_LATENCY = 3;
   localparam int unsigned LOAD_LATENCY = 6;
+  localparam logic [15:0] STATE_MARKER = 16'h7E11;
 
   logic        [31:0] case_words   [HEADER_WORDS + MAX_JOBS * JOB_WORDS];
   logic        [31:0] preload      [                        MAX_PRELOAD];
@@ -308,6 +309,9 @@ module tb;
         while (earlier_cpls(i) < i) @(posedge clk);
       end
       repeat (job_word(i, 21)) @(posedge clk);
+      if (job_word(i, 28) != 0) begin
+        check_stopped_area(i);
+      end
       if (job_word(i, 24) != 0) begin
         for (int unsigned w = 0; w < job_word(i, 25); w++) begin
           ram[job_word(i, 26)*BANK_WORDS+job_word(i, 27)+w] = preload[job_word(i, 24)-1+w];
@@ -393,6 +397,42 @@ module tb;
     end
     rst_n = 1'b1;
     $display("[%0d] reset released during job %0d", cycle, index);
+  endtask
+
+  // ===========================================================================
+  // State area left by a stopped job
+  // ===========================================================================
+
+  int unsigned area_old;
+  int unsigned area_new;
+  int unsigned area_unmarked;
+
+  task automatic check_stopped_area(int unsigned index);
+    automatic int unsigned words = job_word(index, 28);
+    automatic int unsigned old_at = job_word(index, 29);
+    automatic int unsigned new_at = job_word(index, 30);
+    automatic int unsigned header = expect_list[2*old_at];
+    automatic bit is_old = 1'b1;
+    automatic bit is_new = 1'b1;
+    for (int unsigned k = 0; k < words; k++) begin
+      automatic int unsigned a = expect_list[2*(old_at+k)];
+      if (ram[a] !== expect_list[2*(old_at+k)+1]) is_old = 1'b0;
+      if (ram[a] !== expect_list[2*(new_at+k)+1]) is_new = 1'b0;
+    end
+    if (is_new) begin
+      area_new++;
+      $display("[%0d] before job %0d: stopped job left the new state area", cycle, index);
+    end else if (is_old) begin
+      area_old++;
+      $display("[%0d] before job %0d: stopped job left the old state area", cycle, index);
+    end else if (!$isunknown(ram[header]) && ram[header][31:16] !== STATE_MARKER) begin
+      area_unmarked++;
+      $display("[%0d] before job %0d: stopped job left a state area without marker", cycle, index);
+    end else begin
+      $error("before job %0d: area at bank %0d word %0d is not old, new or unmarked (header %08x)",
+             index, header / BANK_WORDS, header % BANK_WORDS, ram[header]);
+      errors++;
+    end
   endtask
 
   // ===========================================================================
@@ -553,6 +593,10 @@ module tb;
       $error("FAIL: %0d errors in %0d cycles", errors, cycle);
     end else begin
       $display("PASS: %0d jobs in %0d cycles", num_jobs, cycle);
+      if (area_old + area_new + area_unmarked != 0) begin
+        $display("stopped saves: %0d old, %0d new, %0d without marker", area_old, area_new,
+                 area_unmarked);
+      end
     end
     $finish;
   end

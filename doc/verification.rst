@@ -185,12 +185,13 @@ hold 615 tests.
        in mid-program, random multi-context programs replayed against the
        reference model
    * - ``dfe.list``
-     - 37
+     - 42
      - ak_dfe: capture with history, release, watermark, held trigger,
        abort, two channels, a port named by both channels (``dfe_overlap_*``),
        the owner-change reactions of ak_dfe.rst 3.2 (``dfe_owner_delay_*``),
        the search point (``dfe_search_*``, ``dfe_detsearch_*``), detector,
-       AGC, noise floor, registers, reset, random start state
+       AGC, noise floor, registers kept over a disable, reset, random start
+       state
    * - ``dma.list``
      - 33
      - ak_dma: random descriptors in eight contexts with AXI backpressure,

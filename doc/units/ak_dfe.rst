@@ -620,8 +620,13 @@ sample. If the write that sets
 ``CAP_CTRL.ENABLE`` is taken at edge ``e``, sample 0 is the first strobe
 presented at edge ``e+1`` or later. The sample is ``x[n] = I + jQ`` with the
 12-bit input values, and ``x[n] = 0`` for ``n < 0``. Enabling the channel
-clears the delay line, the window, the sums, NF, the decision state and the
-fire count. ``DET_CFG`` can be written only while the channel is disabled.
+clears the delay line, the window, the sums, NF, the decision state, the
+settle count and the fire count at edge ``e+1``, together with DROP. While
+the channel is disabled, NF, the decision state and the fire count keep
+their values and can be read. If the write that clears ``CAP_CTRL.ENABLE``
+is taken at edge ``e``, NF takes the detector samples presented at edge
+``e-6`` or earlier and the decision takes those presented at edge ``e-9`` or
+earlier. ``DET_CFG`` can be written only while the channel is disabled.
 
 8.2 Arithmetic
 --------------
@@ -868,6 +873,11 @@ ends a run after 400,000 cycles. The tests, listed in
        flags kept and the indexes at zero, RELERR cleared by a write of 1
        while disabled, everything cleared by the next enable, and a later OVF
        cleared by a write of 1 with DROP kept
+   * - det_keep
+     - Fires on three preamble bursts after NF has settled on noise, then a
+       disable with the port still running: DET_NF and DET_STAT read as
+       before the disable, both read zero after the next enable, and NF
+       follows the noise again
    * - agc_level
      - A write of 0x2000_1234 to AGC_HI and AGC_LO of both channels read back
        as 0x0000_1234, with each AGC stepping its word down on power above

@@ -388,6 +388,7 @@ module ak_dfe
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_run       (stat[c].state != CH_DISABLED),
+        .i_start     ((stat[c].state == CH_DISABLED) && cfg_r[c].enable),
         .i_armed     (stat[c].state == CH_ARMED),
         .i_capture   ((stat[c].state == CH_HANDING) || (stat[c].state == CH_TRIGGERED)),
         .i_cfg       (det_cfg_r[c]),

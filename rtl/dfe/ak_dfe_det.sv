@@ -11,6 +11,7 @@ module ak_dfe_det
 
     // Settings and channel state
     input logic                                i_run,
+    input logic                                i_start,
     input logic                                i_armed,
     input logic                                i_capture,
     input det_cfg_t                            i_cfg,
@@ -457,19 +458,25 @@ module ak_dfe_det
     else cap_r <= {cap_r[CAP_DEPTH-2:0], i_capture};
   end
 
-  // The update is a three-input add, kept in one stage so that each sample
-  // sees the estimate left by the one before it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       g_valid_r <= 1'b0;
-      nf_r      <= '0;
     end else begin
       g_valid_r <= f_valid_r;
+    end
+  end
+
+  // The update is a three-input add, kept in one stage so that each sample
+  // sees the estimate left by the one before it. NF clears only with the
+  // enable and holds while the channel is disabled, so that firmware can
+  // read it after stopping capture.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      nf_r <= '0;
+    end else if (i_run && f_valid_r && !cap_r[CAP_DEPTH-1]) begin
       // frozen while the channel's packet is captured, so that a long
       // packet does not raise the gate for the next detection
-      if (f_valid_r && !cap_r[CAP_DEPTH-1]) begin
-        nf_r <= nf_update(nf_r, shift_down(nf_r, shift_sel_r), f_p_shift_r);
-      end
+      nf_r <= nf_update(nf_r, shift_down(nf_r, shift_sel_r), f_p_shift_r);
     end
   end
 
@@ -641,23 +648,31 @@ module ak_dfe_det
     end
   end
 
+  // Decision state, settle count and fires clear with the enable and hold
+  // while the channel is disabled
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
+    if (!i_rst_n || i_start) begin
       state_r  <= DET_SEARCH;
       count_r  <= '0;
       settle_r <= '0;
       fires_r  <= '0;
-      fire_r   <= 1'b0;
-      mute_r   <= 1'b0;
-    end else begin
+    end else if (i_run) begin
       state_r  <= state_nxt;
       count_r  <= count_nxt;
       settle_r <= settle_nxt;
-      fire_r   <= fire && !mute;
-      mute_r   <= mute;
       if (fire && fires_r != '1) begin
         fires_r <= fires_r + FIRES_W'(1);
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      fire_r <= 1'b0;
+      mute_r <= 1'b0;
+    end else begin
+      fire_r <= fire && !mute;
+      mute_r <= mute;
     end
   end
 
@@ -688,6 +703,19 @@ module ak_dfe_det
   a_no_fire_settle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_valid_r && settle_r != '0) |-> !(fire || o_agc_set));
+
+  // Status holds while the channel is disabled
+  a_nf_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && !i_run && !i_start) |=> $stable(
+      nf_r
+  ));
+
+  a_decision_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && !i_run && !i_start) |=> $stable(
+      {state_r, count_r, settle_r, fires_r}
+  ));
 
   // The estimate stays within the power range
   a_nf_range :

@@ -1688,6 +1688,75 @@ module tb;
     expect_reg(v, 7, "CAP_DROP after OVF cleared");
   endtask
 
+  // NF and the detector status outlive a disable and clear at the next enable
+  task automatic t_det_keep();
+    logic [31:0] nf_kept;
+    logic [31:0] stat_kept;
+    logic [31:0] v;
+    setup_chan(0, 5'b00011, 8, banks_a, 100, 0);
+    setup_det(0, 0, 16, 32, 6, 160, 110, 48, 12);
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    wave[1]     = W_NOISE;
+    wave_amp[1] = 40;
+    density     = '{100, 0};
+    enable_chan(0);
+    ticks(1500);
+    check_regs(0, "noise");
+
+    // Preamble bursts between noise, the last one still on air
+    for (int k = 0; k < 3; k++) begin
+      wave[0]     = W_PREAMBLE;
+      wave_amp[0] = 900;
+      ticks(200);
+      if (k == 2) break;
+      wave[0]     = W_NOISE;
+      wave_amp[0] = 40;
+      ticks(300);
+    end
+    check_regs(0, "bursts");
+    if (det[0].fires < 2) fail($sformatf("%0d fires on three bursts", det[0].fires));
+    if (det[0].state != 2) fail("detector not in LATCH on the last burst");
+    if (det[0].nf == 0) fail("noise floor still zero");
+
+    // Detector samples drained before the disable
+    density = '{0, 0};
+    ticks(14);
+    rd(CH_BASE[0] + 20'h38, nf_kept);
+    rd(CH_BASE[0] + 20'h3C, stat_kept);
+    wr(CH_BASE[0] + 20'h00, 0);
+
+    // Disabled with the port still running: nothing moves
+    density = '{100, 0};
+    ticks(300);
+    density = '{0, 0};
+    ticks(14);
+    rd(CH_BASE[0] + 20'h38, v);
+    expect_reg(v, det[0].nf, "DET_NF while disabled");
+    expect_reg(v, nf_kept, "DET_NF while disabled against its read before");
+    rd(CH_BASE[0] + 20'h3C, v);
+    expect_reg(v, {16'(det[0].fires), 8'(det[0].count), 6'd0, 2'(det[0].state)},
+               "DET_STAT while disabled");
+    expect_reg(v, stat_kept, "DET_STAT while disabled against its read before");
+
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (owner[b] == mk_owner(OWN_GROUP, 8)) owner[b] = mk_owner(OWN_FREE, 0);
+    end
+
+    // Enable clears them, then the estimate starts again on noise
+    enable_chan(0);
+    rd(CH_BASE[0] + 20'h38, v);
+    expect_reg(v, 0, "DET_NF after enable");
+    rd(CH_BASE[0] + 20'h3C, v);
+    expect_reg(v, 0, "DET_STAT after enable");
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    density     = '{100, 0};
+    ticks(600);
+    check_regs(0, "noise after enable");
+    if (det[0].nf == 0) fail("noise floor zero after the enable");
+  endtask
+
   // AGC levels keep bits 28:0 of a write, and the gain steps against them
   task automatic t_agc_level();
     logic [31:0] v;
@@ -2068,6 +2137,7 @@ module tb;
       "owner_delay": t_owner_delay();
       "search":     t_search();
       "disable_keep": t_disable_keep();
+      "det_keep":   t_det_keep();
       "agc_level":  t_agc_level();
       "reset_short": t_reset_short();
       "detsearch": begin

@@ -599,7 +599,7 @@ built as a carry-save step and a carry-select add. ``DET_NF`` shows a
 sample's update from edge ``k+7``.
 
 Built alone for the period less 278 ps (``make synth-margin-dfe``), the unit
-has a worst slack of 404.1 ps at the 2.78 ns clock by the netlist timing of
+has a worst slack of 434.5 ps at the 2.78 ns clock by the netlist timing of
 ``tools/timing.sh ak_dfe 278`` on that netlist, with the search point
 included, so no endpoint is under the 278 ps margin. Its ports are timed
 there with 30 % of the period outside the unit on each side. In the whole

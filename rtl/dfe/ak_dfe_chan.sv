@@ -292,6 +292,12 @@ module ak_dfe_chan
     o_word = wr_r[WORD_AW-1:0];
   end
 
+  // The drop decision comes late through the ring's return, so the saturated
+  // count is formed beside it and only selected
+  logic [DROP_W-1:0] drop_inc;
+
+  assign drop_inc = (drop_r != '1) ? drop_r + DROP_W'(1'b1) : drop_r;
+
   always_comb begin
     state_nxt = state_r;
     wr_nxt = o_accept ? wr_r + IDX_W'(1) : wr_r;
@@ -299,7 +305,7 @@ module ak_dfe_chan
     trig_nxt = trig_r;
     fill_nxt = apply ? fill_apply_nxt : fill_rest_nxt;
     intact_nxt = (o_accept && (intact_r != FULL)) ? intact_r + FILL_W'(1) : intact_r;
-    drop_nxt = (o_drop && (drop_r != '1)) ? drop_r + DROP_W'(1'b1) : drop_r;
+    drop_nxt = o_drop ? drop_inc : drop_r;
     held_nxt = held_r;
     age_nxt = (o_accept && (age_r != FULL)) ? age_r + FILL_W'(1) : age_r;
     age_pre_nxt = (o_accept && (age_pre_r != AGE_W'(AGE_MAX))) ? age_pre_r + AGE_W'(1) : age_pre_r;

@@ -185,12 +185,13 @@ hold 615 tests.
        in mid-program, random multi-context programs replayed against the
        reference model
    * - ``dfe.list``
-     - 37
+     - 42
      - ak_dfe: capture with history, release, watermark, held trigger,
        abort, two channels, a port named by both channels (``dfe_overlap_*``),
        the owner-change reactions of ak_dfe.rst 3.2 (``dfe_owner_delay_*``),
        the search point (``dfe_search_*``, ``dfe_detsearch_*``), detector,
-       AGC, noise floor, registers, reset, random start state
+       AGC, noise floor, registers kept over a disable, reset, random start
+       state
    * - ``dma.list``
      - 33
      - ak_dma: random descriptors in eight contexts with AXI backpressure,
@@ -265,11 +266,11 @@ hold 615 tests.
      - A sanity check of the top-level connections through APB
        (``doc/units/ak_top.rst`` section 7), not a test of the units
    * - ``vit.list``
-     - 29
+     - 31
      - ak_vit: whole and chained blocks against a model written from
        ak_vit.rst and the reference model, all-maximum inputs across metric
        wraps, every refused configuration, kills in decode, restore and
-       save, reset in a job, random start state, backpressure, the
+       save, reset in a job, the state area left by a stopped save, random start state, backpressure, the
        1,200-cycle job, a quick bit-error-rate check, the false detect
        aborted while the narrowband task holds the decoder, firmware decode
        at the top level

@@ -113,8 +113,8 @@ uint32_t Model::reg_read(uint32_t addr, bool &is_volatile) {
     const int c = ((offset - kDfeBase) / 0x40) & 1;
     const Channel &ch = chan_[c];
 
-    // WR, BASE, FILL and TRIG read zero while disabled, DROP and the sticky
-    // flags keep their values until the next enable
+    // WR, BASE, FILL, TRIG, HELD and ABORT_WAIT read zero while disabled,
+    // DROP and the sticky flags keep their values until the next enable
     if (!ch.enable) {
       const bool settled = now_ - ch.disabled_at > kDisableSettle;
       switch ((offset - kDfeBase) % 0x40) {
@@ -123,9 +123,8 @@ uint32_t Model::reg_read(uint32_t addr, bool &is_volatile) {
           is_volatile = !settled;
           return ch.drop;
         case kCapStat:
-          is_volatile = !settled || ch.held || ch.abort_wait;
-          return static_cast<uint32_t>(ch.state) | (ch.held ? 1u << 4 : 0) | (ch.abort_wait ? 1u << 5 : 0) |
-                 ch.stat_flags;
+          is_volatile = !settled;
+          return static_cast<uint32_t>(ch.state) | ch.stat_flags;
         default: break;
       }
     }

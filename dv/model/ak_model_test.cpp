@@ -1473,6 +1473,25 @@ void test_capture_disable() {
 
   b.model.apb_write(0x2092c, 0x100, 0xf);
   check(b.model.apb_read(0x2092c, data) == 0 && data == 0, "disable: write of 1 clears OVF");
+
+  // a trigger held when the channel is disabled reads zero in HELD
+  Bench h;
+  h.model.apb_write(0x20904, 0x0301, 0xf);
+  h.model.apb_write(0x20908, 0x9, 0xf);
+  h.model.apb_write(0x20900, 1, 0xf);
+  int zero_i[5] = {};
+  int zero_q[5] = {};
+  for (uint32_t t = 10; t <= 20; t += 10) {
+    h.model.set_time(t);
+    h.model.apb_write(0x20914, 1, 0xf);
+    for (int n = 0; n < 5; ++n) h.model.sample_cycle(1, zero_i, zero_q);
+  }
+  h.model.apb_read(0x2092c, data);
+  check((data & 0x10) != 0, "disable: second trigger held in TRIGGERED");
+  h.model.set_time(100);
+  h.model.apb_write(0x20900, 0, 0xf);
+  h.model.set_time(100 + ak::kDisableSettle + 1);
+  check(h.model.apb_read(0x2092c, data) == 0 && data == 0, "disable: HELD reads zero while disabled");
   check(b.model.apb_read(0x20928, data) == 0 && data == 33, "disable: DROP kept over the OVF clear");
   b.model.set_time(now + 1);
   b.model.apb_write(0x20900, 1, 0xf);

@@ -490,10 +490,13 @@ module ak_mem
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_kill.valid && kill_len_r >= 8'(MEM_ACK_MAX) |-> o_kill_ack);
 
-  // The controller withdraws a waiting request only when its group is killed
+  // The controller withdraws a waiting request only when its group is killed.
+  // The start edge is sampled out of reset, because disable iff reads the
+  // current i_rst_n, which a driver at the clock edge has already raised at the
+  // edge of a one-cycle reset.
   a_ctl_scalar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ctl_scalar_req.valid && !o_ctl_scalar_rsp.ready |=> i_ctl_scalar_req.valid ||
+    i_rst_n && i_ctl_scalar_req.valid && !o_ctl_scalar_rsp.ready |=> i_ctl_scalar_req.valid ||
       (i_kill.valid && i_kill.groups[$past(
       i_ctl_scalar_req.group
   )]));

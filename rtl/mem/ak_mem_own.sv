@@ -443,9 +443,13 @@ module ak_mem_own
 
 `ifndef SYNTHESIS
   for (genvar b = 0; b < BANKS; b++) begin : g_assert
-    // Tickets are served one at a time and in order
+    // Tickets are served one at a time and in order. The previous edge must be
+    // out of reset, because $past after a reset of one cycle returns the value
+    // from before it.
     a_serve_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_r[b] != $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && serve_r[b] != $past(
         serve_r[b]
     ) |-> serve_r[b] == $past(
         serve_r[b]

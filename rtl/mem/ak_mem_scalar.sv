@@ -159,9 +159,10 @@ module ak_mem_scalar
   assign unused_req = req_r.valid;
 
 `ifndef SYNTHESIS
+  // Sampled i_rst_n keeps the start edge out of a one-cycle reset
   a_dbg_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dbg_req.valid && !o_dbg_rsp.ready |=> i_dbg_req.valid);
+    i_rst_n && i_dbg_req.valid && !o_dbg_rsp.ready |=> i_dbg_req.valid);
   a_one_rsp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ctl_rsp.rvalid && o_dbg_rsp.rvalid));
   a_no_stray_rvalid :

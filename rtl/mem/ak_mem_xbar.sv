@@ -171,9 +171,10 @@ module ak_mem_xbar
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_PORT; p++) begin : g_assert
+    // Sampled i_rst_n keeps the start edge out of a one-cycle reset
     a_rd_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_strm_rsp[p].rd_valid && !i_strm_req[p].rd_ready && i_port_conn[p] && !port_restart[p] |=>
+      i_rst_n && o_strm_rsp[p].rd_valid && !i_strm_req[p].rd_ready && i_port_conn[p] && !port_restart[p] |=>
         o_strm_rsp[p].rd_valid && $stable(
         o_strm_rsp[p].rd_data
     ) && $stable(

@@ -1783,6 +1783,61 @@ module tb_mem;
   endtask
 
   // ===========================================================================
+  // Test reset of one cycle
+  // ===========================================================================
+
+  task automatic test_reset_one();
+    sdesc_t ds[4];
+    sdesc_t d;
+    stream_res_t sr;
+    logic [3:0][TICKET_W-1:0] tk;
+
+    // Job holding banks 1 and 2
+    claim(1, 1);
+    claim(2, 1);
+    for (int i = 0; i < 4; i++) begin
+      ds[i]       = '0;
+      ds[i].mode  = AM_LINEAR;
+      ds[i].dir   = DIR_READ;
+      ds[i].hi    = 10'd1023;
+      ds[i].count = '0;
+    end
+    ds[0].bank = 4'd1;
+    ds[1].bank = 4'd2;
+    issue_job(UNIT_CALU, 1, ds, 4'b0011, 1'b0, tk);
+    wait_served(1, tk[0]);
+    wait_served(2, tk[1]);
+    for (int b = 1; b <= 2; b++) begin
+      check(bank_stat[b].ticket_next === TICKET_W'(2) && bank_stat[b].ticket_serve === TICKET_W'(1),
+            $sformatf("bank %0d not at ticket next 2, serve 1 before the reset", b));
+    end
+    repeat (5) @(negedge clk);
+
+    // Reset low at exactly one edge
+    for (int b = 0; b < NUM_BANK; b++) for (int a = 0; a < BANK_WORDS; a++) known[b][a] = 1'b0;
+    do_reset(1);
+    for (int b = 0; b < NUM_BANK; b++) begin
+      check(
+          bank_stat[b].owner.kind === OWN_FREE && bank_stat[b].home.kind === OWN_FREE && bank_stat[b].quiet,
+          $sformatf("bank %0d not FREE after a one-cycle reset", b));
+    end
+
+    // Traffic again on the same banks
+    claim(1, 2);
+    claim(2, 2);
+    fill_bank(1, 2);
+    d       = '0;
+    d.bank  = 4'd1;
+    d.mode  = AM_LINEAR;
+    d.dir   = DIR_READ;
+    d.hi    = 10'd1023;
+    d.count = '0;
+    run_stream(UNIT_CALU, 0, int'(PORT_CALU_A), 2, d, 1'b0, 100, 1'b0, sr);
+    release_bank(1, 2);
+    release_bank(2, 2);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1808,6 +1863,7 @@ module tb_mem;
       "regs":   test_regs();
       "rand_own": test_rand_own(rounds);
       "reset":  test_reset();
+      "reset_one": test_reset_one();
       "kill_hand": test_kill_hand();
       "all": begin
         test_modes(rounds);
@@ -1818,6 +1874,7 @@ module tb_mem;
         test_conc(rounds / 10 + 1);
         test_rand_own(rounds * 5);
         test_reset();
+        test_reset_one();
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -756,8 +756,9 @@ completion records come from a NumPy model written from sections 4 and 5
 and cover every FFT size forward and inverse, FFTs without the headroom pass
 and with saturation, back-to-back FFTs with both exponents checked, every
 other job with partial beats and saturation, deadline order and fast start,
-kill of a running and of a queued job, bounds faults, reset in mid-job,
-random job mixes on fixed seeds and random initial state.
+kill of a running and of a queued job, bounds faults, reset in mid-job
+(also for one cycle, driven just after the rising edge, with write
+backpressure), random job mixes on fixed seeds and random initial state.
 ``cmac_bad_config_seed_amber`` issues a job that breaks each rule of section
 3.4 in turn, each followed at once by a VMUL of another group, and checks that
 the refused job completes with ``CST_ERROR`` and writes nothing and that the

@@ -655,9 +655,13 @@ module ak_cmac_ctl
   // Assertions
   // ===========================================================================
 
+  // Checks that reach across an edge sample i_rst_n at their start, and checks
+  // that look back need $past(i_rst_n). disable iff reads the current i_rst_n,
+  // so it misses a reset of one cycle that is driven at the clock edge, and
+  // $past after such a reset returns the value from before it.
   a_cpl_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
+    i_rst_n && o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
       o_cpl
   ));
 
@@ -676,13 +680,17 @@ module ak_cmac_ctl
   // A write beat stays offered until taken, unless the job is stopped
   a_write_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    oq_pop == 1'b0 && i_oq_valid && running && !stop && wr_port_r != WPORT_NONE
+    i_rst_n && oq_pop == 1'b0 && i_oq_valid && running && !stop && wr_port_r != WPORT_NONE
     |=> i_oq_valid && $stable(
       i_oq_head
   ));
 
   a_kill_ack_with_kill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kill_ack |-> $past(i_kill.valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_kill_ack |-> $past(
+      i_kill.valid
+  ));
 
   a_no_read_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

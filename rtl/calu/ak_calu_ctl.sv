@@ -485,9 +485,13 @@ module ak_calu_ctl
   // Assertions
   // ===========================================================================
 
+  // Checks that reach across an edge sample i_rst_n at their start, and checks
+  // that look back need $past(i_rst_n). disable iff reads the current i_rst_n,
+  // so it misses a reset of one cycle that is driven at the clock edge, and
+  // $past after such a reset returns the value from before it.
   a_cpl_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
+    i_rst_n && o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
       o_cpl
   ));
 
@@ -502,7 +506,11 @@ module ak_calu_ctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r <= RES_W'(OQ_WORDS));
 
   a_kill_ack_with_kill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kill_ack |-> $past(i_kill.valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_kill_ack |-> $past(
+      i_kill.valid
+  ));
 
   // Kill acknowledge bound of the unit document: two cycles
   a_kill_ack_bound :

@@ -592,12 +592,27 @@ module tb;
   // Reset in mid-traffic
   // ===========================================================================
 
+  // The reset lasts +reset_cycles edges (three by default). With
+  // +reset_at_edge it is driven just after the rising edge, as a reset flop
+  // drives it, instead of at the falling edge.
   initial begin
+    int unsigned reset_cycles;
+    bit          at_edge;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
+    at_edge    = $test$plusargs("reset_at_edge");
     reset_done = 1'b0;
     wait (reset_at != 0);
     while (cycle < reset_at) @(negedge clk);
-    rst_n = 1'b0;
-    repeat (3) @(negedge clk);
+    if (at_edge) begin
+      @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (reset_cycles) @(posedge clk);
+      rst_n <= 1'b1;
+      @(negedge clk);
+    end else begin
+      rst_n = 1'b0;
+      repeat (reset_cycles) @(negedge clk);
+    end
     for (int b = 0; b < NUM_BANK; b++) begin
       ticket_next[b]  = '0;
       ticket_serve[b] = '0;

@@ -428,12 +428,20 @@ module ak_bit_ctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_kill.valid && kill_len_r >= 8'(BIT_ACK_MAX) |-> o_kill_ack);
 
+  // Checks that reach across an edge sample i_rst_n at their start, and checks
+  // that look back need $past(i_rst_n). disable iff reads the current i_rst_n,
+  // so it misses a reset of one cycle that is driven at the clock edge, and
+  // $past after such a reset returns the value from before it.
   a_kill_ack_with_kill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kill_ack |-> $past(i_kill.valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_kill_ack |-> $past(
+      i_kill.valid
+  ));
 
   a_cpl_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
+    i_rst_n && o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
       o_cpl
   ));
 

@@ -305,9 +305,12 @@ module ak_bit_deint_rd
   // Assertions
   // ===========================================================================
 
-  // The run limits are one cycle behind the shape
+  // The run limits are one cycle behind the shape. Sampled i_rst_n keeps the
+  // start edge out of a one-cycle reset, which disable iff misses when the
+  // reset is driven at the clock edge.
   a_no_run_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_start |=> !rd_fire);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_rst_n && i_start |=> !rd_fire);
 
   a_read_run_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) rd_fire |-> rd_len != '0);

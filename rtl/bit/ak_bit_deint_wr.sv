@@ -230,9 +230,12 @@ module ak_bit_deint_wr
   // Assertions
   // ===========================================================================
 
-  // The run limits are one cycle behind the shape
+  // The run limits are one cycle behind the shape. Sampled i_rst_n keeps the
+  // start edge out of a one-cycle reset, which disable iff misses when the
+  // reset is driven at the clock edge.
   a_no_run_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_start |=> !wr_fire);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_rst_n && i_start |=> !wr_fire);
 
   a_beat_done_form :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -76,9 +76,11 @@ module ak_bit_oq
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_push |-> count_r < (OQ_AW + 1)'(OQ_DEPTH) || pop);
 
+  // Sampled i_rst_n keeps the start edge out of a one-cycle reset, which
+  // disable iff misses when the reset is driven at the clock edge
   a_head_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_req.wr_valid && !i_rsp.wr_ready |=> o_req.wr_valid && $stable(
+    i_rst_n && o_req.wr_valid && !i_rsp.wr_ready |=> o_req.wr_valid && $stable(
       o_req.wr_data
   ) || !i_go);
 

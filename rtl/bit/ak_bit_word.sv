@@ -478,9 +478,11 @@ module ak_bit_word
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     in_take |-> !ib_valid_r || consume);
 
+  // Sampled i_rst_n keeps the start edge out of a one-cycle reset, which
+  // disable iff misses when the reset is driven at the clock edge
   a_ready_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_in_ready && !i_in_valid && i_go |=> o_in_ready || !i_go);
+    i_rst_n && o_in_ready && !i_in_valid && i_go |=> o_in_ready || !i_go);
 
   logic unused;
   assign unused = ^{i_counts.llrs, i_counts.out_words, i_counts.tab_words, window[63:32],

@@ -154,6 +154,8 @@ module tb_bit;
 
   int unsigned cycle;
   int unsigned errors;
+  int unsigned reset_cycles;
+  bit          reset_at_edge;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -460,8 +462,16 @@ module tb_bit;
         ACT_RESET: begin
           wait_started(job_word(i, W_GROUP));
           repeat (job_word(i, W_OFFSET)) @(negedge clk);
-          rst_n = 1'b0;
-          repeat (3) @(negedge clk);
+          if (reset_at_edge) begin
+            @(posedge clk);
+            rst_n <= 1'b0;
+            repeat (reset_cycles) @(posedge clk);
+            rst_n <= 1'b1;
+            @(negedge clk);
+          end else begin
+            rst_n = 1'b0;
+            repeat (reset_cycles) @(negedge clk);
+          end
           for (int t = 0; t < 32; t++) tag_busy[t] = 1'b0;
           rst_n = 1'b1;
           after_reset = 1'b1;
@@ -534,6 +544,14 @@ module tb_bit;
   // Trace of the job sequencer, with +trace
   bit trace;
   initial trace = $test$plusargs("trace");
+
+  // The mid-job reset lasts +reset_cycles edges (three by default). With
+  // +reset_at_edge it is driven just after the rising edge, as a reset flop
+  // drives it, instead of at the falling edge.
+  initial begin
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
+    reset_at_edge = $test$plusargs("reset_at_edge");
+  end
   always @(posedge clk) begin
     if (trace && rst_n) begin
       $display("[%0d] st %0d go %0b in %0b/%0b out %0b/%0b idle %0b tab %0b/%0b deint ph %0d wr_left %0d rd_left %0d word act %0b fin %0b done %0b oq %0d",

@@ -218,6 +218,10 @@ tests are listed in ``dv/tests/lists/cfg.list`` and run with
      - reset during an APB and a controller access, nothing taken in reset,
        ``PREADY`` and ``o_irq`` low in the cycle reset is sampled, an access
        in the first cycle after reset
+   * - ``reset_one``
+     - a reset of one cycle during an APB and a controller access with every
+       interrupt source high, driven once just after the rising edge and once
+       at the falling edge, then an access in the first cycle after it
    * - ``regs_header``
      - the C register header compiles for the controller and matches the
        register map at sample offsets

@@ -359,8 +359,11 @@ module ak_cfg
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Sampled i_rst_n keeps the start edge out of a one-cycle reset, which
+  // disable iff misses when the reset is driven at the clock edge
   a_pready_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pready |=> !o_apb_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_apb_pready |=> !o_apb_pready);
   a_pready_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_apb_pready |-> i_apb_psel && i_apb_penable);

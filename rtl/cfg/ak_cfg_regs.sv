@@ -139,10 +139,15 @@ module ak_cfg_regs
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Both checks sample i_rst_n at their start. disable iff reads the current
+  // i_rst_n, which a reset of one cycle driven at the clock edge has already
+  // raised at the reset edge, where o_irq is gated but status_r is not yet
+  // cleared.
   a_irq_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(status_r & enable_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n |-> o_irq == |(status_r & enable_r));
   a_set_wins :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_irq_set |=> (status_r & $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && |i_irq_set |=> (status_r & $past(
       i_irq_set
   )) == $past(
       i_irq_set

@@ -656,6 +656,53 @@ module tb_cfg;
     rst_n = 1'b1;
   endtask
 
+  // Reset of one cycle in mid-traffic, driven just after the rising edge as a
+  // reset flop drives it, then at the falling edge
+  task automatic test_reset_one();
+    logic [31:0] rdata;
+    logic err;
+    for (int pass = 0; pass < 2; pass++) begin
+      apb_write(REG_BASE + 'h014, 32'h3F);
+      apb_write(REG_BASE + 'h320, 32'h55);
+      sched_irq     = '1;
+      psel          = 1'b1;
+      pwrite        = 1'b0;
+      paddr         = REG_BASE + 'h100;
+      pstrb         = 4'hF;
+      ctl_req.valid = 1'b1;
+      ctl_req.write = 1'b0;
+      ctl_req.addr  = REG_BASE + 'h008;
+      @(negedge clk);
+      penable = 1'b1;
+      if (pass == 0) begin
+        @(posedge clk);
+        rst_n <= 1'b0;
+        @(posedge clk);
+        rst_n <= 1'b1;
+        #1;
+        if (pready) fail("PREADY in the cycle reset is sampled");
+        @(negedge clk);
+      end else begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+      psel      = 1'b0;
+      penable   = 1'b0;
+      ctl_req   = '0;
+      sched_irq = '0;
+
+      // First cycle after the reset
+      apb(1'b0, REG_BASE + 'h320, '0, 4'hF, rdata, err);
+      if (err !== 1'b0 || rdata !== 32'h0)
+        fail($sformatf("first access after a one-cycle reset: err %0d data 0x%08h", err, rdata));
+      apb_expect(REG_BASE + 'h014, 32'h0, "enable cleared by a one-cycle reset");
+      apb_expect(REG_BASE + 'h010, 32'h0, "IRQ_STATUS cleared by a one-cycle reset");
+      if (irq) fail("o_irq after a one-cycle reset");
+    end
+  endtask
+
   // Access phase in the very first cycle after reset
   task automatic test_first_cycle();
     logic [31:0] rdata;
@@ -699,6 +746,7 @@ module tb_cfg;
         test_controls();
       end
       "shared":  test_shared(rounds / 3);
+      "reset_one": test_reset_one();
       "reset": begin
         test_reset();
         test_reset_edge();

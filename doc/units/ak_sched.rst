@@ -545,7 +545,8 @@ with ``make test TESTS='sched_*'``. The table lists what each test checks.
    * - ``traffic``
      - random leaves, runs, issues, completions, posts and run control
        against a cycle-by-cycle reference of the context rules, with a reset
-       in the middle
+       in the middle (two cycles, or ``+reset_cycles`` and, driven just after
+       the rising edge, ``+reset_at_edge``)
    * - ``chaos``
      - random traffic with aborts from the controller and the DMA port:
        outstanding counts under the epoch rule, parked contexts, the state

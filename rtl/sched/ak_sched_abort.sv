@@ -188,12 +188,18 @@ module ak_sched_abort
     end
   end
 
+  // Checks that look back need $past(i_rst_n), because $past after a reset of
+  // one cycle returns the value from before it
   a_kill_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $fell(
       o_kill.valid
   ) |-> !o_kill.valid ##1 !o_kill.valid);
   a_kill_set_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kill.valid && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_kill.valid && $past(
       o_kill.valid
   ) |-> $stable(
       o_kill.groups

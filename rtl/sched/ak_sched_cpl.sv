@@ -89,10 +89,12 @@ module ak_sched_cpl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_cpl_ready));
   a_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_cpl_ready & ~i_cpl_valid) == '0);
+  // Sampled i_rst_n keeps the start edge out of a one-cycle reset, which
+  // disable iff misses when the reset is driven at the clock edge
   for (genvar gu = 0; gu < NUM_UNIT; gu++) begin : g_hold
     a_cpl_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cpl_valid[gu] && !o_cpl_ready[gu] |=> i_cpl_valid[gu] && $stable(
+      i_rst_n && i_cpl_valid[gu] && !o_cpl_ready[gu] |=> i_cpl_valid[gu] && $stable(
         i_cpl[gu]
     ));
   end

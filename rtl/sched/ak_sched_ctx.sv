@@ -504,8 +504,12 @@ module ak_sched_ctx
   a_run_needs_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ctl.run_valid |-> ready[i_ctl.run_ctx]);
+  // Checks that look back need $past(i_rst_n), because $past after a reset of
+  // one cycle returns the value from before it
   a_parked_not_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       |parked
   ) && |parked |-> (parked & ready) == '0);
   for (genvar gc = 0; gc < NUM_CTX; gc++) begin : g_ctx

@@ -102,8 +102,14 @@ module ak_sched_timer
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Checks that look back need $past(i_rst_n), because $past after a reset of
+  // one cycle returns the value from before it
   a_fire_needs_enable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_fire |-> |$past(enable_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && |o_fire |-> |$past(
+      enable_r
+  ));
 `endif
 
 endmodule

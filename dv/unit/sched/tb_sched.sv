@@ -1401,6 +1401,14 @@ module tb_sched;
     int outstanding[NUM_UNIT][$];
     int stats_runs = 0;
     int stats_wakes = 0;
+    int unsigned reset_cycles;
+    bit at_edge;
+
+    // The reset lasts +reset_cycles edges (two by default). With
+    // +reset_at_edge it is driven just after the rising edge, as a reset flop
+    // drives it, instead of at the falling edge.
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 2;
+    at_edge = $test$plusargs("reset_at_edge");
     for (int c = 0; c < NUM_CTX; c++) bind_ctx(c, c % 4 + 10);
     for (int c = 0; c < NUM_CTX; c++) ctx_cmd(c, 4'b0001);
     tick(2);
@@ -1419,8 +1427,16 @@ module tb_sched;
       // reset under traffic halfway
       if (n == cycles / 2) begin
         model_on = 1'b0;
-        rst_n    = 1'b0;
-        repeat (2) @(negedge clk);
+        if (at_edge) begin
+          @(posedge clk);
+          rst_n <= 1'b0;
+          repeat (reset_cycles) @(posedge clk);
+          rst_n <= 1'b1;
+          @(negedge clk);
+        end else begin
+          rst_n = 1'b0;
+          repeat (reset_cycles) @(negedge clk);
+        end
         rst_n = 1'b1;
         for (int u = 0; u < NUM_UNIT; u++) outstanding[u].delete();
         for (int c = 0; c < NUM_CTX; c++) m_group[c] = 0;

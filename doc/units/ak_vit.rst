@@ -810,6 +810,8 @@ and run with ``make test TESTS='vit_*'``.
    * - ``vit_reset_mid_job_*``
      - Reset while decoding, in the restore and in the save of a continue
        job, each followed by a job offered in the first cycle after it
+   * - ``vit_reset_one_cycle_seed_gale``
+     - The same with resets of one cycle, driven just after the rising edge
    * - ``vit_random_*``, ``vit_backpressure_*``, ``vit_random_init_*``
      - Random chains, patterns, generators and modes, with heavy
        backpressure, and from a random initial state. In every case about a

@@ -658,19 +658,29 @@ module ak_vit_ctl
   // Assertions
   // ===========================================================================
 
+  // Checks that reach across an edge sample i_rst_n at their start, and checks
+  // that look back need $past(i_rst_n). disable iff reads the current i_rst_n,
+  // so it misses a reset of one cycle that is driven at the clock edge, and
+  // $past after such a reset returns the value from before it.
   a_cpl_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
+    i_rst_n && o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
       o_cpl
   ));
 
   a_kill_ack_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $rose(
       i_kill.valid
   ) |-> ##[0:3] (o_kill_ack || !i_kill.valid));
 
   a_kill_ack_with_kill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kill_ack |-> $past(i_kill.valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_kill_ack |-> $past(
+      i_kill.valid
+  ));
 
   a_fast_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -384,10 +384,23 @@ module tb;
     end
   endtask
 
+  // The reset lasts +reset_cycles edges (three by default). With
+  // +reset_at_edge it is driven just after the rising edge, as a reset flop
+  // drives it, instead of at the falling edge.
   task automatic reset_in_job(int unsigned index);
+    int unsigned reset_cycles;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
     repeat (job_word(index, 23)) @(negedge clk);
-    rst_n = 1'b0;
-    repeat (3) @(negedge clk);
+    if ($test$plusargs("reset_at_edge")) begin
+      @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (reset_cycles) @(posedge clk);
+      rst_n <= 1'b1;
+      @(negedge clk);
+    end else begin
+      rst_n = 1'b0;
+      repeat (reset_cycles) @(negedge clk);
+    end
     if (!seen_cpl[index]) begin
       lost[index] = 1'b1;
     end

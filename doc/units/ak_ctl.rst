@@ -683,6 +683,8 @@ The tests of ``dv/tests/lists/ctl.list`` are the following.
    * - ``ctl_reset_mid``
      - Reset in mid-program, debug access in the first cycle after reset,
        rerun against Spike
+   * - ``ctl_reset_mid_one_cycle``
+     - The same with a reset of one cycle
    * - ``ctl_random_init_*``
      - Multi-context and directed programs from a random initial state
    * - ``ctl_mul_hazard``

@@ -203,15 +203,18 @@ module ak_ctl_mem
   // Assertions
   // ===========================================================================
 
+  // Sampled i_rst_n keeps the start edge of the held checks out of a
+  // one-cycle reset, which disable iff misses when the reset is driven at the
+  // clock edge
   // A request is withdrawn only when its context is parked
   a_scalar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_scalar_req.valid && !i_scalar_rsp.ready |=> i_gone[i_mem.ctx] || $stable(
+    i_rst_n && o_scalar_req.valid && !i_scalar_rsp.ready |=> i_gone[i_mem.ctx] || $stable(
       o_scalar_req
   ));
   a_reg_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_reg_req.valid && !i_reg_rsp.ready |=> i_gone[i_mem.ctx] || $stable(
+    i_rst_n && o_reg_req.valid && !i_reg_rsp.ready |=> i_gone[i_mem.ctx] || $stable(
       o_reg_req
   ));
   a_withdrawn_unanswered :

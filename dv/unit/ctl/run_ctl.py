@@ -106,6 +106,8 @@ TESTS = {
                           no_check=[0], expect=dict(aborts=1)),
     "reset_mid": dict(ctx={0: "rv32_directed.S"}, mode="commits", single=True,
                       plusargs=["+reset_at=350"]),
+    "reset_mid_one_cycle": dict(ctx={0: "rv32_directed.S"}, mode="commits", single=True,
+                                plusargs=["+reset_at=350", "+reset_cycles=1"]),
     "mul_hazard": dict(ctx={0: "mul_hazard.S"}, mode="commits", single=True),
     "mul_switch": dict(ctx={0: "mul_switch_a.S", 1: "mul_switch_b.S"}, mode="commits"),
     "mul_abort": dict(ctx={0: "mul_victim.S", 1: "mul_switch_b.S"}, mode="commits",

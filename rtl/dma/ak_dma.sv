@@ -394,20 +394,23 @@ module ak_dma
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Sampled i_rst_n keeps the start edge of the held checks out of a
+  // one-cycle reset, which disable iff misses when the reset is driven at the
+  // clock edge
   // Valid is held until the handshake, with its payload
   a_arvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+    i_rst_n && o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
       {o_axi_arid, o_axi_araddr, o_axi_arlen, o_axi_arsize, o_axi_arburst}
   ));
   a_awvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+    i_rst_n && o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
       {o_axi_awid, o_axi_awaddr, o_axi_awlen, o_axi_awsize, o_axi_awburst}
   ));
   a_wvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
+    i_rst_n && o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
       {o_axi_wdata, o_axi_wstrb, o_axi_wlast}
   ));
 

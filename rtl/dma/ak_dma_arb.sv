@@ -347,9 +347,12 @@ module ak_dma_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_strm_ctl[DPORT_TO].load && o_strm_ctl[DPORT_TO].drop) &&
     !(o_strm_ctl[DPORT_FROM].load && o_strm_ctl[DPORT_FROM].drop));
+  // Sampled i_rst_n keeps the start edge of the held checks out of a
+  // one-cycle reset, which disable iff misses when the reset is driven at the
+  // clock edge
   a_cpl_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
+    i_rst_n && o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
       o_cpl
   ));
   a_rd_total :

@@ -262,9 +262,12 @@ module ak_dma_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> count_r < (RPTR_W + 1)'(RBUF_DEPTH));
   a_rid_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> i_axi_rid[AXI_ID_W-1] == 1'b0);
+  // Sampled i_rst_n keeps the start edge of the held checks out of a
+  // one-cycle reset, which disable iff misses when the reset is driven at the
+  // clock edge
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+    i_rst_n && o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
       o_axi_araddr
   ) && $stable(
       o_axi_arlen

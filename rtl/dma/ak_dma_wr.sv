@@ -294,9 +294,12 @@ module ak_dma_wr
   a_wbeat_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w_load && live_beat |-> buf_head.ctx == wq_head.ctx);
+  // Sampled i_rst_n keeps the start edge of the held checks out of a
+  // one-cycle reset, which disable iff misses when the reset is driven at the
+  // clock edge
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+    i_rst_n && o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
       o_axi_awaddr
   ) && $stable(
       o_axi_awlen
@@ -305,7 +308,7 @@ module ak_dma_wr
   ));
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
+    i_rst_n && o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
       o_axi_wdata
   ) && $stable(
       o_axi_wstrb

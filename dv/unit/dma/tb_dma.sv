@@ -841,15 +841,25 @@ module tb_dma;
   // Tests
   // ===========================================================================
 
-  task automatic reset_all(int cycles);
+  // With at_edge the reset is driven just after the rising edge, as a reset
+  // flop drives it, instead of at the falling edge
+  task automatic reset_all(int cycles, bit at_edge = 1'b0);
     @(negedge clk);
-    rst_n     = 1'b0;
     kill      = '0;
     job_valid = '0;
     own_op    = '0;
     dbg_req   = '0;
     stop      = 1'b0;
-    repeat (cycles) @(negedge clk);
+    if (at_edge) begin
+      @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (cycles) @(posedge clk);
+      rst_n <= 1'b1;
+      @(negedge clk);
+    end else begin
+      rst_n = 1'b0;
+      repeat (cycles) @(negedge clk);
+    end
     for (int g = 0; g < NUM_GROUP; g++) begin
       epoch[g]    = 0;
       aborting[g] = 1'b0;
@@ -1052,8 +1062,12 @@ module tb_dma;
   endtask
 
   // Reset with bursts in flight, then a job in the first cycle after reset
+  // The reset lasts +reset_cycles edges (three by default), driven at the
+  // rising edge with +reset_at_edge
   task automatic test_reset();
     int id;
+    int unsigned reset_cycles;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
     fork
       begin : g_traffic
         traffic(40, NUM_CTX);
@@ -1084,7 +1098,7 @@ module tb_dma;
                       ));
     ak_tb_log::info(
         $sformatf("reset with %0d reads and %0d writes open", sub.reads_open(), sub.writes_open()));
-    reset_all(3);
+    reset_all(reset_cycles, $test$plusargs("reset_at_edge"));
     sub.ready_pct = 70;
     first_cycle_job();
   endtask

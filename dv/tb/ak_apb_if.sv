@@ -30,15 +30,18 @@ interface ak_apb_if
   // Protocol checks
   // ===========================================================================
 
-  // Manager side, so a driver fault is not blamed on the design
+  // Manager side, so a driver fault is not blamed on the design. The held
+  // checks sample rst_n at their start, because disable iff reads its current
+  // value, which the clocking block has already raised at the edge of a reset
+  // of one cycle.
   a_enable_after_setup : assert property (
     @(posedge clk) disable iff (!rst_n)
-    (psel && !penable) |=> (psel && penable)
+    (rst_n && psel && !penable) |=> (psel && penable)
   ) else ak_tb_pkg::ak_tb_log::error("apb: setup phase not followed by access phase");
 
   a_hold_in_access : assert property (
     @(posedge clk) disable iff (!rst_n)
-    (psel && penable && !pready) |=>
+    (rst_n && psel && penable && !pready) |=>
       (psel && penable && $stable(paddr) && $stable(pwrite) && $stable(pwdata) && $stable(pstrb))
   ) else ak_tb_pkg::ak_tb_log::error("apb: request changed while waiting for pready");
 

@@ -50,19 +50,22 @@ interface ak_axi_if (
   // Manager-side protocol checks
   // ===========================================================================
 
+  // The held checks sample rst_n at their start, because disable iff reads its
+  // current value, which the clocking block has already raised at the edge of
+  // a reset of one cycle
   a_aw_stable : assert property (
     @(posedge clk) disable iff (!rst_n)
-    (awvalid && !awready) |=> (awvalid && $stable({awid, awaddr, awlen, awsize, awburst}))
+    (rst_n && awvalid && !awready) |=> (awvalid && $stable({awid, awaddr, awlen, awsize, awburst}))
   ) else ak_tb_pkg::ak_tb_log::error("axi: AW dropped or changed before awready");
 
   a_w_stable : assert property (
     @(posedge clk) disable iff (!rst_n)
-    (wvalid && !wready) |=> (wvalid && $stable({wdata, wstrb, wlast}))
+    (rst_n && wvalid && !wready) |=> (wvalid && $stable({wdata, wstrb, wlast}))
   ) else ak_tb_pkg::ak_tb_log::error("axi: W dropped or changed before wready");
 
   a_ar_stable : assert property (
     @(posedge clk) disable iff (!rst_n)
-    (arvalid && !arready) |=> (arvalid && $stable({arid, araddr, arlen, arsize, arburst}))
+    (rst_n && arvalid && !arready) |=> (arvalid && $stable({arid, araddr, arlen, arsize, arburst}))
   ) else ak_tb_pkg::ak_tb_log::error("axi: AR dropped or changed before arready");
 
   a_burst_form : assert property (

@@ -22,7 +22,12 @@ Tests are self-checking. Each is one line ``name: command`` in a list under
 ``dv/tests/lists``, runs from the repository root within three minutes on one
 core, and passes on exit status zero. Random tests run on fixed seeds with
 readable names, which the command maps to numbers. Every testbench must have
-a cycle watchdog and run with assertions on in the simulator. Tests from a random
+a cycle watchdog and run with assertions on in the simulator. Concurrent
+assertions hold across a reset of one cycle, whichever clock edge drives it:
+a check that reads the previous edge also needs ``$past(i_rst_n)``, and a
+check that reaches past its start edge, or compares an output gated by
+``i_rst_n`` with a register, samples ``i_rst_n`` in its antecedent, because
+``disable iff`` reads the current value. Tests from a random
 initial state start the simulator with every register of the named module
 random (``tools/sim --random-init``). Testbenches compare results and
 responses with case equality (``===``, ``!==``), so an unknown value fails
@@ -151,38 +156,39 @@ hold 615 tests.
      - Tests
      - Checks
    * - ``bit.list``
-     - 25
+     - 26
      - ak_bit: every operation against a bit-serial reference checked
        against zlib, NumPy and SciPy, and against the reference model,
        random jobs with port stalls, refused configurations, kills, reset in
-       a job, bounds faults, the 450-cycle budget in the unit and at the top
+       a job (also of one cycle), bounds faults, the 450-cycle budget in the unit and at the top
        level, deinterleaver rate over 26 shapes
    * - ``calu.list``
-     - 21
+     - 22
      - ak_calu: every ALU operation bit-exact against a NumPy
        implementation of ak_calu.rst, refused configurations, kill and its
-       acknowledge bound, reset in a job, bounds faults, beat rate, NCO
+       acknowledge bound, reset in a job (also of one cycle), bounds faults,
+       beat rate, NCO
        phase carried across a split job, error bounds. At the top level, job
        tables on the three clusters and two units completing for one context
        in one cycle, against the reference model
    * - ``cfg.list``
-     - 9
-     - ak_cfg: windows, errors, interrupts, shared registers, reset,
-       register header
+     - 10
+     - ak_cfg: windows, errors, interrupts, shared registers, reset (also of
+       one cycle), register header
    * - ``cmac.list``
-     - 38
+     - 39
      - ak_cmac: FFT of every size and scaling against the model, vector
        jobs, rounding edges, kill, bounds fault, backpressure, reset in a
-       job, twiddle table, SQNR, VMUL lane sums (pairs and four lanes,
+       job (also of one cycle), twiddle table, SQNR, VMUL lane sums (pairs and four lanes,
        operand alignment, the reversed antenna layouts, refusals, kill, rate
        through the memory unit)
    * - ``ctl.list``
-     - 38
+     - 39
      - ak_ctl: RV32IMC against Spike, compressed instructions, multiply and
        divide, multiply operands and results at 0 to 4 instructions, across
        yields, aborts and loop ends, loops, faults, custom instructions,
        yield latency, divider sharing, ``instret`` reads, run control, reset
-       in mid-program, random multi-context programs replayed against the
+       in mid-program (also of one cycle), random multi-context programs replayed against the
        reference model
    * - ``dfe.list``
      - 37
@@ -192,12 +198,12 @@ hold 615 tests.
        the search point (``dfe_search_*``, ``dfe_detsearch_*``), detector,
        AGC, noise floor, registers, reset, random start state
    * - ``dma.list``
-     - 33
+     - 34
      - ak_dma: random descriptors in eight contexts with AXI backpressure,
        latency, interleaving, error responses and bounds faults, refused
        configurations, kills at every cycle of a descriptor, abort with
-       eight reads in flight, late write responses, reset in mid-traffic and
-       the quiesce sequence, grant rank, rate, cross-check against the
+       eight reads in flight, late write responses, reset in mid-traffic (also
+       of one cycle) and the quiesce sequence, grant rank, rate, cross-check against the
        reference model, and the DMA design review cases at the top level
    * - ``formal.list``
      - 34
@@ -205,10 +211,10 @@ hold 615 tests.
        proof properties and ownership invariants as concurrent assertions
        in random simulation (``fv_*_sva_*``, 13 runs)
    * - ``mem.list``
-     - 16
+     - 17
      - ak_mem: every address mode, stream rate, concurrent streams, scalar
-       path, ownership and tickets under random traffic, registers, reset,
-       random start state
+       path, ownership and tickets under random traffic, registers, reset
+       (also of one cycle with a job holding two banks), random start state
    * - ``model.list``
      - 52
      - The reference model: its ISA core against Spike (directed, random and
@@ -242,10 +248,10 @@ hold 615 tests.
        deeper Viterbi traceback's restore lead, state area edge, extreme
        inputs, kills in a pass and held output
    * - ``sched.list``
-     - 25
+     - 26
      - ak_sched: pick order, wait and events, abort sequence, deadline miss,
        debug, the controller records registered at the input, registers,
-       reset, random traffic and abort storms
+       reset, random traffic (also with a reset of one cycle) and abort storms
    * - ``tb.list``
      - 112
      - The class-based top-level testbench of ``dv/tb``, driven through the
@@ -265,11 +271,12 @@ hold 615 tests.
      - A sanity check of the top-level connections through APB
        (``doc/units/ak_top.rst`` section 7), not a test of the units
    * - ``vit.list``
-     - 29
+     - 30
      - ak_vit: whole and chained blocks against a model written from
        ak_vit.rst and the reference model, all-maximum inputs across metric
        wraps, every refused configuration, kills in decode, restore and
-       save, reset in a job, random start state, backpressure, the
+       save, reset in a job (also of one cycle), random start state,
+       backpressure, the
        1,200-cycle job, a quick bit-error-rate check, the false detect
        aborted while the narrowband task holds the decoder, firmware decode
        at the top level
@@ -848,7 +855,8 @@ that a request of an old epoch and a duplicate start no sequence.
    * - Pick decided by deadline, by class and by priority
      - ``tb_sched_*``
    * - Reset in mid-traffic and an access in the first cycle after
-     - ``tb_reset_mid_traffic_*``, ``cmac_reset_mid_job_*``, ``ctl_reset_mid``
+     - ``tb_reset_mid_traffic_*``, ``cmac_reset_mid_job_*``, ``ctl_reset_mid``,
+       and for a reset of one cycle the unit tests ``*one_cycle*``
    * - False detect aborted while the narrowband task holds the Viterbi
        decoder
      - ``vit_false_detect_seed_*``, ``vit_top_false_detect_amber``,

@@ -2245,7 +2245,7 @@ class ak_tb_top_tests;
       "dfe_agc":     begin dfe_agc = new(env); return dfe_agc; end
       "loop_yield":  begin loop_yield = new(env); return loop_yield; end
       "handover_wrap": begin handover_wrap = new(env); return handover_wrap; end
-      default:       return ak_tb_mul_tests::create(name, env);
+      default:       return ak_tb_abort_tests::create(name, env);
     endcase
   endfunction
 

@@ -334,7 +334,8 @@ endclass
 // (next 2, serve 1), i_rst_n is low for exactly one edge, ID is read in the
 // first cycle after it, and the same job then runs again from reset to
 // completion, with bank 2 checked against the copy and the model.
-// +rounds sets the number of resets, each at a random delay into the job.
+// +rounds sets the number of rounds, each from a reset of four cycles and
+// with the short reset at a random delay into the job.
 class ak_test_reset_in_calu extends ak_test_jobs;
 
   localparam int JOB_CTX = 0;
@@ -389,9 +390,9 @@ class ak_test_reset_in_calu extends ak_test_jobs;
     fork
       count_low();
     join_none
-    env.reset(4);
 
     for (int round = 0; round < rounds; round++) begin
+      env.reset(4);
       fill_random(1);
       fill_random(2);
       known[1] = 1;

@@ -186,10 +186,16 @@ endclass
 
 // APB traffic and all five sample ports run while reset is asserted at
 // random points. Each reset ends with an APB access in its first cycle.
+// With +one_cycle_reset every reset is low for exactly one edge. The
+// traffic then runs without idle gaps, so that the edge of the reset always
+// ends the transfer under way and the bus is free for the first-cycle write.
 class ak_test_reset_mid_traffic extends ak_tb_test;
 
   bit stop;
   bit busy;
+  bit one_cycle;
+  int low_edges;
+  int low_run;
 
   function new(ak_tb_env env);
     super.new(env);
@@ -200,9 +206,22 @@ class ak_test_reset_mid_traffic extends ak_tb_test;
     busy = 1;
     while (!stop) begin
       if (txn.randomize() == 0) ak_tb_log::error("apb: randomize failed");
+      if (one_cycle) txn.gap = 0;
       env.apb.run(txn);
     end
     busy = 0;
+  endtask
+
+  // Length of the last run of edges that sampled i_rst_n low
+  task count_low();
+    forever begin
+      @(env.trc_vif.cb);
+      if (!env.trc_vif.cb.rst_n) low_run++;
+      else if (low_run > 0) begin
+        low_edges = low_run;
+        low_run   = 0;
+      end
+    end
   endtask
 
   virtual task body();
@@ -210,6 +229,11 @@ class ak_test_reset_mid_traffic extends ak_tb_test;
     bit [31:0]       value;
     apb_status_e     status;
     bit [ADDR_W-1:0] uncertain[$];
+
+    one_cycle = $test$plusargs("one_cycle_reset");
+    fork
+      count_low();
+    join_none
 
     for (int p = 0; p < NUM_SPORT; p++) begin
       env.samples.port[p].gen_random(2048);
@@ -228,11 +252,16 @@ class ak_test_reset_mid_traffic extends ak_tb_test;
       join_none
       env.wait_cycles(20 + $urandom_range(300));
 
-      env.assert_reset();
-      env.wait_cycles($urandom_range(12));
-      stop = 1;
-      while (busy) @(env.sys.cb);
-      env.wait_cycles($urandom_range(4));
+      if (one_cycle) begin
+        stop = 1;
+        env.assert_reset();
+      end else begin
+        env.assert_reset();
+        env.wait_cycles($urandom_range(12));
+        stop = 1;
+        while (busy) @(env.sys.cb);
+        env.wait_cycles($urandom_range(4));
+      end
 
       // Access in the first cycle after reset
       value = $urandom;
@@ -240,6 +269,11 @@ class ak_test_reset_mid_traffic extends ak_tb_test;
       env.apb.write(DTCM_BASE + 20'h0800, value, status, 4'hf, 0);
       ak_tb_log::check(status == APB_OKAY,
                        $sformatf("reset: first-cycle APB write ended %s", status.name()));
+      if (one_cycle) begin
+        ak_tb_log::check(!busy && low_edges == 1, $sformatf(
+                         "reset: one-cycle reset held for %0d edges, traffic %s", low_edges,
+                         busy ? "still running" : "stopped"));
+      end
       read_expect(DTCM_BASE + 20'h0800, value, "reset: first-cycle write");
 
       // Words whose write met the reset hold either value

@@ -194,6 +194,7 @@ class ak_test_reset_mid_traffic extends ak_tb_test;
   bit stop;
   bit busy;
   bit one_cycle;
+  int cut_transfers;
   int low_edges;
   int low_run;
 
@@ -208,6 +209,7 @@ class ak_test_reset_mid_traffic extends ak_tb_test;
       if (txn.randomize() == 0) ak_tb_log::error("apb: randomize failed");
       if (one_cycle) txn.gap = 0;
       env.apb.run(txn);
+      if (txn.status == APB_RESET) cut_transfers++;
     end
     busy = 0;
   endtask
@@ -282,6 +284,10 @@ class ak_test_reset_mid_traffic extends ak_tb_test;
       foreach (uncertain[n]) env.apb.read(uncertain[n], data, status, 0);
     end
     ak_tb_log::check(env.resets == 7, $sformatf("reset: %0d resets applied", env.resets));
+    if (one_cycle) begin
+      ak_tb_log::check(cut_transfers == 6, $sformatf("reset: %0d of 6 one-cycle resets met a transfer",
+                                                     cut_transfers));
+    end
   endtask
 
 endclass

@@ -555,6 +555,9 @@ class Model {
   void set_wmark_flag(int c, bool flag);
   int  reg_access(uint32_t addr, bool write) const;
   Owner op_result(int bank, const Ticket &t) const;
+  Owner owner_before_kill(int group, int bank) const;
+  int   epoch_before_kill(int target, int group) const;
+  void  drop_issued_job(const Job &job);
   JobResult run_cmac(const Job &job);
   JobResult run_calu(const Job &job);
   JobResult run_vit(const Job &job);
@@ -647,8 +650,9 @@ class Model {
 
   // Banks each group owned when its last abort sequence started, and that
   // cycle. Older instructions of the group that retire during the sequence
-  // access them as the owner, and other groups' ownership checks in the
-  // first cycles still see the group as final owner (interface section 8).
+  // access them as the owner, and their claims, gives and releases update
+  // the set. Other groups' ownership checks in the first cycles still see
+  // the group as final owner (interface section 8).
   std::array<uint32_t, kGroups>   killed_banks_{};
   std::array<uint32_t, kGroups>   killed_at_{};
   mutable int                     killed_view_  = -1;

@@ -135,7 +135,7 @@ bool Model::custom_task(int ctx, uint32_t insn, Step &s, bool &write_rd, uint32_
     if (funct7 > 2) return fault(kFaultIllegal, s.rec.insn);
     const int bank = a & 15;
     const Owner mine{kOwnGroup, c.group};
-    const Owner final_owner = owner_final(bank);
+    const Owner final_owner = owner_before_kill(c.group, bank);
     s.may_retry = true;
     s.resource = true;
     if (funct7 == kOpClaim && final_owner.kind != kOwnFree) return fault(kFaultBankOwner, bank);
@@ -145,12 +145,19 @@ bool Model::custom_task(int ctx, uint32_t insn, Step &s, bool &write_rd, uint32_
     ticket.op = funct7;
     ticket.group = c.group;
     ticket.target = (funct7 == kOpGive) ? (b & 31) : c.group;
-    ticket.target_epoch = grp_[ticket.target].epoch;
+    ticket.target_epoch = epoch_before_kill(ticket.target, c.group);
     effects.push_back([this, bank, ticket] {
       push_ticket(bank, ticket);
       ctl_release_ = ticket.op == kOpRelease && banks_[bank].queue.size() == 1;
       serve_bank(bank);
       ctl_release_ = false;
+
+      // Later records of the killed group were checked in EX against the
+      // owners that this operation left, so the group's view follows it.
+      if (aborting_ >> ticket.group & 1) {
+        if (ticket.op == kOpClaim) killed_banks_[ticket.group] |= 1u << bank;
+        else killed_banks_[ticket.group] &= ~(1u << bank);
+      }
     });
     return true;
   }
@@ -231,7 +238,7 @@ bool Model::custom_issue(int ctx, uint32_t insn, Step &s, Effects &effects) {
   for (int d = 0; d < kDescs; ++d) {
     if (!(mask >> d & 1)) continue;
     const int bank = field(c.desc[d][1], 23, 20);
-    if (owner_final(bank) != mine) return fault(kFaultBankOwner, bank);
+    if (owner_before_kill(c.group, bank) != mine) return fault(kFaultBankOwner, bank);
   }
   s.may_retry = true;
   s.resource = true;
@@ -241,7 +248,7 @@ bool Model::custom_issue(int ctx, uint32_t insn, Step &s, Effects &effects) {
   job.op = op;
   job.ctx = ctx;
   job.group = c.group;
-  job.epoch = grp_[c.group].epoch;
+  job.epoch = epoch_before_kill(c.group, c.group);
   job.slot = rd & 3;
   job.desc_mask = mask;
   for (int d = 0; d < kDescs; ++d) {
@@ -252,6 +259,10 @@ bool Model::custom_issue(int ctx, uint32_t insn, Step &s, Effects &effects) {
 
   effects.push_back([this, job, &c]() mutable {
     job.id = next_job_id_++;
+    if (aborting_ >> job.group & 1) {
+      drop_issued_job(job);
+      return;
+    }
     for (int d = 0; d < kDescs; ++d) {
       if (!(job.desc_mask >> d & 1)) continue;
       Ticket ticket;
@@ -283,6 +294,30 @@ Owner Model::owner_final(int bank) const {
     owner = op_result(bank, t);
   }
   return owner;
+}
+
+// Records of a killed group that arrive during its sequence belong to
+// instructions that made their EX checks before t0, against the owners and
+// epochs of that time (interface section 8).
+Owner Model::owner_before_kill(int group, int bank) const {
+  if ((aborting_ >> group & 1) && (killed_banks_[group] >> bank & 1)) return Owner{kOwnGroup, group};
+  return owner_final(bank);
+}
+
+int Model::epoch_before_kill(int target, int group) const {
+  const int epoch = grp_[target].epoch;
+  if (!(aborting_ >> group & 1) || !(aborting_ >> target & 1)) return epoch;
+  if (static_cast<int32_t>(killed_at_[target] - killed_at_[group]) < 0) return epoch;
+  return (epoch + 15) & 15;
+}
+
+// The job of an issue past EX at t0 reached its queue before the kill and
+// was dropped by the sequence, so it is taken as a killed job. Its banks are
+// home already and it takes no ticket here.
+void Model::drop_issued_job(const Job &job) {
+  jobs_.push_back(job);
+  note_killed_jobs(1u << job.group);
+  jobs_.erase(std::remove_if(jobs_.begin(), jobs_.end(), [&](const Job &j) { return j.id == job.id; }), jobs_.end());
 }
 
 void Model::push_ticket(int bank, const Ticket &ticket) {

@@ -871,6 +871,127 @@ void test_abort_squash() {
   check(b.model.abort_end(1) == 0, "squash: group 1 restarts: " + b.model.error());
 }
 
+// Records of a killed group that arrive in its sequence made their EX checks
+// before t0, so they see the group's banks and epochs of that time. The
+// sequence has dropped the job of such an issue, and its operations take
+// effect in ticket order.
+void test_abort_past_ex() {
+  auto grp_cmd = [](int group) { return 0x2041cu + 0x20u * static_cast<uint32_t>(group); };
+  auto bank_addr = [](int bank, int word) { return 0x80000u + 0x1000u * bank + 4u * word; };
+
+  // issue in WB and give in MEM at t0
+  Bench b;
+  for (int k = 0; k < 8; ++k) {
+    b.model.write_word(bank_addr(4, k), 0x00110000u | k);
+    b.model.write_word(bank_addr(5, k), 0);
+  }
+  std::vector<uint32_t> code;
+  for (int bank : {4, 5, 7}) {
+    code.push_back(addi(a0, zero, bank));
+    code.push_back(claim(a0));
+  }
+  li(code, a0, desc0(0, 0, 8));
+  li(code, a1, desc1(0, 1023, 4, 0, 0));
+  code.push_back(setdesc(0, a0, a1));
+  li(code, a1, desc1(0, 1023, 5, 0, 1));
+  code.push_back(setdesc(2, a0, a1));
+  code.push_back(addi(a2, zero, 7));
+  code.push_back(addi(a3, zero, 3));
+  const size_t setup = code.size();
+  code.push_back(issue(2, 3, 0, 5));    // CALU COPY bank 4 to bank 5
+  code.push_back(give(a2, a3));
+  b.place(0, 1, 0x100, code);
+  b.place(1, 3, 0x400, {wait(zero, zero)});
+
+  uint32_t now = 100;
+  b.model.set_time(now);
+  for (size_t i = 0; i < setup; ++i) {
+    check(b.retire_next(0) == 0, "past EX: setup of group 1: " + b.model.error());
+    b.model.set_time(++now);
+  }
+  b.model.apb_write(grp_cmd(1), 4, 0xf);
+  check(b.model.abort_seen(1, ak::kCauseSw) == 0, "past EX: abort of group 1 starts: " + b.model.error());
+  b.model.set_time(++now);
+  check(b.retire_next(0) == 0, "past EX: issue of group 1 retires in the sequence: " + b.model.error());
+  check(b.model.context(0).outstanding[2] == 0, "past EX: the issued job is not outstanding");
+  check(!b.model.word_known(bank_addr(5, 3)) && b.model.word_known(bank_addr(5, 8)),
+        "past EX: words of the dropped copy are unknown, others kept");
+  b.model.set_time(++now);
+  check(b.retire_next(0) == 0, "past EX: give of group 1 retires in the sequence: " + b.model.error());
+  check(b.model.bank_owner(7) == (ak::Owner{ak::kOwnGroup, 3}), "past EX: the give reaches group 3");
+  check(b.model.context(1).pending >> ak::kEvBank & 1, "past EX: the give posts BANK to group 3");
+  check(b.model.complete(2, 0, 0, ak::kCplDone, 0, 0) == 1, "past EX: a completion of the dropped job is reported");
+  check(b.model.abort_end(1) == 0, "past EX: group 1 restarts: " + b.model.error());
+  check(b.model.bank_owner(4).kind == ak::kOwnFree && b.model.bank_owner(5).kind == ak::kOwnFree &&
+            b.model.bank_owner(7) == (ak::Owner{ak::kOwnGroup, 3}),
+        "past EX: banks 4 and 5 home, bank 7 kept by group 3");
+
+  // release in WB and a claim of the same bank in MEM at t0, then a claim
+  // and a load of a free bank
+  Bench c;
+  std::vector<uint32_t> again;
+  again.push_back(addi(a0, zero, 6));
+  again.push_back(claim(a0));
+  again.push_back(addi(a1, zero, 8));
+  li(again, t0, bank_addr(8, 2));
+  const size_t held = again.size();
+  again.push_back(release(a0));
+  again.push_back(claim(a0));
+  again.push_back(claim(a1));
+  again.push_back(lw(t1, t0, 0));
+  c.model.write_word(bank_addr(8, 2), 0x5eed0008);
+  c.place(0, 1, 0x100, again);
+  now = 100;
+  c.model.set_time(now);
+  for (size_t i = 0; i < held; ++i) {
+    check(c.retire_next(0) == 0, "past EX: setup of the claims: " + c.model.error());
+    c.model.set_time(++now);
+  }
+  c.model.apb_write(grp_cmd(1), 4, 0xf);
+  check(c.model.abort_seen(1, ak::kCauseSw) == 0, "past EX: second abort starts: " + c.model.error());
+  for (const char *what : {"release", "claim after the release", "claim of a free bank", "load of the claimed bank"}) {
+    c.model.set_time(++now);
+    check(c.retire_next(0) == 0, std::string("past EX: ") + what + " retires in the sequence: " + c.model.error());
+  }
+  check(c.model.context(0).x[t1] == 0x5eed0008, "past EX: the load reads bank 8");
+  check(c.model.abort_end(1) == 0, "past EX: group 1 restarts after the claims: " + c.model.error());
+  check(c.model.bank_owner(6).kind == ak::kOwnFree && c.model.bank_owner(8).kind == ak::kOwnFree,
+        "past EX: claims in flight at t0 leave their banks home, not with the new epoch");
+
+  // a give toward a group of the same set goes home, and an issue on a bank
+  // that the group did not own at t0 still faults
+  Bench d;
+  std::vector<uint32_t> pair;
+  pair.push_back(addi(a0, zero, 9));
+  pair.push_back(claim(a0));
+  pair.push_back(addi(a1, zero, 2));
+  li(pair, a2, desc0(0, 0, 8));
+  li(pair, a3, desc1(0, 1023, 10, 0, 0));
+  pair.push_back(setdesc(0, a2, a3));
+  const size_t ready = pair.size();
+  pair.push_back(give(a0, a1));
+  pair.push_back(issue(0, 2, 0, 1));
+  d.place(0, 1, 0x100, pair);
+  d.place(1, 2, 0x400, {wait(zero, zero)});
+  now = 100;
+  d.model.set_time(now);
+  for (size_t i = 0; i < ready; ++i) {
+    check(d.retire_next(0) == 0, "past EX: setup of the pair: " + d.model.error());
+    d.model.set_time(++now);
+  }
+  d.model.apb_write(grp_cmd(1), 4, 0xf);
+  d.model.apb_write(grp_cmd(2), 4, 0xf);
+  int causes[ak::kGroups] = {};
+  causes[1] = ak::kCauseSw;
+  causes[2] = ak::kCauseSw;
+  check(d.model.abort_seen_set(0x6, causes) == 0, "past EX: abort of groups 1 and 2 starts: " + d.model.error());
+  d.model.set_time(++now);
+  check(d.retire_next(0) == 0, "past EX: give toward group 2 retires in the sequence: " + d.model.error());
+  check(d.model.bank_owner(9).kind == ak::kOwnFree, "past EX: a give toward a killed group goes home");
+  d.model.set_time(++now);
+  check(d.retire_next(0) == 1, "past EX: an issue on a bank not owned at t0 is reported");
+}
+
 // registers.rst section 4: a halt sets the skip flag, START of a HALTED
 // context keeps it, and an abort restart clears it
 void test_breakpoint_skip() {
@@ -1535,6 +1656,7 @@ int main(int argc, char **argv) {
         {"slack_next_load", test_slack_next_load},
         {"capture_disable", test_capture_disable},
         {"agc_level", test_agc_level},
+        {"abort_past_ex", test_abort_past_ex},
     };
     for (int n = 1; n < argc; ++n) {
       const auto found = named.find(argv[n]);
@@ -1564,6 +1686,7 @@ int main(int argc, char **argv) {
   test_agen();
   test_timing();
   test_abort_squash();
+  test_abort_past_ex();
   test_breakpoint_skip();
   test_capture_release_late();
   test_capture_trig_late();

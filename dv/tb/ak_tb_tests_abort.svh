@@ -20,9 +20,10 @@
 // from EX to the record of an instruction that does not stall after EX. The
 // rounds hold it to section 8 of the interface: an issue with t0 at or
 // before its EX cycle is squashed and leaves no record, and a later one
-// retires at the cycle of an undisturbed round. The list runs the sweep with
-// +no_model, because the model takes an issue that retires after t0 for a
-// fault, while section 8 has it retire with the ownership before the abort.
+// retires at the cycle of an undisturbed round. The list runs each sweep with
+// the model and with +no_model. With the model, an issue that retires after
+// t0 is checked against the owners from before the abort and its job is
+// taken as dropped by the sequence.
 class ak_test_abort_sweep extends ak_test_jobs;
 
   localparam int        JOB_CTX       = 0;

@@ -85,6 +85,15 @@ constexpr uint32_t kRearmNear = 2;
 constexpr uint32_t kWindowTaken = 5;
 constexpr uint32_t kFlowKept    = 8;
 
+// The front end takes an APB write at the third edge before the one at which
+// PREADY is sampled high (ak_cfg.rst 3.2)
+constexpr uint32_t kApbTaken = 3;
+
+// An AGC step for the sample presented at edge k acts at edge k + 10
+// (ak_dfe.rst 8.5). Gain edges are kept a little longer than a step's lag.
+constexpr uint32_t kAgcLag       = 10;
+constexpr uint32_t kGainEdgeKept = 32;
+
 // A disabled channel's DROP and sticky flags hold still once the samples in
 // flight at the disable have been handled
 constexpr uint32_t kDisableSettle = 8;
@@ -374,6 +383,24 @@ struct Channel {
   uint32_t agc_lo       = 0;
 };
 
+// AGC step decided for one detector sample, applied at its edge
+struct AgcStep {
+  uint32_t edge      = 0;
+  int      chan      = 0;
+  uint32_t map       = 0;
+  int      step      = 0;
+  int      direction = 0;
+};
+
+// Gain words before an edge at which AGC steps or a GAIN write acted
+struct GainEdge {
+  uint32_t             edge    = 0;
+  uint32_t             before  = 0;
+  std::vector<AgcStep> steps;
+  bool                 written = false;
+  uint32_t             value   = 0;
+};
+
 enum ChannelState { kChanDisabled = 0, kChanArming = 1, kChanArmed = 2, kChanHanding = 3, kChanTriggered = 4 };
 
 // One edge of the front end as the model handled it: the channels before
@@ -382,6 +409,8 @@ struct CaptureEdge {
   uint32_t                             time = 0;
   std::array<Channel, kChannels>       before;
   uint32_t                             gain_before = 0;
+  std::deque<AgcStep>                  agc_pending_before;
+  std::deque<GainEdge>                 gain_log_before;
   bool                                 overflow_before = false;
   bool                                 sampled = false;
   uint32_t                             valid = 0;
@@ -495,6 +524,7 @@ class Model {
   void  force_owner(int bank, Owner owner) { banks_[bank].owner = owner; }
   void  owner_seen(int bank, int code, uint32_t edge);
   uint32_t detect_edge(int c) const { return chan_[c].detect_edge; }
+  uint32_t gain_at(uint32_t edge) const;
   Owner owner_final(int bank) const;
 
   // standalone runs without a design
@@ -581,6 +611,10 @@ class Model {
   bool ring_seen_since(int c, Owner owner, uint32_t &edge) const;
   bool capture_leaves(int c, Owner owner) const;
   void detector_sample(int c, int i_value, int q_value);
+  uint32_t agc_words(uint32_t base, const std::vector<AgcStep> &steps, bool written, uint32_t value) const;
+  uint32_t agc_projected(uint32_t edge) const;
+  void agc_due(uint32_t now);
+  void gain_write(uint32_t taken, uint32_t value);
   bool ring_owned_by(int c, Owner owner) const;
   uint32_t ring_mask(int c) const;
   uint32_t bank_stat_word(int bank) const;
@@ -610,6 +644,8 @@ class Model {
   std::set<uint32_t>              sysmem_errors_;
   std::array<Channel, kChannels>  chan_;
   uint32_t                        gain_ = 0;
+  std::deque<AgcStep>             agc_pending_;
+  std::deque<GainEdge>            gain_log_;
   std::array<uint32_t, 1024>      cfg_regs_{};
   std::array<int, kBanks>         ticket_next_{};
   std::array<uint32_t, 4>         bp_pc_{};

@@ -209,6 +209,7 @@ module ak_model_cap_tb;
     logic [31:0] seen;
     int unsigned expected;
     reg_access(1'b0, addr, '0, seen);
+    ak_model_set_time(taken_edge);
     void'(ak_model_apb_read(32'(addr), expected));
     if (seen != expected) fail($sformatf("%s reads %08h, model %08h", name, seen, expected));
   endtask

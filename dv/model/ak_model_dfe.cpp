@@ -220,6 +220,7 @@ void Model::capture_search_point(int c, uint32_t index) {
 
 // A fire acts as a software trigger ten edges after its sample
 void Model::capture_due(uint32_t now) {
+  agc_due(now);
   for (int c = 0; c < kChannels; ++c) {
     Channel &ch = chan_[c];
     if (ch.trigger_due && static_cast<int32_t>(now - ch.trigger_time) >= 0) {
@@ -255,6 +256,8 @@ void Model::capture_log_edge(uint32_t now) {
   edge.time = now;
   edge.before = chan_;
   edge.gain_before = gain_;
+  edge.agc_pending_before = agc_pending_;
+  edge.gain_log_before = gain_log_;
   edge.overflow_before = (irq_status_ & kIrqOverflow) != 0;
 }
 
@@ -318,6 +321,8 @@ void Model::capture_trig_late(int c, uint32_t value) {
   const CaptureEdge &start = capture_log_[first];
   chan_ = start.before;
   gain_ = start.gain_before;
+  agc_pending_ = start.agc_pending_before;
+  gain_log_ = start.gain_log_before;
   if (start.overflow_before) irq_status_ |= kIrqOverflow;
   else irq_status_ &= ~kIrqOverflow;
   std::vector<CaptureEdge> redo(capture_log_.begin() + static_cast<std::ptrdiff_t>(first), capture_log_.end());
@@ -413,24 +418,22 @@ void Model::detector_sample(int c, int i_raw, int q_raw) {
     return;
   }
 
-  // AGC, for each sample that reaches this step while ARMED
+  // AGC, for each sample that reaches this step while ARMED. The step acts
+  // at edge k + 10 on the words as they stand then. The settle count is
+  // loaded now from the words that the steps already decided will leave,
+  // because the next samples are decided before that edge in the model.
   if ((ch.agc_cfg & 1) && ch.state == kChanArmed) {
-    const uint32_t map = (ch.agc_cfg >> 4) & 15;
-    const int step = (ch.agc_cfg >> 8) & 63;
-    bool changed = false;
-    for (int k = 0; k < 4; ++k) {
-      if (!(map >> k & 1)) continue;
-      if (c == 1 && (chan_[0].agc_cfg & 1) && ((chan_[0].agc_cfg >> 4) >> k & 1)) continue;
-      const int word = (gain_ >> (8 * k)) & 63;
-      int next = word;
-      if (power > static_cast<int64_t>(ch.agc_hi)) next = std::max(word - step, 0);
-      else if (power < static_cast<int64_t>(ch.agc_lo)) next = std::min(word + step, 63);
-      if (next != word) {
-        gain_ = (gain_ & ~(0x3fu << (8 * k))) | static_cast<uint32_t>(next) << (8 * k);
-        changed = true;
-      }
+    AgcStep agc;
+    agc.edge = now_ + kAgcLag;
+    agc.chan = c;
+    agc.map = (ch.agc_cfg >> 4) & 15;
+    agc.step = (ch.agc_cfg >> 8) & 63;
+    agc.direction = power > static_cast<int64_t>(ch.agc_hi) ? -1 : power < static_cast<int64_t>(ch.agc_lo) ? 1 : 0;
+    if (agc.direction != 0 && agc.map != 0) {
+      const uint32_t words = agc_projected(agc.edge);
+      if (agc_words(words, {agc}, false, 0) != words) ch.settle = ch.agc_cfg >> 16;
+      agc_pending_.push_back(agc);
     }
-    if (changed) ch.settle = ch.agc_cfg >> 16;
   }
 
   if (!((ch.det_cfg >> 4) & 1)) {
@@ -468,6 +471,111 @@ void Model::detector_sample(int c, int i_raw, int q_raw) {
       ch.trigger_time = now_ + 10;
     }
   }
+}
+
+// =============================================================================
+// Gain words
+// =============================================================================
+
+// Words after the AGC steps of one edge, decided from the words before it.
+// A stepping AGC sets every word it maps, over a GAIN write at that edge, and
+// channel 0 is applied last so that it takes the words that both map.
+uint32_t Model::agc_words(uint32_t base, const std::vector<AgcStep> &steps, bool written, uint32_t value) const {
+  uint32_t words = written ? value : base;
+  for (int c = kChannels - 1; c >= 0; --c) {
+    for (const AgcStep &agc : steps) {
+      if (agc.chan != c) continue;
+      uint32_t next = base;
+      bool changed = false;
+      for (int k = 0; k < 4; ++k) {
+        if (!(agc.map >> k & 1)) continue;
+        const int word = (base >> (8 * k)) & 63;
+        const int moved = agc.direction < 0 ? std::max(word - agc.step, 0) : std::min(word + agc.step, 63);
+        if (moved == word) continue;
+        next = (next & ~(0x3fu << (8 * k))) | static_cast<uint32_t>(moved) << (8 * k);
+        changed = true;
+      }
+      if (!changed) continue;
+      for (int k = 0; k < 4; ++k) {
+        if (agc.map >> k & 1) words = (words & ~(0x3fu << (8 * k))) | (next & (0x3fu << (8 * k)));
+      }
+    }
+  }
+  return words;
+}
+
+// Words before the given edge if only the pending steps act until then
+uint32_t Model::agc_projected(uint32_t edge) const {
+  uint32_t words = gain_;
+  size_t k = 0;
+  while (k < agc_pending_.size() && static_cast<int32_t>(agc_pending_[k].edge - edge) < 0) {
+    std::vector<AgcStep> steps;
+    const uint32_t at = agc_pending_[k].edge;
+    while (k < agc_pending_.size() && agc_pending_[k].edge == at) steps.push_back(agc_pending_[k++]);
+    words = agc_words(words, steps, false, 0);
+  }
+  return words;
+}
+
+void Model::agc_due(uint32_t now) {
+  while (!agc_pending_.empty() && static_cast<int32_t>(agc_pending_.front().edge - now) <= 0) {
+    GainEdge entry;
+    entry.edge = agc_pending_.front().edge;
+    entry.before = gain_;
+    while (!agc_pending_.empty() && agc_pending_.front().edge == entry.edge) {
+      entry.steps.push_back(agc_pending_.front());
+      agc_pending_.pop_front();
+    }
+    gain_ = agc_words(gain_, entry.steps, false, 0);
+    gain_log_.push_back(entry);
+  }
+  while (!gain_log_.empty() && static_cast<int32_t>(now - gain_log_.front().edge) > static_cast<int32_t>(kGainEdgeKept)) {
+    gain_log_.pop_front();
+  }
+}
+
+// A GAIN write reaches the model after the edge that took it. The steps of
+// that edge and later ones are applied again over the written words.
+void Model::gain_write(uint32_t taken, uint32_t value) {
+  agc_due(now_);
+  size_t first = gain_log_.size();
+  for (size_t k = 0; k < gain_log_.size(); ++k) {
+    if (static_cast<int32_t>(gain_log_[k].edge - taken) >= 0) {
+      first = k;
+      break;
+    }
+  }
+  std::vector<GainEdge> later(gain_log_.begin() + static_cast<std::ptrdiff_t>(first), gain_log_.end());
+  gain_log_.erase(gain_log_.begin() + static_cast<std::ptrdiff_t>(first), gain_log_.end());
+  uint32_t words = later.empty() ? gain_ : later.front().before;
+  if (later.empty() || later.front().edge != taken) {
+    GainEdge entry;
+    entry.edge = taken;
+    entry.before = words;
+    entry.written = true;
+    entry.value = value;
+    gain_log_.push_back(entry);
+    words = value;
+  }
+  for (GainEdge &entry : later) {
+    if (entry.edge == taken) {
+      entry.written = true;
+      entry.value = value;
+    }
+    entry.before = words;
+    words = agc_words(words, entry.steps, entry.written, entry.value);
+    gain_log_.push_back(entry);
+  }
+  gain_ = words;
+}
+
+// Words on the gain port after the given edge, which must not be later than
+// the model's time
+uint32_t Model::gain_at(uint32_t edge) const {
+  for (const GainEdge &entry : gain_log_) {
+    if (static_cast<int32_t>(entry.edge - edge) > 0) return entry.before;
+  }
+  return gain_;
 }
 
 void Model::capture_rearm(int group) {

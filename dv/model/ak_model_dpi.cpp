@@ -239,6 +239,8 @@ void ak_model_owner_seen(int bank, int owner, uint32_t edge) { model().owner_see
 
 uint32_t ak_model_detect_edge(int channel) { return model().detect_edge(channel & 1); }
 
+uint32_t ak_model_gain(uint32_t edge) { return model().gain_at(edge); }
+
 void ak_model_sample_cycle(int valid, const int *i_value, const int *q_value) {
   model().sample_cycle(static_cast<uint32_t>(valid), i_value, q_value);
 }

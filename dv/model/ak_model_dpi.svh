@@ -191,6 +191,9 @@ import "DPI-C" function void ak_model_owner_seen(
 // Edge of the last DETECT that a capture channel posted
 import "DPI-C" function int unsigned ak_model_detect_edge(input int channel);
 
+// Gain words after an edge no later than the model's time, as GAIN packs them
+import "DPI-C" function int unsigned ak_model_gain(input int unsigned at);
+
 // Sample ports in one cycle with any strobe high: strobe mask and every
 // port's 12-bit I and Q as presented, strobed or not
 import "DPI-C" function void ak_model_sample_cycle(

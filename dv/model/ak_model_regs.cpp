@@ -2,6 +2,8 @@
 // ak_model_regs.cpp : register space and APB accesses
 // =============================================================================
 
+#include <algorithm>
+
 #include "ak_model.h"
 
 namespace ak {
@@ -42,6 +44,8 @@ constexpr uint32_t kAgcLo      = 0x8;
 void Model::reset_registers() {
   for (Channel &ch : chan_) ch = Channel();
   gain_ = 0;
+  agc_pending_.clear();
+  gain_log_.clear();
   cfg_regs_.fill(0);
   bp_pc_.fill(0);
   timer_due_.fill(0);
@@ -100,7 +104,7 @@ uint32_t Model::reg_read(uint32_t addr, bool &is_volatile) {
   if (offset >= kDfeBase && offset <= kDfeEnd) {
     if (offset == kDfeGain) {
       is_volatile = true;
-      return gain_;
+      return gain_at(now_);
     }
     if (offset >= kAgcBase) {
       const Channel &agc = chan_[((offset - kAgcBase) / 0x10) & 1];
@@ -187,7 +191,7 @@ bool Model::reg_write(uint32_t addr, uint32_t value) {
   if (offset >= kDfeBase && offset <= kDfeEnd) {
     if (!(ctl_store_ && (offset - kDfeBase) % 0x40 == kCapTrig && offset < kDfeGain)) capture_foreign();
     if (offset == kDfeGain) {
-      gain_ = value & 0x3f3f3f3f;
+      gain_write(now_ - (ctl_store_ ? kWindowTaken : kApbTaken), value & 0x3f3f3f3f);
       return true;
     }
     if (offset >= kAgcBase) {
@@ -238,6 +242,9 @@ bool Model::reg_write(uint32_t addr, uint32_t value) {
         } else if (!(value & 1) && ch.enable) {
           ch.enable = false;
           ch.disabled_at = now_;
+          agc_pending_.erase(std::remove_if(agc_pending_.begin(), agc_pending_.end(),
+                                            [c](const AgcStep &agc) { return agc.chan == c; }),
+                             agc_pending_.end());
           ch.state = kChanDisabled;
           ch.search_from = ch.search_decide = ch.search_mute = false;
           for (Bank &bk : banks_) {

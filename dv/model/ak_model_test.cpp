@@ -1524,8 +1524,74 @@ void test_agc_level() {
     b.model.set_time(10 + n);
     b.model.sample_cycle(1, i_value, q_value);
   }
+  b.model.set_time(13 + ak::kAgcLag);
   b.model.apb_read(0x20980, data);
   check((data & 0x3f) < 0x20, "agc: P of 20,000 steps the gain down");
+}
+
+// Word 1 is mapped by both AGCs. Channel 1 steps it alone when channel 0
+// makes no change, channel 0 takes it when both step at one edge, and a
+// GAIN write taken at the edge of a step loses the stepping AGC's words.
+void test_agc_shared_word() {
+  Bench b;
+  b.model.apb_write(0x20980, 0x00202020, 0xf);
+  for (int c = 0; c < 2; ++c) {
+    const uint32_t block = 0x20900 + 0x40 * c;
+    b.model.apb_write(block + 0x04, 0x0300 | 1u << c, 0xf);
+    b.model.apb_write(block + 0x08, static_cast<uint32_t>(c) << (4 * c), 0xf);
+    b.model.apb_write(block + 0x30, 0x00010100 | static_cast<uint32_t>(c), 0xf);  // delay 1, window 1
+    b.model.apb_write(0x209a4 + 0x10 * c, 1000, 0xf);
+    b.model.apb_write(0x209a8 + 0x10 * c, 100, 0xf);
+  }
+  b.model.apb_write(0x209a0, 0x0131, 0xf);   // words 0 and 1, STEP 1, SETTLE 0
+  b.model.apb_write(0x209b0, 0x0261, 0xf);   // words 1 and 2, STEP 2, SETTLE 0
+  b.model.apb_write(0x20900, 1, 0xf);
+  b.model.apb_write(0x20940, 1, 0xf);
+
+  // P of each sample is that of the sample before: 0 first, then 200 for M
+  // and 1,800 for H
+  const int mid = 10;
+  const int high = 30;
+  const int level[2][6] = {{mid, mid, mid, high, mid, mid}, {mid, high, mid, high, mid, mid}};
+  for (int n = 0; n < 6; ++n) {
+    int i_value[5] = {level[0][n], level[1][n]};
+    int q_value[5] = {level[0][n], level[1][n]};
+    b.model.set_time(10 + static_cast<uint32_t>(n));
+    b.model.sample_cycle(3, i_value, q_value);
+  }
+  b.model.set_time(30);
+  check(b.model.gain_at(19) == 0x00202020, "agc shared: words before the first step");
+  check(b.model.gain_at(20) == 0x00222121, "agc shared: both step up, channel 0 takes word 1");
+  check(b.model.gain_at(21) == 0x00222121, "agc shared: no step at edge 21");
+  check(b.model.gain_at(22) == 0x00201f21, "agc shared: channel 1 alone steps word 1 down");
+  check(b.model.gain_at(24) == 0x001e1e20, "agc shared: both step down, channel 0 takes word 1");
+
+  // channel 1 steps at edge 41, and a GAIN write is taken there
+  for (int n = 0; n < 2; ++n) {
+    int i_value[5] = {mid, n == 0 ? high : mid};
+    int q_value[5] = {mid, n == 0 ? high : mid};
+    b.model.set_time(30 + static_cast<uint32_t>(n));
+    b.model.sample_cycle(3, i_value, q_value);
+  }
+  b.model.set_time(41 + ak::kApbTaken);
+  b.model.apb_write(0x20980, 0x10101010, 0xf);
+  check(b.model.gain_at(40) == 0x001e1e20, "agc shared: words before the write");
+  check(b.model.gain_at(41) == 0x101c1c10, "agc shared: write loses the words of channel 1");
+
+  // a write taken at the edge before a step is the step's starting point
+  for (int n = 0; n < 2; ++n) {
+    int i_value[5] = {n == 0 ? high : mid, mid};
+    int q_value[5] = {n == 0 ? high : mid, mid};
+    b.model.set_time(50 + static_cast<uint32_t>(n));
+    b.model.sample_cycle(3, i_value, q_value);
+  }
+  b.model.set_time(60 + ak::kApbTaken);
+  b.model.apb_write(0x20980, 0x00080808, 0xf);
+  check(b.model.gain_at(60) == 0x00080808, "agc shared: write taken before channel 0 steps");
+  check(b.model.gain_at(61) == 0x00080707, "agc shared: channel 0 steps from the written words");
+  uint32_t data = 0;
+  b.model.apb_read(0x20980, data);
+  check(data == 0x00080707, "agc shared: GAIN");
 }
 
 int main(int argc, char **argv) {
@@ -1535,6 +1601,7 @@ int main(int argc, char **argv) {
         {"slack_next_load", test_slack_next_load},
         {"capture_disable", test_capture_disable},
         {"agc_level", test_agc_level},
+        {"agc_shared_word", test_agc_shared_word},
     };
     for (int n = 1; n < argc; ++n) {
       const auto found = named.find(argv[n]);
@@ -1576,6 +1643,7 @@ int main(int argc, char **argv) {
   test_slack_next_load();
   test_capture_disable();
   test_agc_level();
+  test_agc_shared_word();
   std::printf("ak_model_test: %d failure(s)\n", failures);
   return failures ? 1 : 0;
 }

@@ -207,6 +207,14 @@ class ak_tb_model;
     return '0;
   endfunction
 
+  // Gain words after an edge no later than the model's time, packed as GAIN
+  function bit [31:0] gain(int unsigned at);
+`ifdef AK_TB_MODEL
+    if (active) return ak_model_gain(at);
+`endif
+    return '0;
+  endfunction
+
   function int bank_owner(int bank);
 `ifdef AK_TB_MODEL
     if (active) return ak_model_bank_owner(bank);

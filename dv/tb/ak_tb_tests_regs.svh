@@ -1,5 +1,5 @@
 // =============================================================================
-// ak_tb_tests_regs.svh : slack, capture loss and AGC level registers
+// ak_tb_tests_regs.svh : slack, capture loss and AGC registers
 // =============================================================================
 
 // ===========================================================================
@@ -284,6 +284,174 @@ class ak_test_agc_level extends ak_tb_test;
 endclass
 
 // ===========================================================================
+// Gain word shared by both AGCs
+// ===========================================================================
+
+// Word 1 is mapped by both AGCs, word 0 by channel 0 alone, word 2 by
+// channel 1 alone and word 3 by neither. With DELAY and WINDOW of 1 the
+// power of sample n is that of sample n-1, so each sample's level picks the
+// next step: LOW steps up, HIGH steps down and MID holds. The first block
+// steps channel 1 alone, the second steps both at every edge, and the third
+// steps channel 1 at every edge while GAIN is written. The port is held to
+// the model at every edge outside a GAIN write, and GAIN after the traffic.
+class ak_test_agc_shared_word extends ak_tb_test;
+
+  typedef enum int {LOW, MID, HIGH} level_e;
+
+  localparam int        HI_LEVEL   = 1000;
+  localparam int        LO_LEVEL   = 100;
+  localparam int        BLOCK      = 150;
+  localparam int        COUNT      = 5 * BLOCK;
+  localparam int        WRITES     = 12;
+  localparam bit [31:0] GAIN_START = 32'h0520_2020;
+  localparam bit [3:0]  MAP[2]     = '{4'b0011, 4'b0110};
+  localparam int        STEP[2]    = '{1, 2};
+
+  bit     writing;
+  bit     stopped;
+  int     compared;
+  int     write_busy_left;
+
+  function new(ak_tb_env env);
+    super.new(env);
+  endfunction
+
+  function int level_value(level_e level);
+    int magnitude;
+    case (level)
+      LOW:     magnitude = $urandom_range(3);
+      MID:     magnitude = $urandom_range(12, 8);
+      default: magnitude = $urandom_range(35, 25);
+    endcase
+    return $urandom_range(1) ? magnitude : -magnitude;
+  endfunction
+
+  // Levels in pairs of opposite steps, or of two holds, so that the words
+  // stay away from 0 and 63
+  function void pick_pair(bit hold_allowed, ref level_e levels[$]);
+    int choice = $urandom_range(hold_allowed ? 2 : 1);
+    case (choice)
+      0:       begin levels.push_back(LOW); levels.push_back(HIGH); end
+      1:       begin levels.push_back(HIGH); levels.push_back(LOW); end
+      default: begin levels.push_back(MID); levels.push_back(MID); end
+    endcase
+  endfunction
+
+  // Port words after the edge before this one, against the model's
+  task compare_port();
+    while (!stopped) begin
+      @(env.gain_mon.vif.cb);
+      if (!env.gain_mon.vif.cb.rst_n) continue;
+      env.model.sync();
+      if (writing || write_busy_left > 0) begin
+        if (!writing) write_busy_left--;
+        continue;
+      end
+      begin
+        bit [31:0] seen = {2'b00, env.gain_mon.vif.cb.gain_word[3], 2'b00, env.gain_mon.vif.cb.gain_word[2],
+                           2'b00, env.gain_mon.vif.cb.gain_word[1], 2'b00, env.gain_mon.vif.cb.gain_word[0]};
+        bit [31:0] expected = env.model.gain(32'(env.model.last_time - 1));
+        compared++;
+        if (seen !== expected) begin
+          ak_tb_log::check(0, $sformatf("agc_shared: edge %0d gain port 0x%08h, model 0x%08h",
+                                        env.model.last_time - 1, seen, expected));
+        end
+      end
+    end
+  endtask
+
+  virtual task body();
+    bit        ok;
+    bit [31:0] data;
+    level_e    level[2][$];
+    int        alone = 0;
+    int        both = 0;
+
+    ak_tb_log::check(env.model.active, "agc_shared: the test needs the reference model");
+    if (!env.model.active) return;
+
+    // both ports strobed at every edge
+    for (int chan = 0; chan < 2; chan++) begin
+      env.samples.group_of[chan] = 0;
+      env.samples.period[chan]   = 1;
+    end
+    env.samples.enabled = 0;
+    env.sb.set_live(RGN_BANK, 1);
+    env.reset(4);
+
+    // stimulus blocks
+    for (int n = 0; n < COUNT; n += 2) begin
+      if (n < BLOCK) begin
+        level[0].push_back(MID);
+        level[0].push_back(MID);
+      end else begin
+        pick_pair(n >= 2 * BLOCK, level[0]);
+      end
+      pick_pair(0, level[1]);
+    end
+    for (int n = 1; n < COUNT; n++) begin
+      if (level[1][n-1] != MID) begin
+        if (level[0][n-1] == MID) alone++;
+        else both++;
+      end
+    end
+    for (int chan = 0; chan < 2; chan++) begin
+      env.samples.port[chan].clear();
+      for (int n = 0; n < COUNT; n++) begin
+        env.samples.port[chan].stim_i.push_back(12'(level_value(level[chan][n])));
+        env.samples.port[chan].stim_q.push_back(12'(level_value(level[chan][n])));
+      end
+    end
+
+    // channel c on port c and ring bank c, detector decision off, no settling
+    env.apb.poke(ak_tb_regs::GAIN, GAIN_START);
+    for (int chan = 0; chan < 2; chan++) begin
+      env.apb.poke(ak_tb_regs::cap_reg(chan, ak_tb_regs::CAP_CFG), 32'h0000_0100 | 32'h1 << chan);
+      env.apb.poke(ak_tb_regs::cap_reg(chan, ak_tb_regs::CAP_BANKS), 32'(chan) << (4 * chan));
+      env.apb.poke(ak_tb_regs::cap_reg(chan, 8'h30), 32'(chan) | (32'(1) << 8) | (32'(1) << 16));
+      env.apb.poke(20'h2_09A4 + ADDR_W'(16 * chan), HI_LEVEL);
+      env.apb.poke(20'h2_09A8 + ADDR_W'(16 * chan), LO_LEVEL);
+      env.apb.poke(20'h2_09A0 + ADDR_W'(16 * chan), 32'h1 | (32'(MAP[chan]) << 4) | (32'(STEP[chan]) << 8));
+    end
+    env.apb.poke(ak_tb_regs::grp_reg(1, ak_tb_regs::GRP_DEADLINE), PACKET_DEADLINE);
+    for (int chan = 0; chan < 2; chan++) begin
+      env.apb.poke(ak_tb_regs::cap_reg(chan, ak_tb_regs::CAP_CTRL), 32'h1);
+      env.apb.poll(ak_tb_regs::cap_reg(chan, ak_tb_regs::CAP_STAT), 32'h7, 32'h2, 200, ok);
+      ak_tb_log::check(ok, $sformatf("agc_shared: channel %0d not ARMED", chan));
+      if (!ok) return;
+    end
+    env.wait_cycles(16);
+
+    fork
+      compare_port();
+    join_none
+
+    // GAIN writes in the third block, each taken at an edge of a channel 1 step
+    env.samples.enabled = 1;
+    while (env.samples.taken(0) < 2 * BLOCK + 10) env.wait_cycles(1);
+    for (int k = 0; k < WRITES; k++) begin
+      writing = 1;
+      env.apb.poke(ak_tb_regs::GAIN, {2'b00, 6'($urandom_range(47, 16)), 2'b00, 6'($urandom_range(47, 16)),
+                                      2'b00, 6'($urandom_range(47, 16)), 2'b00, 6'($urandom_range(47, 16))});
+      writing = 0;
+      write_busy_left = 2;
+      env.wait_cycles(4);
+    end
+    ak_tb_log::check(env.samples.port[0].has_sample(), "agc_shared: GAIN writes ran past the third block");
+    while (env.samples.port[0].has_sample() || env.samples.port[1].has_sample()) env.wait_cycles(16);
+    env.wait_cycles(32);
+    stopped = 1;
+
+    ak_tb_log::info($sformatf("agc_shared: %0d edges with channel 1 stepping alone, %0d with both, %0d writes, %0d edges compared",
+                              alone, both, WRITES, compared));
+    ak_tb_log::check(compared > 2 * BLOCK + 32, $sformatf("agc_shared: %0d edges compared", compared));
+    env.model.sync();
+    read_expect(ak_tb_regs::GAIN, env.model.gain(32'(env.model.last_time)), "agc_shared: GAIN");
+  endtask
+
+endclass
+
+// ===========================================================================
 // Test names
 // ===========================================================================
 
@@ -293,11 +461,13 @@ class ak_tb_regs_tests;
     ak_test_slack_load  slack_load;
     ak_test_cap_disable cap_disable;
     ak_test_agc_level   agc_level;
+    ak_test_agc_shared_word agc_shared_word;
 
     case (name)
       "slack_load":  begin slack_load = new(env); return slack_load; end
       "cap_disable": begin cap_disable = new(env); return cap_disable; end
       "agc_level":   begin agc_level = new(env); return agc_level; end
+      "agc_shared_word": begin agc_shared_word = new(env); return agc_shared_word; end
       default:       return ak_tb_top_tests::create(name, env);
     endcase
   endfunction

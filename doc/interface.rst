@@ -195,7 +195,8 @@ block accepts no transfer. ``o_apb_pready`` is low, every AXI valid is low,
 ``o_axi_rready`` and ``o_axi_bready`` are low, samples are ignored, ``o_gain_strobe`` is low, the gain words are zero and
 ``o_irq`` is low. At the first rising edge at which ``i_rst_n`` is sampled
 high the block leaves reset, and an APB access or a sample presented in that
-same cycle is accepted normally.
+same cycle is accepted normally. A reset has no minimum length, and one edge
+with ``i_rst_n`` sampled low resets the whole block.
 
 ``i_rst_n`` is also the reset of the AXI4 interface, so the subordinate must
 be reset with the block. Where the system resets the block alone, software

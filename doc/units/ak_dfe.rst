@@ -383,7 +383,9 @@ Firmware sets a search point to name the sample from which it wants the next
 detection. Set at the end of the packet it is receiving, it drops a fire held
 from inside that packet, so that the one held trigger is left for the first
 fire of the packet behind. The restart also lets the detector fire again on a
-preamble, or any periodic signal, that is still on air at the point. It is
+preamble, or any periodic signal, that is still on air at the point, as long
+as the power gate still holds against NF, which follows the preamble while
+the channel is ARMED (section 8.3). It is
 written to ``CAP_TRIG`` with FROM set and the index in INDEX, alone or with a
 software trigger. For a write taken at edge ``e``, the following happens in the
 cycle after edge ``e``:
@@ -411,8 +413,12 @@ one packet's length of WR, far inside that range. An index that WR has already p
 makes the next sample taken the restart sample. WR does not move while the
 ring is full, so an index ahead of WR is reached only after releases make
 room. A software trigger in the same write is handled as in sections 3.5
-and 3.8 and is never discarded. A new search point written before the restart sample of
-the previous one is decided cancels that restart. A search point written
+and 3.8 and is never discarded, and it is held in place of a held trigger
+that the point discards. A new search point written before the restart
+sample of the previous one is decided cancels that restart. The restart
+sample is decided at edge ``k+8``, where k is the edge at which its detector
+sample is presented, so a point taken at edge ``k+8`` or earlier cancels the
+restart and a later one does not. A search point written
 while the channel is disabled has no effect, and disabling the channel
 clears it.
 
@@ -452,6 +458,11 @@ section 8.6.
      - 0 ENABLE
      - Enable. Setting it sends BIND and resets WR, BASE, FILL, INTACT, TRIG,
        DROP, the held trigger and the status bits. Clearing it sends UNBIND.
+       For a write clearing it taken at edge ``e``, reads taken at edge
+       ``e+3`` or later return zero in CAP_WRIDX, CAP_REL, CAP_FILL and
+       CAP_TRIGIDX and in HELD and ABORT_WAIT while the channel is disabled.
+       DROP, OVF, RELERR and SKEW keep their values until the next enable,
+       and the three flags can still be cleared by writing 1.
    * - 0x04
      - CAP_CFG
      - RW
@@ -645,6 +656,8 @@ where S is ``DET_CFG.NF_SHIFT`` (0 to 15). A sample that enters the detector
 while its channel is HANDING or TRIGGERED leaves NF unchanged, so the
 estimate holds the noise level from before the packet however long the
 packet is, and the power gate of the next detection is not raised by it.
+The detector sample presented at the edge at which its channel's trigger is
+applied still updates NF.
 ``DET_NF`` reads NF.
 
 8.4 Decision
@@ -686,8 +699,10 @@ count is loaded with ``AGC_CFG.SETTLE``, so the next SETTLE samples are
 ignored by the detector and the AGC while the gain settles at the radio.
 
 The new words appear on ``o_gain_word`` at edge ``k+10`` for the sample
-presented at edge k, with ``o_gain_strobe``. The step is taken from the
-words as they stand in the cycle of the decision. In a cycle in which an AGC
+presented at edge k, with ``o_gain_strobe``. The decision for that sample is
+made at edge ``k+10`` from the words as they stand before that edge, so a
+``GAIN`` write taken at edge ``k+10`` loses the mapped words to the AGC. In a
+cycle in which an AGC
 changes the gain, every word mapped to it takes the AGC's value, over a
 ``GAIN`` write in the same cycle. When both AGCs change the gain in one cycle,
 channel 0 takes the words that both map.
@@ -848,4 +863,18 @@ ends a run after 400,000 cycles. The tests, listed in
    * - detsearch
      - The detrandom test with search points written at random indexes
        around WR, alone or with a software trigger
+   * - disable_keep
+     - 33 drops with OVF, RELERR and SKEW set, then a disable: DROP and the
+       flags kept and the indexes at zero, RELERR cleared by a write of 1
+       while disabled, everything cleared by the next enable, and a later OVF
+       cleared by a write of 1 with DROP kept
+   * - agc_level
+     - A write of 0x2000_1234 to AGC_HI and AGC_LO of both channels read back
+       as 0x0000_1234, with each AGC stepping its word down on power above
+       0x1234 and up on power below it
+   * - reset_short
+     - A reset of one cycle that rises right after a clock edge, as from a
+       reset synchronizer, with channel 1 dropping and the detector of
+       channel 0 searching, then an access at the first edge after it and
+       capture again on both channels
 

@@ -367,26 +367,27 @@ module ak_dfe_chan
       wmark_nxt   = 1'b1;
     end
 
-    // Enable and disable override everything above
+    // Enable and disable override everything above. DROP and the sticky
+    // flags stay readable while disabled and clear only with the enable.
     if (state_r == CH_DISABLED) begin
       if (i_cfg.enable) begin
-        state_nxt = CH_ARMING;
-        own_nxt   = '{valid: 1'b1, op: COP_BIND, banks: ring_mask, group: '0};
+        state_nxt  = CH_ARMING;
+        own_nxt    = '{valid: 1'b1, op: COP_BIND, banks: ring_mask, group: '0};
+        drop_nxt   = '0;
+        ovf_nxt    = 1'b0;
+        relerr_nxt = 1'b0;
+        skew_nxt   = 1'b0;
       end
       wr_nxt         = '0;
       base_nxt       = '0;
       trig_nxt       = '0;
       fill_nxt       = '0;
       intact_nxt     = '0;
-      drop_nxt       = '0;
       held_nxt       = 1'b0;
       age_nxt        = '0;
       age_pre_nxt    = '0;
       abort_wait_nxt = 1'b0;
       wm_flag_nxt    = 1'b0;
-      ovf_nxt        = 1'b0;
-      relerr_nxt     = 1'b0;
-      skew_nxt       = 1'b0;
     end else if (!i_cfg.enable) begin
       state_nxt = CH_DISABLED;
       detect_nxt = 1'b0;
@@ -488,6 +489,10 @@ module ak_dfe_chan
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Checks across a cycle sample i_rst_n in their antecedent. An attempt at
+  // the one edge of a one-cycle reset is not disabled when the reset rises
+  // right after that edge, and its next cycle holds the reset values.
+
   // Fill bounds and the flow-mode index identity
   a_fill_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= FULL);
@@ -512,7 +517,7 @@ module ak_dfe_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !writing |-> !(o_accept || o_drop));
   a_wr_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != CH_DISABLED && i_cfg.enable) |=>
+    (i_rst_n && state_r != CH_DISABLED && i_cfg.enable) |=>
       (wr_r == $past(
       wr_r
   ) + IDX_W'($past(
@@ -520,7 +525,7 @@ module ak_dfe_chan
   ))));
   a_drop_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != CH_DISABLED && i_cfg.enable && drop_r != '1) |=>
+    (i_rst_n && state_r != CH_DISABLED && i_cfg.enable && drop_r != '1) |=>
       (drop_r == $past(
       drop_r
   ) + DROP_W'($past(
@@ -537,7 +542,7 @@ module ak_dfe_chan
   // A restart ends the wait for its search point, and a held trigger is
   // dropped only when it is not applied
   a_restart_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |=> !from_wait_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && restart) |=> !from_wait_r);
   a_drop_not_applied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_drop |-> !apply);
 `endif

@@ -914,13 +914,21 @@ module tb;
       fail($sformatf("overflow pulses %0d, expected %0d", overflows, exp_overflow));
   endtask
 
-  task automatic do_reset(int n);
+  // With from_flop set, i_rst_n changes just after the clock edge, as the
+  // output of a reset synchronizer does, so that the assertions start an
+  // attempt at the one edge at which reset is sampled low.
+  task automatic do_reset(int n, bit from_flop = 1'b0);
     driver_hold = 1'b1;
-    rst_n       = 1'b0;
     req.valid   = 1'b0;
     bus_q.delete();
     inflight.delete();
-    ticks(n);
+    if (from_flop) begin
+      @(posedge clk) rst_n <= 1'b0;
+      repeat (n) @(posedge clk);
+    end else begin
+      rst_n = 1'b0;
+      ticks(n);
+    end
     for (int c = 0; c < 2; c++) begin
       model[c].reset();
       det[c] = new();
@@ -931,8 +939,9 @@ module tb;
     foreach (expq[p]) expq[p].delete();
     // Drops of the last two samples before reset never reach the output
     exp_overflow = overflows;
-    rst_n        = 1'b1;
-    driver_hold  = 1'b0;
+    if (from_flop) rst_n <= 1'b1;
+    else rst_n = 1'b1;
+    driver_hold = 1'b0;
   endtask
 
   // ===========================================================================
@@ -1602,6 +1611,173 @@ module tb;
     if (gain_strobes == 0) fail("no gain strobe seen");
   endtask
 
+  // Samples of channel c until the model has dropped `count` of them, then no
+  // more strobes on that channel
+  task automatic fill_and_drop(int c, longint count);
+    density[c] = 100;
+    while (model[c].drop < count) tick();
+    density[c] = 0;
+  endtask
+
+  function automatic void expect_reg(logic [31:0] got, logic [31:0] want, string what);
+    if (got !== want) fail($sformatf("%s reads %h, expected %h", what, got, want));
+  endfunction
+
+  // DROP and the sticky flags outlive a disable and clear at the next enable
+  task automatic t_disable_keep();
+    logic [31:0] v;
+    setup_chan(0, 5'b00011, 6, banks_a, 0, 0);
+    enable_chan(0);
+    trigger(0);
+    density = '{100, 0};
+    skew_on = 1;
+    ticks(40);
+    skew_on = 0;
+    release_to(0, (model[0].wr + 5) & 16'hFFFF);
+    fill_and_drop(0, 33);
+    check_regs(0, "ring full");
+    rd(CH_BASE[0] + 20'h28, v);
+    expect_reg(v, 33, "CAP_DROP before disable");
+    rd(CH_BASE[0] + 20'h2C, v);
+    expect_reg(v, 32'h704, "CAP_STAT before disable");
+
+    // Disabled: indexes read zero, the loss stays readable
+    wr(CH_BASE[0] + 20'h00, 0);
+    ticks(50);
+    rd(CH_BASE[0] + 20'h28, v);
+    expect_reg(v, 33, "CAP_DROP while disabled");
+    rd(CH_BASE[0] + 20'h2C, v);
+    expect_reg(v, 32'h700, "CAP_STAT while disabled");
+    rd(CH_BASE[0] + 20'h1C, v);
+    expect_reg(v, 0, "CAP_WRIDX while disabled");
+    rd(CH_BASE[0] + 20'h18, v);
+    expect_reg(v, 0, "CAP_REL while disabled");
+    rd(CH_BASE[0] + 20'h20, v);
+    expect_reg(v, 0, "CAP_TRIGIDX while disabled");
+    rd(CH_BASE[0] + 20'h24, v);
+    expect_reg(v, 0, "CAP_FILL while disabled");
+    wr(CH_BASE[0] + 20'h2C, 32'h200);
+    model[0].relerr = 0;
+    ticks(20);
+    rd(CH_BASE[0] + 20'h2C, v);
+    expect_reg(v, 32'h500, "CAP_STAT after RELERR cleared while disabled");
+    rd(CH_BASE[0] + 20'h28, v);
+    expect_reg(v, 33, "CAP_DROP after RELERR cleared while disabled");
+
+    // The group lets go of the ring, whose home UNBIND has cleared
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (owner[b] == mk_owner(OWN_GROUP, 6)) owner[b] = mk_owner(OWN_FREE, 0);
+    end
+
+    // Enable clears the count and the flags
+    enable_chan(0);
+    rd(CH_BASE[0] + 20'h28, v);
+    expect_reg(v, 0, "CAP_DROP after enable");
+    rd(CH_BASE[0] + 20'h2C, v);
+    expect_reg(v, 32'h002, "CAP_STAT after enable");
+
+    // A second loss, its OVF cleared by a write of 1
+    trigger(0);
+    fill_and_drop(0, 7);
+    check_regs(0, "second loss");
+    wr(CH_BASE[0] + 20'h2C, 32'h100);
+    ticks(4);
+    rd(CH_BASE[0] + 20'h2C, v);
+    expect_reg(v, 32'h004, "CAP_STAT after OVF cleared");
+    rd(CH_BASE[0] + 20'h28, v);
+    expect_reg(v, 7, "CAP_DROP after OVF cleared");
+  endtask
+
+  // AGC levels keep bits 28:0 of a write, and the gain steps against them
+  task automatic t_agc_level();
+    logic [31:0] v;
+    for (int c = 0; c < 2; c++) begin
+      wr(20'h2_09A4 + 20'h10 * c, 32'h2000_1234);
+      wr(20'h2_09A8 + 20'h10 * c, 32'h2000_1234);
+      rd(20'h2_09A4 + 20'h10 * c, v);
+      expect_reg(v, 32'h0000_1234, $sformatf("AGC_HI%0d", c));
+      rd(20'h2_09A8 + 20'h10 * c, v);
+      expect_reg(v, 32'h0000_1234, $sformatf("AGC_LO%0d", c));
+    end
+    setup_chan(0, 5'b00001, 2, banks_a, 0, 0);
+    setup_chan(1, 5'b10000, 9, banks_b, 0, 0);
+    wr(CH_BASE[0] + 20'h30, {4'd0, 4'd3, 3'd0, 5'd16, 3'd0, 5'd8, 8'd0});
+    wr(CH_BASE[1] + 20'h30, {4'd0, 4'd3, 3'd0, 5'd16, 3'd0, 5'd8, 8'd4});
+    wr(20'h2_09A0, {16'd20, 2'd0, 6'd3, 4'b0001, 4'd1});
+    wr(20'h2_09B0, {16'd20, 2'd0, 6'd3, 4'b0010, 4'd1});
+    wr(A_GAIN, 32'h0000_2020);
+    wave[0]     = W_DATA;
+    wave[4]     = W_DATA;
+
+    // Loud, P far above 0x1234: both step down
+    wave_amp[0] = 300;
+    wave_amp[4] = 300;
+    density     = '{100, 100};
+    enable_chan(0);
+    enable_chan(1);
+    ticks(400);
+    check_regs(0, "agc level loud");
+    check_regs(1, "agc level loud");
+    if (gain_word[0] >= 6'h20 || gain_word[1] >= 6'h20) fail("AGC did not step down above 0x1234");
+
+    // Quiet, P below 0x1234: both step up
+    wave_amp[0] = 6;
+    wave_amp[4] = 6;
+    ticks(1200);
+    check_regs(0, "agc level quiet");
+    check_regs(1, "agc level quiet");
+    if (gain_word[0] != 6'd63 || gain_word[1] != 6'd63) fail("AGC did not step up below 0x1234");
+  endtask
+
+  // Reset of one cycle with capture dropping on channel 1 and the detector of
+  // channel 0 searching, then an access at the first edge and a new capture
+  task automatic t_reset_short();
+    logic [31:0] v;
+    setup_chan(0, 5'b00011, 3, banks_a, 40, 0);
+    setup_chan(1, 5'b10000, 12, banks_b, 20, 0);
+    setup_det(0, 0, 16, 32, 6, 160, 110, 48, 12);
+    wr(20'h2_09A4, 32'd4_000_000);
+    wr(20'h2_09A8, 32'd1_000);
+    wr(20'h2_09A0, {16'd30, 2'd0, 6'd2, 4'b0001, 4'd1});
+    wave[0]     = W_NOISE;
+    wave_amp[0] = 40;
+    density     = '{100, 100};
+    enable_chan(0);
+    enable_chan(1);
+    ticks(300);
+    trigger(1);
+    ticks(1400);
+    check_regs(0, "armed before reset");
+    check_regs(1, "dropping before reset");
+    if (model[1].drop == 0) fail("channel 1 not dropping before reset");
+    if (det[0].state != 0 || state_code(0) != 2) fail("channel 0 detector not searching");
+    density[0] = $urandom_range(50, 100);
+    ticks($urandom_range(1, 64));
+    do_reset(1, 1'b1);
+
+    // Access at the first edge out of reset
+    density = '{0, 0};
+    wr(CH_BASE[0] + 20'h0C, 9);
+    rd(CH_BASE[0] + 20'h0C, v);
+    expect_reg(v, 9, "CAP_PRE written at the first edge");
+    rd(CH_BASE[1] + 20'h2C, v);
+    expect_reg(v, 0, "CAP_STAT of channel 1 after reset");
+    rd(CH_BASE[1] + 20'h28, v);
+    expect_reg(v, 0, "CAP_DROP of channel 1 after reset");
+
+    // Capture again on both channels
+    setup_chan(0, 5'b00011, 3, banks_a, 40, 0);
+    setup_chan(1, 5'b10000, 12, banks_b, 20, 0);
+    density = '{100, 100};
+    enable_chan(0);
+    enable_chan(1);
+    ticks(300);
+    trigger(0);
+    ticks(1400);
+    check_regs(0, "after reset");
+    check_regs(1, "after reset");
+  endtask
+
   // Channel enabled with traffic running, its bind taken by the model at the
   // edge at which the channel starts writing
   task automatic enable_exact(int c);
@@ -1891,6 +2067,9 @@ module tb;
       "overlap":    t_overlap();
       "owner_delay": t_owner_delay();
       "search":     t_search();
+      "disable_keep": t_disable_keep();
+      "agc_level":  t_agc_level();
+      "reset_short": t_reset_short();
       "detsearch": begin
         search_on = 1;
         t_det_random();

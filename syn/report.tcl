@@ -94,6 +94,33 @@ foreach corner {WC BC} {
 }
 
 # -----------------------------------------------------------------------------
+# Clock insertion delay per corner
+# -----------------------------------------------------------------------------
+
+# Smallest and largest arrival of the rising clock edge at a register or macro,
+# the figures that the port minimum delays of ak_top.sdc are taken from
+proc clock_latency {file} {
+  set handle [open $file r]
+  while {[gets $handle line] >= 0} {
+    if {[regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $line -> low high]} {
+      close $handle
+      return [list $low $high]
+    }
+  }
+  close $handle
+  return {missing missing}
+}
+
+set latencies {}
+foreach corner {WC BC} {
+  set file $reports/[string tolower $corner]_latency.rpt
+  report_clock_latency -scenes $corner > $file
+  lassign [clock_latency $file] low high
+  lappend latencies "[string tolower $corner]_latency_min" $low
+  lappend latencies "[string tolower $corner]_latency_max" $high
+}
+
+# -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
 
@@ -102,7 +129,7 @@ puts $handle "cells $cells"
 puts $handle "macros $macros"
 puts $handle "area $area"
 puts $handle "unrouted $unrouted"
-foreach {name value} $slacks {
+foreach {name value} [concat $slacks $latencies] {
   puts $handle "$name $value"
 }
 close $handle

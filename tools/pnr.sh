@@ -297,7 +297,8 @@ table=$out_root/summary.txt
       continue
     fi
     verdict=pass
-    for key in cells area unrouted router_drc wc_setup wc_hold bc_setup bc_hold equivalence; do
+    for key in cells area unrouted router_drc wc_setup wc_hold bc_setup bc_hold equivalence \
+      wc_latency_min wc_latency_max bc_latency_min bc_latency_max; do
       [[ $(field "$file" $key) != missing ]] || verdict=fail
     done
     [[ $(field "$file" unrouted) == 0 ]] || verdict=fail

@@ -119,14 +119,14 @@ says when it was measured on RTL or programs older than this commit.
 | Protocol models | each under 5 minutes | ownership 249,825 states in 7 s, issue pipeline 235,838 states in 60 s, 113 s for the whole target with every failing variant giving its counterexample (commit 290a099; the models do not read the RTL) | `make model` |
 | Line and branch coverage of the RTL, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 95.9 % of branches over the 71 runs of the CI set in the `.ci/run` of the next row, every cover point hit, no exclusions (the earlier set of 256 runs gave 98.7 % and 97.2 %) | `make coverage-ci` |
 | `.ci/run` in a clean clone with an empty HOME | half an hour (aim) | 33.1 minutes (1,984 s), passing: lint, 611 tests passing and the 4 listed known issues failing, elab, and coverage; the machine's workload runs were stopped for it (`doc/verification.rst` section 4.1) | `.ci/run` |
-| Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +84.4 ps, total negative slack 0, 797,653 cells, met by 109 ps by the synthesis estimate (RTL of commit 733f600, the RTL of this commit); endpoints under 278 ps in ak_ctl (31), ak_mem (13, from 179.7 ps, the scalar request into the address generators), ak_bit (4) and ak_dfe (2); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
+| Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +26.6 ps, total negative slack 0, 797,432 cells, met by 99 ps by the synthesis estimate (RTL of commit e9d6741); endpoints under 278 ps in ak_mem (178, from 143.6 ps, the Viterbi job register into the crossbar's write beat), ak_vit (26, from 255.9 ps), ak_ctl (25, from 26.6 ps, EX into MEM) and ak_sched (4, from 181.3 ps); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps below the period | 278 ps to spare | worst -5.9 ps, in the controller's multiplier (16 endpoints) | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 14 ps, ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 38 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
 | Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_sched (354.4 ps), ak_vit (340 ps), ak_cmac (330.0 ps), ak_bit (378 ps), ak_dma (344 ps), ak_calu (359.6 ps), ak_dfe (404.1 ps, before the held-trigger change at the ring's return) and ak_cfg (468.1 ps); ak_ctl 172.4 ps with 53 endpoints under it (multiplier, retired-count incrementers), ak_mem 195.9 ps with 126 (scalar request into the address generators); ak_bit, ak_dma, ak_calu, ak_dfe and ak_cfg from earlier runs on unchanged RTL | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
-| Layout, each unit alone at the WC and BC corners | every net routed, no router violation, no negative setup or hold slack at 2.78 ns | met by all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar, section 5 | `make pnr-<unit>` |
-| Routed netlist against its RTL | proved equal | proved for all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar | `make pnr-<unit>` |
-| Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL (703 checks), on the netlist of the RTL of this commit built with the committed SDC | `make synth`, `make gate-fft` |
-| Synthesized netlist started from X, control outputs after reset | known | known, on the same netlist | `make synth`, `make gate-reset` |
+| Layout, each unit alone at the WC and BC corners | every net routed, no router violation, no negative setup or hold slack at 2.78 ns | met by all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar under the port minimum delays of section 5, worst WC setup 1.4 ps and BC hold 5.0 ps (both ak_mem) | `make pnr-<unit>` |
+| Routed netlist against its RTL | proved equal | proved for all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar, against the RTL of commit e9d6741 | `make pnr-<unit>` |
+| Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL (703 checks), on the netlist of the RTL of commit e9d6741 built with the committed SDC, with RAM models that give unknown read data in a cycle without chip enable | `make synth`, `make gate-fft` |
+| Synthesized netlist started from X, control outputs after reset | known | known at all 242 checked edges, on the same netlist | `make synth`, `make gate-reset` |
 
 The margin rows, the endpoints under the margin and the runs behind each
 row are described in the known issues (`timing_margin_*`, `pnr_*`,
@@ -138,36 +138,55 @@ The whole design is about 800,000 cells, so it is laid out unit by unit.
 Every unit is synthesized and then placed and routed under the stock
 OpenROAD-flow-scripts from the one configuration `syn/config.mk`, with
 `UNIT` naming the unit, and the one SDC `syn/ak_top.sdc`, at the WC and BC
-corners. Hold is repaired again on the
-routed wires, and each routed netlist is checked equal to its RTL.
-`make pnr` runs every unit in turn and `make pnr-<unit>` one of them.
+corners. Hold is repaired again on the routed wires, and each routed netlist
+is checked equal to its RTL. `make pnr` runs every unit in turn and
+`make pnr-<unit>` one of them.
+
+The ports of a unit are timed against a neighbouring unit on the same clock,
+with the clock taken to reach the clock port of every unit at the same time.
+An input changes no earlier than 70 ps after the edge, which is the smallest
+clock tree insertion delay of the unit layouts (ak_cfg at BC) plus the
+shortest flop clock-to-output, and an output must not change before then.
+Each unit's own clock tree and hold time are checked at its inputs against
+that launch. The maximum delays take 30 % of the period outside each port.
+
+The paths between units (job, stream, register and kill buses) are timed as
+a whole only in the netlist timing of the whole design after synthesis
+(`make timing`), with ideal clocks. After layout, each unit's side of them is
+timed against the port model above. The path composed of both sides is not
+timed after layout, because the whole design is not laid out, and skew
+between the clock ports of two units beyond the clock uncertainty of 50 ps
+is not covered.
 
 ak_mem is laid out at a reduced size of four banks (`BANKS = 4`, 16 of its
 64 macros), with the same sub-bank map, crossbar ports and address
 generators, and its scalar path also alone (`make pnr-mem_scalar`). The
 16-bank ak_mem is not laid out, because its layout did not finish in two
-hours on the shared machine. The following table gives the worst slack of
-each layout.
+hours on the shared machine. The following table gives the cells and worst
+slack of each layout (`make pnr-<unit>`) and the commit that it was laid out
+on.
 
-| Unit | WC setup, ps | WC hold, ps | BC setup, ps | BC hold, ps |
-|---|---|---|---|---|
-| ak_ctl                 | 106.6 | 72.5 | 595.0 | 10.4 |
-| ak_sched               | 484.4 | 52.0 | 771.6 | 18.4 |
-| ak_mem (`BANKS = 4`)   | 580.6 | 65.6 | 834.8 |  9.1 |
-| ak_mem_scalar          | 661.4 | 74.7 | 876.0 | 19.5 |
-| ak_cmac                | 583.9 | 62.5 | 833.6 | 16.6 |
-| ak_calu                | 567.9 | 55.4 | 834.1 |  7.1 |
-| ak_dfe                 | 618.9 | 39.5 | 873.3 |  7.5 |
-| ak_vit                 | 226.6 | 42.4 | 766.9 | 14.4 |
-| ak_bit                 | 394.2 | 63.0 | 744.4 | 17.2 |
-| ak_dma                 | 756.8 | 38.2 | 935.6 | 16.3 |
-| ak_cfg                 | 783.7 | 52.7 | 918.1 | 18.4 |
+| Unit | Cells after synthesis | Cells after layout | WC setup, ps | WC hold, ps | BC setup, ps | BC hold, ps | Router violations | Routed netlist | Commit |
+|---|---|---|---|---|---|---|---|---|---|
+| ak_ctl               |  87,795 | 150,596 |  49.3 | 55.6 | 575.3 |  5.2 | 0 | equal | e4634da |
+| ak_sched             |  55,503 |  74,537 | 513.9 | 56.1 | 792.8 | 19.1 | 0 | equal | 64de30a |
+| ak_mem (`BANKS = 4`) |  75,893 | 130,677 |   1.4 | 61.9 | 677.1 |  5.0 | 0 | equal | 60dfb71 |
+| ak_mem_scalar        |     550 |   1,247 | 661.9 | 42.1 | 876.2 | 18.5 | 0 | equal | 64de30a |
+| ak_cmac              |  48,029 |  72,736 | 470.8 | 89.0 | 782.0 | 15.2 | 0 | equal | e4634da |
+| ak_calu              | 100,470 | 156,527 | 181.4 | 67.8 | 670.3 |  5.5 | 0 | equal | bb803c6 |
+| ak_dfe               |  39,651 |  62,315 | 497.9 | 79.1 | 806.0 | 10.3 | 0 | equal | e9d6741 |
+| ak_vit               |  39,184 |  56,958 | 151.4 | 40.4 | 716.9 | 15.2 | 0 | equal | 64de30a |
+| ak_bit               |  87,566 | 131,977 | 157.5 | 93.9 | 646.8 | 17.6 | 0 | equal | 60dfb71 |
+| ak_dma               |  22,043 |  35,395 | 584.9 | 79.2 | 837.1 | 10.1 | 0 | equal | 64de30a |
+| ak_cfg               |   1,738 |   3,170 | 712.6 | 35.2 | 888.3 | 18.9 | 0 | equal | 2f8f3cb |
 
-Every layout routes every net with no router violation, and each routed
-netlist is proved equal to its RTL. ak_dfe and ak_mem were laid out on the
-RTL of this commit and ak_sched on that of commit 57dd729, whose scheduler
-RTL is the same. The other units were laid out on RTL that is unchanged
-since, and the commit of each is given in the known issues (`pnr_*`).
+Every layout routes every net. Each routed netlist is proved equal to the
+RTL of commit e9d6741, which differs from the RTL that a unit was laid out
+on only in assertions. Hold buffers that meet the input minimum of the units
+with deep clock trees lie on their input paths, which sets the WC setup
+slack of ak_mem (from i_own_op into the ownership table) and ak_ctl (from
+the scheduler bus to the abort request). The runs behind each row are in
+the known issues (`pnr_*`).
 
 ## 6 Not run
 

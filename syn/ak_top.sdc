@@ -36,12 +36,11 @@ set io_max [expr {0.30 * $clk_period}]
 # its inputs against that launch, so they are not added to the outputs again.
 set launch_latency  38  ;# smallest insertion delay, ak_cfg at BC (38.1 ps)
 set launch_clk_to_q 32  ;# shortest flop clock-to-output, DFFHQNx1 at BC (32.2 ps)
-set in_min [expr {$launch_latency + $launch_clk_to_q}]
 
-# An output must not change before the earliest arrival that the inputs
-# assume. The output check adds the clock uncertainty, which the capturing
-# input's check already holds, so it is taken off here.
-set out_min [expr {$clk_uncertainty - $in_min}]
+# The output check adds the clock uncertainty, which the capturing input's
+# check already holds, so the output minimum takes it off again.
+set in_min  [expr {$launch_latency + $launch_clk_to_q}] ;# earliest launch of any unit
+set out_min [expr {$clk_uncertainty - $in_min}]         ;# no output change before in_min
 
 set_input_delay  -max $io_max  -clock core_clk $in_ports
 set_input_delay  -min $in_min  -clock core_clk $in_ports

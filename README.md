@@ -178,7 +178,7 @@ on.
 | ak_vit               |  39,184 |  56,958 | 151.4 | 40.4 | 716.9 | 15.2 | 0 | equal | 64de30a |
 | ak_bit               |  87,566 | 131,977 | 157.5 | 93.9 | 646.8 | 17.6 | 0 | equal | 60dfb71 |
 | ak_dma               |  22,043 |  35,395 | 584.9 | 79.2 | 837.1 | 10.1 | 0 | equal | 64de30a |
-| ak_cfg               |   1,738 |   3,170 | 712.6 | 35.2 | 888.3 | 18.9 | 0 | equal | 2f8f3cb |
+| ak_cfg               |   1,738 |   3,170 | 712.6 | 35.2 | 888.3 | 18.9 | 0 | equal | b5610e2 |
 
 Every layout routes every net. Each routed netlist is proved equal to the
 RTL of commit e9d6741, which differs from the RTL that a unit was laid out

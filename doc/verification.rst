@@ -146,7 +146,7 @@ A subset runs with ``make test TESTS='top_*'``.
 The tests are kept in one list per unit or area under ``dv/tests/lists``.
 The following table gives each list, the number of tests it holds and what
 they check. Unit documents describe the individual tests. In all, the lists
-hold 649 tests.
+hold 651 tests.
 
 .. list-table:: Test lists
    :header-rows: 1
@@ -217,7 +217,7 @@ hold 649 tests.
        path, ownership and tickets under random traffic, registers, reset
        (also of one cycle with a job holding two banks), random start state
    * - ``model.list``
-     - 55
+     - 56
      - The reference model: its ISA core against Spike (directed, random and
        multiply-heavy random programs), arithmetic against NumPy, the DPI
        binding in the simulator and Verilator, unit RTL replayed against the
@@ -254,7 +254,7 @@ hold 649 tests.
        debug, the controller records registered at the input, registers,
        reset, random traffic (also with a reset of one cycle) and abort storms
    * - ``tb.list``
-     - 125
+     - 126
      - The class-based top-level testbench of ``dv/tb``, driven through the
        ports with programs written for each test and the reference model as
        scoreboard: reset outputs and reset in mid-traffic, APB and firmware

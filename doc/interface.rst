@@ -861,8 +861,9 @@ address or resource.
      - The write is done between fetches. A context running the changed code
        may fetch either value until it has yielded once after the write.
    * - Abort of g and an issue of g in flight
-     - The issue is squashed. No job of g enters a queue after the abort's
-       first cycle.
+     - An issue in IF, ID or EX in the abort's first cycle is squashed. An
+       issue past EX then retires, and its job is dropped with the other
+       jobs of g. No job of g enters a queue after the abort's first cycle.
    * - Two completions for one context in one cycle
      - Both records are written, one per cycle, in unit-number order.
    * - A bit accelerator job refused by its checks and the next job there

@@ -582,9 +582,10 @@ machine at a load of 50 to 60 on 8 cores, the longest of them
        taken, and FAULT and OVERFLOW with their enable and clear against
        ``o_irq``.
    * - AGC
-     - ``tb_dfe_agc_*``
+     - ``tb_dfe_agc_*``, ``tb_agc_shared_word_*``
      - Gain words and the number of gain strobes against a replica of the
-       AGC, with settling after each change
+       AGC, with settling after each change, and a word mapped by both AGCs
+       held to the model at every edge
    * - Yield as the last instruction of a hardware loop
      - ``tb_loop_yield_*``
      - Inner loop, outer loop and a pair sharing one end address, each

@@ -863,8 +863,13 @@ ends a run after 400,000 cycles. The tests, listed in
    * - search
      - A held fire inside a packet discarded by a search point so that the
        packet behind is posted with its own trigger, a restart out of LATCH
-       on a preamble that runs on, a point already passed, and fires muted
-       up to a far point
+       on a preamble that runs on, a point already passed with one fire on
+       the DWELL-th sample from its restart, and fires muted up to a far
+       point. The preamble phase steps every cycle, so the strobes stopped
+       for a register check break its period. The passed point is written
+       80 samples after such a check, when the delay line and window hold
+       only later samples. Before then the metric dips, and on the seed of
+       ``dfe_search_stormy`` the detector leaves LATCH there and fires again
    * - detsearch
      - The detrandom test with search points written at random indexes
        around WR, alone or with a software trigger

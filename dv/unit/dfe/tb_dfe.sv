@@ -329,6 +329,7 @@ module tb;
   int                 search_writes = 0;
   int                 restarts = 0;
   int unsigned        last_restart        [2];
+  int unsigned        restart_sample      [2];
   bus_op_t            bus_q               [$];
   bus_op_t            inflight            [$];
   logic        [31:0] rd_result           [int];
@@ -621,7 +622,8 @@ module tb;
       if (model[c].restart_due(valid)) begin
         det[c].restart_wait = 1;
         restarts++;
-        last_restart[c] = edge_count;
+        last_restart[c]   = edge_count;
+        restart_sample[c] = det[c].samples + 1;
       end
     end
 
@@ -1959,6 +1961,7 @@ module tb;
     logic [31:0] v;
     int unsigned point;
     int          fires_before;
+    int unsigned fire_sample;
     setup_chan(0, 5'b00011, 8, banks_a, 100, 0);
     setup_det(0, 0, 16, 32, 6, 160, 110, 48, 12);
     wave[0]     = W_NOISE;
@@ -2017,11 +2020,31 @@ module tb;
     if (!model[0].held) fail("fire after the restart not held");
     check_regs(0, "search, restart in LATCH");
 
-    // A point already passed restarts at the next sample
+    // A point already passed restarts at the next sample, decided from
+    // SEARCH, so the preamble fires once on the DWELL-th sample from it.
+    // The preamble phase steps every cycle, so the strobes held off by the
+    // register check above break its period at the delay. Wait until the
+    // delay line and window hold only later samples, because until then the
+    // metric dips and can take the detector out of LATCH into a fire of its
+    // own.
+    ticks(80);
     fires_before = det[0].fires;
+    fire_sample  = 0;
     search_point(0, (model[0].wr - 200) & 16'hFFFF);
-    ticks(150);
-    if (det[0].fires != fires_before + 1) fail("no fire after a passed search point");
+    for (int k = 0; k < 150; k++) begin
+      tick();
+      if (fire_sample == 0 && det[0].fires != fires_before) fire_sample = det[0].samples;
+    end
+    if (det[0].fires != fires_before + 1) begin
+      fail($sformatf(
+           "%0d fires after a passed search point, expected 1", det[0].fires - fires_before));
+    end else if (fire_sample != restart_sample[0] + det[0].dwell - 1) begin
+      fail($sformatf(
+           "fire after a passed search point on detector sample %0d, expected %0d",
+           fire_sample,
+           restart_sample[0] + det[0].dwell - 1
+           ));
+    end
     wave[0]     = W_NOISE;
     wave_amp[0] = 40;
     ticks(100);

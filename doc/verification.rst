@@ -191,7 +191,7 @@ hold 658 tests.
        in mid-program (also of one cycle), random multi-context programs replayed against the
        reference model
    * - ``dfe.list``
-     - 42
+     - 43
      - ak_dfe: capture with history, release, watermark, held trigger,
        abort, two channels, a port named by both channels (``dfe_overlap_*``),
        the owner-change reactions of ak_dfe.rst 3.2 (``dfe_owner_delay_*``),

@@ -12,10 +12,9 @@ below is built and runs at the top level, in hand-written SystemVerilog for
 one 360 MHz clock (2.78 ns) on ASAP7. Failing tests, missed targets and open
 items are listed in `dv/tests/known_issues.txt`.
 
-Release 1.0 is not made yet. An abort could hang when a capture ring was
-handed to the packet group in the cycle in which the data memory took that
-group's kill (design review DR-45). The fix is in this RTL, but the combined
-workload over 200 seeds has not been run on it, as the table below says.
+Release 1.0 is not named yet. The combined workload runs with no deadline
+miss on all 200 seeds on this commit's RTL and program, and the release runs
+of section 3 have passed on it, apart from those that section 6 lists.
 
 ## 1 Features
 
@@ -99,24 +98,26 @@ says when it was measured on RTL or programs older than this commit.
 | Yield in ID to the live crossbar connection of that context's first job | 4 cycles | 4 cycles | `make test TESTS=top_yield_latency` |
 | Abort request to every bank, unit slot and context released | 64 cycles | 14 cycles at the top level with 20 groups failing in one cycle and two more requests during the sequence; 48 cycles in the scheduler testbench with 26 groups and every acknowledge at its bound; 56 cycles from a controller request at the worst stated bounds | `make test TESTS='top_abort*'`, `make test TESTS='sched_abort*'`, `make test TESTS=review_sched_worst_release` |
 | Abort with eight DMA reads in flight | 64 cycles | 9 cycles, with 10 bursts of the other context issued meanwhile | `make test TESTS=top_dma_dr11_abort_eight_reads` |
+| Abort whose first cycle falls from four cycles before to four after a fast-start job's issue, on each unit, by GRP_CMD and by a deadline miss | 64 cycles | every round completes, with banks home and the context WAITING; the DMA round one cycle after the issue restarts the group 7 cycles after the first abort cycle | `make test TESTS='tb_abort_sweep*'`, `make test TESTS=dma_kill_fast_seed_amber` |
 | DMA kill acknowledge, every context's head holding a port | 8 cycles (interface section 8) | 8 cycles, 7 with a from-bank head | `make test TESTS=dma_kill_eight_heads_seed_amber` |
 | Abort squash point (interface section 8) | exact | exact for bank stores and loads in IF, ID, EX, MEM and WB over 40 aborts; banks change owner 3 cycles after the first kill cycle | `make test TESTS=top_abort_squash_stages` |
 | Bank owner change to the capture channel's reaction (ak_dfe.rst 3.2) | bind 2, hand-over 2, ring back 1 edge | 2, 2 and 1 edges in every full-rate round | `make test TESTS='dfe_owner_delay*'` |
 | Other stream's job after a refused job on CMAC0 | on time | 42 cycles, as on an idle cluster | `make test TESTS='top_bad_job*'` |
 | Leaving reset from all ones, all zeros and a random state, APB access in the first cycle | access completes | completes with registers at reset values, after a reset from the start state and three during traffic | `make test TESTS='reset_*'` |
+| Reset of exactly one cycle in mid-traffic, APB access in the first cycle after it | no assertion fires, state as after any reset | passes in every unit testbench and at the top level, with a CALU job on banks 1 and 2 and in random traffic | `make test TESTS='*reset_one_cycle*'`, `make test TESTS='tb_reset_in_calu*'`, `make test TESTS='tb_reset_mid_traffic_one*'` |
 | Scheduler run control, CTX_CTRL written in the cycle of a context's leave (ak_sched.rst 3.1) | as specified | as specified for every command, leave kind and offset from two cycles before to two after in the scheduler testbench, and at every cycle of a yield and a wait at the top; the DEBUG interrupt of a HALT written in the cycle of a wait comes one cycle later than for a WAITING context (known issues `tb_ctx_ctrl_at_leave_*_wait_*`) | `make test TESTS='sched_corner*'`, `make test TESTS='tb_ctx_ctrl_at_leave*'`, `make test TESTS='*runctl*'` |
-| FFT SQNR, every size and scaling point, full scale to 48 dB below | 60 dB | 65.0 dB worst case (1,024 points at -18 dB), on the RTL of commit 290a099 | `make sqnr` |
+| FFT SQNR, every size and scaling point, full scale to 48 dB below | 60 dB | 65.0 dB worst case (1,024 points at -18 dB) | `make sqnr` |
 | Viterbi job of 900 bits at rate 3/4, save and restore included | 1,200 cycles (`doc/architecture.rst` section 6) | 1,031 cycles in the unit testbench, 1,029 from issue to `vwait` at the top level | `make test TESTS=vit_throughput`, `make test TESTS='vit_top_decode*'` |
-| Viterbi bit-error rate against a whole-block traceback on the same 6-bit inputs, at 1e-4 | within 0.15 dB, rates 1/2 to 5/6 | 0.000 dB at every rate (Eb/N0 3.460, 3.873, 4.501 and 5.009 dB), at least 100 errors a point, on the bit-exact model that the Viterbi tests hold the RTL to, on the unit's bit-exact model, run again on commit 290a099 | `make vit-ber` |
+| Viterbi bit-error rate against a whole-block traceback on the same 6-bit inputs, at 1e-4 | within 0.15 dB, rates 1/2 to 5/6 | 0.000 dB at every rate (Eb/N0 3.460, 3.873, 4.501 and 5.009 dB), at least 100 errors a point, on the bit-exact model that the Viterbi tests hold the RTL to, on the unit's bit-exact model | `make vit-ber` |
 | Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 284 cycles, first issue to last completion | `make test TESTS=bit_budget` |
 | DMA, 1,024 words, subordinate always ready | one 128-bit beat per cycle | 256 beats in 255 cycles each way | `make test TESTS=dma_rate_seed_amber` |
-| NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB, on the unit's bit-exact model, run again on commit 290a099 | `make calu-bounds` |
-| Combined workload, 200 seeds, on the design | 0 deadline misses | not shown for all 200 seeds on this commit: with the narrowband program before its history fix, 195 seeds (0 to 166 and 170 to 199 but 163 and 183) and the cases tb_ofdm_single and tb_nb_single pass with no miss and every payload delivered, on the RTL of commits cfea0bb, 290a099, 57dd729 and 733f600 (`dv/workload/README.rst` section 7.3); smallest slack OFDM header 1,747 cycles (seed 18), data symbol 1,943 (76), packet end 2,476 (76), narrowband header 1,006 (121), narrowband burst 18,524 (170); seeds 183 and 163 stopped on unknown values in CMAC1, for 183 traced to ring words that the program read before they were written, which the program of this commit fixes, and with this commit's program and RTL 50 seeds (0 to 41, 84, 121, 163, 166 to 169 and 183) and both cases pass with no miss (smallest slack over the 47 seeds of `make workload-design`: OFDM header 1,704, seed 6; data symbol 2,065, seed 6; packet end 3,112, seed 28; narrowband header 8,754, seed 166; narrowband burst 18,839, seed 7; narrowband header of seed 121 now 9,297); every seed from 0 to 199 has passed on the design with one of the two programs | `make workload-design` |
+| NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB, on the unit's bit-exact model | `make calu-bounds` |
+| Combined workload, 200 seeds, on the design | 0 deadline misses | 0 misses on all 200 seeds (597 OFDM packets) and on the 13 directed cases of `dv/tests/cases/workload`, with every payload that the reference receivers deliver in system memory; smallest slack OFDM header 1,704 cycles (seed 6), data symbol 2,065 (seed 6), packet end 3,011 (seed 66), narrowband header 8,754 (seed 166), narrowband burst 18,433 (seed 170), `GRP_MIN_SLACK` 3,020 (seed 77) | `make workload-design`, `make workload-design-seed WL_CASE=<case file>` |
 | Combined workload, 200 seeds, on the reference model | 0 deadline misses | 0 misses on all 200 seeds with this commit's program, with job times estimated from the unit documents | `make workload` |
-| OFDM work per data symbol, unit by unit, over the 177 windows of the design seeds above | within the 2,304-cycle symbol | median CMAC0 1,070, CMAC1 1,112, CALU 1,248, VIT 770, BIT 276 and controller 1,269 cycles (985 instructions), ticket waits included; largest VIT 1,596; the per-unit budgets of `doc/architecture.rst` section 6 (780, 1,080, 450, 1,200, 450 and 400) are missed by CMAC0, CMAC1, CALU and the controller, and by the largest VIT figure | `make workload-budget` |
+| OFDM work per data symbol, unit by unit, over the 2,396 data symbol windows of the 200 design seeds | within the 2,304-cycle symbol | median CMAC0 1,070, CMAC1 1,112, CALU 1,248, VIT 528, BIT 276 and controller 1,269 cycles (985 instructions), ticket waits included; largest CALU 2,872 and VIT 1,677; the per-unit budgets of `doc/architecture.rst` section 6 (780, 1,080, 450, 1,200, 450 and 400) are missed by the medians of CMAC0, CMAC1, CALU and the controller and by the largest VIT figure | `make workload-budget` |
 | Formal proofs at two contexts and four banks | every proof decided | all 11 earlier tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), and the four run control tasks (`runctl.leave`, `.order` and `.halting` proved, `runctl.reach` reaching every case) | `make formal`, `make test TESTS='formal_*'`, `make test TESTS='*runctl*'` |
 | Mutants, one-line faults planted in a copy of the RTL (deliberate test bugs, `dv/mutants/mutants.tsv`) | each killed, at most two waived | 44 rows: 40 killed, 3 proved equivalent (m18, m38, m42), m39 waived with its reason | `make test TESTS='mutant_*'`, `make mutants` |
-| Protocol models | each under 5 minutes | ownership 249,825 states in 7 s, issue pipeline 235,838 states in 60 s, 113 s for the whole target with every failing variant giving its counterexample (commit 290a099; the models do not read the RTL) | `make model` |
+| Protocol models | each under 5 minutes | ownership 249,825 states in 7 s, issue pipeline 235,838 states in 53 s, 111 s for the whole target with every failing variant giving its counterexample (the models do not read the RTL) | `make model` |
 | Line and branch coverage of the RTL, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 95.9 % of branches over the 71 runs of the CI set in the `.ci/run` of the next row, every cover point hit, no exclusions (the earlier set of 256 runs gave 98.7 % and 97.2 %) | `make coverage-ci` |
 | `.ci/run` in a clean clone with an empty HOME | half an hour (aim) | 33.1 minutes (1,984 s), passing: lint, 611 tests passing and the 4 listed known issues failing, elab, and coverage; the machine's workload runs were stopped for it (`doc/verification.rst` section 4.1) | `.ci/run` |
 | Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +26.6 ps, total negative slack 0, 797,432 cells, met by 99 ps by the synthesis estimate (RTL of commit e9d6741); endpoints under 278 ps in ak_mem (178, from 143.6 ps, the Viterbi job register into the crossbar's write beat), ak_vit (26, from 255.9 ps), ak_ctl (25, from 26.6 ps, EX into MEM) and ak_sched (4, from 181.3 ps); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
@@ -192,17 +193,13 @@ the known issues (`pnr_*`).
 
 The following were not run on this commit:
 
-* `make workload-design` over the 200 seeds with this commit's program and
-  RTL. Seeds 42 to 83, 85 to 120, 122 to 162, 164, 165 and 170 to 182 and 184 to 199 were not run with this commit's program, and the case
-  combined_short (a back-to-back second packet and a narrowband burst) last
-  passed on the design with an earlier program. The workload's directed
-  decoy and weak-packet cases have run on the reference model only.
 * Layout of the whole design, of the 16-bank ak_mem, and of ak_mem_own and
   ak_mem_xbar alone. Whether the whole design's setup slack holds after
   layout is open.
+* `make pnr` as one call. Each unit ran through its own `make pnr-<unit>`.
 * The whole-design margin build (`make synth-margin`) since commit 1613154,
-  and the mutant table as a whole (`make mutants`); each row ran as a line
-  of `make test` in the `.ci/run` above.
+  the margin build of ak_dma since its kill change, and the mutant table as
+  a whole (`make mutants`); each mutant row ran as a line of `make test`.
 * `make tb-long`, `make coverage` over every list and `make coverage-select`.
 
 ## 7 Documents

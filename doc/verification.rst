@@ -319,10 +319,9 @@ measures it.
      - ``cmac_fft_sqnr``, ``make sqnr``
    * - Combined workload with zero deadline misses on 200 fixed seeds
      - 0 misses
-     - ``make workload`` (reference model with estimated job timing, all
-       200 seeds pass); ``make workload-design`` passes every seed run on
-       the design, which with this program are only part of the 200 (see
-       the known issues and ``dv/workload/README.rst`` section 7.3)
+     - ``make workload`` (reference model with estimated job timing) and
+       ``make workload-design`` (the design), each passing all 200 seeds
+       (``dv/workload/README.rst`` section 7.3)
    * - Viterbi job of 900 bits at rate 3/4, save and restore included
      - 1,200 cycles
      - ``vit_throughput``, ``vit_top_decode_amber``

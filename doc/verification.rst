@@ -916,7 +916,7 @@ with the same log). Coverage builds still compile the sources.
 
 ``dv/tests/coverage_ci.txt`` names the runs of ``make coverage-ci``. It was
 written by the command of ``make coverage-select`` from the per-test counts
-of the ``.ci/run`` below, in which the earlier set of 256 runs (the unit
+of an earlier ``.ci/run``, in which the set of 256 runs then used (the unit
 lists whole and the first test of each cover point pattern) reached 98.7 %
 of lines and 97.2 % of branches. The selection takes, for each cover point
 pattern, the cheapest test that passed, then the runs with the most new
@@ -929,71 +929,10 @@ A random start state in the coverage build (``+verilator+rand+reset+2``)
 randomizes every variable of the build, the testbench's included, while the
 simulator randomizes only the module that the test names.
 
-The following table gives the run of ``.ci/run`` measured with these
-changes, in a clean clone with an empty HOME on the shared eight-core
-machine, with ``.ci/run`` at ``nice -n 5`` and other work running beside it
-(one-minute load average 33 to 121, median 74, read once a minute). It is
-not a measurement on an idle machine.
-
-.. list-table:: CI run measured (``.ci/run``, 256 coverage runs)
-   :header-rows: 1
-
-   * - Step
-     - Wall clock
-     - CPU time
-     - Result
-   * - Packages and tool check
-     - 15 s
-     - 11 s
-     - passes
-   * - ``make lint``, beside the pool
-     - 118 s
-     - 52 s
-     - passes
-   * - ``make elab``, beside the pool
-     - 9 s
-     - 2 s
-     - passes
-   * - Pool of ``make ci-runs``, all
-     - 3,442 s
-     - 14,731 s
-     - passes
-   * - Of it, the 591 tests of ``make test`` and three builds ahead of them
-     - in the pool
-     - 6,291 s
-     - 587 pass, 4 fail as listed in the known issues
-   * - Of it, the 256 coverage runs with 13 testbench builds (1,993 s)
-     - in the pool
-     - 8,376 s
-     - 254 pass, ``sched_traffic_seed_amber`` and ``_birch`` fail as
-       listed; 98.7 % of lines, 97.2 % of branches, 31 of 31 cover points
-   * - ``.ci/run`` in all
-     - 3,457 s (57.6 min)
-     - 14,796 s
-     - passes
-
-The top-level testbench set the length of the coverage share. Its build
-took 354 CPU seconds and its 20 runs 4,050, the longest being
-``tb_agen_mosaic`` and ``tb_agen_bounds_fence`` at about 570 each, where the
-simulator needs 69 and 67.
-
-The 71 runs of the present ``coverage_ci.txt`` took 7,125 of the 8,374 CPU
-seconds of the passing runs and builds of that run. ``make coverage-ci``
-with three jobs then ran this set in the same clone, with the 13 testbench
-builds of that run reused, at a load average of 35 to 71 (median 53). All
-71 runs passed in 1,938 s of wall clock and 4,984 CPU seconds, with 98.7 %
-of lines, 96.1 % of branches (the lowest unit ``ak_cfg`` at 85.5 % of
-branches) and all 31 cover points, the figures that the selection had
-computed from the counts. With the builds, the set needs about 6,980 CPU
-seconds, and ``.ci/run`` with it about 13,300, which is 28 minutes on eight
-cores kept busy with nothing else running. That total is an estimate from
-the CPU seconds above.
-
-The following table gives ``.ci/run`` with the 71-run set, measured in a
-clean clone of this commit's RTL and tests with an empty HOME at normal
-priority. The workload runs of the machine were stopped for it, and one
-other simulation ran beside it for part of the time (load average 24 to
-45, most of it the run's own jobs).
+The following table gives ``.ci/run`` measured in a clean clone of this
+commit with an empty HOME on the shared eight-core machine, with nothing else
+running beside it. The packages were already installed, so the first step
+only checked them.
 
 .. list-table:: CI run measured (``.ci/run``, 71 coverage runs)
    :header-rows: 1
@@ -1003,39 +942,38 @@ other simulation ran beside it for part of the time (load average 24 to
      - CPU time
      - Result
    * - Packages and tool check
-     - 11 s
-     - 11 s
+     - 6 s
+     - 7 s
      - passes
    * - ``make lint``, beside the pool
-     - 55 s
-     - 44 s
+     - 31 s
+     - 26 s
      - passes
    * - ``make elab``, beside the pool
-     - 2 s
-     - 2 s
+     - 1 s
+     - 1 s
      - passes
    * - Pool of ``make ci-runs``, all
-     - 1,973 s
-     - 14,110 s
+     - 1,026 s
+     - 8,114 s
      - passes
-   * - Of it, the 615 tests of ``make test``
+   * - Of it, the 659 tests of ``make test``
      - in the pool
-     - 7,480 s
-     - 611 pass, 4 fail as listed in the known issues
+     - 3,738 s
+     - 655 pass, 4 fail as listed in the known issues
    * - Of it, the 71 coverage runs
      - in the pool
-     - 6,577 s
-     - 71 pass; 98.7 % of lines, 95.9 % of branches (``ak_cfg`` lowest at
+     - 4,345 s
+     - 71 pass; 98.7 % of lines, 96.0 % of branches (``ak_cfg`` lowest at
        85.5 % of branches), every cover point hit
    * - ``.ci/run`` in all
-     - 1,984 s (33.1 min)
-     - about 14,170 s
+     - 1,032 s (17.2 min)
+     - about 8,150 s
      - passes
 
-``.ci/run`` took 33.1 minutes against the aim of half an hour. The pool
-kept the eight cores busy for most of its length, so the time follows the
-CPU seconds, of which the coverage runs of the top-level testbench and the
-longest simulator runs are the largest part.
+The pool kept the eight cores busy for most of its length, so the time
+follows the CPU seconds, of which the coverage runs of the top-level
+testbench and the longest simulator runs are the largest part.
 
 
 5 Mutants

@@ -118,8 +118,8 @@ says when it was measured on RTL or programs older than this commit.
 | Formal proofs at two contexts and four banks | every proof decided | all 11 earlier tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), and the four run control tasks (`runctl.leave`, `.order` and `.halting` proved, `runctl.reach` reaching every case) | `make formal`, `make test TESTS='formal_*'`, `make test TESTS='*runctl*'` |
 | Mutants, one-line faults planted in a copy of the RTL (deliberate test bugs, `dv/mutants/mutants.tsv`) | each killed, at most two waived | 44 rows: 40 killed, 3 proved equivalent (m18, m38, m42), m39 waived with its reason | `make test TESTS='mutant_*'`, `make mutants` |
 | Protocol models | each under 5 minutes | ownership 249,825 states in 7 s, issue pipeline 235,838 states in 53 s, 111 s for the whole target with every failing variant giving its counterexample (the models do not read the RTL) | `make model` |
-| Line and branch coverage of the RTL, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 95.9 % of branches over the 71 runs of the CI set in the `.ci/run` of the next row, every cover point hit, no exclusions (the earlier set of 256 runs gave 98.7 % and 97.2 %) | `make coverage-ci` |
-| `.ci/run` in a clean clone with an empty HOME | half an hour (aim) | 33.1 minutes (1,984 s), passing: lint, 611 tests passing and the 4 listed known issues failing, elab, and coverage; the machine's workload runs were stopped for it (`doc/verification.rst` section 4.1) | `.ci/run` |
+| Line and branch coverage of the RTL, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 96.0 % of branches over the 71 runs of the CI set in the `.ci/run` of the next row, every cover point hit, no exclusions | `make coverage-ci` |
+| `.ci/run` in a clean clone with an empty HOME | half an hour (aim) | 17.2 minutes (1,032 s), passing: lint, elab, 655 tests passing and the 4 listed known issues failing, and coverage (`doc/verification.rst` section 4.1) | `.ci/run` |
 | Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +26.6 ps, total negative slack 0, 797,432 cells, met by 99 ps by the synthesis estimate (RTL of commit e9d6741); endpoints under 278 ps in ak_mem (178, from 143.6 ps, the Viterbi job register into the crossbar's write beat), ak_vit (26, from 255.9 ps), ak_ctl (25, from 26.6 ps, EX into MEM) and ak_sched (4, from 181.3 ps); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps below the period | 278 ps to spare | worst -5.9 ps, in the controller's multiplier (16 endpoints) | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 20 ps, ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 34 ps; ak_calu and ak_bit on earlier runs of unchanged RTL | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
@@ -131,7 +131,7 @@ says when it was measured on RTL or programs older than this commit.
 
 The margin rows, the endpoints under the margin and the runs behind each
 row are described in the known issues (`timing_margin_*`, `pnr_*`,
-`workload_*`, `coverage_ci_time`).
+`workload_*`).
 
 ## 5 Layout
 

@@ -448,6 +448,7 @@ class ak_tb_abort_tests;
     case (name)
       "abort_sweep":   begin sweep = new(env); return sweep; end
       "reset_in_calu": begin reset_in_calu = new(env); return reset_in_calu; end
+      "own_abort_sweep": return ak_test_own_abort_sweep::make(env);
       default:         return ak_tb_mul_tests::create(name, env);
     endcase
   endfunction

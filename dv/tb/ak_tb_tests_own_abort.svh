@@ -21,6 +21,11 @@
 // group 6, and its miss is requested in the cycle in which the ABORT is
 // taken. Probe rounds find the deadline that lands there, and every later
 // round moves it with the ABORT's place.
+//
+// With +queued the program first issues an ALU cluster copy of bank 4 into
+// bank 5 after the post, so that the operation still waits for its ticket
+// at t0 and is served only in the sequence. A give toward group 7 must then
+// be served as a release to home and post no BANK event.
 class ak_test_own_abort_sweep extends ak_tb_test;
 
   localparam int        OWNER_CTX     = 0;
@@ -42,11 +47,13 @@ class ak_test_own_abort_sweep extends ak_tb_test;
   localparam bit [ADDR_W-1:0] MBOX_OPERATION = 20'h1_1F40;
   localparam bit [ADDR_W-1:0] MBOX_BANK      = 20'h1_1F44;
   localparam bit [ADDR_W-1:0] MBOX_RECEIVER  = 20'h1_1F48;
+  localparam bit [ADDR_W-1:0] MBOX_QUEUED    = 20'h1_1F4C;
 
   string  operation = "give_out";
   int     funct7;
   int     receiver;
   bit     two_groups;
+  bit     queued;
   int     miss_lead = -1;
 
   // Trace events of the current round, in cycles from the end of its reset
@@ -100,6 +107,10 @@ class ak_test_own_abort_sweep extends ak_tb_test;
     end
   endtask
 
+  function string what_of();
+    return $sformatf("own_abort: %s%s", operation, queued ? " queued" : "");
+  endfunction
+
   task wait_until(longint cycle);
     while (now < cycle) @(env.trc_vif.cb);
   endtask
@@ -125,6 +136,7 @@ class ak_test_own_abort_sweep extends ak_tb_test;
     env.apb.poke(MBOX_OPERATION, operation == "claim" ? 32'd0 : operation == "release" ? 32'd2 : 32'd1);
     env.apb.poke(MBOX_BANK, 32'(BANK));
     env.apb.poke(MBOX_RECEIVER, 32'(receiver));
+    env.apb.poke(MBOX_QUEUED, 32'(queued));
     for (int ctx = OWNER_CTX; ctx <= RECEIVER_CTX; ctx++) begin
       env.apb.poke(ak_tb_regs::ctx_reg(ctx, ak_tb_regs::CTX_WAKE), EV_SW);
     end
@@ -167,7 +179,7 @@ class ak_test_own_abort_sweep extends ak_tb_test;
 
     for (int n = 0; n < START_BOUND && first_cycle < 0; n++) @(env.trc_vif.cb);
     t0   = first_cycle;
-    what = $sformatf("own_abort: %s place %0d", operation, place);
+    what = $sformatf("own_abort: %s%s place %0d", operation, queued ? " queued" : "", place);
     if (first_cycle < 0) begin
       ak_tb_log::error($sformatf("%s: no abort of group %0d started", what, GROUP));
       rounds_failed++;
@@ -232,6 +244,15 @@ class ak_test_own_abort_sweep extends ak_tb_test;
                        owner[6:5], owner[4:0]));
     end
 
+    // Bank of the copy back home
+    if (queued) begin
+      env.apb.peek(REG_BASE + 20'hA00 + ADDR_W'(8 * (BANK + 1)), data);
+      ok &= data[6:5] == 2'(OWN_FREE) && data[14:13] == 2'(OWN_FREE) && data[26:24] == data[30:28];
+      ak_tb_log::check(data[6:5] == 2'(OWN_FREE) && data[14:13] == 2'(OWN_FREE) && data[26:24] == data[30:28],
+                       $sformatf("%s: bank %0d BANK_STAT 0x%08h, expected FREE and no ticket waiting", what,
+                                 BANK + 1, data));
+    end
+
     // BANK posted to a receiver outside the set only when the give took effect
     env.apb.peek(ak_tb_regs::ctx_reg(RECEIVER_CTX, ak_tb_regs::CTX_EVENTS), events);
     if (operation == "give_out") begin
@@ -239,7 +260,7 @@ class ak_test_own_abort_sweep extends ak_tb_test;
       ak_tb_log::check((events[6] == 1'b1) == applied, $sformatf(
                        "%s: give %s, receiver CTX_EVENTS 0x%08h, BANK expected %s", what,
                        applied ? "retired" : "squashed", events, applied ? "pending" : "clear"));
-    end else if (operation != "give_in") begin
+    end else if (operation != "give_in" || queued) begin
       ok &= events[6] == 1'b0;
       ak_tb_log::check(events[6] == 1'b0, $sformatf("%s: receiver CTX_EVENTS 0x%08h, BANK not expected",
                                                     what, events));
@@ -252,6 +273,9 @@ class ak_test_own_abort_sweep extends ak_tb_test;
       ak_tb_log::check(data[2:0] == 3'(CS_WAITING), $sformatf("%s: ctx %0d CTX_STATUS 0x%08h, expected WAITING",
                                                               what, ctx, data));
     end
+    env.apb.peek(ak_tb_regs::ctx_reg(OWNER_CTX, ak_tb_regs::CTX_JOBS), data);
+    ok &= data == 32'h0;
+    ak_tb_log::check(data == 32'h0, $sformatf("%s: CTX_JOBS 0x%08h after the abort", what, data));
     env.apb.peek(ak_tb_regs::STATUS, data);
     ok &= data[2];
     ak_tb_log::check(data[2], $sformatf("%s: STATUS 0x%08h without SCHED_IDLE", what, data));
@@ -291,7 +315,7 @@ class ak_test_own_abort_sweep extends ak_tb_test;
     longint base_t0;
     int     base_place;
     bit     met[int];
-    string  what = $sformatf("own_abort: %s", operation);
+    string  what = $sformatf("own_abort: %s%s", operation, queued ? " queued" : "");
 
     // Deadline of group 7 that misses with the ABORT of group 6
     if (two_groups) begin
@@ -347,6 +371,11 @@ class ak_test_own_abort_sweep extends ak_tb_test;
 
   virtual task body();
     void'($value$plusargs("operation=%s", operation));
+    queued = $test$plusargs("queued");
+    if (queued && operation == "claim") begin
+      ak_tb_log::error("own_abort: +queued needs a bank that group 6 owns, so not with a claim");
+      return;
+    end
     case (operation)
       "claim":    begin funct7 = 0; receiver = OUTSIDE_GROUP; end
       "give_out": begin funct7 = 1; receiver = OUTSIDE_GROUP; end
@@ -364,7 +393,7 @@ class ak_test_own_abort_sweep extends ak_tb_test;
     join_none
 
     sweep();
-    ak_tb_log::info($sformatf("own_abort: %s, %0d rounds, %0d failed", operation, rounds_run, rounds_failed));
+    ak_tb_log::info($sformatf("%s, %0d rounds, %0d failed", what_of(), rounds_run, rounds_failed));
   endtask
 
 endclass

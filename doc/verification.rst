@@ -254,7 +254,7 @@ hold 659 tests.
        debug, the controller records registered at the input, registers,
        reset, random traffic (also with a reset of one cycle) and abort storms
    * - ``tb.list``
-     - 139
+     - 140
      - The class-based top-level testbench of ``dv/tb``, driven through the
        ports with programs written for each test and the reference model as
        scoreboard: reset outputs and reset in mid-traffic, APB and firmware

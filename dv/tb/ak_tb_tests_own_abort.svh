@@ -25,7 +25,10 @@
 // With +queued the program first issues an ALU cluster copy of bank 4 into
 // bank 5 after the post, so that the operation still waits for its ticket
 // at t0 and is served only in the sequence. A give toward group 7 must then
-// be served as a release to home and post no BANK event.
+// be served as a release to home and post no BANK event. For a claim the
+// copy is run by group 3 on context 1, which holds the bank, is picked first
+// after the post and releases the bank behind its copy, so that the claim
+// waits behind both.
 class ak_test_own_abort_sweep extends ak_tb_test;
 
   localparam int        OWNER_CTX     = 0;
@@ -48,6 +51,8 @@ class ak_test_own_abort_sweep extends ak_tb_test;
   localparam bit [ADDR_W-1:0] MBOX_BANK      = 20'h1_1F44;
   localparam bit [ADDR_W-1:0] MBOX_RECEIVER  = 20'h1_1F48;
   localparam bit [ADDR_W-1:0] MBOX_QUEUED    = 20'h1_1F4C;
+  localparam bit [ADDR_W-1:0] MBOX_AHEAD     = 20'h1_1F50;
+  localparam int              COPY_BOUND     = 4000;
 
   string  operation = "give_out";
   int     funct7;
@@ -136,7 +141,9 @@ class ak_test_own_abort_sweep extends ak_tb_test;
     env.apb.poke(MBOX_OPERATION, operation == "claim" ? 32'd0 : operation == "release" ? 32'd2 : 32'd1);
     env.apb.poke(MBOX_BANK, 32'(BANK));
     env.apb.poke(MBOX_RECEIVER, 32'(receiver));
-    env.apb.poke(MBOX_QUEUED, 32'(queued));
+    env.apb.poke(MBOX_QUEUED, 32'(queued && operation != "claim"));
+    env.apb.poke(MBOX_AHEAD, 32'(queued && operation == "claim"));
+    env.apb.poke(ak_tb_regs::grp_reg(OUTSIDE_GROUP, ak_tb_regs::GRP_SCHED), 32'h10);
     for (int ctx = OWNER_CTX; ctx <= RECEIVER_CTX; ctx++) begin
       env.apb.poke(ak_tb_regs::ctx_reg(ctx, ak_tb_regs::CTX_WAKE), EV_SW);
     end
@@ -170,7 +177,8 @@ class ak_test_own_abort_sweep extends ak_tb_test;
     if (two_groups) begin
       env.apb.poke(ak_tb_regs::grp_reg(INSIDE_GROUP, ak_tb_regs::GRP_DEADLINE), 32'(place + miss_lead));
     end
-    env.apb.write(ak_tb_regs::POST, 32'h1 << OWNER_CTX, status, 4'hf, 0);
+    env.apb.write(ak_tb_regs::POST, queued && operation == "claim" ? 32'h3 : 32'h1 << OWNER_CTX, status,
+                  4'hf, 0);
     if (two_groups) begin
       env.apb.write(ak_tb_regs::grp_reg(INSIDE_GROUP, ak_tb_regs::GRP_CMD), 32'h1, status, 4'hf, 0);
     end
@@ -219,6 +227,19 @@ class ak_test_own_abort_sweep extends ak_tb_test;
                                                 data));
     end
 
+    // Copy of group 3 done, and its release served
+    if (queued && operation == "claim") begin
+      for (int n = 0; n < COPY_BOUND / 16; n++) begin
+        env.apb.peek(ak_tb_regs::ctx_reg(RECEIVER_CTX, ak_tb_regs::CTX_JOBS), data);
+        if (data == 32'h0) break;
+        env.wait_cycles(16);
+      end
+      ok &= data == 32'h0;
+      ak_tb_log::check(data == 32'h0, $sformatf("%s: copy of group %0d not done, CTX_JOBS 0x%08h", what,
+                                                OUTSIDE_GROUP, data));
+      env.wait_cycles(16);
+    end
+
     // Owner and home of the bank
     env.apb.peek(REG_BASE + 20'hA00 + ADDR_W'(8 * BANK), data);
     if (operation == "give_out" && applied) begin
@@ -260,7 +281,7 @@ class ak_test_own_abort_sweep extends ak_tb_test;
       ak_tb_log::check((events[6] == 1'b1) == applied, $sformatf(
                        "%s: give %s, receiver CTX_EVENTS 0x%08h, BANK expected %s", what,
                        applied ? "retired" : "squashed", events, applied ? "pending" : "clear"));
-    end else if (operation != "give_in" || queued) begin
+    end else if ((operation != "give_in" || queued) && !(queued && operation == "claim")) begin
       ok &= events[6] == 1'b0;
       ak_tb_log::check(events[6] == 1'b0, $sformatf("%s: receiver CTX_EVENTS 0x%08h, BANK not expected",
                                                     what, events));
@@ -372,10 +393,6 @@ class ak_test_own_abort_sweep extends ak_tb_test;
   virtual task body();
     void'($value$plusargs("operation=%s", operation));
     queued = $test$plusargs("queued");
-    if (queued && operation == "claim") begin
-      ak_tb_log::error("own_abort: +queued needs a bank that group 6 owns, so not with a claim");
-      return;
-    end
     case (operation)
       "claim":    begin funct7 = 0; receiver = OUTSIDE_GROUP; end
       "give_out": begin funct7 = 1; receiver = OUTSIDE_GROUP; end

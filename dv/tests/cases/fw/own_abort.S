@@ -9,6 +9,7 @@
 #define BANK         0x11F44
 #define RECEIVER     0x11F48
 #define QUEUED       0x11F4C
+#define AHEAD        0x11F50
 
 #define OP_RELEASE   2
 
@@ -17,6 +18,20 @@
  * nops keep the operation's EX cycle at one distance from the post that
  * wakes the context, late enough that an abort written over APB can start
  * before it. */
+/* Copy of bank s2 into bank s8, count 0 for 1,024 words */
+.macro copy_descriptors
+  li    t3, 0x3FF << 10
+  slli  t4, s2, 20
+  or    t4, t4, t3
+  ak_setdesc 0, x0, t4
+  slli  t4, s8, 20
+  or    t4, t4, t3
+  li    t3, 1 << 27
+  or    t4, t4, t3
+  ak_setdesc 2, x0, t4
+  ak_setparam 0, x0
+.endm
+
 .macro after_post
   sw    s6, 0(s5)
   ak_wait t2, s4
@@ -51,20 +66,10 @@ main:
   ak_claim s2
 1:
 
-  /* copy descriptors, count 0 for 1,024 words */
   beqz  s7, 2f
   addi  s8, s2, 1
   ak_claim s8
-  li    t3, 0x3FF << 10
-  slli  t4, s2, 20
-  or    t4, t4, t3
-  ak_setdesc 0, x0, t4
-  slli  t4, s8, 20
-  or    t4, t4, t3
-  li    t3, 1 << 27
-  or    t4, t4, t3
-  ak_setdesc 2, x0, t4
-  ak_setparam 0, x0
+  copy_descriptors
 2:
   .option push
   .option norvc
@@ -97,10 +102,25 @@ park:
   ak_wait t2, s4
   j     4b
 
-/* Every other context only waits, so that events posted to its group stay
- * pending in CTX_EVENTS. */
+/* Every other context waits, so that events posted to its group stay
+ * pending in CTX_EVENTS. With AHEAD set it first holds the bank, and after
+ * the post it copies it and releases it, so that a claim behind it waits
+ * for its ticket. */
 receiver:
   li    s4, AK_EV_SW
+  li    t1, AHEAD
+  lw    s7, 0(t1)
+  beqz  s7, 3f
+  li    t1, BANK
+  lw    s2, 0(t1)
+  addi  s8, s2, 1
+  ak_claim s2
+  ak_claim s8
+  copy_descriptors
+  ak_wait t2, s4
+  ak_issue AK_UNIT_CALU, 3, 0, 5
+  ak_release s2
+  ak_release s8
 3:
   ak_wait t2, s4
   j     3b

@@ -784,8 +784,10 @@ capture write is compared in order with the model's next write for that port
 Register read-backs (indexes, fill, drops, state, NF, detector state and
 fires) and the gain words are compared with the model after the traffic has
 been stopped for fourteen cycles. Detector fires reach the channel model ten
-edges after their sample, as section 8.4 gives. Most ring returns and
-aborts are applied with the sample traffic stopped. The held_apply, overlap
+edges after their sample, as section 8.4 gives. At a disable the model keeps
+NF and the decision state, count and fires as they stood after the last
+samples that section 8.1 names, and drops the later samples and their fires.
+Most ring returns and aborts are applied with the sample traffic stopped. The held_apply, overlap
 and owner_delay tests bind and return rings under traffic, and the model
 takes each change at the edge that section 3.2 gives. Each test ends by
 checking that no expected write is left and that the ``o_overflow`` pulses
@@ -883,6 +885,13 @@ ends a run after 400,000 cycles. The tests, listed in
        disable with the port still running: DET_NF and DET_STAT read as
        before the disable, both read zero after the next enable, and NF
        follows the noise again
+   * - det_cutoff
+     - A disable with the detector port strobing every cycle across it, in
+       15 rounds: 6 to 13 and 16 to 18 edges after the sample that fires, 11
+       and 14 edges after the sample that enters DWELL, and twice on noise.
+       DET_NF and DET_STAT are read about 20 and 170 edges after the disable
+       with the port still running. A cut one edge earlier or later, for NF or for the
+       decision, must change the expected value in at least three rounds
    * - agc_level
      - A write of 0x2000_1234 to AGC_HI and AGC_LO of both channels read back
        as 0x0000_1234, with each AGC stepping its word down on power above

@@ -260,6 +260,16 @@ package dfe_tb_pkg;
   // Detector, noise floor and AGC of one channel, one call per detector sample
   class dfe_det_model;
 
+    // Results after one sample, by the edge it was presented at
+    typedef struct {
+      int unsigned presented;
+      longint      nf;
+      int          state;
+      int          count;
+      int          settle;
+      int          fires;
+    } after_t;
+
     // Settings
     bit           enable;
     int           port;
@@ -291,6 +301,7 @@ package dfe_tb_pkg;
     int           samples;
     bit           mute;
     bit           restart_wait;
+    after_t       recent     [$];
 
     function new();
       enable     = 0;
@@ -325,6 +336,59 @@ package dfe_tb_pkg;
       samples = 0;
       mute    = 0;
       restart_wait = 0;
+      recent.delete();
+    endfunction
+
+    function void keep(int unsigned presented);
+      after_t a;
+      a.presented = presented;
+      a.nf        = nf;
+      a.state     = state;
+      a.count     = count;
+      a.settle    = settle;
+      a.fires     = fires;
+      recent.push_back(a);
+      if (recent.size() > 32) void'(recent.pop_front());
+    endfunction
+
+    // Results after the last sample presented at edge e - lag or earlier
+    function after_t at(int unsigned e, int lag);
+      after_t a;
+      a = '{0, 0, 0, 0, 0, 0};
+      foreach (recent[k]) begin
+        if (recent[k].presented + lag <= e) a = recent[k];
+      end
+      return a;
+    endfunction
+
+    static function bit same_decision(after_t a, after_t b);
+      return a.state == b.state && a.count == b.count && a.fires == b.fires;
+    endfunction
+
+    // Whether a cut one edge earlier or later would have read differently
+    bit nf_moves_early;
+    bit nf_moves_late;
+    bit decision_moves_early;
+    bit decision_moves_late;
+
+    // Disable taken at edge e. NF keeps the samples presented up to edge
+    // e - nf_lag and the decision those up to e - decision_lag, and the rest
+    // of the pipeline is lost.
+    function void cut(int unsigned e, int nf_lag, int decision_lag);
+      after_t nf_at;
+      after_t decision_at;
+      nf_at                = at(e, nf_lag);
+      decision_at          = at(e, decision_lag);
+      nf_moves_early       = (at(e, nf_lag + 1).nf != nf_at.nf);
+      nf_moves_late        = (at(e, nf_lag - 1).nf != nf_at.nf);
+      decision_moves_early = !same_decision(at(e, decision_lag + 1), decision_at);
+      decision_moves_late  = !same_decision(at(e, decision_lag - 1), decision_at);
+      nf                   = nf_at.nf;
+      state                = decision_at.state;
+      count                = decision_at.count;
+      settle               = decision_at.settle;
+      fires                = decision_at.fires;
+      recent.delete();
     endfunction
 
     static function longint labs(longint v);

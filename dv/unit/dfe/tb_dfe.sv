@@ -13,6 +13,8 @@ module tb;
   localparam int WATCHDOG = 400000;
   localparam logic [19:0] CH_BASE[2] = '{20'h2_0900, 20'h2_0940};
   localparam logic [19:0] A_GAIN = 20'h2_0980;
+  localparam int NF_LAG = 6;
+  localparam int DECISION_LAG = 9;
 
   // ===========================================================================
   // Clock, reset, watchdog
@@ -91,6 +93,9 @@ module tb;
   dfe_det_model  det            [2];
   exp_wr_t       expq           [5]                 [$];
   int            errors = 0;
+  int            disable_edge   [2] = '{-1, -1};
+  int            fire_edge      [2] = '{-1, -1};
+  int            dwell_edge     [2] = '{-1, -1};
 
   function automatic void fail(string text);
     errors++;
@@ -383,6 +388,13 @@ module tb;
           det[c].clear();
           det_start[c] = edge_count + 1;
         end
+        if (!op.data[0] && model[c].mode != dfe_chan_model::M_OFF) begin
+          det[c].cut(edge_count, NF_LAG, DECISION_LAG);
+          while (fire_due[c].size() > 0 && fire_due[c][$] > edge_count - DECISION_LAG + 10) begin
+            void'(fire_due[c].pop_back());
+          end
+          disable_edge[c] = int'(edge_count);
+        end
         model[c].enable(op.data[0]);
       end
       6'h04:
@@ -640,6 +652,8 @@ module tb;
       int p;
       p = det[c].port;
       if (model[c].mode != dfe_chan_model::M_OFF && edge_count >= det_start[c] && p < 5 && valid[p]) begin
+        int state_before;
+        state_before = det[c].state;
         if (det[c].step(
                 int'($signed(
                     sample_i[p]
@@ -652,7 +666,10 @@ module tb;
                 gain
             )) begin
           fire_due[c].push_back(edge_count + 10);
+          fire_edge[c] = int'(edge_count);
         end
+        det[c].keep(edge_count);
+        if (state_before == 0 && det[c].state == 1) dwell_edge[c] = int'(edge_count);
       end
     end
 
@@ -1759,6 +1776,114 @@ module tb;
     if (det[0].nf == 0) fail("noise floor zero after the enable");
   endtask
 
+  // Disable with the detector port strobing every cycle across it, at set
+  // offsets from a fire, from a DWELL entry and in plain noise
+  typedef enum {
+    CUT_NOISE,
+    CUT_DWELL,
+    CUT_FIRE
+  } cut_kind_e;
+
+  typedef struct {
+    cut_kind_e kind;
+    int        offset;
+  } cut_round_t;
+
+  task automatic t_det_cutoff();
+    cut_round_t        rounds    [$];
+    int                moves     [4] = '{0, 0, 0, 0};
+    logic       [31:0] v;
+    logic       [31:0] want_stat;
+    int                target;
+    int                id;
+
+    rounds.push_back('{CUT_NOISE, 0});
+    rounds.push_back('{CUT_NOISE, 0});
+    rounds.push_back('{CUT_DWELL, 2});
+    rounds.push_back('{CUT_DWELL, 5});
+    for (int d = 6; d <= 13; d++) rounds.push_back('{CUT_FIRE, d});
+    for (int d = 16; d <= 18; d++) rounds.push_back('{CUT_FIRE, d});
+
+    setup_chan(0, 5'b00011, 8, banks_a, 100, 0);
+    setup_det(0, 0, 16, 32, 6, 160, 110, 48, 12);
+    wave[1]     = W_NOISE;
+    wave_amp[1] = 40;
+
+    // Ports of a disabled channel strobe at other_density
+    other_density = 100;
+
+    foreach (rounds[r]) begin
+      string where;
+      where = $sformatf("round %0d (%s %0d)", r, rounds[r].kind.name(), rounds[r].offset);
+
+      // Enable and settle NF on noise
+      wave[0]     = W_NOISE;
+      wave_amp[0] = 40;
+      density     = '{100, 0};
+      enable_chan(0);
+      ticks(400 + $urandom_range(40));
+
+      // Pick the disable edge
+      fire_edge[0]  = -1;
+      dwell_edge[0] = -1;
+      if (rounds[r].kind == CUT_NOISE) begin
+        target = int'(edge_count) + 1;
+      end else begin
+        wave[0]     = W_PREAMBLE;
+        wave_amp[0] = 900;
+        for (int t = 0; t < 400; t++) begin
+          if (rounds[r].kind == CUT_FIRE && fire_edge[0] >= 0) break;
+          if (rounds[r].kind == CUT_DWELL && dwell_edge[0] >= 0) break;
+          tick();
+        end
+        if (rounds[r].kind == CUT_FIRE && fire_edge[0] < 0) begin
+          fail($sformatf("%s: no fire on the preamble", where));
+          continue;
+        end
+        if (rounds[r].kind == CUT_DWELL && dwell_edge[0] < 0) begin
+          fail($sformatf("%s: no DWELL on the preamble", where));
+          continue;
+        end
+        if (rounds[r].kind == CUT_FIRE) target = fire_edge[0] + rounds[r].offset;
+        else target = dwell_edge[0] + DECISION_LAG + rounds[r].offset;
+      end
+      while (int'(edge_count) < target) tick();
+      id = wr_now(CH_BASE[0] + 20'h00, 0);
+      wait_answer(id);
+      if (disable_edge[0] != target) begin
+        fail($sformatf("%s: disable at edge %0d, wanted %0d", where, disable_edge[0], target));
+      end
+      $display("%s: disable at edge %0d, NF %0d, state %0d count %0d fires %0d", where, target,
+               det[0].nf, det[0].state, det[0].count, det[0].fires);
+      moves[0] += det[0].nf_moves_early;
+      moves[1] += det[0].nf_moves_late;
+      moves[2] += det[0].decision_moves_early;
+      moves[3] += det[0].decision_moves_late;
+
+      // Read back twice while the port keeps running
+      want_stat = {16'(det[0].fires), 8'(det[0].count), 6'd0, 2'(det[0].state)};
+      for (int k = 0; k < 2; k++) begin
+        ticks(k == 0 ? 20 : 150);
+        rd(CH_BASE[0] + 20'h38, v);
+        expect_reg(v, det[0].nf, $sformatf("%s DET_NF", where));
+        rd(CH_BASE[0] + 20'h3C, v);
+        expect_reg(v, want_stat, $sformatf("%s DET_STAT", where));
+      end
+
+      // Ring back to free for the next bind
+      for (int b = 0; b < NUM_BANK; b++) begin
+        if (owner[b] == mk_owner(OWN_GROUP, 8)) owner[b] = mk_owner(OWN_FREE, 0);
+      end
+    end
+
+    // The rounds must tell a cut one edge off from the documented one
+    $display("det_cutoff: NF moves %0d early %0d late, decision moves %0d early %0d late",
+             moves[0], moves[1], moves[2], moves[3]);
+    foreach (moves[k]) begin
+      if (moves[k] < 3) fail($sformatf("%0d rounds tell a shifted cut in check %0d", moves[k], k));
+    end
+  endtask
+
   // AGC levels keep bits 28:0 of a write, and the gain steps against them
   task automatic t_agc_level();
     logic [31:0] v;
@@ -2161,6 +2286,7 @@ module tb;
       "search":     t_search();
       "disable_keep": t_disable_keep();
       "det_keep":   t_det_keep();
+      "det_cutoff": t_det_cutoff();
       "agc_level":  t_agc_level();
       "reset_short": t_reset_short();
       "detsearch": begin

@@ -146,7 +146,7 @@ A subset runs with ``make test TESTS='top_*'``.
 The tests are kept in one list per unit or area under ``dv/tests/lists``.
 The following table gives each list, the number of tests it holds and what
 they check. Unit documents describe the individual tests. In all, the lists
-hold 659 tests.
+hold 661 tests.
 
 .. list-table:: Test lists
    :header-rows: 1
@@ -191,7 +191,7 @@ hold 659 tests.
        in mid-program (also of one cycle), random multi-context programs replayed against the
        reference model
    * - ``dfe.list``
-     - 43
+     - 45
      - ak_dfe: capture with history, release, watermark, held trigger,
        abort, two channels, a port named by both channels (``dfe_overlap_*``),
        the owner-change reactions of ak_dfe.rst 3.2 (``dfe_owner_delay_*``),

@@ -146,7 +146,7 @@ A subset runs with ``make test TESTS='top_*'``.
 The tests are kept in one list per unit or area under ``dv/tests/lists``.
 The following table gives each list, the number of tests it holds and what
 they check. Unit documents describe the individual tests. In all, the lists
-hold 661 tests.
+hold 669 tests.
 
 .. list-table:: Test lists
    :header-rows: 1

@@ -48,6 +48,20 @@ void Model::reset() {
   last_stop_ = false;
   irq_status_ = 0;
   irq_enable_ = 0;
+  killed_banks_.fill(0);
+  killed_at_.fill(0);
+  abort_cause_.fill(0);
+
+  // capture history and the owners shown, which ak_mem returns to FREE
+  ctl_store_ = false;
+  ctl_release_ = false;
+  capture_log_.clear();
+  replay_posts_.clear();
+  capture_replay_ = false;
+  foreign_seen_ = false;
+  foreign_at_ = 0;
+  seen_owner_.fill(Owner());
+  seen_edge_.fill(0);
   reset_registers();
 }
 

@@ -1127,6 +1127,57 @@ void test_capture_trig_late() {
   check(!ch.search_from && ch.search_index == 47, "trig late: restart sample taken inside the window");
 }
 
+// A reset starts the time base again, so the capture log and the owners
+// shown before it must not reach the run after it
+void test_capture_after_reset() {
+  Bench b;
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 5000;
+  auto sample = [&](int value) {
+    b.model.set_time(++now);
+    i_value[0] = value;
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  auto setup = [&] {
+    b.model.apb_write(0x20904, 0x0301, 0xf);
+    b.model.apb_write(0x20908, 0x9, 0xf);
+    b.model.apb_write(0x2090c, 4, 0xf);
+    b.model.apb_write(0x20900, 1, 0xf);
+  };
+
+  // earlier run, ring bound and shown as owned by channel 0
+  setup();
+  b.model.owner_seen(9, 0x40, now);
+  now += 1;
+  for (int n = 0; n < 40; ++n) sample(1000 + n);
+  b.model.apb_write(0x20914, 1, 0xf);
+  for (int n = 0; n < 40; ++n) sample(2000 + n);
+
+  // reset, then the store of test_capture_trig_late at earlier times
+  b.model.reset();
+  now = 1000;
+  b.model.set_time(now);
+  b.model.owner_seen(9, 0x00, now);
+  setup();
+  b.model.owner_seen(9, 0x40, now);
+  std::vector<uint32_t> code;
+  li(code, a0, 0x20900);
+  code.push_back(addi(a1, zero, 1));
+  code.push_back(sw(a1, a0, 0x14));
+  b.place(0, 3, 0x100, code);
+  const ak::Channel &ch = b.model.channel(0);
+  now += 1;
+  for (int n = 0; n < 30; ++n) sample(n);
+  check(ch.state == ak::kChanArmed && ch.wr == 30, "after reset: 30 samples overwritten, wr " + std::to_string(ch.wr));
+  for (int k = 0; k < 3; ++k) b.retire_next(0);
+  b.model.set_time(now + 1);
+  check(b.retire_next(0) == 0, "after reset: store retires: " + b.model.error());
+  check(ch.trig == 25 && ch.base == 21 && ch.fill == 9 && ch.wr == 30,
+        "after reset: trig " + std::to_string(ch.trig) + " base " + std::to_string(ch.base) + " fill " +
+            std::to_string(ch.fill) + " wr " + std::to_string(ch.wr));
+}
+
 // A controller store to CAP_WMARK holds the new level from four cycles
 // before its record, so a sample that lands in between can post WMARK for a
 // wait right behind the store
@@ -1724,6 +1775,7 @@ int main(int argc, char **argv) {
         {"agc_level", test_agc_level},
         {"abort_past_ex", test_abort_past_ex},
         {"agc_shared_word", test_agc_shared_word},
+        {"capture_after_reset", test_capture_after_reset},
     };
     for (int n = 1; n < argc; ++n) {
       const auto found = named.find(argv[n]);
@@ -1757,6 +1809,7 @@ int main(int argc, char **argv) {
   test_breakpoint_skip();
   test_capture_release_late();
   test_capture_trig_late();
+  test_capture_after_reset();
   test_halt_settle();
   test_wmark_late();
   test_vit_killed_save();

@@ -26,6 +26,7 @@ package ak_tb_pkg;
 `include "ak_tb_agen.svh"
 `include "ak_tb_tests_leave.svh"
 `include "ak_tb_tests_mul.svh"
+`include "ak_tb_tests_ring_abort.svh"
 `include "ak_tb_tests_abort.svh"
 `include "ak_tb_tests_top.svh"
 `include "ak_tb_tests_dfe.svh"

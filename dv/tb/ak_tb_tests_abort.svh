@@ -448,7 +448,7 @@ class ak_tb_abort_tests;
     case (name)
       "abort_sweep":   begin sweep = new(env); return sweep; end
       "reset_in_calu": begin reset_in_calu = new(env); return reset_in_calu; end
-      default:         return ak_tb_mul_tests::create(name, env);
+      default:         return ak_tb_ring_abort_tests::create(name, env);
     endcase
   endfunction
 

@@ -581,6 +581,7 @@ class Model {
   void capture_wmark_late(int c, uint32_t value);
   void capture_flow(int c, FlowRecord record, int *written);
   void capture_ring_back_late(int c);
+  void capture_unapply_late_held(int c);
   void capture_search_point(int c, uint32_t index);
   void set_wmark_flag(int c, bool flag);
   int  reg_access(uint32_t addr, bool write) const;
@@ -675,6 +676,18 @@ class Model {
   std::deque<CaptureEdge>         capture_log_;
   std::vector<std::pair<int, int>> replay_posts_;
   bool                            capture_replay_ = false;
+
+  // A late ring return that applied a held trigger, kept for one cycle so
+  // that an abort starting in the cycle of the record can undo it
+  struct LateHeld {
+    bool                    valid = false;
+    uint32_t                at    = 0;
+    uint32_t                edge  = 0;
+    Channel                 before;
+    std::vector<FlowRecord> redo;
+    std::array<Owner, kBanks> owners{};
+  };
+  std::array<LateHeld, kChannels> late_held_{};
   bool                            foreign_seen_   = false;
   uint32_t                        foreign_at_     = 0;
 

@@ -680,6 +680,13 @@ void Model::capture_ring_back_late(int c) {
 
   // the return
   if (ch.held) {
+    LateHeld &late = late_held_[c];
+    late.valid = true;
+    late.at = now_;
+    late.edge = edge;
+    late.before = ch;
+    late.redo = redo;
+    for (int b = 0; b < kBanks; ++b) late.owners[b] = banks_[b].owner;
     capture_trigger(c, true);
   } else {
     ch.state = kChanArmed;
@@ -687,6 +694,38 @@ void Model::capture_ring_back_late(int c) {
   }
 
   for (FlowRecord &r : redo) {
+    int written[5] = {-1, -1, -1, -1, -1};
+    r.dropped = false;
+    for (int p = 0; p < 5; ++p) r.old_bank[p] = -1;
+    capture_flow(c, r, written);
+  }
+}
+
+// A held trigger is not applied in the first cycle of its group's abort,
+// also when the ring comes back in it (ak_dfe.rst 3.9). The record of a
+// release that returns the ring goes ahead of an abort that starts in its
+// cycle, so the abort takes the trigger back out of the late return: the
+// samples since the return are undone, the ring goes to ARMED with the
+// trigger still held, and the samples are handled again.
+void Model::capture_unapply_late_held(int c) {
+  LateHeld &late = late_held_[c];
+  late.valid = false;
+  Channel &ch = chan_[c];
+  for (auto it = ch.flow.rbegin(); it != ch.flow.rend(); ++it) {
+    if (static_cast<int32_t>(it->time - late.edge) < 0) break;
+    for (int p = 0; p < 5; ++p) {
+      if (it->old_bank[p] >= 0) capture_store(it->old_bank[p], it->wr_before % 1024, it->old_word[p]);
+    }
+  }
+  for (int b = 0; b < kBanks; ++b) {
+    if (late.owners[b] == Owner{kOwnChan, c} && banks_[b].owner == Owner{kOwnGroup, ch.group}) {
+      banks_[b].owner = late.owners[b];
+    }
+  }
+  ch = late.before;
+  ch.state = kChanArmed;
+  ch.fill = ch.intact;
+  for (FlowRecord &r : late.redo) {
     int written[5] = {-1, -1, -1, -1, -1};
     r.dropped = false;
     for (int p = 0; p < 5; ++p) r.old_bank[p] = -1;

@@ -58,6 +58,7 @@ void Model::reset() {
   capture_log_.clear();
   replay_posts_.clear();
   capture_replay_ = false;
+  late_held_.fill(LateHeld());
   foreign_seen_ = false;
   foreign_at_ = 0;
   seen_owner_.fill(Owner());

@@ -581,6 +581,9 @@ void Model::abort_start(uint32_t groups, const int *causes) {
     for (int b = 0; b < kBanks; ++b) {
       if (banks_[b].owner == Owner{kOwnGroup, g}) killed_banks_[g] |= 1u << b;
     }
+    for (int c = 0; c < kChannels; ++c) {
+      if (chan_[c].group == g && late_held_[c].valid && late_held_[c].at == now_) capture_unapply_late_held(c);
+    }
     for (Channel &ch : chan_) {
       if (ch.group == g && (ch.state == kChanHanding || ch.state == kChanTriggered)) {
         capture_foreign();

@@ -1396,6 +1396,52 @@ void test_ring_back_late() {
         "ring back late: held trigger applied and DETECT posted");
 }
 
+// A release that returns the ring with a trigger held, recorded in the
+// first cycle of its group's abort: the ring goes to ARMED with the trigger
+// still held, and the trigger is applied after the abort
+void test_ring_back_held_abort() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x2090c, 4, 0xf);
+  b.model.apb_write(0x20900, 1, 0xf);
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 1000;
+  auto sample = [&](int value) {
+    b.model.set_time(++now);
+    i_value[0] = value;
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  for (int n = 0; n < 10; ++n) sample(n);
+  b.model.apb_write(0x20914, 1, 0xf);
+  const ak::Channel &ch = b.model.channel(0);
+  for (int n = 0; n < 3; ++n) sample(20 + n);
+  b.model.apb_write(0x20914, 1, 0xf);
+  check(ch.state == ak::kChanTriggered && ch.held, "ring back held abort: triggered with a trigger held");
+  for (int n = 0; n < 5; ++n) sample(30 + n);
+
+  std::vector<uint32_t> code;
+  code.push_back(addi(a0, zero, 9));
+  code.push_back(release(a0));
+  b.place(0, 3, 0x100, code);
+  b.retire_next(0);
+  const uint32_t wr_before = ch.wr;
+  sample(40);
+  check(b.retire_next(0) == 0, "ring back held abort: release retires: " + b.model.error());
+  check(ch.state != ak::kChanArmed && !ch.held, "ring back held abort: the late return applies the trigger");
+  b.model.apb_write(0x2047c, 4, 0xf);
+  check(b.model.abort_seen(3, ak::kCauseSw) == 0, "ring back held abort: abort starts: " + b.model.error());
+  check(ch.state == ak::kChanArmed && ch.held && !ch.abort_wait && ch.wr == wr_before + 1,
+        "ring back held abort: ARMED with the trigger held, state " + std::to_string(ch.state) + " wr " +
+            std::to_string(ch.wr));
+  check(b.model.bank_owner(9) == (ak::Owner{ak::kOwnChan, 0}), "ring back held abort: ring with its channel");
+  sample(41);
+  check(ch.state == ak::kChanArmed && ch.held, "ring back held abort: trigger held during the sequence");
+  check(b.model.abort_end(3) == 0, "ring back held abort: abort ends: " + b.model.error());
+  check(ch.state != ak::kChanArmed && !ch.held, "ring back held abort: trigger applied after the abort");
+}
+
 // A search point drops a held trigger from before its index, keeps one from
 // after it, and shows FROM until the restart sample is taken
 void test_search_point() {
@@ -1776,6 +1822,7 @@ int main(int argc, char **argv) {
         {"abort_past_ex", test_abort_past_ex},
         {"agc_shared_word", test_agc_shared_word},
         {"capture_after_reset", test_capture_after_reset},
+        {"ring_back_held_abort", test_ring_back_held_abort},
     };
     for (int n = 1; n < argc; ++n) {
       const auto found = named.find(argv[n]);
@@ -1814,6 +1861,7 @@ int main(int argc, char **argv) {
   test_wmark_late();
   test_vit_killed_save();
   test_ring_back_late();
+  test_ring_back_held_abort();
   test_search_point();
   test_step_at_leave();
   test_slack_next_load();

@@ -9,12 +9,15 @@
 // placed so that t0 falls from two cycles before the release's EX cycle to
 // five after it, one round per offset and every round from reset. A release
 // in EX at t0 is squashed and the abort returns the ring. A later one
-// retires and returns the ring itself, ticketed before the abort. Every
-// round must end with the ring owned by its channel, ARMED with FILL 1,024.
-// The model answers CAP_TRIGIDX and CAP_REL on every APB read, and the ring
-// words read at the end are compared with its own. It leaves CAP_STAT,
-// CAP_FILL, CAP_WRIDX and CAP_DROP unchecked, so those are held to fixed
-// values here and to the capture monitor's counts.
+// retires and returns the ring itself, ticketed before the abort. Without a
+// held trigger every round must end with the ring owned by its channel,
+// ARMED with FILL 1,024.
+// The model answers CAP_TRIGIDX and CAP_REL on every APB read. CAP_STAT,
+// CAP_FILL, CAP_WRIDX and CAP_DROP, which the scoreboard leaves unchecked,
+// and the ring words are compared with the model with the strobes held.
+// With +held a second trigger is held while the ring drops, so the ring may
+// end handed to the restarted group, and its owner and state are then taken
+// from the model alone.
 class ak_test_ring_abort extends ak_tb_test;
 
   localparam int        CTX           = 0;
@@ -42,6 +45,7 @@ class ak_test_ring_abort extends ak_tb_test;
   longint first_write;
   bit     dropping;
   bit     watch;
+  bit     held;
 
   int     rounds_run;
   int     rounds_failed;
@@ -97,6 +101,17 @@ class ak_test_ring_abort extends ak_tb_test;
     env.apb.peek(ak_tb_regs::cap_reg(CHAN, offset), data);
   endtask
 
+  // For registers that the scoreboard leaves unchecked, read with the
+  // strobes held so that the model's value is exact
+  task cap_match(bit [7:0] offset, string name, string what, inout bit good);
+    bit [31:0] data;
+    bit [31:0] expected;
+    cap_read(offset, data);
+    void'(env.model.apb_read(ak_tb_regs::cap_reg(CHAN, offset), expected));
+    good &= data == expected;
+    ak_tb_log::check(data == expected, $sformatf("%s: %s 0x%08h, model 0x%08h", what, name, data, expected));
+  endtask
+
   // ===========================================================================
   // One round
   // ===========================================================================
@@ -106,6 +121,7 @@ class ak_test_ring_abort extends ak_tb_test;
   task round(int place, output longint t0);
     bit [31:0]   data;
     bit [31:0]   wr;
+    int          mismatches;
     bit          ok;
     bit          good = 1;
     bit          reached;
@@ -166,6 +182,14 @@ class ak_test_ring_abort extends ak_tb_test;
     cap_read(ak_tb_regs::CAP_DROP, data);
     ak_tb_log::check(data != 0, $sformatf("%s: CAP_DROP 0 before the release", what));
 
+    // A trigger taken while every sample drops is held with AGE 0, so the
+    // edge at which it is taken does not matter.
+    if (held) begin
+      cap_write(ak_tb_regs::CAP_TRIG, 32'h1);
+      cap_read(ak_tb_regs::CAP_STAT, data);
+      ak_tb_log::check(data[4], $sformatf("%s: CAP_STAT 0x%08h without HELD", what, data));
+    end
+
     // release and abort
     watch = 1;
     env.apb.poke(ak_tb_regs::POST, 32'h1 << CTX);
@@ -186,24 +210,36 @@ class ak_test_ring_abort extends ak_tb_test;
     ak_tb_log::check(ok, $sformatf("%s: group %0d not restarted %0d cycles after t0 %0d (restart %0d)",
                                    what, GROUP, ABORT_BOUND, t0, restart_cycle));
 
-    // ring back with its channel
+    // ring and channel after the sequence
+    env.samples.pause();
+    env.wait_cycles(16);
     env.apb.peek(REG_BASE + 20'hA00 + ADDR_W'(8 * RING_BANK), data);
-    ok = data[6:5] == 2'(OWN_CHAN) && data[4:0] == 5'(CHAN) && data[22:21] == 2'(OWN_CHAN) &&
-         data[20:16] == 5'(CHAN) && data[14:13] == 2'(OWN_CHAN) && data[12:8] == 5'(CHAN) &&
-         data[26:24] == data[30:28];
+    ok = data[6:0] == 7'(env.model.bank_owner(RING_BANK)) && data[26:24] == data[30:28];
     good &= ok;
-    ak_tb_log::check(ok, $sformatf("%s: bank %0d BANK_STAT 0x%08h, expected owner and home channel %0d, no ticket",
-                                   what, RING_BANK, data, CHAN));
-    cap_read(ak_tb_regs::CAP_STAT, data);
-    ok = data[2:0] == 3'h2 && data[5:4] == 2'b00;
-    good &= ok;
-    ak_tb_log::check(ok, $sformatf("%s: CAP_STAT 0x%08h, expected ARMED, no HELD or ABORT_WAIT", what, data));
-    cap_read(ak_tb_regs::CAP_FILL, data);
-    good &= data == 32'(RING);
-    ak_tb_log::check(data == 32'(RING), $sformatf("%s: CAP_FILL %0d after the abort, expected %0d", what, data,
-                                                  RING));
+    ak_tb_log::check(ok, $sformatf("%s: bank %0d BANK_STAT 0x%08h, model owner 0x%02h, expected no ticket", what,
+                                   RING_BANK, data, 7'(env.model.bank_owner(RING_BANK))));
+    if (!held) begin
+      ok = data[6:5] == 2'(OWN_CHAN) && data[4:0] == 5'(CHAN) && data[22:21] == 2'(OWN_CHAN) &&
+           data[20:16] == 5'(CHAN) && data[14:13] == 2'(OWN_CHAN) && data[12:8] == 5'(CHAN);
+      good &= ok;
+      ak_tb_log::check(ok, $sformatf("%s: bank %0d BANK_STAT 0x%08h, expected owner and home channel %0d", what,
+                                     RING_BANK, data, CHAN));
+      cap_read(ak_tb_regs::CAP_STAT, data);
+      ok = data[2:0] == 3'h2 && data[5:4] == 2'b00;
+      good &= ok;
+      ak_tb_log::check(ok, $sformatf("%s: CAP_STAT 0x%08h, expected ARMED, no HELD or ABORT_WAIT", what, data));
+      cap_read(ak_tb_regs::CAP_FILL, data);
+      good &= data == 32'(RING);
+      ak_tb_log::check(data == 32'(RING), $sformatf("%s: CAP_FILL %0d after the abort, expected %0d", what, data,
+                                                    RING));
+    end
+    cap_match(ak_tb_regs::CAP_STAT, "CAP_STAT", what, good);
+    cap_match(ak_tb_regs::CAP_FILL, "CAP_FILL", what, good);
+    cap_match(ak_tb_regs::CAP_WRIDX, "CAP_WRIDX", what, good);
+    cap_match(ak_tb_regs::CAP_DROP, "CAP_DROP", what, good);
+    cap_read(ak_tb_regs::CAP_TRIGIDX, data);
     cap_read(ak_tb_regs::CAP_REL, data);
-    cap_read(ak_tb_regs::CAP_DROP, data);
+    env.samples.resume();
     env.apb.peek(ak_tb_regs::grp_reg(GROUP, ak_tb_regs::GRP_ABORTS), data);
     good &= data == 32'd1;
     ak_tb_log::check(data == 32'd1, $sformatf("%s: GRP_ABORTS %0d, expected 1", what, data));
@@ -222,17 +258,21 @@ class ak_test_ring_abort extends ak_tb_test;
     cap_read(ak_tb_regs::CAP_WRIDX, wr);
     cap_read(ak_tb_regs::CAP_DROP, data);
     cap_read(ak_tb_regs::CAP_FILL, data);
+    mismatches = 0;
     for (int back = 1; back <= WORDS_READ; back++) begin
       bit [ADDR_W-1:0] addr = ak_tb_regs::bank_word(RING_BANK, int'((wr - 32'(back)) % RING));
       bit [31:0]       word;
       env.apb.peek(addr, word);
-      if (env.model.active && env.model.word_known(addr)) begin
-        ok = word == env.model.read_word(addr);
-        good &= ok;
-        ak_tb_log::check(ok, $sformatf("%s: ring word %0d read 0x%08h, model 0x%08h", what,
-                                       int'((wr - 32'(back)) % RING), word, env.model.read_word(addr)));
+      if (!env.model.active || !env.model.word_known(addr) || word == env.model.read_word(addr)) continue;
+      if (mismatches == 0) begin
+        ak_tb_log::info($sformatf("%s: ring word %0d read 0x%08h, model 0x%08h", what,
+                                  int'((wr - 32'(back)) % RING), word, env.model.read_word(addr)));
       end
+      mismatches++;
     end
+    good &= mismatches == 0;
+    ak_tb_log::check(mismatches == 0, $sformatf("%s: %0d of the last %0d ring words differ from the model", what,
+                                                mismatches, WORDS_READ));
     env.samples.resume();
     if (!good) begin
       rounds_failed++;
@@ -254,6 +294,7 @@ class ak_test_ring_abort extends ak_tb_test;
     int     base_place;
     bit     met[int];
 
+    held = $test$plusargs("held");
     env.sb.set_live(RGN_DTCM, 1);
     env.sb.set_live(RGN_BANK, 1);
     env.samples.group_of[PORT] = PORT;

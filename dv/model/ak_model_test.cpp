@@ -1127,6 +1127,57 @@ void test_capture_trig_late() {
   check(!ch.search_from && ch.search_index == 47, "trig late: restart sample taken inside the window");
 }
 
+// A reset starts the time base again, so the capture log and the owners
+// shown before it must not reach the run after it
+void test_capture_after_reset() {
+  Bench b;
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 5000;
+  auto sample = [&](int value) {
+    b.model.set_time(++now);
+    i_value[0] = value;
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  auto setup = [&] {
+    b.model.apb_write(0x20904, 0x0301, 0xf);
+    b.model.apb_write(0x20908, 0x9, 0xf);
+    b.model.apb_write(0x2090c, 4, 0xf);
+    b.model.apb_write(0x20900, 1, 0xf);
+  };
+
+  // earlier run, ring bound and shown as owned by channel 0
+  setup();
+  b.model.owner_seen(9, 0x40, now);
+  now += 1;
+  for (int n = 0; n < 40; ++n) sample(1000 + n);
+  b.model.apb_write(0x20914, 1, 0xf);
+  for (int n = 0; n < 40; ++n) sample(2000 + n);
+
+  // reset, then the store of test_capture_trig_late at earlier times
+  b.model.reset();
+  now = 1000;
+  b.model.set_time(now);
+  b.model.owner_seen(9, 0x00, now);
+  setup();
+  b.model.owner_seen(9, 0x40, now);
+  std::vector<uint32_t> code;
+  li(code, a0, 0x20900);
+  code.push_back(addi(a1, zero, 1));
+  code.push_back(sw(a1, a0, 0x14));
+  b.place(0, 3, 0x100, code);
+  const ak::Channel &ch = b.model.channel(0);
+  now += 1;
+  for (int n = 0; n < 30; ++n) sample(n);
+  check(ch.state == ak::kChanArmed && ch.wr == 30, "after reset: 30 samples overwritten, wr " + std::to_string(ch.wr));
+  for (int k = 0; k < 3; ++k) b.retire_next(0);
+  b.model.set_time(now + 1);
+  check(b.retire_next(0) == 0, "after reset: store retires: " + b.model.error());
+  check(ch.trig == 25 && ch.base == 21 && ch.fill == 9 && ch.wr == 30,
+        "after reset: trig " + std::to_string(ch.trig) + " base " + std::to_string(ch.base) + " fill " +
+            std::to_string(ch.fill) + " wr " + std::to_string(ch.wr));
+}
+
 // A controller store to CAP_WMARK holds the new level from four cycles
 // before its record, so a sample that lands in between can post WMARK for a
 // wait right behind the store
@@ -1343,6 +1394,52 @@ void test_ring_back_late() {
         "ring back late: the sample of the record's edge is dropped under K = 1,024");
   check(ch.state == ak::kChanTriggered && (b.model.context(0).pending >> ak::kEvDetect0 & 1),
         "ring back late: held trigger applied and DETECT posted");
+}
+
+// A release that returns the ring with a trigger held, recorded in the
+// first cycle of its group's abort: the ring goes to ARMED with the trigger
+// still held, and the trigger is applied after the abort
+void test_ring_back_held_abort() {
+  Bench b;
+  b.model.apb_write(0x20904, 0x0301, 0xf);
+  b.model.apb_write(0x20908, 0x9, 0xf);
+  b.model.apb_write(0x2090c, 4, 0xf);
+  b.model.apb_write(0x20900, 1, 0xf);
+  int i_value[5] = {};
+  int q_value[5] = {};
+  uint32_t now = 1000;
+  auto sample = [&](int value) {
+    b.model.set_time(++now);
+    i_value[0] = value;
+    b.model.sample_cycle(1, i_value, q_value);
+  };
+  for (int n = 0; n < 10; ++n) sample(n);
+  b.model.apb_write(0x20914, 1, 0xf);
+  const ak::Channel &ch = b.model.channel(0);
+  for (int n = 0; n < 3; ++n) sample(20 + n);
+  b.model.apb_write(0x20914, 1, 0xf);
+  check(ch.state == ak::kChanTriggered && ch.held, "ring back held abort: triggered with a trigger held");
+  for (int n = 0; n < 5; ++n) sample(30 + n);
+
+  std::vector<uint32_t> code;
+  code.push_back(addi(a0, zero, 9));
+  code.push_back(release(a0));
+  b.place(0, 3, 0x100, code);
+  b.retire_next(0);
+  const uint32_t wr_before = ch.wr;
+  sample(40);
+  check(b.retire_next(0) == 0, "ring back held abort: release retires: " + b.model.error());
+  check(ch.state != ak::kChanArmed && !ch.held, "ring back held abort: the late return applies the trigger");
+  b.model.apb_write(0x2047c, 4, 0xf);
+  check(b.model.abort_seen(3, ak::kCauseSw) == 0, "ring back held abort: abort starts: " + b.model.error());
+  check(ch.state == ak::kChanArmed && ch.held && !ch.abort_wait && ch.wr == wr_before + 1,
+        "ring back held abort: ARMED with the trigger held, state " + std::to_string(ch.state) + " wr " +
+            std::to_string(ch.wr));
+  check(b.model.bank_owner(9) == (ak::Owner{ak::kOwnChan, 0}), "ring back held abort: ring with its channel");
+  sample(41);
+  check(ch.state == ak::kChanArmed && ch.held, "ring back held abort: trigger held during the sequence");
+  check(b.model.abort_end(3) == 0, "ring back held abort: abort ends: " + b.model.error());
+  check(ch.state != ak::kChanArmed && !ch.held, "ring back held abort: trigger applied after the abort");
 }
 
 // A search point drops a held trigger from before its index, keeps one from
@@ -1724,6 +1821,8 @@ int main(int argc, char **argv) {
         {"agc_level", test_agc_level},
         {"abort_past_ex", test_abort_past_ex},
         {"agc_shared_word", test_agc_shared_word},
+        {"capture_after_reset", test_capture_after_reset},
+        {"ring_back_held_abort", test_ring_back_held_abort},
     };
     for (int n = 1; n < argc; ++n) {
       const auto found = named.find(argv[n]);
@@ -1757,10 +1856,12 @@ int main(int argc, char **argv) {
   test_breakpoint_skip();
   test_capture_release_late();
   test_capture_trig_late();
+  test_capture_after_reset();
   test_halt_settle();
   test_wmark_late();
   test_vit_killed_save();
   test_ring_back_late();
+  test_ring_back_held_abort();
   test_search_point();
   test_step_at_leave();
   test_slack_next_load();

@@ -449,7 +449,7 @@ class ak_tb_abort_tests;
       "abort_sweep":   begin sweep = new(env); return sweep; end
       "reset_in_calu": begin reset_in_calu = new(env); return reset_in_calu; end
       "own_abort_sweep": return ak_test_own_abort_sweep::make(env);
-      default:         return ak_tb_mul_tests::create(name, env);
+      default:         return ak_tb_ring_abort_tests::create(name, env);
     endcase
   endfunction
 

@@ -61,6 +61,12 @@ class ak_test_ring_abort extends ak_tb_test;
   task monitor();
     retire_t      rec;
     abort_trace_t abt;
+`ifndef AK_TB_CAPTURE
+    // Builds without the capture trace, such as the unit testbenches that
+    // take this package, cannot run this test
+    $error("ring_abort: the capture trace is not in this build");
+    return;
+`endif
     forever begin
       @(env.trc_vif.cb);
       if (!env.trc_vif.cb.rst_n) begin
@@ -73,6 +79,7 @@ class ak_test_ring_abort extends ak_tb_test;
       if (rec.valid === 1'b1 && rec.ctx == 3'(CTX) && rec.insn == INSN_RELEASE && release_record < 0) begin
         release_record = now;
       end
+`ifdef AK_TB_CAPTURE
       // ring owner and the first write after the drops, both as the trace shows them
       if (watch) begin
         if (owner_back < 0 && int'(env.trc_vif.cb.bank_stat[RING_BANK].owner) == OWNER_CHAN) owner_back = now;
@@ -82,6 +89,7 @@ class ak_test_ring_abort extends ak_tb_test;
           env.trc_vif.cb.cap.wr[PORT].chan == 1'(CHAN)) begin
         first_write = now;
       end
+`endif
       if (abt.first_valid === 1'b1 && abt.first_groups[GROUP] === 1'b1 && first_cycle < 0) first_cycle = now;
       if (abt.restart_valid === 1'b1 && abt.restart_groups[GROUP] === 1'b1 && restart_cycle < 0) begin
         restart_cycle = now;

@@ -942,33 +942,33 @@ only checked them.
      - CPU time
      - Result
    * - Packages and tool check
-     - 6 s
-     - 7 s
+     - 5 s
+     - 5 s
      - passes
    * - ``make lint``, beside the pool
-     - 31 s
-     - 26 s
+     - 28 s
+     - 23 s
      - passes
    * - ``make elab``, beside the pool
      - 1 s
      - 1 s
      - passes
    * - Pool of ``make ci-runs``, all
-     - 1,026 s
-     - 8,114 s
+     - 923 s
+     - 7,300 s
      - passes
-   * - Of it, the 659 tests of ``make test``
+   * - Of it, the 673 tests of ``make test``
      - in the pool
-     - 3,738 s
-     - 655 pass, 4 fail as listed in the known issues
+     - 3,503 s
+     - 668 pass, 5 fail as listed in the known issues
    * - Of it, the 71 coverage runs
      - in the pool
-     - 4,345 s
+     - 3,769 s
      - 71 pass; 98.7 % of lines, 96.0 % of branches (``ak_cfg`` lowest at
        85.5 % of branches), every cover point hit
    * - ``.ci/run`` in all
-     - 1,032 s (17.2 min)
-     - about 8,150 s
+     - 928 s (15.5 min)
+     - about 7,330 s
      - passes
 
 The pool kept the eight cores busy for most of its length, so the time

@@ -541,7 +541,8 @@ unit's RTL.
      - ``make dma-synth``
    * - ak_dma alone built for the period less 278 ps, netlist timing with
        ideal clock and wires by fan-out
-     - worst slack 344 ps, no endpoint under the 278 ps margin
+     - worst slack 236.9 ps, one endpoint under the 278 ps margin (port
+       ``i_axi_rid[0]`` into ``u_wr.wq_count_r[3]``)
      - ``make synth-margin-dma``, then ``tools/timing.sh`` on its netlist
 
 10 Verification

@@ -567,13 +567,10 @@ The ``_random_init`` variants start the unit from a random register state.
 
 The controller's paths into the context states, the pending abort set and
 its causes and ``doomed_r`` end at the input registers of sections 3.1 and 6.1.
-The whole design at the period (``make synth``, then ``make timing``, on the
-RTL of commit 1613154) has no scheduler endpoint under the 278 ps margin. The
-unit alone with the margin (``tools/synth.sh rtl/sched/ak_sched.f ak_sched
-278``, then ``tools/timing.sh ak_sched 278
-build/infra/synth_margin/ak_sched.v``) meets with 284.0 ps and has no
-endpoint under the margin. The RTL before the ``CTX_CTRL`` write was taken
-again after a registered leave met with 204.3 ps under the same commands, and
-its 20 endpoints under the margin all ran from the register port, taken with
-30 % of the period as input delay, into the timer counts, which neither
-version changes.
+The whole design at the period (``make synth``, then ``make timing``) has four
+scheduler endpoints under the 278 ps margin. Three run from ``u_group.done_r``
+into ``done_slack_r`` with 181.3 ps, and one from ``u_group.det_time_r`` into
+``abs_r`` with 272.9 ps. The unit alone with the margin (``tools/synth.sh
+rtl/sched/ak_sched.f ak_sched 278``, then ``tools/timing.sh ak_sched 278
+build/infra/synth_margin/ak_sched.v``) meets with 284.0 ps and has no endpoint
+under the margin.

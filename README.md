@@ -123,7 +123,7 @@ says when it was measured on RTL or programs older than this commit.
 | Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +26.6 ps, total negative slack 0, 797,432 cells, met by 99 ps by the synthesis estimate (RTL of commit e9d6741); endpoints under 278 ps in ak_mem (178, from 143.6 ps, the Viterbi job register into the crossbar's write beat), ak_vit (26, from 255.9 ps), ak_ctl (25, from 26.6 ps, EX into MEM) and ak_sched (4, from 181.3 ps); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps below the period | 278 ps to spare | worst +27.1 ps at 2.78 ns, no negative endpoint, 799,977 cells; 36 endpoints under 278 ps: ak_ctl 14 (EX into MEM, 13 from 27.1 ps), ak_calu 8 (CORDIC, from 249.5 ps), ak_mem 7 (the Viterbi job register into the crossbar's write beat, 255.4 ps), ak_dfe 4 (detector gate, from 245.0 ps) and ak_sched 3 (the done slack, 203.1 ps) | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 20 ps, ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 34 ps; ak_calu and ak_bit on earlier runs of unchanged RTL | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
-| Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_sched (284.0 ps), ak_vit (350 ps), ak_cmac (330.0 ps), ak_bit (378 ps), ak_calu (359.6 ps), ak_dfe (434.5 ps) and ak_cfg (468.1 ps); ak_ctl 172.4 ps with 53 endpoints under it (multiplier, retired-count incrementers), ak_mem 195.9 ps with 126 (scalar request into the address generators); ak_dma 236.9 ps with one endpoint under it (port i_axi_rid into the write queue count, 344 ps with none before its kill change); ak_cmac, ak_bit, ak_calu, ak_cfg, ak_ctl and ak_mem from earlier runs on RTL whose logic is unchanged | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
+| Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_sched (284.0 ps), ak_vit (350 ps), ak_cmac (330.0 ps), ak_bit (378 ps), ak_calu (359.6 ps), ak_dfe (434.5 ps) and ak_cfg (468.1 ps); ak_ctl 172.4 ps with 53 endpoints under it (multiplier, retired-count incrementers), ak_mem 195.9 ps with 126 (scalar request into the address generators); ak_dma 236.9 ps with one endpoint under it (port i_axi_rid into the write queue count); ak_cmac, ak_bit, ak_calu, ak_cfg, ak_ctl and ak_mem from earlier runs on RTL whose logic is unchanged | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
 | Layout, each unit alone at the WC and BC corners | every net routed, no router violation, no negative setup or hold slack at 2.78 ns | met by all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar under the port minimum delays of section 5, worst WC setup 1.4 ps and BC hold 5.0 ps (both ak_mem) | `make pnr-<unit>` |
 | Routed netlist against its RTL | proved equal | proved for all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar, against the RTL of commit e9d6741 | `make pnr-<unit>` |
 | Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL (703 checks), on the netlist of the RTL of commit e9d6741 built with the committed SDC, with RAM models that give unknown read data in a cycle without chip enable | `make synth`, `make gate-fft` |

@@ -578,14 +578,14 @@ figures. Both tests fail above 450 cycles.
      - ``make test TESTS=bit_budget_unit_amber``
 
 Synthesis of ak_bit alone at the ASAP7 slow corner (``make synth-bit``)
-gives 87,496 cells, 17,948 of them registers, and meets the 2.78 ns clock by
-the synthesis estimate of wires, clock tree and port buffers. Synthesis trades
-spare time for area up to the clock, so the unit is also built for the period
-less a tenth of it (``make synth-margin-bit``). That build meets the clock
-with 278 ps to spare by the synthesis estimate, with 87,762 cells, and the
-netlist timing of ``tools/timing.sh`` on it (ideal clock, wires by fan-out)
-gives a worst slack of 378 ps, so no endpoint is under the 278 ps margin.
-No layout has been run. The deinterleaver RAMs are below the smallest macro,
+gives 87,809 cells, 17,948 of them registers, and meets the 2.78 ns clock
+with 15 ps to spare by the synthesis estimate of wires, clock tree and port
+buffers. Synthesis trades spare time for area up to the clock, so the unit is
+also built for the period less a tenth of it (``make synth-margin-bit``).
+That build meets the clock with 278 ps to spare by the synthesis estimate,
+with 87,762 cells, and the netlist timing of ``tools/timing.sh`` on it (ideal
+clock, wires by fan-out) gives a worst slack of 378 ps, so no endpoint is
+under the 278 ps margin. The deinterleaver RAMs are below the smallest macro,
 so the RAM wrapper builds them from flip-flops, 12,288 bits of the
 registers. The deinterleaver registers the lanes of each write and read run
 ahead of the crossbar to the sixteen RAMs, and the RAM requests after it, so
@@ -596,6 +596,33 @@ LLRs left in the input beat and in the column are kept as registers, so the
 run length is the last step of each run's path. The run limit of each first
 element is read from a constant table of every job shape, one cycle after
 the start.
+
+The unit alone is placed and routed at the WC and BC corners
+(``make pnr-bit``, run on commit 60dfb71). Every net is routed with no router
+violation, and setup and hold are met at both corners. The routed netlist is
+proved equal to the RTL of commit e9d6741. That ak_bit RTL is unchanged in
+this commit and differs from the one laid out only in assertions. The
+following table gives the figures of the layout.
+
+.. list-table:: Layout of ak_bit alone
+   :header-rows: 1
+
+   * - Quantity
+     - Result
+   * - Cells after synthesis
+     - 87,566
+   * - Cells after layout
+     - 131,977
+   * - WC setup slack
+     - 157.5 ps
+   * - WC hold slack
+     - 93.9 ps
+   * - BC setup slack
+     - 646.8 ps
+   * - BC hold slack
+     - 17.6 ps
+   * - Router violations
+     - 0
 
 6 Requests that meet
 ====================

@@ -722,11 +722,7 @@ result is shown below against the target of no endpoint under 278 ps.
      - 126, all from ``u_scalar.req_r`` into the generators' ``cur_r``,
        ``run_r`` and ``grp_addr_r``
 
-The target is missed. The same commands on the RTL before the capture
-hand-over rule of section 7 gave 278.4 ps with none under 278 ps (283,379
-cells). No endpoint under 278 ps lies in the ownership logic that the rule
-changed, so the loss is in how synthesis traded the scalar path's spare
-time for area, and it is listed in the known-issues list.
+The target is missed, and the miss is listed in the known-issues list.
 
 A capture write to a bank that is not bound to the writing channel, and two
 capture writes to one sub-bank in one cycle, stop the simulation by

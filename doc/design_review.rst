@@ -533,17 +533,20 @@ and was then shown by a unit test.
        tracebacks wait until the restored survivor words are in the survivor
        RAM, which costs about 40 cycles of lead. The RAM is single-port and
        its writes go first, so a pass of 13 reads beside two word writes
-       has one spare cycle in 16, not the three that ak_vit.rst section 7.1
-       gave, and the lead is made up at one cycle a pass. Jobs of 104, 150
-       and 200 steps take 275, 320 and 365 cycles, above the steps plus 160
-       that ``vit_false_detect_*`` allows and the "about L + 130" that the
-       section gave for every length. Jobs of 250, 400 and 900 steps take
-       L + 156, L + 146 and L + 133.
+       has one spare cycle in 16, not the three that section 7.1 of the
+       ak_vit Viterbi Decoder document gave, and the lead is made up at one
+       cycle a pass. Jobs of 104, 150 and 200 steps take 275, 320 and 365
+       cycles, above the steps plus 160 that ``vit_false_detect_*`` allows
+       and the "about L + 130" that the section gave for every length. Jobs
+       of 250, 400 and 900 steps take L + 156, L + 146 and L + 133.
      - low
-     - None in the RTL, because the 900-step job meets 1,200 cycles
-       (1,033). Section 7.1 now gives one spare cycle a pass and the time
-       of a short continue job. The test keeps the limit of steps plus 160
-       and is listed in the known issues.
+     - None in the RTL, because the 900-step job meets 1,200 cycles. It
+       takes 1,033 cycles in this test, where it restores ``U`` = 103 after
+       a first job of 119 steps, and 1,031 in ``vit_throughput``, where it
+       restores ``U`` = 100 after a first job of 100 steps. Section 7.1 of
+       the Viterbi document gives one spare cycle a pass and the time of a
+       short continue job. The test keeps the limit of steps plus 160 and
+       is listed in the known issues.
      - ``review_vit_restore_lead_seed_amber`` (fails, known issue)
    * - DR-41
      - Review of the multiply from registered operands with its ID
@@ -587,7 +590,8 @@ and was then shown by a unit test.
        word 1,023 and one word past it (refused), chains at rates 1/2 and
        5/6 with every soft value at an end of its range, coded or of random
        sign (no restore refused, every word as the model gives), and the
-       1,200-cycle job (1,033 cycles for 900 steps at rate 3/4), and a kill
+       1,200-cycle job (900 steps at rate 3/4 restoring ``U`` = 103, 1,033
+       cycles in ``review_vit_restore_lead_seed_amber``), and a kill
        in each of 16 consecutive cycles of a running job, so in every cycle
        of a pass, with another group's chained job queued behind it. Under
        90 % backpressure across restores and saves the decoder was held at

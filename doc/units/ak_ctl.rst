@@ -709,6 +709,11 @@ The yield latency is 3 cycles at both alignments
 (``make test TESTS=ctl_yield_latency``). With debug traffic stealing fetch
 cycles the testbench has seen 4 (``make test TESTS=ctl_debug_port``).
 
+Ten of these tests also run on the coverage build as part of
+``make coverage-ci``, beside the top-level runs of that set, which drive the
+controller too. The target reports 98.7 % of lines and 96.0 % of branches
+over the whole RTL, the controller included.
+
 15 Limitations
 ==============
 
@@ -718,23 +723,18 @@ tests named, not by a separate review.
 * A divide reservation that lapses after 64 cycles (its context halted or
   kept away by the scheduler) gives no further guarantee to that context.
 * Timing has been measured on netlists only. The whole design at the
-  period (``make synth``, then ``make timing``, on the RTL of commit 1613154)
-  has no negative endpoint. Its worst is 13.4 ps, from EX into MEM through
-  the multiplier, and 59 controller endpoints stay under the 278 ps margin
-  (the multiplier, MEM into WB from 178.7 ps, the fetch register into the
-  ITCM macro from 199.4 ps, the retired-count neighbours from 201.1 ps).
-  That build relies on the late derate that the synthesis script gives to
-  register paths. Without it, on the RTL of commit 04f0d27, synthesis built
-  the product sum, the multiplier and the 64-bit incrementers as ripple
-  chains, and MEM into WB missed by 241.1 ps. The unit alone with the margin
-  (``make synth-margin-ctl``, then ``tools/timing.sh ak_ctl 278``) meets with
-  172.4 ps, with 53 endpoints under the margin. The whole design built
-  for the period less the margin (``make synth-margin``, then
-  ``make timing-margin``, same RTL) finds the multiplier 5.9 ps short of
-  the period, the controller's least margin in every build. No layout of
+  period (``make synth``, then ``make timing``) has no negative endpoint. Its
+  worst slack is 26.6 ps, from EX into MEM through the multiplier, and 25
+  controller endpoints are under the 278 ps margin: 20 from EX into MEM
+  (from 26.6 ps) and 5 from MEM into WB (from 235.7 ps). Synthesis at the
+  period applies a late derate of a tenth to paths between registers. The
+  whole design built for the period less the margin (``make synth-margin``,
+  then ``make timing-margin``) has its worst slack, 27.1 ps, from EX into
+  MEM, with 14 controller endpoints under the margin, 13 of them from EX
+  into MEM. The unit alone with the margin (``make synth-margin-ctl``, then
+  ``tools/timing.sh ak_ctl 278 build/infra/synth_margin/ak_ctl.v``) meets
+  with 172.4 ps and has 53 endpoints under the margin (7 from EX into MEM,
+  44 in the retired-count incrementers, 2 from WB into MEM). No layout of
   the whole design has been run.
 * A restart while a bank access is outstanding is not exercised by a
   directed test.
-* Line and branch coverage has not been measured. The testbench builds and
-  runs under Verilator with the same trace, but no coverage run is in the
-  test list.

@@ -291,7 +291,7 @@ the top level. The testbench and the tests are described in
      - 4
      - ``make test TESTS=top_yield_latency``
    * - Abort request to every bank, unit slot and context released
-     - 12 cycles
+     - 14 cycles (20 groups in ``top_abort_all_groups``)
      - 64
      - ``make test TESTS='top_*'``
    * - FFT SQNR of captured blocks against double precision

@@ -258,8 +258,8 @@ and was then shown by a unit test.
      - ``sched_abort_all_groups_seed_amber``,
        ``sched_abort_all_groups_seed_birch`` (26 groups in one sequence, two
        more during it, acknowledges at their bound), ``top_abort_all_groups``
-       (18 groups with contexts, banks, jobs or armed deadlines in one
-       sequence, two register aborts during it)
+       (20 groups, 18 with contexts, banks, jobs or armed deadlines in one
+       sequence and two more aborted through registers, taken by the next)
    * - DR-19
      - A unit never raises its kill acknowledge. The sequencer waits for
        ever and no other group can be aborted. CMAC0 also lowered its

@@ -462,8 +462,29 @@ acknowledges, measures every release against the target with acknowledges
 delayed by up to 20 cycles, and in ``all`` aborts 26 groups in one sequence
 (24 deadlines missing in one cycle, with controller and DMA requests in the
 same cycle) with acknowledges at the bound and two more requests arriving
-during that sequence (``make test TESTS='sched_abort*'``). The longest release
-there is 48 cycles, against the 64-cycle target.
+during that sequence (``make test TESTS='sched_abort*'``). A separate test
+(``make test TESTS=review_sched_worst_release``) sends a controller request
+in the cycle in which a DMA request is taken, so that it is presented as the
+DMA request's sequence starts. Every acknowledge comes at ``KILL_ACK_MAX``,
+and the test fails unless the release takes exactly the 56 cycles above. The
+following table gives the longest release that each test prints.
+
+.. list-table:: Abort release in the scheduler tests
+   :header-rows: 1
+
+   * - Test
+     - Acknowledges
+     - Longest release
+   * - ``sched_abort_seed_amber``, ``sched_abort_seed_birch``
+     - Delayed by up to 20 cycles
+     - 49 and 36 cycles
+   * - ``sched_abort_all_groups_seed_amber``,
+       ``sched_abort_all_groups_seed_birch``
+     - At the bound, 26 groups in one sequence
+     - 48 and 47 cycles
+   * - ``review_sched_worst_release``
+     - At ``KILL_ACK_MAX``, request presented as another sequence starts
+     - 56 cycles from the controller's request
 
 7 Reset and registers
 =====================

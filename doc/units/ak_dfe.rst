@@ -604,8 +604,9 @@ has a worst slack of 434.5 ps at the 2.78 ns clock by the netlist timing of
 included, so no endpoint is under the 278 ps margin. Its ports are timed
 there with 30 % of the period outside the unit on each side. In the whole
 design built the same way (``make synth-margin``, then ``make
-timing-margin``), no ak_dfe endpoint was under 278 ps before the search point
-was added. That build has not been run since.
+timing-margin``), four ak_dfe endpoints are under 278 ps, all in the
+detector and the worst at 245.0 ps from ``h_gate_r`` into ``i_gate_r``. The
+clock is met there, and the margin is listed as missed in the known issues.
 
 8 Detector, noise floor and AGC
 ===============================

@@ -522,12 +522,12 @@ also a line of ``dv/tests/lists/formal.list`` (``formal_<proof>_<task>``), so
 ``make test`` runs the proofs in CI, each line failing unless its task ends
 in PASS.
 
-The results below were taken on the RTL of this release on the shared 8-core
-machine, at a load average of 35 to 60 from other work. The run time is the
-wall-clock time of the task, with the read of the design where the task read
-it. The lower figure is from ``make test TESTS='formal_*'`` with two or four
-jobs, the higher one from ``make formal`` with eight. Under that load the
-time of a task varies several times over between runs.
+The results below were taken on this RTL on the shared 8-core machine. The
+run time is the wall-clock time of the task, with the read of the design
+where the task read it. The first figure is from ``make formal
+FORMAL_JOBS=2`` at a load average of about 14 from other work, the second
+from the ``formal_*`` lines of ``make test`` in a CI run (``.ci/run``, eight
+jobs).
 
 .. list-table:: Proof results
    :header-rows: 1
@@ -536,88 +536,81 @@ time of a task varies several times over between runs.
      - Properties
      - Engine
      - Result
-     - Run time
+     - Run time, s
    * - ``pick.order``
      - ``p_pick_*``, ``p_run_first``
      - k-induction (Yices), depth 6
      - Proved
-     - 2 to 12 s
+     - 1 and 0.6
    * - ``abort.kill``
      - ``p_kill_*``, ``p_restart_*``, ``p_rearm_*``
      - abc pdr
      - Proved
-     - 2 to 13 s
+     - 1 and 0.6
    * - ``abort.queue``
      - ``p_take_idle``, ``p_owed``, ``p_queue_*``
      - abc pdr
      - Proved
-     - 3 to 36 s
+     - 1 and 1.1
    * - ``abort.release``
      - ``p_release_*``, ``p_abort_bound``
      - abc pdr
      - Proved
-     - 10 to 58 s, once stopped at the limit
+     - 5 and 4.6
    * - ``sched.parked``
      - ``p_parked``
      - abc pdr
      - Proved
-     - 5 to 98 s
+     - 2 and 2.6
    * - ``sched_abort.bound``
      - ``p_abort_bound`` in ak_sched
      - abc pdr
      - Proved
-     - 19 to 165 s, once stopped at the limit
+     - 8 and 10.1
    * - ``sched_pick.progress``
      - ``p_pick_some``, ``p_pick_ready``, ``p_pick_second``,
        ``p_pick_other``
      - abc pdr
      - Proved
-     - 7 to 125 s
+     - 3 and 2.6
    * - ``runctl.leave``
      - ``p_leave_*``, ``p_run_*``
      - abc pdr
      - Proved
-     - 3 to 16 s
+     - 2 and 2.1
    * - ``runctl.order``
      - ``p_resume_then_step``
      - abc pdr
      - Proved
-     - 5 to 10 s
+     - 1 and 2.1
    * - ``runctl.halting``
      - ``p_halting_*``
      - abc pdr
      - Proved
-     - 5 s
+     - 1 and 2.1
    * - ``runctl.reach``
      - ``c_*``, 22 cover statements
      - smtbmc (Yices), cover, depth 12
      - Every statement reached
-     - 9 to 13 s
+     - 2 and 3.6
    * - ``mem_own.bank0`` to ``mem_own.bank3``
      - Every property and invariant of section 2 for one bank, with the
        links
      - k-induction (Bitwuzla), depth 2
      - Proved
-     - 29 to 81 s each, twice stopped at the limit
+     - 9 and 12.1 for bank 0, 6 and 6.1 to 7.1 for the others
 
-``make formal`` proved every task in 82 s of wall clock at a load of about
-36, and ``make test TESTS='formal_*'`` with four jobs took 56 s there and
-78 s at a load of 76 (with the design read of an earlier run). At loads of 50
-and 77, ``make formal`` with eight jobs failed, because the four ``mem_own``
-tasks were stopped at the 170-second limit. The shared read of their design
-took 72 to 90 s there against 14 s at a load of 40, and each task then needs
-about 12 s of processor time. In an earlier run beside ``make model``,
-``abort.release`` and ``sched_abort.bound`` were stopped at the limit as
-well. The whole target is inside the aim of about 6 minutes, but on a machine
-loaded this far not every task keeps within the limit.
+``make formal`` proved every task in 30 s of wall clock with two jobs, and
+all 15 ``formal_*`` lines passed in the CI run. A task stopped at the
+170-second limit fails, so on a heavily loaded machine a proof line can fail
+on time alone (known issue ``formal_ci_time``).
 
-The ``runctl`` figures are from ``make formal-task`` and ``make test
-TESTS='*runctl*' JOBS=2`` on the RTL with the scheduler's leave order fixed.
-On the RTL before that fix, which applied the registered leave after a command
-of the same cycle, ``runctl.leave`` fails: HALT with STEP written in the cycle
-of a yield leaves the context HALTED with its step lost, and HALT with RESUME
-in the cycle of a wait leaves it WAITING. ``runctl.order`` also fails there,
-because that RTL steps a context written RESUME and STEP together.
+The run control proofs reject known faults. With the registered leave
+applied after a command of the same cycle, ``runctl.leave`` fails: HALT with
+STEP written in the cycle of a yield leaves the context HALTED with its step
+lost, and HALT with RESUME in the cycle of a wait leaves it WAITING.
+``runctl.order`` fails on a scheduler that steps a context written RESUME
+and STEP together.
 
 The ownership proof rejects a known fault. With the owner
 check of the abort return removed from a copy of ak_mem_own, before its

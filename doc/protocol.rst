@@ -230,14 +230,13 @@ plan (section 3.3).
 6 Results
 =========
 
-The following table gives the runs of ``make model`` on an 8-core machine
-shared with other work at a load average of 40 to 70. The six checkers are
+The following table gives a run of ``make model`` on the 8-core machine,
+shared with other work at a load average of about 13. The six checkers are
 compiled side by side and then run one after another, each on every core.
-The time of a checker is its own report of the state search. The whole
-target took 285 s of wall clock at a load of 55 to 70, most of it in
-compiling the checkers, and 396 s in a run beside ``make formal``. The
-checker runs several threads, so a counterexample found first is short but
-not always the shortest.
+The time of a checker is its own report of the state search, in whole
+seconds. The whole target took 15 s of wall clock, about half of it in
+compiling the checkers. The checker runs several threads, so a
+counterexample found first is short but not always the shortest.
 
 .. list-table:: Model results (``make model``)
    :header-rows: 1
@@ -249,7 +248,7 @@ not always the shortest.
    * - ``ownership``
      - no error, every cover point hit
      - 249,825
-     - 18 to 37 s
+     - 1 s
    * - ``ownership`` with ``FIX_ABORT_ORDER`` and ``CONVERT_STALE`` false
      - counterexample (release served by a group that does not own the bank)
      -
@@ -265,7 +264,7 @@ not always the shortest.
    * - ``issue_pipeline``
      - no error, every cover point hit
      - 235,838
-     - 103 to 177 s
+     - 6 s
    * - ``issue_pipeline`` with ``FIX_FAST_START`` false
      - counterexample
      -

@@ -432,12 +432,19 @@ program written for it from ``dv/tests/cases/fw``, and the scoreboard is fed
 by the reference model, which checks every retired instruction, every
 completion and every register read. Where a result can be computed from the
 unit document alone, the test computes it a second way (address sequences,
-detector, noise floor and AGC replicas). The following table lists the tests
-by feature. Each test of ``tb.list`` simulates at most about 130,000
-cycles, which took under a minute on a lightly loaded machine. With the
-machine at a load of 50 to 60 on 8 cores, the longest of them
-(``tb_preempt_*``, ``tb_cmac*_audit_*``, ``tb_dfe_framing_*``) took 60 to
-170 s, still inside the three-minute limit of ``make test``.
+detector, noise floor and AGC replicas).
+
+In the CI run of this commit (``.ci/run``, eight jobs on eight cores, the
+machine otherwise idle), each ``tb_`` test of ``make test`` took 1.1 to 25.6
+s of wall clock. The longest were ``tb_abort_sweep_*`` (18.1 to 25.6 s),
+``tb_dfe_framing_*`` (up to 22.6 s) and ``tb_preempt_*`` (9.6 to 18.6 s). On
+a machine heavily loaded by other work the longest tests can reach the 180 s
+limit of the test runner. At load averages of 66 to 96 on eight cores
+``tb_preempt_relay`` was stopped at that limit, and it passed in 258 s when
+run alone through ``make tb-run`` at a load of about 57 (known issue
+``tb_run_time_under_load``).
+
+The following table lists the tests by feature.
 
 .. list-table:: Top-level feature tests
    :header-rows: 1

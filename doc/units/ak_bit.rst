@@ -582,10 +582,11 @@ gives 87,809 cells, 17,948 of them registers, and meets the 2.78 ns clock
 with 15 ps to spare by the synthesis estimate of wires, clock tree and port
 buffers. Synthesis trades spare time for area up to the clock, so the unit is
 also built for the period less a tenth of it (``make synth-margin-bit``).
-That build meets the clock with 278 ps to spare by the synthesis estimate,
-with 87,762 cells, and the netlist timing of ``tools/timing.sh`` on it (ideal
-clock, wires by fan-out) gives a worst slack of 378 ps, so no endpoint is
-under the 278 ps margin. The deinterleaver RAMs are below the smallest macro,
+That build meets the clock with 290 ps to spare by the synthesis estimate,
+with 88,068 cells. The netlist timing of ``tools/timing.sh`` on it (ideal
+clock, wires by fan-out) gives a worst slack of 263.1 ps, with one endpoint
+under the 278 ps margin, from ``u_ctl.job_r`` through the row-block product
+into ``u_ctl.rows_used_r``. The miss is listed in the known-issues list. The deinterleaver RAMs are below the smallest macro,
 so the RAM wrapper builds them from flip-flops, 12,288 bits of the
 registers. The deinterleaver registers the lanes of each write and read run
 ahead of the crossbar to the sixteen RAMs, and the RAM requests after it, so

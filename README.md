@@ -96,7 +96,7 @@ says when it was measured on RTL or programs older than this commit.
 |---|---|---|---|
 | Yield in ID to the next context's first instruction in EX | 4 cycles | 3 cycles, both resume alignments | `make test TESTS=top_yield_latency` |
 | Yield in ID to the live crossbar connection of that context's first job | 4 cycles | 4 cycles | `make test TESTS=top_yield_latency` |
-| Abort request to every bank, unit slot and context released | 64 cycles | 14 cycles at the top level with 20 groups failing in one cycle and two more requests during the sequence; 48 cycles in the scheduler testbench with 26 groups and every acknowledge at its bound; 56 cycles from a controller request at the worst stated bounds | `make test TESTS='top_abort*'`, `make test TESTS='sched_abort*'`, `make test TESTS=review_sched_worst_release` |
+| Abort request to every bank, unit slot and context released | 64 cycles | 14 cycles at the top level with 18 groups failing in one cycle and two more requests during their sequence (20 groups); 49 cycles in the scheduler testbench with acknowledges delayed by up to 20 cycles, and 48 with 26 groups in one sequence and every acknowledge at its bound; 56 cycles from a controller request at the worst stated bounds | `make test TESTS='top_abort*'`, `make test TESTS='sched_abort*'`, `make test TESTS=review_sched_worst_release` |
 | Abort with eight DMA reads in flight | 64 cycles | 9 cycles, with 10 bursts of the other context issued meanwhile | `make test TESTS=top_dma_dr11_abort_eight_reads` |
 | Abort whose first cycle falls from four cycles before to four after a fast-start job's issue, on each unit, by GRP_CMD and by a deadline miss | 64 cycles | every round completes, with banks home and the context WAITING; the DMA round one cycle after the issue restarts the group 7 cycles after the first abort cycle | `make test TESTS='tb_abort_sweep*'`, `make test TESTS=dma_kill_fast_seed_amber` |
 | DMA kill acknowledge, every context's head holding a port | 8 cycles (interface section 8) | 8 cycles, 7 with a from-bank head | `make test TESTS=dma_kill_eight_heads_seed_amber` |
@@ -109,21 +109,21 @@ says when it was measured on RTL or programs older than this commit.
 | FFT SQNR, every size and scaling point, full scale to 48 dB below | 60 dB | 65.0 dB worst case (1,024 points at -18 dB) | `make sqnr` |
 | Viterbi job of 900 bits at rate 3/4, save and restore included | 1,200 cycles (`doc/architecture.rst` section 6) | 1,031 cycles in the unit testbench, 1,029 from issue to `vwait` at the top level | `make test TESTS=vit_throughput`, `make test TESTS='vit_top_decode*'` |
 | Viterbi bit-error rate against a whole-block traceback on the same 6-bit inputs, at 1e-4 | within 0.15 dB, rates 1/2 to 5/6 | 0.000 dB at every rate (Eb/N0 3.460, 3.873, 4.501 and 5.009 dB), at least 100 errors a point, on the bit-exact model that the Viterbi tests hold the RTL to, on the unit's bit-exact model | `make vit-ber` |
-| Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 284 cycles, first issue to last completion | `make test TESTS=bit_budget` |
+| Deinterleave 1,200 LLRs, descramble and CRC 900 bits | 450 cycles | 283 cycles, first issue to last completion | `make test TESTS=bit_budget` |
 | DMA, 1,024 words, subordinate always ready | one 128-bit beat per cycle | 256 beats in 255 cycles each way | `make test TESTS=dma_rate_seed_amber` |
 | NCO spur, CORDIC angle at magnitude 256 and up, demapper LLR error (ak_calu.rst) | -56 dBc, 2 LSB, 0.5 LSB | -59.1 dBc, 1.07 LSB, 0.5 LSB, on the unit's bit-exact model | `make calu-bounds` |
 | Combined workload, 200 seeds, on the design | 0 deadline misses | 0 misses on all 200 seeds (597 OFDM packets) and on the 13 directed cases of `dv/tests/cases/workload`, with every payload that the reference receivers deliver in system memory; smallest slack OFDM header 1,704 cycles (seed 6), data symbol 2,065 (seed 6), packet end 3,011 (seed 66), narrowband header 8,754 (seed 166), narrowband burst 18,433 (seed 170), `GRP_MIN_SLACK` 3,020 (seed 77) | `make workload-design`, `make workload-design-seed WL_CASE=<case file>` |
-| Combined workload, 200 seeds, on the reference model | 0 deadline misses | 0 misses on all 200 seeds with this commit's program, with job times estimated from the unit documents | `make workload` |
+| Combined workload, 200 seeds, on the reference model | 0 deadline misses | 0 misses on all 200 seeds with this commit's program and model, with job times estimated from the unit documents; smallest slack OFDM header 2,611 cycles (seed 84), data symbol 3,118 (seed 157), packet end 3,513 (seed 76), narrowband header 14,620 (seed 166), narrowband burst 18,823 (seed 170), `GRP_MIN_SLACK` 3,583 (seed 28) | `make workload` |
 | OFDM work per data symbol, unit by unit, over the 2,396 data symbol windows of the 200 design seeds | within the 2,304-cycle symbol | median CMAC0 1,070, CMAC1 1,112, CALU 1,248, VIT 528, BIT 276 and controller 1,269 cycles (985 instructions), ticket waits included; largest CALU 2,872 and VIT 1,677; the per-unit budgets of `doc/architecture.rst` section 6 (780, 1,080, 450, 1,200, 450 and 400) are missed by the medians of CMAC0, CMAC1, CALU and the controller and by the largest VIT figure | `make workload-budget` |
-| Formal proofs at two contexts and four banks | every proof decided | all 11 earlier tasks proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), and the four run control tasks (`runctl.leave`, `.order` and `.halting` proved, `runctl.reach` reaching every case) | `make formal`, `make test TESTS='formal_*'`, `make test TESTS='*runctl*'` |
+| Formal proofs at two contexts and four banks | every proof decided | all 11 tasks of ownership, abort and scheduler proved (ownership with ticket order and progress, one task per bank; abort stages; scheduler pick and progress), and the four run control tasks (`runctl.leave`, `.order` and `.halting` proved, `runctl.reach` reaching every case) | `make formal`, `make test TESTS='formal_*'`, `make test TESTS='*runctl*'` |
 | Mutants, one-line faults planted in a copy of the RTL (deliberate test bugs, `dv/mutants/mutants.tsv`) | each killed, at most two waived | 44 rows: 40 killed, 3 proved equivalent (m18, m38, m42), m39 waived with its reason | `make test TESTS='mutant_*'`, `make mutants` |
-| Protocol models | each under 5 minutes | ownership 249,825 states in 7 s, issue pipeline 235,838 states in 53 s, 111 s for the whole target with every failing variant giving its counterexample (the models do not read the RTL) | `make model` |
+| Protocol models | each under 5 minutes | ownership 249,825 states in 1 s, issue pipeline 235,838 states in 6 s, 15 s for the whole target with every failing variant giving its counterexample (the models do not read the RTL) | `make model` |
 | Line and branch coverage of the RTL, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 96.0 % of branches over the 71 runs of the CI set in the `.ci/run` of the next row, every cover point hit, no exclusions | `make coverage-ci` |
 | `.ci/run` in a clean clone with an empty HOME | half an hour (aim) | 15.5 minutes (928 s), passing: lint, elab, 668 tests passing and the 5 listed known issues failing, and coverage (`doc/verification.rst` section 4.1) | `.ci/run` |
 | Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +26.6 ps, total negative slack 0, 797,432 cells, met by 99 ps by the synthesis estimate (RTL of commit e9d6741); endpoints under 278 ps in ak_mem (178, from 143.6 ps, the Viterbi job register into the crossbar's write beat), ak_vit (26, from 255.9 ps), ak_ctl (25, from 26.6 ps, EX into MEM) and ak_sched (4, from 181.3 ps); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps below the period | 278 ps to spare | worst +27.1 ps at 2.78 ns, no negative endpoint, 799,977 cells; 36 endpoints under 278 ps: ak_ctl 14 (EX into MEM, 13 from 27.1 ps), ak_calu 8 (CORDIC, from 249.5 ps), ak_mem 7 (the Viterbi job register into the crossbar's write beat, 255.4 ps), ak_dfe 4 (detector gate, from 245.0 ps) and ak_sched 3 (the done slack, 203.1 ps) | `make synth-margin`, `make timing-margin` |
-| Clock, units alone | 2.78 ns | ak_vit met by 20 ps, ak_calu by 162 ps, ak_bit by 72 ps, ak_dma by 34 ps; ak_calu and ak_bit on earlier runs of unchanged RTL | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
-| Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_sched (284.0 ps), ak_vit (350 ps), ak_cmac (330.0 ps), ak_bit (378 ps), ak_calu (359.6 ps), ak_dfe (434.5 ps) and ak_cfg (468.1 ps); ak_ctl 172.4 ps with 53 endpoints under it (multiplier, retired-count incrementers), ak_mem 195.9 ps with 126 (scalar request into the address generators); ak_dma 236.9 ps with one endpoint under it (port i_axi_rid into the write queue count); ak_cmac, ak_bit, ak_calu, ak_cfg, ak_ctl and ak_mem from earlier runs on RTL whose logic is unchanged | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
+| Clock, units alone | 2.78 ns | ak_vit met by 20 ps, ak_calu by 105 ps, ak_bit by 15 ps, ak_dma by 34 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
+| Units alone aimed 278 ps below the period, netlist timing of data paths | no endpoint under 278 ps | none in ak_sched (284.0 ps), ak_vit (350 ps), ak_cmac (330.0 ps), ak_calu (377.8 ps), ak_dfe (434.5 ps) and ak_cfg (468.1 ps); ak_bit 263.1 ps with one endpoint under it (the job register through the row-block product into rows_used_r); ak_ctl 172.4 ps with 53 endpoints under it (multiplier, retired-count incrementers), ak_mem 195.9 ps with 126 (scalar request into the address generators); ak_dma 236.9 ps with one endpoint under it (port i_axi_rid into the write queue count); ak_cmac and ak_cfg from earlier runs on RTL whose logic is unchanged | `make synth-margin-<unit>` then `tools/timing.sh`, `make cmac-margin`, `make calu-margin` |
 | Layout, each unit alone at the WC and BC corners | every net routed, no router violation, no negative setup or hold slack at 2.78 ns | met by all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar under the port minimum delays of section 5, worst WC setup 1.4 ps and BC hold 5.0 ps (both ak_mem) | `make pnr-<unit>` |
 | Routed netlist against its RTL | proved equal | proved for all ten units (ak_mem at `BANKS = 4`) and ak_mem_scalar, against the RTL of commit e9d6741 | `make pnr-<unit>` |
 | Synthesized netlist, capture and FFT job through the ports | passes | passes, SQNR 69.35 dB as on the RTL (703 checks), on the netlist of the RTL of commit e9d6741 built with the committed SDC, with RAM models that give unknown read data in a cycle without chip enable | `make synth`, `make gate-fft` |
@@ -146,8 +146,10 @@ is checked equal to its RTL. `make pnr` runs every unit in turn and
 The ports of a unit are timed against a neighbouring unit on the same clock,
 with the clock taken to reach the clock port of every unit at the same time.
 An input changes no earlier than 70 ps after the edge, which is the smallest
-clock tree insertion delay of the unit layouts (ak_cfg at BC) plus the
-shortest flop clock-to-output, and an output must not change before then.
+clock tree insertion delay of the ten units' layouts (ak_cfg at BC, 38.1 ps)
+plus the shortest flop clock-to-output, and an output must not change before
+then. The layout of ak_mem_scalar alone has a shorter tree (19.3 ps at BC),
+but at the top that block lies inside the tree of ak_mem.
 Each unit's own clock tree and hold time are checked at its inputs against
 that launch. The maximum delays take 30 % of the period outside each port.
 

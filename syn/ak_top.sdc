@@ -32,7 +32,7 @@ set io_max [expr {0.30 * $clk_period}]
 # clock reaching every unit's clock port at once. With a propagated clock the
 # ports are timed from an edge with no latency, so the input minimum carries
 # the earliest launch of any unit, taken from the clock tree insertion delays
-# of the unit layouts. A capturing unit's own tree and hold are then timed at
+# of the layouts of the ten units at the top. A capturing unit's own tree and hold are then timed at
 # its inputs against that launch, so they are not added to the outputs again.
 set launch_latency  38  ;# smallest insertion delay, ak_cfg at BC (38.1 ps)
 set launch_clk_to_q 32  ;# shortest flop clock-to-output, DFFHQNx1 at BC (32.2 ps)

@@ -949,33 +949,33 @@ only checked them.
      - CPU time
      - Result
    * - Packages and tool check
-     - 5 s
-     - 5 s
+     - 3 s
+     - 3 s
      - passes
    * - ``make lint``, beside the pool
-     - 28 s
-     - 23 s
+     - 21 s
+     - 16 s
      - passes
    * - ``make elab``, beside the pool
      - 1 s
      - 1 s
      - passes
    * - Pool of ``make ci-runs``, all
-     - 923 s
-     - 7,300 s
+     - 695 s
+     - 5,500 s
      - passes
    * - Of it, the 673 tests of ``make test``
      - in the pool
-     - 3,503 s
+     - 2,671 s
      - 668 pass, 5 fail as listed in the known issues
    * - Of it, the 71 coverage runs
      - in the pool
-     - 3,769 s
+     - 2,806 s
      - 71 pass; 98.7 % of lines, 96.0 % of branches (``ak_cfg`` lowest at
        85.5 % of branches), every cover point hit
    * - ``.ci/run`` in all
-     - 928 s (15.5 min)
-     - about 7,330 s
+     - 698 s (11.6 min)
+     - about 5,500 s
      - passes
 
 The pool kept the eight cores busy for most of its length, so the time

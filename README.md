@@ -119,7 +119,7 @@ says when it was measured on RTL or programs older than this commit.
 | Mutants, one-line faults planted in a copy of the RTL (deliberate test bugs, `dv/mutants/mutants.tsv`) | each killed, at most two waived | 44 rows: 40 killed, 3 proved equivalent (m18, m38, m42), m39 waived with its reason | `make test TESTS='mutant_*'`, `make mutants` |
 | Protocol models | each under 5 minutes | ownership 249,825 states in 1 s, issue pipeline 235,838 states in 6 s, 15 s for the whole target with every failing variant giving its counterexample (the models do not read the RTL) | `make model` |
 | Line and branch coverage of the RTL, and the plan's cover points | 90 %, every cover point | 98.7 % of lines and 96.0 % of branches over the 71 runs of the CI set in the `.ci/run` of the next row, every cover point hit, no exclusions | `make coverage-ci` |
-| `.ci/run` in a clean clone with an empty HOME | half an hour (aim) | 15.5 minutes (928 s), passing: lint, elab, 668 tests passing and the 5 listed known issues failing, and coverage (`doc/verification.rst` section 4.1) | `.ci/run` |
+| `.ci/run` in a clean clone with an empty HOME | half an hour (aim) | 11.6 minutes (698 s), passing: lint, elab, 668 tests passing and the 5 listed known issues failing, and coverage (`doc/verification.rst` section 4.1) | `.ci/run` |
 | Clock, whole design | 360 MHz (2.78 ns) | no negative setup endpoint in the netlist timing, worst +26.6 ps, total negative slack 0, 797,432 cells, met by 99 ps by the synthesis estimate (RTL of commit e9d6741); endpoints under 278 ps in ak_mem (178, from 143.6 ps, the Viterbi job register into the crossbar's write beat), ak_vit (26, from 255.9 ps), ak_ctl (25, from 26.6 ps, EX into MEM) and ak_sched (4, from 181.3 ps); synthesis at the period applies a late derate of a tenth on register paths (`tools/README.rst`) | `make synth`, `make timing` |
 | Clock, whole design aimed 278 ps below the period | 278 ps to spare | worst +27.1 ps at 2.78 ns, no negative endpoint, 799,977 cells; 36 endpoints under 278 ps: ak_ctl 14 (EX into MEM, 13 from 27.1 ps), ak_calu 8 (CORDIC, from 249.5 ps), ak_mem 7 (the Viterbi job register into the crossbar's write beat, 255.4 ps), ak_dfe 4 (detector gate, from 245.0 ps) and ak_sched 3 (the done slack, 203.1 ps) | `make synth-margin`, `make timing-margin` |
 | Clock, units alone | 2.78 ns | ak_vit met by 20 ps, ak_calu by 105 ps, ak_bit by 15 ps, ak_dma by 34 ps | `make vit-synth`, `make calu-synth`, `make synth-bit`, `make dma-synth` |
